@@ -1,0 +1,194 @@
+Mardin-CR microarchitecture
+===========================
+
+Mardin-CR is one fixed-latency pipeline with slow loops beside it. A word
+enters from the ADC lanes, passes the front end, the equalizer, the NCO and
+carrier recovery, and leaves as decisions ``L`` cycles later. Nothing in the
+pipeline stalls. The loops (front-end calibration, equalizer adaptation,
+timing and frequency estimation) watch the pipeline and change its
+coefficients only at word boundaries.
+
+.. code-block:: text
+
+   ADC x4 -> mrd_fe -> mrd_eq -> mrd_nco -+-> mrd_sbps ---+-> mrd_unwrap -> mrd_pilot -> decisions
+                ^         ^        ^      +-> mrd_spread -+   (delay line)      |
+                |         |        |                                            |
+              (cal)   mrd_eqad  mrd_fest <- equalizer output      decisions, errors
+                          ^                                                     |
+                          +------------------ mrd_ted <-------------------------+--> o_pi_code
+   APB4 <-> mrd_ctl (registers, commit, sequencer, monitors, interrupt) <-> every unit
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 15 15
+
+   * - Unit
+     - Job
+     - Latency (cycles)
+     - Constant
+   * - mrd_fe
+     - DC removal per lane, IQ-skew fractional-delay FIR, Gram-Schmidt
+       orthogonalization and gain balance, with decimated estimators
+     - 6
+     - ``LAT_FE``
+   * - mrd_eq
+     - 2x2 butterfly of 11 baud-spaced complex taps, saturating 10-bit out,
+       one word of look-ahead
+     - 8
+     - ``LAT_EQ``
+   * - mrd_eqad
+     - tap bank at adaptation precision, APB tap window, atomic hand-over,
+       adaptation
+     - beside
+     -
+   * - mrd_nco
+     - phase accumulator, per-symbol phase ramp, derotation
+     - 4
+     - ``LAT_NCO``
+   * - mrd_sbps
+     - SBPS engines, seven stage slots of four cycles
+     - 30
+     - ``LAT_SBPS``
+   * - mrd_spread
+     - spread and direction per block, running sum, vote, in parallel with
+       SBPS
+     - 30
+     - ``LAT_SBPS``
+   * - mrd_unwrap
+     - delay line, lead/lag quadrant unwrap, section angles, rotation
+     - 6 after the estimates
+     - ``LAT_UNWRAP``
+   * - mrd_pilot
+     - slicer, frame alignment, quadrant and slip correction, pilot removal,
+       Gray demapping
+     - 4
+     - ``LAT_PILOT``
+   * - mrd_ctl
+     - APB completer, registers, commit, sequencer, monitors, interrupt
+     - beside
+     -
+
+The total is 58 cycles at 64 and 128. Below 64 symbols per clock a block spans
+``64/PARALLEL`` words and its first word waits for the last before SBPS can
+start, which adds one cycle at 32 and three at 16. Disabled features (fewer
+SBPS stages, a smaller window, one section) keep their pipeline slots, so
+``L`` never depends on a register.
+
+What travels with a word
+------------------------
+
+Every word carries a small sideband (``mrd_side_t``) down the pipeline with
+its data. Each unit delays it by exactly its own latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - The word came from a valid ADC word.
+   * - ``first``
+     - The word holds the first symbol of a processing block. Always set at
+       64 and 128.
+   * - ``freq_new[b]``
+     - Set by mrd_nco on the block where a new frequency starts, so
+       mrd_spread clears its average there.
+   * - ``commit``, ``commit_slot``
+     - New committed settings begin at this slot of this word.
+
+Only one commit is in flight at a time, so the committed settings themselves
+do not travel with every word. mrd_ctl holds the committed set stable on one
+bus while its marker is in the pipeline. ``mrd_cr_cfg`` turns the marker into
+per-block settings at the carrier-recovery input, and those settings travel
+with each block through SBPS, spread and unwrap. mrd_pilot switches its
+format at the marked slot.
+
+Processing blocks are aligned to cycles. Symbol ``n`` of a unit is counted
+from the first cycle after reset, one word per cycle, valid or not, and block
+``n >> 6`` never moves. A gap in the input therefore only clears ``valid`` on
+the affected words, and a block with a missing word gives no estimate.
+
+Carrier recovery
+----------------
+
+There are ``2 * max(1, PARALLEL/64)`` SBPS engines, one per polarization and
+block position. Each takes a block per cycle when fully loaded. Below 64 an
+engine gathers its window over several words and then runs the same pipeline.
+mrd_spread computes the fourth powers of the edge and middle candidates in
+parallel with SBPS, and presents its spread in the same cycle as the SBPS
+angle. The running sum is a delay line of samples and one multi-operand add
+per cycle, so two blocks per cycle close timing at 128 (an exponential
+average would need two chained carry-propagate adds).
+
+mrd_unwrap holds every symbol of both polarizations until its block's
+estimates arrive, 30 cycles after the block's last word. At 128 that is a
+delay line of 128 x 2 x 20 bits per word, behind the RAM wrapper. The
+quadrant chain of the two blocks of one polarization in a word is a select and
+a two-bit add, so it closes in one cycle.
+
+The exact arithmetic is in :doc:`carrier_recovery`.
+
+Loops
+-----
+
+DC removal subtracts a slowly updated mean per lane, taken from the sum of
+every valid word. The skew FIR delays the Q lane of each polarization by a
+programmed fraction of a symbol. Gram-Schmidt orthogonalization and gain
+balance form Q' = g(Q - rho I) and drive E[IQ'] to zero and E[I^2] to
+E[Q'^2] with LMS updates on eight positions of every valid word and
+power-of-two steps, so no divider is needed. Sign-error updates were tried
+first and stall on noise-free 16QAM, so the loops use the products.
+
+mrd_eqad holds the 44 complex taps at 20-bit precision and hands mrd_eq a
+rounded copy that changes only at a word boundary. It runs CMA, then
+radius-directed adaptation (16QAM only), then decision-directed LMS with
+block-decimated delayed gradients, power-of-two steps and leakage. The
+polarization guard rebuilds the Y taps as the orthogonal of the X taps,
+reversed about the X main tap, when both outputs converge on one polarization.
+Tap rows are swapped or shifted on request from the frame aligner.
+
+The timing loop runs from the start of CMA. Until decisions are valid it uses
+a baud-rate detector that needs no decisions, and it hands over to
+Mueller-Muller once the equalizer is decision-directed. A transmitter clock
+10 ppm away moves the sampling point by about 13 symbols during the 10,240
+cycles of one 1,024-point frequency estimate, far past the five taps either
+side of the main tap, so holding the code until frame lock would lose the
+signal. The main-tap asymmetry from mrd_eqad is added to the detector output
+so that the taps cannot drift toward the end of the span.
+
+Joint-polarization cost is enabled only in decision-directed tracking, after
+mrd_eqad has rotated the Y rows by the measured X to Y phase offset. In joint
+mode both engines take the same angle, so the difference of the SBPS angles is
+always zero and cannot show a new offset. The sequencer therefore measures the
+X to Y difference from each polarization's mean slicer phase error after
+compensation, and falls back to per-polarization cost when it grows past a
+threshold.
+
+mrd_fest captures N consecutive equalizer outputs per polarization, raises
+them to the fourth power, runs one radix-2 butterfly per cycle per
+polarization from banked single-port RAMs, sums the two power spectra and
+tracks the peak while the last stage streams out. Three-point interpolation
+with a small sequential divider refines the peak. The NCO applies a new
+frequency at the first block that starts after the word on its input four
+cycles later, which at 128 is always the second block of that word.
+
+RAMs
+----
+
+Every RAM is instantiated through ``mrd_ram_1p`` or ``mrd_ram_1r1w``. In
+simulation both are behavioural arrays with a one-cycle read. For synthesis an
+array over 4,096 bits is tiled with ASAP7 fakeram (one port) or fakeregfile
+(one read, one write) macros. The RAMs are the carrier-recovery delay line,
+the spread sample delay line and the FFT working memory and capture buffer.
+
+Timing
+------
+
+The clock period is 2.409 ns. At the ASAP7 slow corner a 32-bit add takes
+about 1.1 ns and a 16x16 multiply about 1.5 ns, so a stage holds one narrow
+multiply or two short adds. Multiplies by constants (the SBPS test rotations,
+the spread ring constants) are shift-and-add.

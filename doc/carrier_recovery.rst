@@ -1,0 +1,241 @@
+Carrier recovery arithmetic
+===========================
+
+Carrier recovery follows the multi-stage serialized blind phase search of
+*Low Complexity Carrier Recovery System Design for Baudrate Sampled Coherent
+Datacenter Interconnects* (De Busscher et al.), sections II and III. This page
+gives the fixed-point arithmetic exactly, so that the reference model and the
+RTL agree bit for bit at every ``PARALLEL``. Named constants are those of
+``rtl/common/mrd_pkg.sv``.
+
+Conventions
+-----------
+
+A received symbol is :math:`r = s\,e^{j\varphi}` where :math:`s` is the
+transmitted point. Every estimate is of :math:`\varphi` itself and compensation
+multiplies by :math:`e^{-j\hat\varphi}`. The SBPS angle :math:`\hat\varphi` is
+the phase of the block at its middle (between symbols 31 and 32), and the
+spread :math:`\hat\theta` is positive when the phase rises with the symbol
+index. Angles are 16-bit two's complement fractions of a full turn, so
+:math:`2^{16}` is :math:`2\pi`, :math:`\pi/2` is 16384 and :math:`\pi/4` is
+8192.
+
+Rounding is always round half up: ``rnd(v, f) = (v + 2^(f-1)) >>> f`` on the
+exact integer ``v``. ``sat(v, n)`` clamps to the n-bit signed range and
+``clamp(v, a, b)`` to ``[a, b]``. Products and sums are exact unless a width is
+stated.
+
+Carrier recovery starts at the NCO output. Symbols there are 10-bit signed
+(``mrd_sym_t``) with the constellation scale ``QAM_S`` = 64: 16QAM levels are
+±64 and ±192, and QPSK levels are ±143, so both formats have the same average
+power (:math:`10 S^2`).
+
+Blocks
+------
+
+A processing block is 64 consecutive symbols of one polarization. Symbol
+``n`` (counted at the carrier-recovery input from the first cycle after
+``i_rst_n`` is released, one word of ``PARALLEL`` symbols per cycle whether
+valid or not) belongs to block ``n >> 6``. At 128 a word holds blocks 0 and 1
+(slots 0 to 63 and 64 to 127), at 64 one block, and at 32 or 16 a block spans
+two or four words. Block 0 of a word is always earlier in time than block 1.
+A block is *valid* when every word that holds it is valid. An invalid block
+gives no SBPS estimate and no spread or vote update, but its clear flag still
+acts.
+
+Per-block state (spread sum, vote, quadrant count) is updated block by block
+in symbol order. At 128 the two blocks of one polarization in a word are
+processed as if one after the other, block 0 first.
+
+Ring classification
+-------------------
+
+For a symbol with components ``re`` and ``im`` the squared radius is
+``r2 = re*re + im*im`` (20 bits unsigned). In 16QAM a symbol is *inner* when
+``r2 < R2_MID_LO`` (21447), *outer* when ``r2 >= R2_MID_HI`` (56149), and
+*middle* otherwise. The thresholds are the squared mid-points between the ring
+radii :math:`\sqrt2 S`, :math:`\sqrt{10} S` and :math:`\sqrt{18} S`. Inner and
+outer symbols are *qualifying*, since their fourth power carries no data
+phase. In QPSK every symbol qualifies and ring classification is not used.
+
+SBPS
+----
+
+There are ``2 * max(1, PARALLEL/64)`` engines: one per polarization and block
+position. Each engine works on the window of the central ``W`` symbols of its
+block, ``W = 8 << SBPS.WINDOW`` (8, 16 or 32), which are block symbols
+``32 - W/2`` to ``32 + W/2 - 1``. The ring of every window symbol is taken once,
+from its input value.
+
+The state entering stage 1 is the window ``z_i`` (kept in ``SBPS_W`` = 12
+bits, which never overflows) and the angle ``a = 0``. Stage ``m`` (1 to 7)
+with ``m <= STAGES`` does the following, and a stage beyond ``STAGES`` passes
+``z`` and ``a`` unchanged, so the latency never depends on ``STAGES``.
+
+1. Rotate the window by both test angles :math:`\pm\pi/2^{m+2}`, which is
+   ``±2^(13-m)`` angle units. With ``C = SBPS_ROT_COS[m-1]`` and
+   ``S = SBPS_ROT_SIN[m-1]`` (the cosine and sine times 4096, rounded) and
+   ``σ`` = +1 or -1::
+
+     u.re = rnd(z.re*C + σ*z.im*S, 12)
+     u.im = rnd(z.im*C - σ*z.re*S, 12)
+
+   This multiplies by :math:`e^{-j\sigma\pi/2^{m+2}}`.
+2. Decide every rotated symbol (below) and take the cost
+   ``c = |u.re - d.re| + |u.im - d.im|``.
+3. Sum the costs over the cost set. In 16QAM, stages 1 and 2 use only the
+   window symbols that are qualifying; when the window holds none they use the
+   whole window. Every other stage, and QPSK, uses the whole window.
+4. In joint-polarization mode (``MODE.JOINT_POL``) the X and Y engines of the
+   same block position add their two sums before the compare, and both take
+   the same decision.
+5. The positive angle wins when its sum is less than or equal to the sum of
+   the negative angle. The winner's rotated window becomes ``z`` and its angle
+   is added to ``a``.
+
+The engine output is :math:`\hat\varphi = a`, an odd multiple of
+``2^(13-STAGES)`` in ``[-8192, 8192)``. The largest error for noise-free
+symbols is :math:`\pi/(4 \cdot 2^{M})` with ``M = STAGES``.
+
+Decisions inside SBPS, for a rotated symbol ``u`` whose input symbol had ring
+``g``:
+
+* QPSK: ``d.re = 143`` when ``u.re >= 0``, else -143, and the same for
+  ``im``.
+* 16QAM, ``g`` outer: ``d.re = 192`` when ``u.re >= 0``, else -192, and the
+  same for ``im``.
+* 16QAM, ``g`` inner or middle: per axis the level is 192 for ``v >= 128``,
+  64 for ``0 <= v < 128``, -64 for ``-128 <= v < 0`` and -192 for ``v < -128``.
+  When both axes land on ±192 (a corner), the axis with the smaller magnitude
+  moves to ±64 with its sign kept: ``d.im`` when ``|u.re| >= |u.im|``, else
+  ``d.re``.
+
+Known limitation. A WINDOW = 8 window whose eight symbols all come from one
+middle-ring class has two zero-cost angles, so no two-angle search can meet
+the noise-free bound there. Such windows occur in about 3e-5 of random 16QAM
+blocks and are excluded from the bound test.
+
+Spread
+------
+
+For each block and polarization the spread unit picks a head ``h``, a tail
+``t`` and a middle symbol ``mid``. With ``L = SPREAD.RING_L`` (1 to 4):
+
+* QPSK: ``h`` is block symbol 0, ``t`` symbol 63 and ``mid`` symbol 32.
+* 16QAM: ``h`` is the lowest-indexed qualifying symbol among 0 to ``L-1``,
+  ``t`` the highest-indexed qualifying symbol among ``64-L`` to 63, and
+  ``mid`` the lowest-indexed qualifying symbol among 32 to ``32+L-1``.
+
+A valid block has a *spread sample* when it has both ``h`` and ``t``, and a
+*direction sample* when it has both ``h`` and ``mid``.
+
+Each chosen symbol is raised to the normalized fourth power::
+
+  z2.re = re*re - im*im
+  z2.im = 2*re*im
+  u     = clamp(rnd(z2 * K, 16), -16384, 16383)     (each part, 15 bits)
+  v.re  = clamp(rnd(u.re*u.re - u.im*u.im, 12), -32768, 32767)
+  v.im  = clamp(rnd(2*u.re*u.im, 12), -32768, 32767)
+
+where ``K`` is ``SPREAD_K_QPSK`` (6554) in QPSK, and in 16QAM
+``SPREAD_K_INNER`` (32768) or ``SPREAD_K_OUTER`` (3641) by the symbol's ring.
+A noise-free symbol gives ``|v| = 4096``. The spread sample is the cosine of
+four times the phase change from head to tail::
+
+  c = clamp(rnd(vh.re*vt.re + vh.im*vt.im, 12), -4096, 4096)
+
+and the direction sample is positive when
+``vmid.im*vh.re - vmid.re*vh.im >= 0`` and negative otherwise, which is the
+sign of :math:`\mathrm{Im}\{m^4 \overline{h^4}\}`.
+
+Each polarization keeps a running sum of the last ``2^A`` spread samples
+(``A = SPREAD.AVG_LOG2``, 0 to 9), a count of samples held (0 to ``2^A``), a
+delay line of past samples and a vote over the last ``VOTE_LEN`` (7) direction
+samples. A block is processed in this order:
+
+1. Clear. When the block carries the NCO's new-frequency flag, or its
+   ``AVG_LOG2`` differs from that of the block before it, the sum, the count
+   and the vote are emptied.
+2. Sum. With a spread sample ``c``, the sum adds ``c``. When the count is
+   already ``2^A`` the sum also subtracts the sample taken ``2^A`` samples
+   earlier, otherwise the count goes up by one.
+3. Vote. With a direction sample, the vote drops its oldest entry when it
+   holds seven and takes the new one.
+4. Output. While the count is below ``2^A`` the block's spread is zero.
+   Otherwise ``mean = sum >>> A``, the table index is
+   ``(clamp(mean, -4096, 4095) + 4096) >> 3``, and the magnitude is
+   ``ACOS_TABLE[index]``, which holds
+   :math:`\mathrm{round}(2^{16}/(2\pi) \cdot \arccos(c)/4)` at the centre of
+   each index step. A magnitude below ``SPREAD.DEADZONE`` gives zero.
+   Otherwise the sign comes from the vote: positive when the held entries sum
+   to zero or more.
+
+The result :math:`\hat\theta` is the block's phase change, in ``[-8192,
+8192]``. Because the table is indexed by the cosine, a spread beyond
+:math:`\pi/4` (a fourth power beyond :math:`\pi`) folds back and its magnitude
+saturates without a sign error. A block without a spread sample leaves the sum
+unchanged, and one without a direction sample leaves the vote unchanged, so
+its spread is that of the block before unless a clear acted.
+
+Unwrap
+------
+
+Each polarization keeps the previous block's angle and spread
+(:math:`\hat\varphi_p`, :math:`\hat\theta_p`) and a quadrant count ``k``
+(modulo 4), all zero after reset. For a block with an SBPS estimate::
+
+  D2   = 2*(φp - φ) + θp + θ          (twice lead of previous minus lag of this)
+  step = +1 when D2 > 16384, -1 when D2 < -16384, else 0
+  k    = (k + step) mod 4
+
+and then :math:`\hat\varphi_p = \hat\varphi`, :math:`\hat\theta_p =
+\hat\theta`. ``D2`` is twice :math:`(\hat\varphi_p + \hat\theta_p/2) -
+(\hat\varphi - \hat\theta/2)`, so the step is that difference rounded to a
+multiple of :math:`\pi/2` and limited to ±1, with an exact tie giving no step.
+A block without an estimate (an invalid block) changes no state and is
+compensated with the held angle, spread and count.
+
+The block is split into ``N = 1 << SPREAD.SECTIONS`` sections (1, 2, 4, 8 or
+16) of ``64/N`` symbols. Section ``q`` (0 to ``N-1``) is rotated by::
+
+  off   = (θ*(2q + 1 - N) + N) >>> (log2(N) + 1)
+  alpha = (φ + off) mod 2^16
+  idx   = ((alpha + 32) >> 6) mod 1024
+  y.re  = rnd(r.re*COS_TABLE[idx] + r.im*SIN_TABLE[idx], 12)
+  y.im  = rnd(r.im*COS_TABLE[idx] - r.re*SIN_TABLE[idx], 12)
+
+where ``off`` is :math:`\hat\theta (2q+1-N)/(2N)` rounded half up. The
+quadrant is then applied by swap and negate, multiplying by
+:math:`e^{-jk\pi/2}`: ``k = 1`` gives ``(y.im, -y.re)``, ``k = 2`` gives
+``(-y.re, -y.im)`` and ``k = 3`` gives ``(-y.im, y.re)``. Outputs are 11-bit
+signed (``mrd_cr_sym_t``) and never overflow.
+
+Configuration per block
+-----------------------
+
+``FORMAT``, ``JOINT_POL``, ``STAGES``, ``WINDOW``, ``AVG_LOG2``, ``RING_L``,
+``DEADZONE`` and ``SECTIONS`` are per-block settings. A commit marks the word
+and slot where new settings begin (``mrd_side_t.commit`` and
+``commit_slot``), and a block uses the new settings when it starts at or after
+that symbol. A block that straddles the point keeps the old settings.
+
+Restart
+-------
+
+A restart (``ACTION.RESTART`` or the sequencer) is a one-cycle pulse. A pulse
+in cycle ``t`` acts on every block whose last word is at the carrier-recovery
+input in cycle ``t`` or later: those blocks see the spread sums, counts and
+votes and the unwrap history and quadrant counts as after reset. Blocks whose
+last word entered before cycle ``t`` finish under the old state. Each unit
+delays the pulse to the pipeline stage where its state is updated, so the rule
+holds although the state sits deep in the pipeline.
+
+Timing
+------
+
+Let a block's last word be at the carrier-recovery input in cycle ``t``.
+Its SBPS angles and its spread values are available in cycle
+``t + LAT_SBPS`` (30). A data word that enters in cycle ``u`` leaves the
+unwrap unit in cycle ``u + lat_cr(PARALLEL)``, which is
+``words_per_block - 1 + LAT_SBPS + LAT_UNWRAP``: 36 at 64 and 128, 37 at 32
+and 39 at 16.

@@ -1,0 +1,179 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second review later worked further cases
+through it. Each row gives the failing case as found, its severity, the fix
+now in the design, and the test or run that covers it. A row whose test does
+not exist yet says so, and the same item is in the known-issues list of the
+README.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Signs of the SBPS angle, the spread and the direction were not fixed.
+       At dfTs = +1e-3 a literal reading gave a negative spread, so the
+       unwrap step sat on its threshold and about half the blocks slipped.
+     - high
+     - One convention: r = s e^{jφ}, estimates are of φ, the spread is
+       positive when φ rises, direction is the sign of Im{m⁴ conj(h⁴)}
+       (:doc:`carrier_recovery`).
+     - ``cr_unwrap_*`` (noise-free wraps at ±1e-3).
+   * - R2
+     - Averaging \|θ\| is biased by noise (about 0.22 rad in 16QAM and 0.26
+       rad in QPSK at zero residual), so the 0.1 rad deadzone never engaged.
+     - high
+     - Average cos 4θ and take the arccos of the mean.
+     - ``cr_spread_*`` (zero residual below the deadzone). RESID_FREQ at the
+       top level: no test yet.
+   * - R3
+     - Joint-polarization cost enabled while the X and Y phases are
+       unrelated: with 0.5 rad between them about 20% of symbols are wrong
+       while the pilots keep lock.
+     - high
+     - The sequencer measures the X to Y offset, mrd_eqad rotates the Y rows
+       by it before joint cost is enabled, with a fallback.
+     - No test yet (sequencer not built).
+   * - R4
+     - A polarization swap or a one-symbol X to Y offset after CMA could not
+       be seen, because both outputs carried the same start word.
+     - high
+     - A start word per polarization, swap and offset reported by mrd_pilot
+       and corrected in the tap rows, orthogonal rebuild reversed about the
+       X main tap.
+     - No test yet (mrd_pilot not built).
+   * - R5
+     - Mueller-Muller timing behind an adaptive equalizer has no restoring
+       force, so phase and tap centroid drift together.
+     - medium
+     - The main-tap asymmetry is added to the detector output.
+     - No test yet (mrd_ted not built).
+   * - R6
+     - The committed configuration had no reset owner, and ``i_rst_n``-domain
+       registers answered during their reset.
+     - high
+     - Configuration belongs to ``i_preset_n``, only written registers are
+       committed, and ``i_rst_n``-domain registers answer PSLVERR during it.
+     - No test yet (mrd_ctl not built).
+   * - R7
+     - The noise-free bound π/(4·2^M) failed for 16QAM at small windows when
+       a window was heavy in middle-ring points (0.70 rad off in one case).
+     - medium
+     - The two coarse stages cost only inner and outer ring symbols, with a
+       fallback to the whole window. Windows of eight symbols from one
+       middle-ring class are a stated limitation.
+     - ``cr_sbps_*`` (noise-free bound on random windows).
+   * - R8
+     - A format change under traffic failed when the two ends switched in
+       different frames.
+     - medium
+     - An announce word, and a commit at the announced boundary.
+     - No test yet (mrd_pilot and mrd_ctl not built).
+   * - R9
+     - A slip inside the start word made the frame miss its start word, and
+       one miss dropped lock. A restart kept stale framing.
+     - medium
+     - Start words matched on corrected decisions with one error allowed,
+       loss of frame only after consecutive misses, and a restart clears
+       every pilot state.
+     - No test yet (mrd_pilot not built).
+   * - R10
+     - mrd_eq and mrd_sbps at 16 are far past 40,000 cells for place and
+       route.
+     - high
+     - Such units are placed and routed as their repeated slice.
+     - ``make pnr``: not run yet.
+   * - R11
+     - An exponential spread average needs two chained carry-propagate adds
+       per cycle at 128 (about 2.6 ns).
+     - high
+     - A running sum over a delay line with one multi-operand add per cycle.
+     - ``make synth`` timing of mrd_spread: not run yet.
+   * - R12
+     - A flat synthesis of the 128 build does not finish in usable time.
+     - medium
+     - Hierarchical synthesis, each unique module once.
+     - ``make synth``: not run yet.
+   * - R13
+     - A mid-block gap at 16 or 32 delayed the block's estimate and broke the
+       constant latency.
+     - medium
+     - Blocks stay aligned to cycles and a block with a missing word gives no
+       estimate.
+     - ``cr_sbps_*`` and ``cr_spread_*`` (gaps at 16), ``nco_*`` (phase
+       across gaps).
+   * - R14
+     - Single-port FFT banks could not serve a butterfly per cycle, and a
+       2^22-symbol run is shorter than the 100 µs estimate interval.
+     - medium
+     - Banked or ping-pong FFT memory, intervals below one estimate refused,
+       the slip target measured at a constant residual plus a separate
+       drifting-offset run.
+     - No test yet (mrd_fest not built).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The timing code was held until frame lock. With a transmitter 10 ppm
+       off, the sampling point moves about 13 symbols during one 1,024-point
+       estimate, past the equalizer span, and acquisition never completes.
+     - high
+     - The timing loop runs from the start of CMA with a decision-free
+       detector and hands over to Mueller-Muller. The plant gets a clock
+       offset.
+     - No test yet (mrd_ted not built).
+   * - S2
+     - At a QPSK BER of 1e-3 two consecutive missed start words happen about
+       three times a second per polarization on the line.
+     - high
+     - Loss of frame after six consecutive misses (:doc:`pilot`).
+     - No test yet (mrd_pilot not built).
+   * - S3
+     - At 128 the announce word is decoded about 62 cycles after its frame
+       enters, after the next frame has already started carrier recovery.
+     - high
+     - The announce word is sent three frames ahead, and the format commits
+       at the start of the third frame after it.
+     - No test yet (mrd_pilot and mrd_ctl not built).
+   * - S4
+     - Two noisy pilots agreeing on one wrong quadrant were taken as a slip,
+       about 0.13 false events per 2^22 symbols in QPSK.
+     - high
+     - Eight consecutive reference pilots must agree, and they are not
+       counted as pilot errors once confirmed.
+     - No test yet (mrd_pilot not built).
+   * - S5
+     - Committing a larger AVG_LOG2 under traffic left the running sum
+       divided by the new length, a spread of about 0.36 rad at zero
+       residual.
+     - high
+     - The sum, count and vote clear at the first block under a new
+       AVG_LOG2, and the output stays zero until the window has filled.
+     - ``cr_spread_*`` (AVG_LOG2 changes between blocks).
+   * - S6
+     - In joint mode both engines take one angle, so the X to Y difference
+       of SBPS angles is always zero and the fallback never triggers.
+     - medium
+     - The fallback measures the offset from each polarization's mean slicer
+       phase error.
+     - No test yet (sequencer not built).

@@ -1,0 +1,699 @@
+Mardin-CR interface
+===================
+
+Mardin-CR takes four ADC lanes of a dual-polarization coherent receiver and
+delivers hard decisions to an external FEC decoder. It runs on one clock,
+``i_clk``, with two synchronous active-low resets. Words move through a fixed
+pipeline: a word accepted in cycle ``t`` leaves in cycle ``t + L``. Nothing
+stalls, and no port applies backpressure except the APB completer.
+
+The build parameter ``PARALLEL`` is the number of symbols per polarization per
+clock (16, 32, 64 or 128). The shipped build is 128.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_clk``
+     - 1
+     - Clock, 415.04 MHz in the shipped build (53.125 GBaud over 128).
+   * - ``i_rst_n``
+     - 1
+     - Synchronous active-low reset of the datapath, loops, sequencer,
+       monitors and taps.
+   * - ``i_preset_n``
+     - 1
+     - Synchronous active-low reset of the APB completer and the
+       configuration.
+   * - ``i_adc_valid``
+     - 1
+     - The four lanes hold a word this cycle.
+   * - ``i_adc_xi``, ``i_adc_xq``, ``i_adc_yi``, ``i_adc_yq``
+     - 8 x PARALLEL each
+     - Two's complement samples. Sample ``k`` is in bits ``[8k+7:8k]`` and
+       sample 0 is the earliest.
+   * - ``o_dec_valid``
+     - 1
+     - ``i_adc_valid`` delayed by ``L``.
+   * - ``o_dec_data``
+     - 8 x PARALLEL
+     - Decisions. Slot ``k`` is in bits ``[8k+7:8k]``, with the X
+       polarization in the low nibble and Y in the high nibble.
+   * - ``o_dec_pilot``
+     - PARALLEL
+     - Bit ``k`` is set when slot ``k`` held a pilot. Its nibbles are zero.
+       Set only with frame lock.
+   * - ``o_dec_sof``
+     - 1
+     - The word holds the first symbol of a frame. Set only with frame lock.
+   * - ``o_dec_sof_slot``
+     - log2(PARALLEL)
+     - The slot of that first symbol, valid with ``o_dec_sof``.
+   * - ``o_pi_code``
+     - 8
+     - Phase-interpolator code to the ADC clock synthesizer. One turn of 256
+       codes is one symbol period.
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - 1 each
+     - APB4 requester controls.
+   * - ``i_paddr``
+     - 12
+     - Byte address. Bits ``[1:0]`` are ignored.
+   * - ``i_pwdata``
+     - 32
+     - Write data.
+   * - ``i_pstrb``
+     - 4
+     - Write byte strobes. A byte whose strobe is clear keeps its value.
+   * - ``i_pprot``
+     - 3
+     - Accepted and ignored. Every protection type has the same access.
+   * - ``o_prdata``
+     - 32
+     - Read data, zero on an error or a write.
+   * - ``o_pready``
+     - 1
+     - Transfer completes.
+   * - ``o_pslverr``
+     - 1
+     - Transfer failed and had no effect.
+   * - ``o_irq``
+     - 1
+     - Interrupt, active high, a level.
+
+Slot ``k`` of a decision word is symbol ``k`` of the ADC word that entered
+``L`` cycles earlier. Decisions are never moved between slots, so no symbol
+can be lost or duplicated and every symbol sees the same latency.
+
+Latency
+-------
+
+``L`` is one constant for a build, whatever the register settings. It is the
+sum of the unit budgets in ``rtl/common/mrd_pkg.sv``
+(``lat_total(PARALLEL)``). Below 64 symbols per clock a 64-symbol block spans
+several words, and the first word of a block waits for the last, which adds
+``64/PARALLEL - 1`` cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PARALLEL
+     - 16
+     - 32
+     - 64
+     - 128
+   * - L (cycles)
+     - 61
+     - 59
+     - 58
+     - 58
+
+Decision word
+-------------
+
+The slicer decides every symbol after carrier recovery and pilot correction.
+Each axis is Gray-coded with the sign bit first. A set sign bit means a
+negative level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - 16QAM level
+     - +3S
+     - +S
+     - -S
+     - -3S
+   * - Bits (sign, inner)
+     - 00
+     - 01
+     - 11
+     - 10
+
+A 16QAM nibble is ``{I sign, I inner, Q sign, Q inner}`` from bit 3 down to
+bit 0. A QPSK nibble is ``{0, 0, I sign, Q sign}``. For example the 16QAM
+point (-S, +3S) in X gives the low nibble ``1100``.
+
+Line frame
+----------
+
+The line carries frames of 64 line blocks of 64 symbols per polarization (4096
+symbols). Symbol 0 of every line block is a pilot. The pilots of line blocks 0
+to 15 spell a 16-symbol word, and the other 48 pilots are the reference point
+in quadrant 0. Both polarizations share the frame timing. Each polarization
+has its own start word and its own announce word, which replaces the start
+word in a frame that announces a format change.
+
+Pilots are QPSK points at the corner of the current constellation: quadrant
+``q`` is the point at angle :math:`\pi/4 + q\pi/2` with both coordinates of
+magnitude ``3S`` (192) in 16QAM or the QPSK level (143) in QPSK. The
+constellation scale is ``S`` = 64 at the equalizer output. 16QAM levels are
+±S and ±3S, QPSK levels are ±143 (:math:`\sqrt5 S`), so both formats have the
+same average power.
+
+The words, as quadrants of pilot 0 to pilot 15:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Quadrants
+     - Package constant
+   * - Start, X
+     - 3 1 2 2 0 2 0 0 0 1 3 1 3 0 3 3
+     - ``START_WORD_X``
+   * - Start, Y
+     - 3 2 1 1 2 1 1 3 2 0 1 0 0 2 3 1
+     - ``START_WORD_Y``
+   * - Announce, X
+     - 0 0 3 2 1 2 0 3 1 1 2 3 0 2 2 2
+     - ``ANNOUNCE_WORD_X``
+   * - Announce, Y
+     - 2 1 0 2 1 2 1 0 2 3 0 3 2 1 1 0
+     - ``ANNOUNCE_WORD_Y``
+
+The receiver matches words differentially, so the four words were chosen so
+that their 15 quadrant differences disagree in at least 8 places with every
+other 15-difference window of any framed pilot stream, including partial
+overlaps with the reference pilots and the other words. Any two words differ
+in at least 12 of their 16 quadrants.
+
+A format change is announced three frames ahead. The transmitter sends its
+announce words in frame ``F`` and switches format at the first symbol of frame
+``F + 3``. At 128 symbols per clock a frame lasts 32 cycles and the announce
+word is decoded about 62 cycles after frame ``F`` enters, so the third frame
+boundary is the first one that still lies ahead at the ADC input with margin.
+
+Resets
+------
+
+Both resets are synchronous to ``i_clk`` and can be asserted alone.
+
+``i_preset_n`` returns the whole configuration to its defaults at once: every
+configuration register, every shadow register, the committed settings and the
+pending flags. Traffic continues under the default settings. With
+``CTRL.ACQUIRE`` clear the sequencer stops. While ``i_preset_n`` is asserted
+the APB completer accepts no transfer: ``o_pready`` is low, so a transfer
+started then completes in the first cycle after the reset ends.
+
+``i_rst_n`` clears the datapath valid pipeline, every loop, the sequencer,
+the monitors, the counters, ``IRQ_STATUS`` and the equalizer taps (back to
+the centre spike), and keeps the configuration. Words on the ADC lanes are
+ignored while it is asserted, and the word in the first cycle after it is
+accepted. Carrier-recovery units take the committed settings directly, so a
+commit that was in flight is completed everywhere. While ``i_rst_n`` is
+asserted an APB access to a status, monitor, interrupt-status, action or tap
+register gets ``PSLVERR`` with no effect, and configuration registers work
+normally.
+
+Registers
+---------
+
+Every register is 32 bits at a word address. Unlisted bits read zero and
+ignore writes. An access to an unmapped address, a write to a read-only
+register, or a write whose merged value (after byte strobes) holds an illegal
+field value gets ``PSLVERR``, changes nothing and reads zero. Registers answer
+with no wait state, and the tap window with one.
+
+The *class* column says how a write takes effect:
+
+* *shadow*: the write lands in a shadow register and is committed to the
+  datapath at a frame boundary (see Commit below). Reads return the shadow.
+* *direct*: the write takes effect in the next cycle.
+* *status*: read only, in the ``i_rst_n`` domain.
+* *action*: write only, reads zero, in the ``i_rst_n`` domain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 16 8 8 10 36
+
+   * - Address
+     - Register
+     - Field [bits]
+     - Class
+     - Reset
+     - Legal
+     - Meaning
+   * - 0x000
+     - ID
+     - [31:0]
+     - status
+     - 0x4D524443
+     -
+     - Block identifier.
+   * - 0x004
+     - BUILD
+     - PARALLEL [7:0], LATENCY [15:8]
+     - status
+     - build
+     -
+     - Symbols per clock and ``L``.
+   * - 0x010
+     - CTRL
+     - ACQUIRE [0]
+     - direct
+     - 0
+     -
+     - Run the acquisition sequencer. Clearing it stops the sequencer.
+   * -
+     -
+     - FORCE_FORMAT [1]
+     - direct
+     - 0
+     -
+     - A pending format change commits at the next frame boundary without
+       waiting for the announce word.
+   * - 0x014
+     - STATUS
+     - LOCK [0]
+     - status
+     - 0
+     -
+     - The sequencer has reached decision-directed tracking.
+   * -
+     -
+     - FRAME_LOCK [1]
+     - status
+     - 0
+     -
+     - Frame lock on both outputs.
+   * -
+     -
+     - FRAMED_X [2], FRAMED_Y [3]
+     - status
+     - 0
+     -
+     - Each output has found and confirmed a start word.
+   * -
+     -
+     - SWAP [4]
+     - status
+     - 0
+     -
+     - Output X carries the Y start word and output Y the X start word.
+   * -
+     -
+     - SAME_POL [5]
+     - status
+     - 0
+     -
+     - Both outputs carry the same polarization.
+   * -
+     -
+     - COMMIT_BUSY [6]
+     - status
+     - 0
+     -
+     - A commit is in flight.
+   * -
+     -
+     - FORMAT_PENDING [7]
+     - status
+     - 0
+     -
+     - A written format differs from the committed one.
+   * -
+     -
+     - FORMAT [8]
+     - status
+     - 0
+     -
+     - The committed format.
+   * -
+     -
+     - SEQ_STATE [15:12]
+     - status
+     - 0
+     -
+     - Sequencer state.
+   * -
+     -
+     - XY_OFFSET [23:16]
+     - status
+     - 0
+     -
+     - Pilot slot of Y minus that of X, signed, when both are framed.
+   * - 0x018
+     - ACTION
+     - RESTART [0]
+     - action
+     -
+     -
+     - Restart acquisition (clears every carrier-recovery and pilot state).
+   * -
+     -
+     - COUNTER_CLEAR [1]
+     - action
+     -
+     -
+     - Clear SLIPS, PILOT_ERR and LOL_COUNT.
+   * -
+     -
+     - TAP_LOAD [2]
+     - action
+     -
+     -
+     - Hand the tap window's values to the equalizer as one set.
+   * - 0x020
+     - MODE
+     - FORMAT [0]
+     - shadow
+     - 0
+     -
+     - 0 QPSK, 1 16QAM.
+   * -
+     -
+     - JOINT_POL [4]
+     - shadow
+     - 0
+     -
+     - Joint-polarization SBPS cost.
+   * - 0x024
+     - SBPS
+     - STAGES [2:0]
+     - shadow
+     - 6
+     - 4 to 7
+     - Enabled SBPS stages.
+   * -
+     -
+     - WINDOW [5:4]
+     - shadow
+     - 2
+     - 0 to 2
+     - Window of 8, 16 or 32 central symbols.
+   * - 0x028
+     - SPREAD
+     - AVG_LOG2 [3:0]
+     - shadow
+     - 9
+     - 0 to 9
+     - Spread average over 2^AVG_LOG2 samples.
+   * -
+     -
+     - RING_L [6:4]
+     - shadow
+     - 3
+     - 1 to 4
+     - Candidate symbols at each block edge.
+   * -
+     -
+     - SECTIONS [10:8]
+     - shadow
+     - 2
+     - 0 to 4
+     - 2^SECTIONS compensation sections per block.
+   * -
+     -
+     - DEADZONE [28:16]
+     - shadow
+     - 1043
+     - 0 to 8191
+     - Spread deadzone in units of :math:`2\pi/2^{16}` rad (1043 is 0.1 rad).
+   * - 0x030
+     - FEST
+     - SIZE [1:0]
+     - direct
+     - 2
+     - 0 to 2
+     - FFT of 256, 512 or 1024 points.
+   * -
+     -
+     - ENABLE [4]
+     - direct
+     - 0
+     -
+     - Periodic frequency estimates.
+   * -
+     -
+     - INTERVAL_US [31:16]
+     - direct
+     - 100
+     - see text
+     - Estimate interval in microseconds.
+   * - 0x034
+     - NCO_CTRL
+     - MANUAL [0]
+     - direct
+     - 0
+     -
+     - Use NCO_FREQ instead of the frequency estimator.
+   * - 0x038
+     - NCO_FREQ
+     - FREQ [23:0]
+     - direct
+     - 0
+     -
+     - Manual frequency, signed turns per symbol times 2^24.
+   * - 0x03C
+     - FREQ_EST
+     - FREQ [23:0]
+     - status
+     - 0
+     -
+     - The frequency now in force in the NCO.
+   * -
+     -
+     - FLOOR [31]
+     - status
+     - 0
+     -
+     - The last estimate was discarded under the floor.
+   * - 0x040
+     - FE_CTRL
+     - DC_EN [0], IQ_EN [1], SKEW_EN [2]
+     - direct
+     - 1, 1, 1
+     -
+     - Front-end functions.
+   * -
+     -
+     - FREEZE [3]
+     - direct
+     - 0
+     -
+     - Hold every front-end estimate.
+   * -
+     -
+     - DC_SHIFT [11:8], IQ_SHIFT [15:12]
+     - direct
+     - 12, 12
+     - 4 to 15
+     - Estimator steps of 2^-SHIFT.
+   * - 0x044
+     - FE_SKEW
+     - SKEW_X [5:0], SKEW_Y [13:8]
+     - direct
+     - 0, 0
+     -
+     - Q-lane delay against I, signed, in 1/64 symbol.
+   * - 0x048
+     - FE_DC_X
+     - DC_I [15:0], DC_Q [31:16]
+     - status
+     - 0
+     -
+     - DC estimates in front-end output LSBs times 16. FE_DC_Y is at 0x04C.
+   * - 0x050
+     - FE_IQ_X
+     - GAIN [15:0], ORTHO [31:16]
+     - status
+     - 16384, 0
+     -
+     - Gain (1.0 = 16384) and correlation estimate (1.0 = 32768). FE_IQ_Y is
+       at 0x054.
+   * - 0x060
+     - EQ_CTRL
+     - FREEZE [0]
+     - direct
+     - 0
+     -
+     - Stop tap adaptation.
+   * -
+     -
+     - MODE [5:4]
+     - direct
+     - 0
+     -
+     - 0 sequencer, 1 CMA, 2 radius-directed, 3 decision-directed.
+   * -
+     -
+     - MU_SHIFT [11:8], LEAK_SHIFT [15:12]
+     - direct
+     - 10, 15
+     -
+     - Step size and leakage as powers of two.
+   * - 0x070
+     - TED_CTRL
+     - MANUAL [0]
+     - direct
+     - 0
+     -
+     - Drive ``o_pi_code`` from PI_CODE.
+   * -
+     -
+     - PI_CODE [15:8]
+     - direct
+     - 0
+     -
+     - Manual phase-interpolator code.
+   * -
+     -
+     - KP_SHIFT [19:16], KI_SHIFT [23:20]
+     - direct
+     - 6, 12
+     -
+     - Loop gains as powers of two.
+   * - 0x080
+     - RESID_FREQ
+     - X [15:0], Y [31:16]
+     - status
+     - 0
+     -
+     - Spread of the newest block, signed angle units.
+   * - 0x084
+     - EVM_X
+     - [23:0]
+     - status
+     - 0
+     -
+     - Mean squared slicer error of X over 2^EVM_LEN symbols. EVM_Y is at
+       0x088.
+   * - 0x08C
+     - EVM_LEN
+     - LOG2 [4:0]
+     - direct
+     - 16
+     - 8 to 20
+     - EVM averaging length.
+   * - 0x090
+     - SLIPS
+     - X [15:0], Y [31:16]
+     - status
+     - 0
+     -
+     - Confirmed quadrant slips, saturating.
+   * - 0x094
+     - PILOT_ERR
+     - X [15:0], Y [31:16]
+     - status
+     - 0
+     -
+     - Pilot errors, saturating.
+   * - 0x098
+     - LOL_COUNT
+     - [15:0]
+     - status
+     - 0
+     -
+     - Losses of lock, saturating.
+   * - 0x0A0
+     - IRQ_STATUS
+     - [7:0]
+     - W1C
+     - 0
+     -
+     - Events (below), ``i_rst_n`` domain.
+   * - 0x0A4
+     - IRQ_ENABLE
+     - [7:0]
+     - direct
+     - 0
+     -
+     - ``o_irq`` is set while any enabled event bit is set.
+   * - 0x400 to 0x55C
+     - TAP
+     - [19:0]
+     - tap
+     - spike
+     -
+     - Equalizer taps (below).
+
+The minimum ``FEST.INTERVAL_US`` is the time one estimate takes: 8, 16 and 32
+for SIZE 0, 1 and 2. A write below it gets ``PSLVERR``.
+
+Interrupt events are LOCK [0], LOSS_OF_LOCK [1], SLIP_X [2], SLIP_Y [3],
+POL_GUARD [4], FEST_FLOOR [5], COMMIT_DONE [6] and FORMAT_CHANGE [7]. An event
+sets its bit in ``IRQ_STATUS``. Writing one clears a bit. When an event and a
+clear of the same bit meet in one cycle the bit stays set.
+
+The tap window holds the 44 complex equalizer taps at adaptation precision
+(20-bit signed, 1.0 = 2^18). Tap ``t = 11f + k`` of filter ``f`` (0 xx, 1 xy,
+2 yx, 3 yy) and position ``k`` has its real part at ``0x400 + 8t`` and its
+imaginary part at ``0x404 + 8t``. Writes change the working taps, and the
+equalizer sees them only after ``ACTION.TAP_LOAD`` (or after an adaptation
+step), so a host can load a full set and hand it over in one cycle. After
+``i_rst_n`` the taps are the centre spike (xx and yy at position 5 equal 1.0,
+all others zero).
+
+Counters saturate at their maximum. ``ACTION.COUNTER_CLEAR`` clears them. An
+event that lands in the same cycle as the clear is counted after it, so the
+counter reads one.
+
+Commit
+------
+
+Shadow registers (MODE, SBPS, SPREAD) are committed together. A commit
+copies only the registers written since the last commit and marks the word
+and slot where the new settings begin. The marker travels with the data, so
+every symbol is processed from input to decision under one configuration.
+Per-symbol settings (the format for the slicer, demapper and pilot logic)
+switch at the marked symbol. Per-block settings switch at the first
+processing block that starts at or after it.
+
+With frame lock a commit is made at the next frame boundary at the ADC input.
+Without frame lock it is made at once, at slot 0 of the next word. At most one
+commit is in flight. A write while a commit is in flight updates the shadow
+and is committed at the first opportunity after the marker has left the
+pipeline.
+
+A format change is the exception. A written ``MODE.FORMAT`` that differs from
+the committed format is pending (``STATUS.FORMAT_PENDING``). With frame lock
+it commits at the start of the third frame after the frame in which the
+announce word was received. With ``CTRL.FORCE_FORMAT`` set, or without frame
+lock, it commits like any other register. Other shadow registers written while
+a format change is pending commit at their own next boundary without it. When
+both fall on the same boundary they commit together.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Behaviour
+   * - APB access to an unmapped address, a write to a read-only register,
+       or a write of an illegal field value
+     - ``PSLVERR``, no state change, read data zero.
+   * - APB access to an ``i_rst_n``-domain register while ``i_rst_n`` is
+       asserted
+     - ``PSLVERR``, no state change.
+   * - Gap in ``i_adc_valid``
+     - The gap travels as invalid words at constant latency. Processing blocks
+       stay aligned to cycles, a block with a missing word gives no estimate,
+       and unwrap holds its last angle, spread and count. While locked it is
+       a loss of lock.
+   * - 16QAM block with no ring pair within RING_L
+     - No spread or vote update for that block.
+   * - Spread beyond :math:`\pi/4`
+     - The arccos folds, so the magnitude saturates without a sign error.
+   * - Both equalizer outputs on one polarization
+     - The guard rebuilds the Y taps, counts the event and raises POL_GUARD.
+   * - Frequency peak under the floor
+     - Estimate discarded, FREQ_EST.FLOOR set, NCO unchanged, FEST_FLOOR
+       raised.
+   * - Quadrant slip
+     - Corrected after eight agreeing reference pilots, counted, SLIP_X or
+       SLIP_Y raised.
+   * - Loss of frame or too many pilot errors
+     - Sequencer restart, counted, LOSS_OF_LOCK raised.
+
+The carrier-recovery arithmetic is given in :doc:`carrier_recovery`, and the
+slicer and pilot logic in :doc:`pilot`.
