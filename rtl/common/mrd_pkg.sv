@@ -88,7 +88,15 @@ package mrd_pkg;
   localparam int unsigned SBPS_COST_W = 18;
 
   // Stage m (index m-1) tests +/- pi/2^(m+2), which is 2^(13-m) angle units
-  localparam int unsigned SBPS_ROT_COS[SBPS_STAGES_MAX] = '{3784, 4017, 4076, 4091, 4095, 4096, 4096};
+  localparam int unsigned SBPS_ROT_COS[SBPS_STAGES_MAX] = '{
+      3784,
+      4017,
+      4076,
+      4091,
+      4095,
+      4096,
+      4096
+  };
   localparam int unsigned SBPS_ROT_SIN[SBPS_STAGES_MAX] = '{1567, 799, 401, 201, 101, 50, 25};
 
   // Spread

@@ -1,0 +1,174 @@
+# Mardin-CR build entry points.  `make help` lists the targets.
+# All paths are relative to the repository root; build products go to $(BUILD)/.
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+MAKEFLAGS += --no-print-directory
+
+ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+NPROC := $(or $(NPROC),$(shell nproc))
+PYTHON ?= python3
+BUILD ?= build
+RTL_F := rtl/mrd.f
+WAIVERS := rtl/lint_waivers.vlt
+export TMPDIR := /tmp
+# Verilator builds share one compiler cache when ccache is installed
+export CCACHE_DIR ?= $(ROOT)/build/ccache
+
+# Files named in rtl/mrd.f and in the .f files it includes with -f (comments dropped)
+expand_f = f() { local prev=; for w in $$(sed -e 's|//.*||' "$$1"); do \
+  case "$$prev" in -f|-F) f "$$w";; *) case "$$w" in -f|-F) ;; *) echo "$$w";; esac;; esac; prev=$$w; done; }; f $(1)
+RTL_FILES := $(shell $(call expand_f,$(RTL_F)))
+
+# ---------------------------------------------------------------- lint / elab
+# Unit tops; a top is linted once its file rtl/<dir>/<top>.sv is listed in rtl/mrd.f.
+LINT_TOPS ?= mrd_fe mrd_eq mrd_eqad mrd_nco mrd_sbps mrd_spread mrd_unwrap mrd_top
+LINT_PARALLEL ?= 16 128
+# Parameterised leaf blocks, linted and elaborated at fixed sizes: top@NAME=V,NAME=V
+LEAF_CONFIGS ?= mrd_ram_1p@WIDTH=40,DEPTH=300 mrd_ram_1p@WIDTH=64,DEPTH=64 \
+                mrd_ram_1r1w@WIDTH=92,DEPTH=32 mrd_ram_1r1w@WIDTH=16,DEPTH=100
+BUILT_TOPS := $(foreach t,$(LINT_TOPS),$(if $(filter %/$(t).sv,$(RTL_FILES)),$(t)))
+SKIPPED_TOPS := $(filter-out $(BUILT_TOPS),$(LINT_TOPS))
+SLANG_FLAGS ?= -Werror --error-limit=20
+# Elaboration parameters.  Measured on the unit RTL of 2026-12-20 (CPU time, peak
+# memory of one job): PARALLEL=16 0.5-18 s and up to 0.9 GB, PARALLEL=128 1-58 s and
+# up to 3.1 GB (mrd_eq), so all units run at 16 and 128, nproc jobs at a time, about
+# one minute on 8 cores.  mrd_top, roughly the sum of the units, runs at 16 only
+# (about 9 GB at 128); lint still covers it at 128.
+ELAB_PARALLEL ?= 16 128
+ELAB_TOP_PARALLEL ?= 16
+ELAB_TIMEOUT ?= 900
+
+LINT_JOBS := $(foreach t,$(BUILT_TOPS),$(foreach p,$(LINT_PARALLEL),$(t)@PARALLEL=$(p))) $(LEAF_CONFIGS)
+ELAB_JOBS := $(foreach t,$(BUILT_TOPS),$(foreach p,$(if $(filter mrd_top,$(t)),$(ELAB_TOP_PARALLEL),$(ELAB_PARALLEL)),$(t)@PARALLEL=$(p))) \
+  $(LEAF_CONFIGS)
+
+# One job: JOB=top@NAME=V,NAME=V
+job_top = $(word 1,$(subst @, ,$(JOB)))
+job_params = $(subst $(comma), ,$(word 2,$(subst @, ,$(JOB))))
+job_log = $(BUILD)/$(1)/$(subst =,,$(subst $(comma),_,$(subst @,_,$(JOB)))).log
+comma := ,
+# bmuxmap only speeds up check, whose model of a wide $$bmux (a table lookup) is slow
+ELAB_YS = read_slang -U SYNTHESIS --ignore-assertions -f $(RTL_F) --top $(job_top) \
+  $(foreach p,$(job_params),-G $(p)); hierarchy -check -top $(job_top); proc; \
+  select -list t:$$dlatch t:$$adlatch t:$$sr t:$$dlatchsr; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$sr t:$$dlatchsr; bmuxmap; check -assert
+
+# Runs $(1)-one for every job of $(2), nproc at a time, and reports
+define run_jobs
+	@mkdir -p $(BUILD)/$(1); rm -f $(BUILD)/$(1)/*.log
+	$(if $(SKIPPED_TOPS),@echo "$(1): skipped (not built yet: no <top>.sv in $(RTL_F)): $(SKIPPED_TOPS)")
+	@echo "$(1): $(words $(2)) job(s): $(2)"
+	@printf '%s\n' $(2) | xargs -r -P $(NPROC) -I{} $(MAKE) -s $(1)-one JOB={} || true
+	@fails=$$(grep -l '^# RESULT: FAIL' $(BUILD)/$(1)/*.log 2>/dev/null || true); \
+	for f in $$fails; do echo "---- $$f"; grep -E '%(Error|Warning)|error|warning|ERROR|Warning|Found|latch' $$f \
+	  | grep -v '^# RESULT' | head -20; done; \
+	n=$$(ls $(BUILD)/$(1)/*.log 2>/dev/null | wc -l); nf=$$(echo $$fails | wc -w); \
+	if [ "$$n" -ne "$(words $(2))" ] || [ "$$nf" -ne 0 ]; then \
+	  echo "$(1): FAILED, $$nf of $(words $(2)) job(s) failed"; exit 1; fi; \
+	echo "$(1): clean, $(words $(2)) job(s)"
+endef
+
+.PHONY: lint lint-one elab elab-one
+lint: ## Verilator -Wall and slang on each built unit top (PARALLEL 16 and 128) and the leaf configs
+	$(call run_jobs,lint,$(LINT_JOBS))
+
+lint-one:
+	@log=$(call job_log,lint); \
+	if { verilator --lint-only -Wall $(WAIVERS) -f $(RTL_F) --top-module $(job_top) $(addprefix -G,$(job_params)) \
+	     && slang -f $(RTL_F) --top $(job_top) $(foreach p,$(job_params),-G $(p)) $(SLANG_FLAGS); } > $$log 2>&1; \
+	then echo "# RESULT: PASS" >> $$log; echo "PASS lint $(JOB)"; \
+	else echo "# RESULT: FAIL" >> $$log; echo "FAIL lint $(JOB)  $$log"; fi
+
+elab: ## Yosys read_slang, hierarchy -check, proc; fails on latches and check -assert problems
+	$(call run_jobs,elab,$(ELAB_JOBS))
+
+elab-one:
+	@log=$(call job_log,elab); start=$$(date +%s); \
+	if timeout $(ELAB_TIMEOUT) yosys -q -l $$log -p '$(ELAB_YS)' > /dev/null 2>&1; \
+	then echo "# RESULT: PASS" >> $$log; echo "PASS elab $(JOB) ($$(( $$(date +%s) - start ))s)"; \
+	else echo "# RESULT: FAIL" >> $$log; echo "FAIL elab $(JOB)  $$log"; fi
+
+# ---------------------------------------------------------------- tables
+.PHONY: tables check-tables
+tables: ## Regenerate rtl/gen/*.sv
+	$(PYTHON) scripts/gen_tables.py
+
+check-tables: ## Fail if rtl/gen/*.sv differ from a fresh generation
+	$(PYTHON) scripts/gen_tables.py --check
+
+# ---------------------------------------------------------------- tests
+# make test [TEST=name] [FILTER=substring] [DFTS= LW= SNR= SEED= FORMAT= PARALLEL=] [PLUSARGS="+A=1"]
+TEST_TIMEOUT ?= 600
+.PHONY: test mutants
+test: ## Build and run dv/tests/list (TEST=name runs one test)
+	@DFTS='$(DFTS)' LW='$(LW)' SNR='$(SNR)' SEED='$(SEED)' FORMAT='$(FORMAT)' PARALLEL='$(PARALLEL)' \
+	  $(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
+	  $(if $(TEST),--test $(TEST)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
+
+MUTANTS_FLAGS ?=
+mutants: ## Run the mutants of dv/tests/mutants.tsv (UNIT=dir limits them)
+	@env -u DFTS -u LW -u SNR -u SEED -u FORMAT -u PARALLEL $(PYTHON) scripts/mutants.py run \
+	  --build-dir $(BUILD)/mutants --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
+	  $(if $(UNIT),--unit $(UNIT)) $(MUTANTS_FLAGS)
+
+# ---------------------------------------------------------------- format
+FMT_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
+.PHONY: format format-check
+format: ## verible-verilog-format --inplace on rtl/ and dv/
+	verible-verilog-format --inplace $(FMT_FILES)
+
+format-check: ## Fail if a file under rtl/ or dv/ would be reformatted
+	@verible-verilog-format --verify --inplace $(FMT_FILES) \
+	  && echo "format-check: $(words $(FMT_FILES)) file(s) formatted" \
+	  || { echo "format-check: FAILED, run make format"; exit 1; }
+
+# ---------------------------------------------------------------- CI
+# Runs every step even after a failure; the last line printed is 'N passed, N failed',
+# where N counts tests and mutant kills, and every failed step adds to the failures.
+CI_STEPS := check-tables format-check lint elab test mutants
+.PHONY: ci
+ci: ## check-tables format-check lint elab test mutants, then one 'N passed, N failed' line
+	@mkdir -p $(BUILD)/ci; pass=0; fail=0; summary=""; \
+	for step in $(CI_STEPS); do \
+	  echo "==== make $$step"; start=$$(date +%s); \
+	  flags=""; [ $$step = mutants ] && flags="MUTANTS_FLAGS=--baseline=$(BUILD)/tests/results.json"; \
+	  if $(MAKE) $$step $$flags 2>&1 | tee $(BUILD)/ci/$$step.log; then st=ok; else st=FAILED; fi; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/ci/$$step.log | tail -1 || true); \
+	  if [ -n "$$line" ]; then \
+	    p=$${line%% passed*}; f=$${line#*passed, }; f=$${f%% failed*}; \
+	    pass=$$((pass + p)); fail=$$((fail + f)); \
+	    [ $$st = FAILED ] && [ "$$f" -eq 0 ] && fail=$$((fail + 1)); \
+	  elif [ $$st = FAILED ]; then fail=$$((fail + 1)); fi; \
+	  summary="$$summary$$(printf '%-13s %-7s %4ss %s' $$step $$st $$(( $$(date +%s) - start )) "$$line")\n"; \
+	done; \
+	echo "==== summary"; printf "$$summary"; \
+	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+# ---------------------------------------------------------------- OpenROAD flow (outside CI)
+# make synth UNIT=mrd_nco PARALLEL=16    synthesis of one unit in $(BUILD)/syn/<unit>
+# make pnr UNIT=mrd_nco PARALLEL=16      the whole flow to PNR_TARGET (default finish)
+# SYN_PARAMS overrides the top parameters, e.g. SYN_PARAMS="WIDTH 64 DEPTH 256" UNIT=mrd_ram_1p
+FLOW_HOME ?= /opt/orfs/flow
+SYN_UNIT = $(or $(UNIT),mrd_nco)
+SYN_PARAMS ?= PARALLEL $(or $(PARALLEL),16)
+PNR_TARGET ?= finish
+SYN_DIR = $(BUILD)/syn/$(SYN_UNIT)
+FLOW = mkdir -p $(SYN_DIR) && cd $(SYN_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(ROOT)/syn/config.mk MRD_ROOT=$(ROOT) MRD_UNIT=$(SYN_UNIT) MRD_PARAMS='$(SYN_PARAMS)' \
+  WORK_HOME=$(abspath $(SYN_DIR)) NUM_CORES=$(NPROC)
+.PHONY: synth pnr
+synth: ## OpenROAD-flow synthesis of UNIT at PARALLEL (default mrd_nco, 16)
+	$(FLOW) synth
+
+pnr: ## OpenROAD flow of UNIT through PNR_TARGET (default finish)
+	$(FLOW) $(PNR_TARGET)
+
+# ---------------------------------------------------------------- misc
+.PHONY: help clean
+help: ## This list
+	@grep -E '^[a-z-]+:.*## ' $(MAKEFILE_LIST) | sed -e 's/:.*## /\t/' | expand -t 16
+
+clean: ## Remove $(BUILD)/
+	rm -rf $(BUILD)

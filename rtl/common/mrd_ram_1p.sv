@@ -1,0 +1,281 @@
+// Single-port RAM wrapper, one cycle read latency.
+//
+// o_rdata holds the word read at the previous i_en && !i_we cycle; a write
+// does not change it.  Simulation and arrays of 4,096 bits or less use a
+// behavioural array (flops after synthesis).  Under `SYNTHESIS, arrays over
+// 4,096 bits are tiled with ASAP7 fakeram macros ($FLOW_HOME/platforms/asap7,
+// pins clk ce_in we_in addr_in wd_in rd_out, no write mask).  pick_macro()
+// chooses the macro that minimises tiles x (macro bits + 4,096), where tiles =
+// width tiles x depth tiles.  Examples (depth x width): 256x64 -> 1 x 1
+// fakeram_256x64; 64x160 -> 1 x 1 fakeram7_64x256; 2048x39 -> 1 x 1
+// fakeram7_2048x39; 1024x20 -> 1 x 4 fakeram7_256x32; 300x100 -> 2 x 3
+// fakeram7_128x64.  The macro modules are not in the repository: lint and elab
+// do not compile the `SYNTHESIS branch; the flow reads the macros from
+// ADDITIONAL_LIBS (syn/config.mk).
+module mrd_ram_1p #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64
+) (
+    input  logic                     i_clk,
+    input  logic                     i_en,
+    input  logic                     i_we,
+    input  logic [$clog2(DEPTH)-1:0] i_addr,
+    input  logic [        WIDTH-1:0] i_wdata,
+    output logic [        WIDTH-1:0] o_rdata
+);
+
+`ifdef SYNTHESIS
+  // Macro list: {depth, width}; index order is the case order below
+  localparam int unsigned NMACRO = 15;
+  typedef int unsigned dim_t[NMACRO];
+  localparam dim_t MDEPTH = '{128, 2048, 256, 256, 256, 64, 64, 64, 64, 256, 256, 32, 512, 64, 64};
+  localparam dim_t MWIDTH = '{64, 39, 256, 32, 34, 21, 25, 256, 28, 128, 64, 46, 8, 20, 22};
+
+  function automatic int unsigned pick_macro(int unsigned w, int unsigned d);
+    int unsigned best = 0;
+    int unsigned best_cost = '1;
+    for (int unsigned m = 0; m < NMACRO; m++) begin
+      int unsigned tiles = ((w + MWIDTH[m] - 1) / MWIDTH[m]) * ((d + MDEPTH[m] - 1) / MDEPTH[m]);
+      int unsigned cost = tiles * (MWIDTH[m] * MDEPTH[m] + 4096);
+      if (cost < best_cost) begin
+        best_cost = cost;
+        best = m;
+      end
+    end
+    return best;
+  endfunction
+`endif
+
+  // Arrays of 4,096 bits or less stay flops
+`ifdef SYNTHESIS
+  localparam bit USE_MACRO = WIDTH * DEPTH > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (USE_MACRO) begin : g_macro
+`ifdef SYNTHESIS
+    localparam int unsigned M = pick_macro(WIDTH, DEPTH);
+    localparam int unsigned MW = MWIDTH[M];
+    localparam int unsigned MD = MDEPTH[M];
+    localparam int unsigned MAW = $clog2(MD);
+    localparam int unsigned WT = (WIDTH + MW - 1) / MW;
+    localparam int unsigned DT = (DEPTH + MD - 1) / MD;
+    localparam int unsigned TW = (DT > 1) ? $clog2(DT) : 1;
+
+    logic [MAW+TW-1:0] addr_pad;
+    logic [    TW-1:0] tile;
+    logic [ WT*MW-1:0] wdata_pad;
+    logic [ WT*MW-1:0] rd_tile   [DT];
+    logic              rd_q;
+    logic [    TW-1:0] tile_q;
+    logic [ WIDTH-1:0] hold_q;
+    logic [ WIDTH-1:0] rd_word;
+
+    assign addr_pad  = (MAW + TW)'(i_addr);
+    assign tile      = (DT > 1) ? addr_pad[MAW+:TW] : '0;
+    assign wdata_pad = (WT * MW)'(i_wdata);
+
+    for (genvar d = 0; d < int'(DT); d++) begin : g_d
+      logic ce;
+      assign ce = i_en && (tile == TW'(d));
+      for (genvar w = 0; w < int'(WT); w++) begin : g_w
+        logic [MW-1:0] wd, rd;
+        assign wd = wdata_pad[w*MW+:MW];
+        assign rd_tile[d][w*MW+:MW] = rd;
+        case (M)
+          0: begin : g_m
+            fakeram7_128x64 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          1: begin : g_m
+            fakeram7_2048x39 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          2: begin : g_m
+            fakeram7_256x256 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          3: begin : g_m
+            fakeram7_256x32 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          4: begin : g_m
+            fakeram7_256x34 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          5: begin : g_m
+            fakeram7_64x21 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          6: begin : g_m
+            fakeram7_64x25 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          7: begin : g_m
+            fakeram7_64x256 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          8: begin : g_m
+            fakeram7_64x28 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          9: begin : g_m
+            fakeram_256x128 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          10: begin : g_m
+            fakeram_256x64 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          11: begin : g_m
+            fakeram_32x46 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          12: begin : g_m
+            fakeram_512x8 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          13: begin : g_m
+            fakeram_64x20 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+          default:
+          begin : g_m
+            fakeram_64x22 u_m (
+                .clk(i_clk),
+                .ce_in(ce),
+                .we_in(i_we),
+                .addr_in(addr_pad[MAW-1:0]),
+                .wd_in(wd),
+                .rd_out(rd)
+            );
+          end
+        endcase
+      end
+    end
+
+    // The macro output changes on writes and idle cycles: keep the last word read
+    always_ff @(posedge i_clk) begin
+      rd_q <= i_en && !i_we;
+      if (i_en && !i_we) tile_q <= tile;
+      if (rd_q) hold_q <= rd_word;
+    end
+    assign rd_word = rd_tile[tile_q][WIDTH-1:0];
+    assign o_rdata = rd_q ? rd_word : hold_q;
+`endif
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) mem[i_addr] <= i_wdata;
+        else o_rdata <= mem[i_addr];
+      end
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  if (DEPTH < 2 ** $clog2(DEPTH)) begin : g_chk_addr
+    // Checked from the second clock edge on, after the driver's synchronous reset
+    logic sva_armed;
+    initial sva_armed = 1'b0;
+    always @(posedge i_clk) sva_armed <= 1'b1;
+
+    a_addr_in_range :
+    assert property (@(posedge i_clk) !(sva_armed && i_en) || (32'(i_addr) < DEPTH))
+    else $error("mrd_ram_1p: address %0d out of range (DEPTH %0d)", i_addr, DEPTH);
+  end
+  initial begin
+    a_depth :
+    assert (DEPTH >= 2)
+    else $fatal(1, "mrd_ram_1p: DEPTH must be 2 or more");
+  end
+`endif
+
+endmodule

@@ -1,0 +1,183 @@
+// One read port, one write port RAM wrapper, one cycle read latency.
+//
+// o_rdata holds the word read at the previous i_re cycle.  Reading the address
+// written in the same cycle is not allowed (asserted below).  Simulation and
+// arrays of 4,096 bits or less use a behavioural array (flops after
+// synthesis).  Under `SYNTHESIS, arrays over 4,096 bits are tiled with ASAP7
+// fakeregfile macros ($FLOW_HOME/platforms/asap7, pins rclk ren_in raddr_in
+// rdata_out wclk wen_in waddr_in wdata_in wmask_in; the mask is tied to ones).
+// pick_macro() chooses the macro that minimises tiles x (macro bits + 4,096),
+// where tiles = width tiles x depth tiles.  Examples (depth x width): 128x64 ->
+// 1 x 1 fakeregfile_128x64; 64x128 -> 2 x 1 fakeregfile_64x64; 32x92 -> 2 x 1
+// fakeregfile_32x46; 256x40 -> 1 x 2 fakeregfile_128x64.  The macro modules
+// are not in the repository: lint and elab do not compile the `SYNTHESIS
+// branch; the flow reads the macros from ADDITIONAL_LIBS (syn/config.mk).
+module mrd_ram_1r1w #(
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 64
+) (
+    input  logic                     i_clk,
+    // Write port
+    input  logic                     i_we,
+    input  logic [$clog2(DEPTH)-1:0] i_waddr,
+    input  logic [        WIDTH-1:0] i_wdata,
+    // Read port
+    input  logic                     i_re,
+    input  logic [$clog2(DEPTH)-1:0] i_raddr,
+    output logic [        WIDTH-1:0] o_rdata
+);
+
+`ifdef SYNTHESIS
+  // Macro list: {depth, width}; index order is the case order below
+  localparam int unsigned NMACRO = 3;
+  typedef int unsigned dim_t[NMACRO];
+  localparam dim_t MDEPTH = '{128, 32, 64};
+  localparam dim_t MWIDTH = '{64, 46, 64};
+
+  function automatic int unsigned pick_macro(int unsigned w, int unsigned d);
+    int unsigned best = 0;
+    int unsigned best_cost = '1;
+    for (int unsigned m = 0; m < NMACRO; m++) begin
+      int unsigned tiles = ((w + MWIDTH[m] - 1) / MWIDTH[m]) * ((d + MDEPTH[m] - 1) / MDEPTH[m]);
+      int unsigned cost = tiles * (MWIDTH[m] * MDEPTH[m] + 4096);
+      if (cost < best_cost) begin
+        best_cost = cost;
+        best = m;
+      end
+    end
+    return best;
+  endfunction
+`endif
+
+  // Arrays of 4,096 bits or less stay flops
+`ifdef SYNTHESIS
+  localparam bit USE_MACRO = WIDTH * DEPTH > 4096;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (USE_MACRO) begin : g_macro
+`ifdef SYNTHESIS
+    localparam int unsigned M = pick_macro(WIDTH, DEPTH);
+    localparam int unsigned MW = MWIDTH[M];
+    localparam int unsigned MD = MDEPTH[M];
+    localparam int unsigned MAW = $clog2(MD);
+    localparam int unsigned WT = (WIDTH + MW - 1) / MW;
+    localparam int unsigned DT = (DEPTH + MD - 1) / MD;
+    localparam int unsigned TW = (DT > 1) ? $clog2(DT) : 1;
+
+    logic [MAW+TW-1:0] waddr_pad;
+    logic [MAW+TW-1:0] raddr_pad;
+    logic [    TW-1:0] wtile;
+    logic [    TW-1:0] rtile;
+    logic [ WT*MW-1:0] wdata_pad;
+    logic [ WT*MW-1:0] rd_tile   [DT];
+    logic              rd_q;
+    logic [    TW-1:0] rtile_q;
+    logic [ WIDTH-1:0] hold_q;
+    logic [ WIDTH-1:0] rd_word;
+
+    assign waddr_pad = (MAW + TW)'(i_waddr);
+    assign raddr_pad = (MAW + TW)'(i_raddr);
+    assign wtile     = (DT > 1) ? waddr_pad[MAW+:TW] : '0;
+    assign rtile     = (DT > 1) ? raddr_pad[MAW+:TW] : '0;
+    assign wdata_pad = (WT * MW)'(i_wdata);
+
+    for (genvar d = 0; d < int'(DT); d++) begin : g_d
+      logic wen, ren;
+      assign wen = i_we && (wtile == TW'(d));
+      assign ren = i_re && (rtile == TW'(d));
+      for (genvar w = 0; w < int'(WT); w++) begin : g_w
+        logic [MW-1:0] wd, rd;
+        assign wd = wdata_pad[w*MW+:MW];
+        assign rd_tile[d][w*MW+:MW] = rd;
+        case (M)
+          0: begin : g_m
+            fakeregfile_128x64 u_m (
+                .rclk(i_clk),
+                .ren_in(ren),
+                .raddr_in(raddr_pad[MAW-1:0]),
+                .rdata_out(rd),
+                .wclk(i_clk),
+                .wen_in(wen),
+                .waddr_in(waddr_pad[MAW-1:0]),
+                .wdata_in(wd),
+                .wmask_in({MW{1'b1}})
+            );
+          end
+          1: begin : g_m
+            fakeregfile_32x46 u_m (
+                .rclk(i_clk),
+                .ren_in(ren),
+                .raddr_in(raddr_pad[MAW-1:0]),
+                .rdata_out(rd),
+                .wclk(i_clk),
+                .wen_in(wen),
+                .waddr_in(waddr_pad[MAW-1:0]),
+                .wdata_in(wd),
+                .wmask_in({MW{1'b1}})
+            );
+          end
+          default:
+          begin : g_m
+            fakeregfile_64x64 u_m (
+                .rclk(i_clk),
+                .ren_in(ren),
+                .raddr_in(raddr_pad[MAW-1:0]),
+                .rdata_out(rd),
+                .wclk(i_clk),
+                .wen_in(wen),
+                .waddr_in(waddr_pad[MAW-1:0]),
+                .wdata_in(wd),
+                .wmask_in({MW{1'b1}})
+            );
+          end
+        endcase
+      end
+    end
+
+    // The macro output is undefined on idle cycles: keep the last word read
+    always_ff @(posedge i_clk) begin
+      rd_q <= i_re;
+      if (i_re) rtile_q <= rtile;
+      if (rd_q) hold_q <= rd_word;
+    end
+    assign rd_word = rd_tile[rtile_q][WIDTH-1:0];
+    assign o_rdata = rd_q ? rd_word : hold_q;
+`endif
+  end else begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_we) mem[i_waddr] <= i_wdata;
+      if (i_re) o_rdata <= mem[i_raddr];
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Checked from the second clock edge on, after the driver's synchronous reset
+  logic sva_armed;
+  initial sva_armed = 1'b0;
+  always @(posedge i_clk) sva_armed <= 1'b1;
+
+  a_no_collision :
+  assert property (@(posedge i_clk) !(sva_armed && i_we && i_re && (i_raddr == i_waddr)))
+  else $error("mrd_ram_1r1w: read and write of address %0d in the same cycle", i_raddr);
+
+  if (DEPTH < 2 ** $clog2(DEPTH)) begin : g_chk_addr
+    a_waddr_in_range :
+    assert property (@(posedge i_clk) !(sva_armed && i_we) || (32'(i_waddr) < DEPTH))
+    else $error("mrd_ram_1r1w: write address %0d out of range (DEPTH %0d)", i_waddr, DEPTH);
+    a_raddr_in_range :
+    assert property (@(posedge i_clk) !(sva_armed && i_re) || (32'(i_raddr) < DEPTH))
+    else $error("mrd_ram_1r1w: read address %0d out of range (DEPTH %0d)", i_raddr, DEPTH);
+  end
+  initial begin
+    a_depth :
+    assert (DEPTH >= 2)
+    else $fatal(1, "mrd_ram_1r1w: DEPTH must be 2 or more");
+  end
+`endif
+
+endmodule

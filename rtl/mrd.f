@@ -1,0 +1,30 @@
+// Mardin-CR RTL file list, in compile order (packages first).
+// Paths are relative to the repository root; read by Verilator, slang,
+// Yosys read_slang and scripts.  One file a line; '//' starts a comment.
+
+// Shared packages
+rtl/common/mrd_pkg.sv
+rtl/common/mrd_reg_pkg.sv
+
+// Generated tables (scripts/gen_tables.py)
+rtl/gen/mrd_trig_pkg.sv
+rtl/gen/mrd_acos_pkg.sv
+rtl/gen/mrd_skew_pkg.sv
+
+// Common blocks
+rtl/common/mrd_ram_1p.sv
+rtl/common/mrd_ram_1r1w.sv
+
+// Front end (rtl/fe)
+
+// Equalizer (rtl/eq)
+
+// NCO (rtl/nco)
+
+// Carrier recovery (rtl/cr)
+
+// Pilot (rtl/pilot)
+
+// Control and registers (rtl/ctl)
+
+// Top (rtl/top)

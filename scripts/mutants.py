@@ -1,0 +1,463 @@
+#!/usr/bin/env python3
+"""Deliberate one-line RTL faults (mutants) and the tests that must catch them.
+
+  mutants.py draw --unit UNIT --count N --control K --test TEST --seed S
+      draw N new lines of the unit's RTL (K of them control logic) with
+      shuf --random-source=<(yes S), pick each line's fault from a fixed list of
+      operators (first applicable one in a seeded order), append rows to the table.
+  mutants.py run [--unit UNIT]
+      apply each row to a copy of the repository (git ls-files) under
+      build/mutants/, run its test there with scripts/run_tests.py, and report
+      KILLED / SURVIVED / NO-BUILD / TIMEOUT / GONE.  Only a failing test is a
+      kill; a survivor fails the run unless its note says 'waived: <reason>'
+      (at most two such rows).
+The table (dv/tests/mutants.tsv) has the columns id file line old new operator test note.
+"""
+import argparse
+import json
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = "dv/tests/mutants.tsv"
+COLUMNS = ["id", "file", "line", "old", "new", "operator", "test", "note"]
+HEADER = ("# Deliberate test faults (mutants), used only by scripts/mutants.py on temporary copies\n"
+          "# of the repository: they are not bugs and never part of the product.  Each row is a\n"
+          "# one-line change of an RTL line and the test that must catch it.  Rows are appended by\n"
+          "# 'mutants.py draw' and leave only if they do not build or their line is gone.\n"
+          "# A surviving row may say 'waived: <reason>' in the note column (at most two).\n")
+MAX_WAIVED = 2
+
+# ---------------------------------------------------------------- operators
+BINARY = r"(?<=[\w\)\]\}'] )"  # a binary operator follows an operand and a blank
+
+
+def _sub_first(pattern, repl, text):
+    new, n = re.subn(pattern, repl, text, count=1)
+    return new if n else None
+
+
+def _depth_at(text, pos):
+    return text[:pos].count("(") - text[:pos].count(")")
+
+
+def op_add_sub(t):
+    m = re.search(BINARY + r"([+-])(?= [\w\(\{'$])", t)
+    return t[:m.start()] + ("-" if m.group(1) == "+" else "+") + t[m.end():] if m else None
+
+
+def op_lt_le(t):
+    for m in re.finditer(r"(?<![<=!>])<(=?)(?![<=])", t):
+        if m.group(1) == "=" and _depth_at(t, m.start()) == 0:
+            continue  # non-blocking assignment, not a comparison
+        return t[:m.start()] + ("<" if m.group(1) else "<=") + t[m.end():]
+    return None
+
+
+def op_gt_ge(t):
+    for m in re.finditer(r"(?<![>=\-!<])>(=?)(?![>=])", t):
+        return t[:m.start()] + (">" if m.group(1) else ">=") + t[m.end():]
+    return None
+
+
+def op_eq_ne(t):
+    m = re.search(r"(?<![=!<>])(==|!=)(?!=)", t)
+    return t[:m.start()] + ("!=" if m.group(1) == "==" else "==") + t[m.end():] if m else None
+
+
+def op_land_lor(t):
+    m = re.search(r"&&|\|\|", t)
+    return t[:m.start()] + ("||" if m.group(0) == "&&" else "&&") + t[m.end():] if m else None
+
+
+def op_and_or(t):
+    m = re.search(r"(?<=\S) ([&|]) (?=\S)", t)
+    if not m or t[m.start() - 1] in "&|" or t[m.end()] in "&|":
+        return None
+    return t[:m.start(1)] + ("|" if m.group(1) == "&" else "&") + t[m.end(1):]
+
+
+def op_invert_cond(t):
+    m = re.search(r"\b(if|while)\s*\(", t)
+    if not m:
+        return None
+    depth, i = 0, m.end() - 1
+    for j in range(i, len(t)):
+        depth += {"(": 1, ")": -1}.get(t[j], 0)
+        if depth == 0:
+            return t[:i + 1] + "!(" + t[i + 1:j] + "))" + t[j + 1:]
+    return None
+
+
+def op_const_plus1(t):
+    for m in re.finditer(r"\b(\d+)'([sS]?)([dDhHbB])([0-9a-fA-F_]+)\b|(?<![\w'$.])(\d+)\b(?!')", t):
+        if _in_brackets(t, m.start()):
+            continue  # widths and indices give build errors, not faults
+        if m.group(5) is not None:
+            return t[:m.start()] + str(int(m.group(5)) + 1) + t[m.end():]
+        width, base = int(m.group(1)), m.group(3).lower()
+        radix = {"d": 10, "h": 16, "b": 2}[base]
+        value = (int(m.group(4).replace("_", ""), radix) + 1) % (1 << width)
+        digits = {"d": str(value), "h": format(value, "x"), "b": format(value, "b")}[base]
+        if (m.group(1), m.group(3).lower()) == ("1", "b"):
+            continue  # left to bit_flip
+        return t[:m.start()] + f"{width}'{m.group(2)}{m.group(3)}{digits}" + t[m.end():]
+    return None
+
+
+def _in_brackets(t, pos):
+    return t[:pos].count("[") > t[:pos].count("]")
+
+
+def op_shift(t):
+    # >>> -> >> only: >> -> >>> is the same on the unsigned operands it is mostly used on
+    return _sub_first(r">>>", ">>", t)
+
+
+def op_drop_not(t):
+    return _sub_first(r"~(?![&|^])", "", t)
+
+
+def op_bit_flip(t):
+    m = re.search(r"1'b([01])", t)
+    return t[:m.start()] + ("1'b0" if m.group(1) == "1" else "1'b1") + t[m.end():] if m else None
+
+
+OPERATORS = [("add_sub", op_add_sub), ("lt_le", op_lt_le), ("gt_ge", op_gt_ge), ("eq_ne", op_eq_ne),
+             ("land_lor", op_land_lor), ("and_or", op_and_or), ("invert_cond", op_invert_cond),
+             ("const_plus1", op_const_plus1), ("ashr_lshr", op_shift), ("drop_not", op_drop_not),
+             ("bit_flip", op_bit_flip)]
+
+# ---------------------------------------------------------------- candidate lines
+SKIP_START = re.compile(r"^(?:(?:logic|wire|reg|bit|int|integer|input|output|inout|parameter|"
+                        r"localparam|typedef|module|endmodule|package|endpackage|import|genvar|"
+                        r"function|endfunction|task|endtask|begin|end|endcase|generate|endgenerate|"
+                        r"always_ff|always_comb|always_latch|always|initial|final|struct|enum|for|"
+                        r"foreach)\b|default\s*:\s*begin\b|\)|\.|`)")
+SVA = re.compile(r"\b(assert|assume|cover|property|sequence|expect|restrict)\b")
+SKIP_ANY = re.compile(r"\|->|\|=>|##|\$(error|fatal|warning|info|display|write|finish|stop|past|rose|fell|"
+                      r"stable|changed|isunknown|onehot0?|countones|sampled)\b")
+LOGIC = re.compile(r"(<=|=|\bif\b|\bcase\b|\?|\breturn\b)")
+CONTROL_WORDS = set("state fsm valid vld cnt count counter en ena enable ready rdy start done stall "
+                    "flush first last busy lock locked commit freeze slip sel mode ptr clr clear req "
+                    "ack wen ren irq restart tick load hold primed armed full empty wrap update "
+                    "init".split())
+
+
+def is_control(text):
+    if re.match(r"(end\s+)?(if|else|case|unique|priority)\b", text):
+        return True
+    words = re.findall(r"[A-Za-z_]\w*", text)
+    return any(part.lower() in CONTROL_WORDS for w in words for part in w.split("_"))
+
+
+def code_lines(path):
+    """(line number, text without comment) of lines that hold logic, outside SYNTHESIS branches."""
+    out, in_block, guard, in_sva = [], False, [], ""
+    for num, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        text = raw
+        if in_block:
+            if "*/" not in text:
+                continue
+            text, in_block = text.split("*/", 1)[1], False
+        text = re.sub(r"/\*.*?\*/", "", text)
+        if "/*" in text:
+            text, in_block = text.split("/*", 1)[0], True
+        text = text.split("//", 1)[0].strip()
+        d = re.match(r"`(ifdef|ifndef|elsif|else|endif)\b\s*(\w*)", text)
+        if d:
+            if d.group(1) in ("ifdef", "ifndef"):
+                guard.append(d.group(2) == "SYNTHESIS")
+            elif d.group(1) == "endif" and guard:
+                guard.pop()
+            continue
+        core = re.sub(r"^end\s+(?=else\b)", "", text)
+        if in_sva:  # inside an assertion statement or a property/sequence declaration
+            if re.search(in_sva, core):
+                in_sva = ""
+            continue
+        m = SVA.search(core)
+        if m:
+            if re.match(r"(property|sequence)\b", core):
+                in_sva = r"\bend(property|sequence)\b"
+            elif not core.endswith(";"):
+                in_sva = ";"
+            continue
+        if not core or any(guard) or SKIP_START.match(core) or SKIP_ANY.search(core) \
+                or re.search(r"\bbegin\s*:", core):  # generate blocks: structure, not logic
+            continue
+        if not raw.strip().startswith(text):
+            continue  # a comment inside the code: leave the line alone
+        if LOGIC.search(core) and any(fn(text) for _, fn in OPERATORS):
+            out.append((num, text))
+    return out
+
+
+def unit_files(unit):
+    """RTL files of a unit: rtl/<unit>/*.sv, else the files of rtl/*/<unit>.f, else rtl/*/<unit>*.sv."""
+    d = ROOT / "rtl" / unit
+    short = unit[4:] if unit.startswith("mrd_") else unit
+    flists = sorted(ROOT.glob(f"rtl/*/{short}.f"))
+    if d.is_dir():
+        files = sorted(d.glob("*.sv"))
+    elif flists:
+        files = [ROOT / w for w in flists[0].read_text().split() if w.endswith(".sv")]
+    else:
+        files = sorted(set(ROOT.glob(f"rtl/*/{unit}*.sv")) | set(ROOT.glob(f"rtl/*/mrd_{unit}*.sv")))
+    return [f.relative_to(ROOT).as_posix() for f in files if "/gen/" not in f.as_posix()]
+
+
+# ---------------------------------------------------------------- table
+def read_table(path):
+    rows = []
+    for raw in (Path(path).read_text().splitlines() if Path(path).exists() else []):
+        if not raw.strip() or raw.startswith("#") or raw.startswith("id\t"):
+            continue
+        f = raw.split("\t")
+        f += [""] * (len(COLUMNS) - len(f))
+        rows.append(dict(zip(COLUMNS, f)))
+    return rows
+
+
+def write_rows(path, rows):
+    with open(path, "a") as fh:
+        for r in rows:
+            fh.write("\t".join(str(r[c]) for c in COLUMNS) + "\n")
+
+
+def list_tests(path):
+    names = set()
+    for raw in Path(path).read_text().splitlines():
+        w = raw.split("#", 1)[0].split()
+        if w:
+            names.add(w[0])
+    return names
+
+
+def shuf(items, seed):
+    res = subprocess.run(["bash", "-c", f"shuf --random-source=<(yes {int(seed)})"],
+                         input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    return [x for x in res.stdout.splitlines() if x]
+
+
+def cmd_draw(args):
+    table = ROOT / args.table
+    if args.test not in list_tests(ROOT / args.list):
+        sys.exit(f"draw: test '{args.test}' is not in {args.list}")
+    files = unit_files(args.unit)
+    if not files:
+        sys.exit(f"draw: no RTL files for unit '{args.unit}' (rtl/{args.unit}/ or rtl/*/{args.unit}*.sv)")
+    rows = read_table(table)
+    taken = {(r["file"], r["line"]) for r in rows}
+    ctrl, data, text = [], [], {}
+    for f in files:
+        for num, t in code_lines(ROOT / f):
+            if (f, str(num)) in taken:
+                continue
+            key = f"{f}:{num}"
+            text[key] = t
+            (ctrl if is_control(t) else data).append(key)
+    want_ctrl, want_data = args.control, args.count - args.control
+    if want_ctrl > len(ctrl) or want_data > len(data) or want_data < 0:
+        sys.exit(f"draw: unit {args.unit} has {len(ctrl)} control and {len(data)} datapath candidate "
+                 f"lines; asked for {want_ctrl} and {want_data}")
+    picked = shuf(ctrl, args.seed)[:want_ctrl] + shuf(data, args.seed)[:want_data]
+    next_id = max([int(r["id"].lstrip("M")) for r in rows if r["id"].lstrip("M").isdigit()] + [0]) + 1
+    new_rows = []
+    for key in picked:
+        f, num = key.rsplit(":", 1)
+        full = Path(ROOT / f).read_text().splitlines()[int(num) - 1].strip()
+        order = OPERATORS[:]
+        random.Random(f"{args.seed}:{key}").shuffle(order)
+        for name, fn in order:
+            code = text[key]
+            mutated = fn(code)
+            if mutated and full.startswith(code):
+                new = mutated + full[len(code):]
+                break
+        else:
+            continue
+        new_rows.append({"id": f"M{next_id:03d}", "file": f, "line": num, "old": full, "new": new,
+                         "operator": name, "test": args.test, "note": ""})
+        next_id += 1
+    if not table.exists():
+        table.write_text(HEADER + "\t".join(COLUMNS) + "\n")
+    write_rows(table, new_rows)
+    for r in new_rows:
+        kind = "control" if r["file"] + ":" + r["line"] in ctrl else "datapath"
+        print(f"{r['id']} {kind:8s} {r['file']}:{r['line']} {r['operator']}: {r['old']}  ->  {r['new']}")
+    print(f"draw: appended {len(new_rows)} rows to {args.table}")
+
+
+# ---------------------------------------------------------------- run
+def repo_files():
+    try:
+        out = subprocess.run(["git", "ls-files", "-z", "--cached", "--others", "--exclude-standard"],
+                             cwd=ROOT, capture_output=True, check=True).stdout.decode()
+        return [f for f in out.split("\0") if f and (ROOT / f).is_file()]
+    except (subprocess.CalledProcessError, FileNotFoundError):
+        return [p.relative_to(ROOT).as_posix() for p in ROOT.rglob("*")
+                if p.is_file() and not p.relative_to(ROOT).parts[0] in ("build", ".git")]
+
+
+def copy_repo(files, dest):
+    if dest.exists():
+        shutil.rmtree(dest)
+    for f in files:
+        (dest / f).parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(ROOT / f, dest / f)
+
+
+def apply_row(row, copy):
+    """Apply the row's change in the copy; returns (ok, message)."""
+    path = copy / row["file"]
+    if not path.exists():
+        return False, f"file {row['file']} is gone"
+    lines = path.read_text().splitlines(keepends=True)
+    num = int(row["line"])
+    hits = [i for i, ln in enumerate(lines) if ln.strip() == row["old"]]
+    if 0 < num <= len(lines) and lines[num - 1].strip() == row["old"]:
+        idx, msg = num - 1, ""
+    elif len(hits) == 1:
+        idx, msg = hits[0], f"line moved to {hits[0] + 1}"
+    else:
+        return False, f"line {num} no longer reads '{row['old']}'"
+    indent = lines[idx][:len(lines[idx]) - len(lines[idx].lstrip())]
+    lines[idx] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True, msg
+
+
+def run_tests(copy, tests, build_dir, jobs, timeout, env):
+    cmd = [sys.executable, "scripts/run_tests.py", "--build-dir", str(build_dir), "--jobs", str(jobs),
+           "--timeout", str(timeout)] + [a for t in tests for a in ("--test", t)]
+    log = build_dir.parent / (build_dir.name + ".out")
+    build_dir.mkdir(parents=True, exist_ok=True)
+    with open(log, "w") as fh:
+        subprocess.run(cmd, cwd=copy, stdout=fh, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                       env=env)
+    res = build_dir / "results.json"
+    return json.loads(res.read_text()) if res.exists() else {}
+
+
+def mutant_env(copy):
+    env = dict(os.environ)
+    for var in ("DFTS", "LW", "SNR", "SEED", "FORMAT", "PARALLEL"):
+        env.pop(var, None)  # the table's test runs as listed
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    env["CCACHE_BASEDIR"] = str(copy)
+    return env
+
+
+def cmd_run(args):
+    table = ROOT / args.table
+    rows = read_table(table)
+    if args.unit:
+        files = set(unit_files(args.unit))
+        rows = [r for r in rows if r["file"] in files]
+    bdir = (ROOT / args.build_dir).resolve()
+    shutil.rmtree(bdir / "logs", ignore_errors=True)
+    (bdir / "logs").mkdir(parents=True, exist_ok=True)
+    known_tests = list_tests(ROOT / args.list)
+    files = repo_files()
+    nproc = args.jobs
+    failed_rows, results = [], {}
+
+    # Baseline: each catching test must pass on the unmodified tree
+    tests = sorted({r["test"] for r in rows if r["test"] in known_tests})
+    baseline = {}
+    if args.baseline and Path(args.baseline).exists():
+        baseline = json.loads(Path(args.baseline).read_text())
+    missing = [t for t in tests if t not in baseline]
+    if missing:
+        base = bdir / "baseline"
+        copy_repo(files, base)
+        baseline.update(run_tests(base, missing, base / "build" / "t", nproc, args.timeout,
+                                  mutant_env(base)))
+        shutil.rmtree(base, ignore_errors=True)
+
+    def one(row):
+        test = row["test"]
+        if test not in known_tests:
+            return "NO-TEST", f"test '{test}' is not in {args.list}"
+        if baseline.get(test, {}).get("status") != "PASS":
+            return "BASELINE-FAIL", f"test '{test}' does not pass on the unmodified tree"
+        copy = bdir / row["id"]
+        copy_repo(files, copy)
+        ok, msg = apply_row(row, copy)
+        if not ok:
+            shutil.rmtree(copy, ignore_errors=True)
+            return "GONE", msg + " (remove the row)"
+        res = run_tests(copy, [test], copy / "build" / "t", max(1, nproc // workers), args.timeout,
+                        mutant_env(copy)).get(test)
+        if res:
+            log = copy / (res["build_log"] if res["build_failed"] else res["log"])
+            if log.exists():
+                shutil.copy(log, bdir / "logs" / f"{row['id']}.log")
+        if not args.keep:
+            shutil.rmtree(copy, ignore_errors=True)
+        if res is None:
+            return "NO-BUILD", "run_tests.py gave no result"
+        if res["build_failed"]:
+            return "NO-BUILD", "build error (remove the row)"
+        if res["timeout"]:
+            return "TIMEOUT", "wall-clock time-out is no kill"
+        if res["status"] == "PASS":
+            return "SURVIVED", msg
+        return "KILLED", (res["reason"] + ("; " + msg if msg else ""))
+
+    workers = max(1, min(len(rows), args.workers or nproc // 4))
+    with ThreadPoolExecutor(workers) as pool:
+        for row, fut in [(r, pool.submit(one, r)) for r in rows]:
+            status, msg = fut.result()
+            waived = row["note"].startswith("waived:")
+            if status == "SURVIVED" and waived:
+                status = "SURVIVED-WAIVED"
+            results[status] = results.get(status, 0) + 1
+            log = bdir / "logs" / f"{row['id']}.log"
+            print(f"{status:15s} {row['id']} {row['file']}:{row['line']} {row['operator']:11s} "
+                  f"test={row['test']} {msg}" + (f"  {log}" if log.exists() else ""), flush=True)
+            if status not in ("KILLED", "SURVIVED-WAIVED"):
+                failed_rows.append(row["id"])
+    n_waived = sum(1 for r in rows if r["note"].startswith("waived:"))
+    if n_waived > MAX_WAIVED:
+        print(f"mutants: {n_waived} rows are waived, at most {MAX_WAIVED} are allowed")
+        failed_rows.append("waivers")
+    print("mutants: " + ", ".join(f"{k.lower()} {v}" for k, v in sorted(results.items())) if results
+          else "mutants: table has no rows")
+    print(f"{results.get('KILLED', 0)} passed, {len(failed_rows)} failed")
+    return 1 if failed_rows else 0
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    ap.add_argument("--table", default=TABLE, help=f"mutant table (default {TABLE})")
+    ap.add_argument("--list", default="dv/tests/list", help="test list")
+    sub = ap.add_subparsers(dest="cmd", required=True)
+    d = sub.add_parser("draw", help="draw new rows")
+    d.add_argument("--unit", required=True)
+    d.add_argument("--count", type=int, required=True)
+    d.add_argument("--control", type=int, required=True)
+    d.add_argument("--test", required=True)
+    d.add_argument("--seed", type=int, required=True)
+    r = sub.add_parser("run", help="run the table")
+    r.add_argument("--unit")
+    r.add_argument("--build-dir", default="build/mutants")
+    r.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="CPUs to use")
+    r.add_argument("--workers", type=int, default=int(os.environ.get("MUTANT_WORKERS") or 0),
+                   help="mutants at a time (default jobs/4: large Verilator builds take GBs)")
+    r.add_argument("--timeout", type=float, default=600, help="wall-clock limit of one test run")
+    r.add_argument("--baseline", help="results.json of a run_tests.py run of the unmodified tree")
+    r.add_argument("--keep", action="store_true", help="keep the mutated copies")
+    args = ap.parse_args()
+    return cmd_draw(args) if args.cmd == "draw" else cmd_run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

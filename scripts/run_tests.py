@@ -1,0 +1,232 @@
+#!/usr/bin/env python3
+"""Build and run the Verilator unit tests listed in dv/tests/list.
+
+List format, one test a line, '#' starts a comment:
+    name  tb_top  filelist.f  parallel  [+plusarg=value ...]  [+define+NAME=V ...]  [timeout=S]  [known]
+Each unique (tb_top, filelist, parallel, defines) is built once.  A test passes
+only if the simulator exits 0, prints a line starting with 'TEST PASSED', and
+prints no line starting with 'TEST FAILED' and no '%Error' or 'Assertion failed'.
+A test marked 'known' is reported as KNOWN-FAIL or XPASS and never fails the run.
+With --test, the environment variables DFTS LW SNR SEED FORMAT become plusargs
+(+DFTS=... replacing the list's value) and PARALLEL replaces the list's parallel.
+"""
+import argparse
+import hashlib
+import json
+import os
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+import zlib
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+PLANT_VARS = ("DFTS", "LW", "SNR", "SEED", "FORMAT")
+WAIVERS = "rtl/lint_waivers.vlt"
+
+
+class Test:
+    def __init__(self, name, top, flist, parallel, plusargs, defines, timeout, known, where):
+        self.name, self.top, self.flist, self.parallel = name, top, flist, parallel
+        self.plusargs, self.defines, self.timeout, self.known = plusargs, defines, timeout, known
+        self.where = where
+
+    def key(self):
+        return (self.top, self.flist, self.parallel, tuple(self.defines))
+
+
+def parse_list(path):
+    tests, errors = [], []
+    for num, raw in enumerate(Path(path).read_text().splitlines(), 1):
+        words = raw.split("#", 1)[0].split()
+        if not words:
+            continue
+        where = f"{path}:{num}"
+        known = words[-1] == "known"
+        if known:
+            words = words[:-1]
+        if len(words) < 4 or not words[3].isdigit():
+            errors.append(f"{where}: need 'name tb_top filelist parallel [plusargs] [known]'")
+            continue
+        plusargs, defines, timeout = [], [], None
+        for w in words[4:]:
+            if w.startswith("+define+") or w.startswith("-D"):
+                defines.append(w)
+            elif w.startswith("timeout="):
+                timeout = float(w.split("=", 1)[1])
+            elif w.startswith("+"):
+                plusargs.append(w)
+            else:
+                errors.append(f"{where}: unexpected field '{w}'")
+        if any(t.name == words[0] for t in tests):
+            errors.append(f"{where}: duplicate test name '{words[0]}'")
+        tests.append(Test(words[0], words[1], words[2], int(words[3]), plusargs, defines, timeout,
+                          known, where))
+    return tests, errors
+
+
+def set_plusarg(plusargs, name, value):
+    out = [p for p in plusargs if not (p == f"+{name}" or p.startswith(f"+{name}="))]
+    return out + [f"+{name}={value}"]
+
+
+def build(key, obj_dir, log_path, jobs, timeout, extra_flags):
+    top, flist, parallel, defines = key
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-j", str(jobs),
+           "--x-assign", "unique", "--x-initial", "unique", "-Mdir", str(obj_dir), "-o", "sim",
+           "--top-module", top, f"-GPARALLEL={parallel}"]
+    if Path(WAIVERS).exists():
+        cmd.append(WAIVERS)
+    cmd += extra_flags + list(defines) + ["-f", flist]
+    obj_dir.mkdir(parents=True, exist_ok=True)
+    env = dict(os.environ)
+    if "OBJCACHE" not in env and shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+    start = time.time()
+    with open(log_path, "w") as log:
+        log.write("$ " + shlex.join(cmd) + "\n")
+        log.flush()
+        try:
+            rc = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                env=env, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            rc = "timeout"
+        log.write(f"\n# build exit: {rc} after {time.time() - start:.0f}s\n")
+    return rc == 0 and (obj_dir / "sim").exists()
+
+
+def judge(rc, out):
+    lines = out.splitlines()
+    if rc == "timeout":
+        return "timeout"
+    if any(ln.startswith("TEST FAILED") for ln in lines):
+        return "TEST FAILED line"
+    if any("Assertion failed" in ln for ln in lines):
+        return "assertion failed"
+    if any("%Error" in ln for ln in lines):
+        return "%Error in output"
+    if rc != 0:
+        return f"exit status {rc}" if rc > 0 else f"killed by signal {-rc}"
+    if not any(ln.startswith("TEST PASSED") for ln in lines):
+        return "no TEST PASSED line"
+    return None
+
+
+def run_one(test, binary, built, build_log, log_path, timeout):
+    start = time.time()
+    seed = next(p.split("=", 1)[1] for p in test.plusargs if p.startswith("+SEED="))
+    cmd = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + test.plusargs
+    with open(log_path, "w") as log:
+        log.write(f"# test {test.name} ({test.where}), parallel {test.parallel}\n")
+        log.write("$ " + shlex.join(cmd) + "\n")
+        if not built:
+            log.write(f"# build failed or binary missing: see {build_log}\n")
+            return "build failed", 0.0
+        try:
+            proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                  stdin=subprocess.DEVNULL, timeout=timeout)
+            rc, out = proc.returncode, proc.stdout.decode(errors="replace")
+        except subprocess.TimeoutExpired as exc:
+            rc, out = "timeout", (exc.stdout or b"").decode(errors="replace")
+        log.write(out)
+        reason = judge(rc, out)
+        if reason == "timeout":
+            reason = f"timeout after {timeout:.0f}s"
+        log.write(f"\n# verdict: {'PASS' if reason is None else 'FAIL: ' + reason}\n")
+    return reason, time.time() - start
+
+
+def main():
+    ap = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    ap.add_argument("--list", default="dv/tests/list", help="test list (default dv/tests/list)")
+    ap.add_argument("--test", action="append", default=[], help="run only this test (repeatable)")
+    ap.add_argument("--filter", default="", help="run only tests whose name contains this")
+    ap.add_argument("--build-dir", default="build/tests", help="build and log folder")
+    ap.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="parallel workers")
+    ap.add_argument("--timeout", type=float, default=float(os.environ.get("TEST_TIMEOUT") or 600),
+                    help="wall-clock limit of one test run, seconds")
+    ap.add_argument("--build-workers", type=int, default=int(os.environ.get("BUILD_WORKERS") or 0),
+                    help="builds at a time (default jobs/4: large Verilator builds take GBs)")
+    ap.add_argument("--build-timeout", type=float, default=1800, help="limit of one build, seconds")
+    ap.add_argument("--plusarg", action="append", default=[], help="extra plusarg for every test")
+    args = ap.parse_args()
+    os.chdir(ROOT)  # list, filelists and --build-dir are relative to the repository root
+
+    tests, errors = parse_list(args.list)
+    for e in errors:
+        print(f"list error: {e}")
+    if args.test:
+        missing = [n for n in args.test if n not in {t.name for t in tests}]
+        for n in missing:
+            print(f"FAIL       {n:32s} not in {args.list}")
+            errors.append(n)
+        tests = [t for t in tests if t.name in args.test]
+        for t in tests:
+            for var in PLANT_VARS:
+                if os.environ.get(var):
+                    t.plusargs = set_plusarg(t.plusargs, var, os.environ[var])
+            if os.environ.get("PARALLEL"):
+                t.parallel = int(os.environ["PARALLEL"])
+    tests = [t for t in tests if args.filter in t.name]
+    for t in tests:
+        for p in args.plusarg:
+            t.plusargs = set_plusarg(t.plusargs, p[1:].split("=", 1)[0], p.split("=", 1)[1]) \
+                if "=" in p else t.plusargs + [p]
+        if not any(p.startswith("+SEED=") for p in t.plusargs):
+            seed = os.environ.get("SEED") or str(zlib.crc32(t.name.encode()) % 1000000 + 1)
+            t.plusargs.append(f"+SEED={seed}")
+
+    bdir = Path(args.build_dir)
+    logs = bdir / "logs"
+    logs.mkdir(parents=True, exist_ok=True)
+    extra = shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
+
+    # Build each unique configuration once
+    keys = sorted({t.key() for t in tests})
+    workers = max(1, min(len(keys), args.build_workers or args.jobs // 4))
+    vjobs = max(1, args.jobs // workers)
+    names = {k: f"{k[0]}_p{k[2]}_" + hashlib.sha1(repr(k).encode()).hexdigest()[:8] for k in keys}
+    if keys:
+        print(f"building {len(keys)} configuration(s), {workers} at a time, -j {vjobs}", flush=True)
+    with ThreadPoolExecutor(workers) as pool:
+        futs = {k: pool.submit(build, k, bdir / "obj" / names[k], logs / f"build_{names[k]}.log",
+                               vjobs, args.build_timeout, extra) for k in keys}
+        built = {k: f.result() for k, f in futs.items()}
+    for k in keys:
+        if not built[k]:
+            print(f"BUILD-FAIL {names[k]:32s} {logs / ('build_' + names[k] + '.log')}")
+
+    # Run the tests
+    results = {}
+    counts = {"PASS": 0, "FAIL": 0, "KNOWN-FAIL": 0, "XPASS": 0}
+    with ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        futs = [(t, pool.submit(run_one, t, bdir / "obj" / names[t.key()] / "sim", built[t.key()],
+                                logs / f"build_{names[t.key()]}.log", logs / f"{t.name}.log",
+                                t.timeout or args.timeout)) for t in tests]
+        for t, fut in futs:
+            reason, secs = fut.result()
+            if reason == "build failed":
+                reason += f" ({logs / ('build_' + names[t.key()] + '.log')})"
+            status = ("XPASS" if reason is None else "KNOWN-FAIL") if t.known else \
+                ("PASS" if reason is None else "FAIL")
+            counts[status] += 1
+            results[t.name] = {"status": status, "reason": reason or "", "seconds": round(secs, 1),
+                               "log": str(logs / f"{t.name}.log"),
+                               "build_failed": not built[t.key()], "timeout": "timeout" in (reason or ""),
+                               "build_log": str(logs / f"build_{names[t.key()]}.log")}
+            print(f"{status:10s} {t.name:32s} {secs:6.1f}s  {logs / (t.name + '.log')}"
+                  + (f"  ({reason})" if reason else ""), flush=True)
+    (bdir / "results.json").write_text(json.dumps(results, indent=1) + "\n")
+
+    failed = counts["FAIL"] + len(errors)
+    if counts["KNOWN-FAIL"] or counts["XPASS"]:
+        print(f"known failing: {counts['KNOWN-FAIL']}, known but passing (XPASS): {counts['XPASS']}")
+    print(f"{counts['PASS'] + counts['XPASS']} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,52 @@
+# OpenROAD-flow-scripts design config for one Mardin-CR unit (outside CI).
+# Used by `make synth` / `make pnr` of the top Makefile, which set
+#   MRD_ROOT    repository root
+#   MRD_UNIT    top module (default mrd_nco)
+#   MRD_PARAMS  top parameters as "NAME VALUE ..." (default "PARALLEL 16")
+# and run the flow in build/syn/<unit>.
+
+MRD_ROOT   ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+MRD_UNIT   ?= mrd_nco
+MRD_PARAMS ?= PARALLEL 16
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(MRD_UNIT)
+mrd_space := $(subst ,, )
+export DESIGN_NICKNAME  = $(MRD_UNIT)_$(subst $(mrd_space),_,$(strip $(MRD_PARAMS)))
+
+# All RTL of rtl/mrd.f (and the .f files it includes), in order; slang keeps the
+# hierarchy under DESIGN_NAME and drops the rest
+mrd_expand_f = f() { local prev=; for w in $$(sed -e 's|//.*||' "$$1"); do \
+  case "$$prev" in -f|-F) f "$$w";; *) case "$$w" in -f|-F) ;; *) echo "$$w";; esac;; esac; prev=$$w; done; }; \
+  cd $(MRD_ROOT) && f rtl/mrd.f
+export VERILOG_FILES      = $(addprefix $(MRD_ROOT)/,$(shell $(mrd_expand_f)))
+export VERILOG_TOP_PARAMS = $(MRD_PARAMS)
+export SDC_FILE           = $(MRD_ROOT)/syn/constraint.sdc
+
+# The generated 1024-entry tables (rtl/gen, 14,336 bits) are read as ROMs, which
+# the flow's memory check counts: allow them.  RAMs over 4,096 bits never reach
+# this check, mrd_ram_1p / mrd_ram_1r1w map them to macros.
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE    :=
+
+# RAM macros that rtl/common/mrd_ram_1p.sv and mrd_ram_1r1w.sv may instantiate
+MRD_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
+             fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 \
+             fakeram_256x128 fakeram_256x64 fakeram_32x46 fakeram_512x8 fakeram_64x20 fakeram_64x22 \
+             fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS  = $(foreach m,$(MRD_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(MRD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Timing corners: worst case for the flow, worst and best case for reports
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60

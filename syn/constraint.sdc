@@ -1,0 +1,16 @@
+# Mardin-CR unit constraints: 415 MHz on i_clk (ASAP7 time unit is ps)
+current_design $::env(DESIGN_NAME)
+
+set clk_name   core_clock
+set clk_period 2409
+create_clock -name $clk_name -period $clk_period [get_ports i_clk]
+set_clock_uncertainty 50 [get_clocks $clk_name]
+
+# Inputs come from, and outputs go to, registers of the neighbouring unit:
+# max delays leave 60% of the period to the unit, min delays check hold.
+set in_ports  [all_inputs -no_clocks]
+set out_ports [all_outputs]
+set_input_delay  -max [expr {0.40 * $clk_period}] -clock $clk_name $in_ports
+set_input_delay  -min [expr {0.05 * $clk_period}] -clock $clk_name $in_ports
+set_output_delay -max [expr {0.40 * $clk_period}] -clock $clk_name $out_ports
+set_output_delay -min [expr {0.05 * $clk_period}] -clock $clk_name $out_ports
