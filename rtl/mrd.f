@@ -16,6 +16,7 @@ rtl/common/mrd_ram_1p.sv
 rtl/common/mrd_ram_1r1w.sv
 
 // Front end (rtl/fe)
+-f rtl/fe/fe.f
 
 // Equalizer (rtl/eq)
 

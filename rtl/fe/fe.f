@@ -1,0 +1,4 @@
+rtl/fe/mrd_fe_dc.sv
+rtl/fe/mrd_fe_skew.sv
+rtl/fe/mrd_fe_iq.sv
+rtl/fe/mrd_fe.sv
