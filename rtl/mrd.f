@@ -19,6 +19,7 @@ rtl/common/mrd_ram_1r1w.sv
 -f rtl/fe/fe.f
 
 // Equalizer (rtl/eq)
+-f rtl/eq/eq.f
 
 // NCO (rtl/nco)
 
