@@ -22,6 +22,7 @@ rtl/common/mrd_ram_1r1w.sv
 -f rtl/eq/eq.f
 
 // NCO (rtl/nco)
+-f rtl/nco/nco.f
 
 // Carrier recovery (rtl/cr)
 
