@@ -10,7 +10,9 @@
       build/mutants/, run its test there with scripts/run_tests.py, and report
       KILLED / SURVIVED / NO-BUILD / TIMEOUT / GONE.  Only a failing test is a
       kill; a survivor fails the run unless its note says 'waived: <reason>'
-      (at most two such rows).
+      (at most two such rows) or 'equivalent: NAME=VALUE ...', in which case
+      Yosys must prove the mutated module equal to the original at those
+      parameters (equiv_make, equiv_induct).
 The table (dv/tests/mutants.tsv) has the columns id file line old new operator test note.
 """
 import argparse
@@ -355,6 +357,36 @@ def mutant_env(copy):
     return env
 
 
+def prove_equivalent(row, bdir):
+    """Prove a surviving mutant equal to the original module with Yosys equiv_induct.
+
+    The note reads 'equivalent: NAME=VALUE ...' with the module parameters to prove at.
+    """
+    module = Path(row["file"]).stem
+    params = row["note"].split(":", 1)[1].split()
+    work = bdir / "equiv" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    lines = (ROOT / row["file"]).read_text().split("\n")
+    idx = int(row["line"]) - 1
+    lines[idx] = lines[idx].replace(row["old"], row["new"], 1)
+    gate = "\n".join(lines).replace(f"module {module}", f"module {module}_mutant", 1)
+    (work / "gate.sv").write_text(gate)
+    script = "\n".join([
+        f"read_slang --ignore-assertions -f {ROOT}/rtl/mrd.f {work}/gate.sv --top {module} "
+        f"--top {module}_mutant " + " ".join(f"-G {p}" for p in params),
+        "proc", "memory", "opt_clean",
+        f"equiv_make {module} {module}_mutant equiv", "hierarchy -top equiv",
+        "equiv_simple -seq 2", "equiv_induct", "equiv_status -assert", ""])
+    (work / "prove.ys").write_text(script)
+    with open(work / "prove.log", "w") as fh:
+        done = subprocess.run(["yosys", "-q", "-s", str(work / "prove.ys")], stdout=fh,
+                              stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+    if done.returncode == 0:
+        return True, f"proved equal to the original by equiv_induct ({work / 'prove.log'})"
+    return False, f"equivalence not proved ({work / 'prove.log'})"
+
+
 def cmd_run(args):
     table = ROOT / args.table
     rows = read_table(table)
@@ -383,6 +415,13 @@ def cmd_run(args):
         shutil.rmtree(base, ignore_errors=True)
 
     def one(row):
+        status, msg = one_run(row)
+        if status == "SURVIVED" and row["note"].startswith("equivalent:"):
+            proved, detail = prove_equivalent(row, bdir)
+            return ("EQUIVALENT", detail) if proved else ("SURVIVED", detail)
+        return status, msg
+
+    def one_run(row):
         test = row["test"]
         if test not in known_tests:
             return "NO-TEST", f"test '{test}' is not in {args.list}"
@@ -423,7 +462,7 @@ def cmd_run(args):
             log = bdir / "logs" / f"{row['id']}.log"
             print(f"{status:15s} {row['id']} {row['file']}:{row['line']} {row['operator']:11s} "
                   f"test={row['test']} {msg}" + (f"  {log}" if log.exists() else ""), flush=True)
-            if status not in ("KILLED", "SURVIVED-WAIVED"):
+            if status not in ("KILLED", "SURVIVED-WAIVED", "EQUIVALENT"):
                 failed_rows.append(row["id"])
     n_waived = sum(1 for r in rows if r["note"].startswith("waived:"))
     if n_waived > MAX_WAIVED:
