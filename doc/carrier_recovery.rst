@@ -41,7 +41,9 @@ valid or not) belongs to block ``n >> 6``. At 128 a word holds blocks 0 and 1
 two or four words. Block 0 of a word is always earlier in time than block 1.
 A block is *valid* when every word that holds it is valid. An invalid block
 gives no SBPS estimate and no spread or vote update, but its clear flag still
-acts.
+acts. The NCO's new-frequency flag of a block is carried by the block's first
+word. Register values outside their legal range are refused at the APB port,
+so they never reach these units.
 
 Per-block state (spread sum, vote, quadrant count) is updated block by block
 in symbol order. At 128 the two blocks of one polarization in a word are
@@ -67,8 +69,11 @@ block, ``W = 8 << SBPS.WINDOW`` (8, 16 or 32), which are block symbols
 ``32 - W/2`` to ``32 + W/2 - 1``. The ring of every window symbol is taken once,
 from its input value.
 
-The state entering stage 1 is the window ``z_i`` (kept in ``SBPS_W`` = 12
-bits, which never overflows) and the angle ``a = 0``. Stage ``m`` (1 to 7)
+The state entering stage 1 is the window ``z_i = 4 w_i``, which carries
+``SBPS_FRAC`` = 2 fraction bits in ``SBPS_W`` = 14 bits and never overflows,
+and the angle ``a = 0``. The fraction bits keep the rounding of seven
+successive rotations well below the resolution of the last stage. Decision
+levels and costs below are in the same quarter-LSB units. Stage ``m`` (1 to 7)
 with ``m <= STAGES`` does the following, and a stage beyond ``STAGES`` passes
 ``z`` and ``a`` unchanged, so the latency never depends on ``STAGES``.
 
@@ -95,25 +100,34 @@ with ``m <= STAGES`` does the following, and a stage beyond ``STAGES`` passes
 
 The engine output is :math:`\hat\varphi = a`, an odd multiple of
 ``2^(13-STAGES)`` in ``[-8192, 8192)``. The largest error for noise-free
-symbols is :math:`\pi/(4 \cdot 2^{M})` with ``M = STAGES``.
+symbols is :math:`\pi/(4 \cdot 2^{M})` with ``M = STAGES``. Symbols at the
+carrier-recovery input are integers, so a noise-free point turned by the
+carrier phase is already rounded before SBPS sees it, and its angle moves by
+up to :math:`0.71/r` rad at radius ``r`` (36 angle units for QPSK, 81 for the
+16QAM inner ring). The bound is therefore tested against the true phase with
+that input allowance for the smallest radius in the window added.
 
 Decisions inside SBPS, for a rotated symbol ``u`` whose input symbol had ring
 ``g``:
 
-* QPSK: ``d.re = 143`` when ``u.re >= 0``, else -143, and the same for
-  ``im``.
-* 16QAM, ``g`` outer: ``d.re = 192`` when ``u.re >= 0``, else -192, and the
-  same for ``im``.
-* 16QAM, ``g`` inner or middle: per axis the level is 192 for ``v >= 128``,
-  64 for ``0 <= v < 128``, -64 for ``-128 <= v < 0`` and -192 for ``v < -128``.
-  When both axes land on ±192 (a corner), the axis with the smaller magnitude
-  moves to ±64 with its sign kept: ``d.im`` when ``|u.re| >= |u.im|``, else
-  ``d.re``.
+* QPSK: ``d.re = 572`` (4 x 143) when ``u.re >= 0``, else -572, and the same
+  for ``im``.
+* 16QAM, ``g`` outer: ``d.re = 768`` (4 x 192) when ``u.re >= 0``, else -768,
+  and the same for ``im``.
+* 16QAM, ``g`` inner or middle: per axis the level is 768 for ``v >= 512``,
+  256 for ``0 <= v < 512``, -256 for ``-512 <= v < 0`` and -768 for
+  ``v < -512``. When both axes land on ±768 (a corner), the axis with the
+  smaller magnitude moves to ±256 with its sign kept: ``d.im`` when
+  ``|u.re| >= |u.im|``, else ``d.re``.
 
-Known limitation. A WINDOW = 8 window whose eight symbols all come from one
+Known limitation. A 16QAM window with no qualifying symbol falls back to the
+whole window in the coarse stages, where the middle ring has a false minimum
+near 36.9 degrees. A WINDOW = 8 window whose eight symbols all come from one
 middle-ring class has two zero-cost angles, so no two-angle search can meet
-the noise-free bound there. Such windows occur in about 3e-5 of random 16QAM
-blocks and are excluded from the bound test.
+the bound there, and a window that mixes both middle-ring classes misses it
+in roughly a third of cases. Windows without a qualifying symbol occur in
+1/256 of random 16QAM blocks at WINDOW = 8 and practically never at 16 or 32.
+They are counted and excluded from the bound test.
 
 Spread
 ------
@@ -155,7 +169,8 @@ samples. A block is processed in this order:
 
 1. Clear. When the block carries the NCO's new-frequency flag, or its
    ``AVG_LOG2`` differs from that of the block before it, the sum, the count
-   and the vote are emptied.
+   and the vote are emptied. The first block after reset has nothing to
+   compare with and starts from the empty state anyway.
 2. Sum. With a spread sample ``c``, the sum adds ``c``. When the count is
    already ``2^A`` the sum also subtracts the sample taken ``2^A`` samples
    earlier, otherwise the count goes up by one.

@@ -11,8 +11,18 @@ reference model. Named constants are those of ``rtl/common/mrd_pkg.sv``.
 Symbols arrive from mrd_unwrap as 11-bit signed ``re`` and ``im``. Symbol
 ``n`` counts from the first cycle after ``i_rst_n`` is released at the pilot
 input, one word per cycle, valid or not. Symbols of invalid words are decided
-but change no pilot state, and a pilot in an invalid word is skipped: it is
-neither checked nor counted, and it does not break a run.
+but change no pilot state. Pilots are counted by position, so a pilot in an
+invalid word still takes its place in the HUNT and CONFIRM windows (where it
+prevents a match), counts toward the HUNT limit and the CONFIRM distance, and
+advances the frame's pilot index. It is not tracked (no run change and no
+pilot error) and it is left out of the start-word comparison, where it can
+never be a mismatch. A commit marker in an invalid word still switches the
+format at its slot.
+
+Each pilot is processed with the state in force before it, and its own
+decision, pilot flag and sof mark use that state. When both outputs have a
+pilot at the same symbol, both are processed before a loss of frame caused by
+either one takes effect.
 
 Slicer
 ------
@@ -72,7 +82,11 @@ no start word is found within 256 pilots the output returns to SEARCH.
 
 CONFIRM expects the same start word exactly 64 pilots later, matched
 differentially in the same way. A match moves the output to FRAMED. A miss
-sends it back to HUNT with the slot kept.
+sends it back to HUNT with the slot kept. The correction ``c`` is kept on a
+HUNT time-out and on a CONFIRM miss. A search entered after pilot symbol
+``n`` (a time-out or a loss of frame) covers the blocks that start after
+``n``. A restart clears every pilot state but keeps the decisions of the last
+64 symbols for the comparison of the first block of the new search.
 
 *Frame lock* holds while both outputs are FRAMED, output X carries the X
 start word and output Y the Y start word, both at the same slot and with the
