@@ -103,9 +103,10 @@ The engine output is :math:`\hat\varphi = a`, an odd multiple of
 symbols is :math:`\pi/(4 \cdot 2^{M})` with ``M = STAGES``. Symbols at the
 carrier-recovery input are integers, so a noise-free point turned by the
 carrier phase is already rounded before SBPS sees it, and its angle moves by
-up to :math:`0.71/r` rad at radius ``r`` (36 angle units for QPSK, 81 for the
-16QAM inner ring). The bound is therefore tested against the true phase with
-that input allowance for the smallest radius in the window added.
+up to :math:`\sqrt{0.5}/r` rad at radius ``r`` (36.4 angle units for QPSK,
+81.5 for the 16QAM inner ring). The bound is therefore tested against the
+true phase with that input allowance for the smallest radius in the window
+added.
 
 Decisions inside SBPS, for a rotated symbol ``u`` whose input symbol had ring
 ``g``:
@@ -162,9 +163,16 @@ and the direction sample is positive when
 ``vmid.im*vh.re - vmid.re*vh.im >= 0`` and negative otherwise, which is the
 sign of :math:`\mathrm{Im}\{m^4 \overline{h^4}\}`.
 
+The vote is long because a single direction sample is unreliable at the
+operating point. In QPSK at 9.8 dB with dfTs = 1e-3 the head-to-middle
+fourth-power angle is about 0.79 rad with a noise of about 1.3 rad, so one
+sample has the wrong sign in about 27% of blocks. A vote of seven would then
+be wrong in about 8% of blocks, and each wrong sign makes the unwrapper step
+by a quadrant. A vote of 127 is wrong in about 3e-9 of blocks.
+
 Each polarization keeps a running sum of the last ``2^A`` spread samples
 (``A = SPREAD.AVG_LOG2``, 0 to 9), a count of samples held (0 to ``2^A``), a
-delay line of past samples and a vote over the last ``VOTE_LEN`` (7) direction
+delay line of past samples and a vote over the last ``VOTE_LEN`` (127) direction
 samples. A block is processed in this order:
 
 1. Clear. When the block carries the NCO's new-frequency flag, or its
@@ -175,7 +183,7 @@ samples. A block is processed in this order:
    already ``2^A`` the sum also subtracts the sample taken ``2^A`` samples
    earlier, otherwise the count goes up by one.
 3. Vote. With a direction sample, the vote drops its oldest entry when it
-   holds seven and takes the new one.
+   holds ``VOTE_LEN`` and takes the new one.
 4. Output. While the count is below ``2^A`` the block's spread is zero.
    Otherwise ``mean = sum >>> A``, the table index is
    ``(clamp(mean, -4096, 4095) + 4096) >> 3``, and the magnitude is
@@ -189,8 +197,9 @@ The result :math:`\hat\theta` is the block's phase change, in ``[-8192,
 8192]``. Because the table is indexed by the cosine, a spread beyond
 :math:`\pi/4` (a fourth power beyond :math:`\pi`) folds back and its magnitude
 saturates without a sign error. A block without a spread sample leaves the sum
-unchanged, and one without a direction sample leaves the vote unchanged, so
-its spread is that of the block before unless a clear acted.
+unchanged, and one without a direction sample leaves the vote unchanged. An
+empty vote counts as positive, so right after a clear the sign is positive
+until direction samples arrive.
 
 Unwrap
 ------

@@ -25,6 +25,8 @@ rtl/common/mrd_ram_1r1w.sv
 -f rtl/nco/nco.f
 
 // Carrier recovery (rtl/cr)
+rtl/cr/mrd_cr_cfg.sv
+-f rtl/cr/sbps.f
 
 // Pilot (rtl/pilot)
 

@@ -84,8 +84,9 @@ package mrd_pkg;
   localparam int unsigned SBPS_STAGES_MIN = 4;
   localparam int unsigned SBPS_COARSE = 2;
   localparam int unsigned SBPS_ROT_FRAC = 12;
-  localparam int unsigned SBPS_W = 12;
-  localparam int unsigned SBPS_COST_W = 18;
+  localparam int unsigned SBPS_FRAC = 2;
+  localparam int unsigned SBPS_W = 14;
+  localparam int unsigned SBPS_COST_W = 20;
 
   // Stage m (index m-1) tests +/- pi/2^(m+2), which is 2^(13-m) angle units
   localparam int unsigned SBPS_ROT_COS[SBPS_STAGES_MAX] = '{
@@ -113,7 +114,7 @@ package mrd_pkg;
   localparam int unsigned SPREAD_SUM_W = COS_W + AVG_LOG2_MAX;
   localparam int unsigned ACOS_ADDR_W = 10;
   localparam int unsigned ACOS_W = 14;
-  localparam int unsigned VOTE_LEN = 7;
+  localparam int unsigned VOTE_LEN = 127;
   localparam int unsigned RING_L_MAX = 4;
 
   // Unwrap

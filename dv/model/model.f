@@ -1,0 +1,1 @@
+dv/model/mrd_cr_model_pkg.sv
