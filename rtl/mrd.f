@@ -27,6 +27,7 @@ rtl/common/mrd_ram_1r1w.sv
 // Carrier recovery (rtl/cr)
 rtl/cr/mrd_cr_cfg.sv
 -f rtl/cr/sbps.f
+-f rtl/cr/spread.f
 
 // Pilot (rtl/pilot)
 
