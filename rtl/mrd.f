@@ -28,6 +28,7 @@ rtl/common/mrd_ram_1r1w.sv
 rtl/cr/mrd_cr_cfg.sv
 -f rtl/cr/sbps.f
 -f rtl/cr/spread.f
+-f rtl/cr/unwrap.f
 
 // Pilot (rtl/pilot)
 

@@ -1,0 +1,625 @@
+// mrd_unwrap testbench against the carrier recovery model
+module tb_mrd_unwrap;
+  import mrd_pkg::*;
+  import mrd_cr_model_pkg::*;
+
+  parameter int unsigned PARALLEL = 128;
+
+  localparam int unsigned BPW = blocks_per_word(PARALLEL);
+  localparam int unsigned WPB = words_per_block(PARALLEL);
+  localparam int LATENCY = int'(lat_cr(PARALLEL));
+  localparam int STEP_DELAY = 2;
+  localparam int BLOCKS = (PARALLEL >= 128) ? 3000 : 2400;
+  localparam int CYCLES = BLOCKS * int'(WPB) / int'(BPW) + LATENCY;
+  localparam int WATCHDOG_CYCLES = CYCLES + 2000;
+  localparam int MAX_REPORTS = 10;
+
+  // Frequency offsets of the drift segments, cycles per symbol
+  localparam real DRIFT = 1.0e-3;
+
+  typedef enum int {
+    SEGMENT_MODEL,
+    SEGMENT_DRIFT_UP,
+    SEGMENT_DRIFT_DOWN,
+    SEGMENT_RANDOM
+  } segment_e;
+
+  // Clock and DUT
+  logic clk;
+  logic rst_n;
+  logic restart;
+  mrd_side_t side_in;
+  mrd_cr_cfg_t [BPW-1:0] cfg_in;
+  mrd_sym_t [PARALLEL-1:0] x_in;
+  mrd_sym_t [PARALLEL-1:0] y_in;
+  logic [BPW-1:0] blk_in;
+  logic [BPW-1:0] est_valid_in;
+  logic signed [BPW-1:0][15:0] phi_x_in;
+  logic signed [BPW-1:0][15:0] phi_y_in;
+  logic signed [BPW-1:0][15:0] theta_x_in;
+  logic signed [BPW-1:0][15:0] theta_y_in;
+  mrd_side_t side_out;
+  mrd_cr_sym_t [PARALLEL-1:0] x_out;
+  mrd_cr_sym_t [PARALLEL-1:0] y_out;
+  logic [1:0] quad_x_out;
+  logic [1:0] quad_y_out;
+  logic signed [BPW-1:0][1:0] step_x_out;
+  logic signed [BPW-1:0][1:0] step_y_out;
+  logic [BPW-1:0] step_valid_out;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  mrd_unwrap #(
+      .PARALLEL(PARALLEL)
+  ) dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_side      (side_in),
+      .i_blk_cfg   (cfg_in),
+      .i_x         (x_in),
+      .i_y         (y_in),
+      .i_restart   (restart),
+      .i_blk       (blk_in),
+      .i_est_valid (est_valid_in),
+      .i_phi_x     (phi_x_in),
+      .i_phi_y     (phi_y_in),
+      .i_theta_x   (theta_x_in),
+      .i_theta_y   (theta_y_in),
+      .o_side      (side_out),
+      .o_x         (x_out),
+      .o_y         (y_out),
+      .o_quad_x    (quad_x_out),
+      .o_quad_y    (quad_y_out),
+      .o_step_x    (step_x_out),
+      .o_step_y    (step_y_out),
+      .o_step_valid(step_valid_out)
+  );
+
+  // Watchdog
+  int watchdog;
+
+  initial watchdog = 0;
+  always @(posedge clk) begin
+    watchdog <= watchdog + 1;
+    if (watchdog > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog expired after %0d cycles", watchdog);
+      $finish;
+    end
+  end
+
+  // Estimates to drive and results to expect, by cycle
+  class estimate_entry;
+    logic [BPW-1:0] mask;
+    mrd_cr_block_result result[BPW];
+
+    function new();
+      mask = '0;
+    endfunction
+  endclass
+
+  class word_entry;
+    mrd_cr_word_result word;
+    int quad[2];
+  endclass
+
+  class step_entry;
+    logic [BPW-1:0] mask;
+    mrd_cr_block_result result[BPW];
+
+    function new();
+      mask = '0;
+    endfunction
+  endclass
+
+  estimate_entry estimates[int];
+  word_entry words_due[int];
+  step_entry steps_due[int];
+
+  int now = 0;
+  int errors = 0;
+  int words_checked = 0;
+  int symbols_checked = 0;
+  int steps_checked = 0;
+  int steps_nonzero = 0;
+  int steps_up = 0;
+  int steps_down = 0;
+  int wraps_checked = 0;
+  int invalid_blocks = 0;
+  int restarts_done = 0;
+  int resets_done = 0;
+  int sections_seen[5];
+  int segments_seen[4];
+  int trace_block = -1;
+
+  function automatic int signed_value(logic [15:0] value, int width);
+    return int'(signed'(value << (16 - width))) >>> (16 - width);
+  endfunction
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: %s", now, msg);
+  endfunction
+
+  // Stimulus
+  mrd_cr_channel channel;
+  mrd_cr_model   model;
+  mrd_cr_model   estimator;
+
+  typedef struct {
+    mrd_sym_t x[BLOCK_LEN];
+    mrd_sym_t y[BLOCK_LEN];
+    mrd_cr_cfg_t cfg;
+    bit freq_new;
+    segment_e kind;
+    int truth[2];
+    int wraps[2];
+  } block_t;
+
+  segment_e segment_kind;
+  int segment_left = 0;
+  int segments_done = 0;
+  real segment_slope;
+  real segment_sigma;
+  real phase[2];
+
+  function automatic bit new_segment();
+    int pick = int'($urandom_range(99));
+    if (segments_done < 4)
+      pick = (segments_done == 0) ? 40 : (segments_done == 1) ? 60 : (segments_done == 2) ? 0 : 90;
+    segments_done++;
+    segment_kind = (pick < 35) ? SEGMENT_MODEL : (pick < 55) ? SEGMENT_DRIFT_UP :
+        (pick < 75) ? SEGMENT_DRIFT_DOWN : SEGMENT_RANDOM;
+    segments_seen[segment_kind]++;
+    segment_left = 20 + int'($urandom_range(60));
+    case (segment_kind)
+      SEGMENT_DRIFT_UP: begin
+        segment_slope = 2.0 * PI * DRIFT;
+        segment_sigma = 0.0;
+      end
+      SEGMENT_DRIFT_DOWN: begin
+        segment_slope = -2.0 * PI * DRIFT;
+        segment_sigma = 0.0;
+      end
+      default: begin
+        segment_slope = (channel.uniform() - 0.5) * 0.01;
+        segment_sigma = 20.0 * channel.uniform();
+      end
+    endcase
+    return 1'b1;
+  endfunction
+
+  function automatic mrd_cr_cfg_t random_cfg();
+    mrd_cr_cfg_t cfg;
+    cfg.format = mrd_format_e'($urandom_range(1));
+    cfg.joint_pol = 1'($urandom_range(1));
+    cfg.stages = 3'($urandom_range(SBPS_STAGES_MAX, SBPS_STAGES_MIN));
+    cfg.window = 2'($urandom_range(2));
+    cfg.avg_log2 = 4'($urandom_range(3));
+    cfg.ring_l = 3'($urandom_range(RING_L_MAX, 1));
+    cfg.sections = 3'($urandom_range(4));
+    cfg.deadzone = 13'($urandom_range(1200));
+    return cfg;
+  endfunction
+
+  function automatic block_t make_block();
+    block_t blk;
+    blk.freq_new = 1'b0;
+    if (segment_left <= 0) blk.freq_new = new_segment();
+    segment_left--;
+    blk.kind = segment_kind;
+    blk.cfg  = random_cfg();
+    sections_seen[blk.cfg.sections]++;
+
+    // True phase at the block middle, unwrapped, and the wraps it holds
+    for (int p = 0; p < 2; p++) begin
+      real middle = (phase[p] + 31.5 * segment_slope) * ANGLE_PER_RAD;
+      int  rounded = int'($floor(middle + 0.5));
+      blk.wraps[p] = int'($floor((real'(rounded) + 8192.0) / 16384.0));
+      blk.truth[p] = rounded - 16384 * blk.wraps[p];
+    end
+
+    for (int j = 0; j < BLOCK_LEN; j++) begin
+      blk.x[j] = channel.receive(channel.point(blk.cfg.format), phase[0], segment_sigma);
+      blk.y[j] = channel.receive(channel.point(blk.cfg.format), phase[1], segment_sigma);
+      for (int p = 0; p < 2; p++) phase[p] += segment_slope;
+    end
+    return blk;
+  endfunction
+
+  // Estimates of one block as the SBPS and spread units would give them
+  function automatic mrd_cr_block_result block_estimate(block_t blk, bit valid);
+    mrd_cr_block_result r;
+    mrd_sym_t bx[$];
+    mrd_sym_t by[$];
+    for (int j = 0; j < BLOCK_LEN; j++) begin
+      bx.push_back(blk.x[j]);
+      by.push_back(blk.y[j]);
+    end
+    r = estimator.estimate(bx, by, valid, blk.freq_new, blk.cfg);
+    case (blk.kind)
+      SEGMENT_DRIFT_UP, SEGMENT_DRIFT_DOWN: begin
+        int spread = int'($floor(64.0 * segment_slope * ANGLE_PER_RAD + 0.5));
+        for (int p = 0; p < 2; p++) begin
+          r.phi[p]   = blk.truth[p];
+          r.theta[p] = spread;
+        end
+      end
+      SEGMENT_RANDOM: begin
+        for (int p = 0; p < 2; p++) begin
+          r.phi[p]   = int'($urandom_range(16383)) - 8192;
+          r.theta[p] = int'($urandom_range(16384)) - 8192;
+        end
+      end
+      default: ;
+    endcase
+    return r;
+  endfunction
+
+  // Checks
+  task automatic check_outputs();
+    if (words_due.exists(now)) begin
+      word_entry e = words_due[now];
+      words_due.delete(now);
+      begin
+        words_checked++;
+        if (side_out !== e.word.side)
+          fail($sformatf("word %0d: o_side %h, expected %h", e.word.word, side_out, e.word.side));
+        if (quad_x_out !== 2'(e.quad[0]) || quad_y_out !== 2'(e.quad[1]))
+          fail($sformatf(
+               "word %0d: o_quad x %0d y %0d, expected x %0d y %0d",
+               e.word.word,
+               quad_x_out,
+               quad_y_out,
+               e.quad[0],
+               e.quad[1]
+               ));
+        for (int k = 0; k < int'(PARALLEL); k++) begin
+          if (x_out[k] !== e.word.x[k] || y_out[k] !== e.word.y[k]) begin
+            fail($sformatf(
+                 "word %0d slot %0d: x (%0d, %0d) y (%0d, %0d), expected x (%0d, %0d) y (%0d, %0d)",
+                 e.word.word,
+                 k,
+                 signed_value(
+                     16'(x_out[k].re), CR_W
+                 ),
+                 signed_value(
+                     16'(x_out[k].im), CR_W
+                 ),
+                 signed_value(
+                     16'(y_out[k].re), CR_W
+                 ),
+                 signed_value(
+                     16'(y_out[k].im), CR_W
+                 ),
+                 signed_value(
+                     16'(e.word.x[k].re), CR_W
+                 ),
+                 signed_value(
+                     16'(e.word.x[k].im), CR_W
+                 ),
+                 signed_value(
+                     16'(e.word.y[k].re), CR_W
+                 ),
+                 signed_value(
+                     16'(e.word.y[k].im), CR_W
+                 )
+                 ));
+            break;
+          end
+          symbols_checked += 2;
+        end
+      end
+    end else if (side_out.valid !== 1'b0) begin
+      fail("o_side.valid set with no word due");
+    end
+
+    // Quadrant steps
+    begin
+      logic [BPW-1:0] mask = '0;
+      step_entry e;
+      if (steps_due.exists(now)) begin
+        e = steps_due[now];
+        mask = e.mask;
+        steps_due.delete(now);
+      end
+      if (step_valid_out !== mask) begin
+        fail($sformatf("o_step_valid %b, expected %b", step_valid_out, mask));
+      end else begin
+        for (int b = 0; b < int'(BPW); b++) begin
+          if (!mask[b]) continue;
+          steps_checked += 2;
+          if (signed_value(
+                  16'(step_x_out[b]), 2
+              ) == -2 || signed_value(
+                  16'(step_y_out[b]), 2
+              ) == -2)
+            fail($sformatf("block %0d: step beyond one quadrant", e.result[b].block));
+          if (step_x_out[b] !== 2'(e.result[b].step[0]) ||
+              step_y_out[b] !== 2'(e.result[b].step[1]))
+            fail($sformatf(
+                 "block %0d: step x %0d y %0d, expected x %0d y %0d",
+                 e.result[b].block,
+                 signed_value(
+                     16'(step_x_out[b]), 2
+                 ),
+                 signed_value(
+                     16'(step_y_out[b]), 2
+                 ),
+                 e.result[b].step[0],
+                 e.result[b].step[1]
+                 ));
+        end
+      end
+    end
+  endtask
+
+  // Stimulus state
+  block_t blocks_now[BPW];
+  int reset_at[2];
+  int restart_at[2];
+  int gap_left = 0;
+  int previous_block[2];
+  int previous_wraps[2];
+  bit block_valid = 1'b0;
+
+  initial begin
+    automatic int seed = 1;
+    automatic int epoch_cycle = 0;
+    automatic int epoch_start = 0;
+    automatic int reset_left = 0;
+    automatic int reset_count = 0;
+    automatic int restart_count = 0;
+
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($value$plusargs("TRACE=%d", trace_block));
+    void'($urandom(seed));
+    $display("tb_mrd_unwrap: PARALLEL=%0d SEED=%0d", PARALLEL, seed);
+    channel = new();
+    model = new(PARALLEL);
+    model.force_estimates = 1'b1;
+    estimator = new(PARALLEL);
+    for (int p = 0; p < 2; p++) begin
+      phase[p] = 2.0 * PI * channel.uniform();
+      previous_block[p] = -10;
+    end
+    restart_at[0] = CYCLES / 5 + int'($urandom_range(CYCLES / 10));
+    reset_at[0] = 2 * CYCLES / 5 + int'($urandom_range(CYCLES / 10));
+    restart_at[1] = 3 * CYCLES / 5 + int'($urandom_range(CYCLES / 10));
+    reset_at[1] = 4 * CYCLES / 5 + int'($urandom_range(CYCLES / 10));
+
+    side_in = '0;
+    cfg_in = '0;
+    x_in = '0;
+    y_in = '0;
+    blk_in = '0;
+    est_valid_in = '0;
+    phi_x_in = '0;
+    phi_y_in = '0;
+    theta_x_in = '0;
+    theta_y_in = '0;
+    restart = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    for (int c = 0; c < CYCLES; c++) begin
+      automatic mrd_sym_t word_x[$];
+      automatic mrd_sym_t word_y[$];
+      automatic mrd_cr_cfg_t word_cfg[$];
+      automatic mrd_cr_block_result results[$];
+      automatic mrd_cr_word_result words[$];
+      automatic int word_in_block = epoch_cycle % int'(WPB);
+      automatic bit last_word = word_in_block == int'(WPB) - 1;
+
+      // Reset in mid-traffic
+      if (reset_count < 2 && c == reset_at[reset_count]) begin
+        reset_left = 1 + int'($urandom_range(3));
+        reset_count++;
+        resets_done++;
+      end
+      if (reset_left > 0) begin
+        rst_n   = 1'b0;
+        restart = 1'($urandom_range(1));
+        reset_left--;
+        side_in = mrd_side_t'($urandom);
+        blk_in  = BPW'($urandom);
+        estimates.delete();
+        words_due.delete();
+        steps_due.delete();
+        model.reset();
+        model.force_estimates = 1'b1;
+        estimator.reset();
+        for (int p = 0; p < 2; p++) previous_block[p] = -10;
+        epoch_cycle = 0;
+        epoch_start = now + 1;
+        @(posedge clk);
+        #1;
+        now++;
+        continue;
+      end
+      rst_n   = 1'b1;
+
+      // Restart, acting on the blocks whose last word is here or later
+      restart = 1'b0;
+      if (restart_count < 2 && c == restart_at[restart_count]) begin
+        restart = 1'b1;
+        restart_count++;
+        restarts_done++;
+        model.restart_unwrap();
+        for (int p = 0; p < 2; p++) previous_block[p] = -10;
+      end
+
+      // New blocks at the first word of a block
+      side_in = '0;
+      side_in.first = word_in_block == 0;
+      if (side_in.first) begin
+        for (int b = 0; b < int'(BPW); b++) begin
+          blocks_now[b] = make_block();
+          cfg_in[b] = blocks_now[b].cfg;
+          side_in.freq_new[b] = blocks_now[b].freq_new;
+        end
+      end else begin
+        for (int b = 0; b < int'(BPW); b++) cfg_in[b] = random_cfg();
+      end
+
+      // Invalid words
+      if (gap_left == 0 && $urandom_range(99) < 2) gap_left = 1 + int'($urandom_range(3));
+      side_in.valid = (gap_left == 0) && ($urandom_range(99) >= 2);
+      if (gap_left > 0) gap_left--;
+
+      for (int k = 0; k < int'(PARALLEL); k++) begin
+        automatic int b = k / BLOCK_LEN;
+        automatic
+        int
+        j = (PARALLEL >= BLOCK_LEN) ? k % BLOCK_LEN : word_in_block * int'(PARALLEL) + k;
+        x_in[k] = blocks_now[b].x[j];
+        y_in[k] = blocks_now[b].y[j];
+        word_x.push_back(x_in[k]);
+        word_y.push_back(y_in[k]);
+      end
+      for (int b = 0; b < int'(BPW); b++) word_cfg.push_back(cfg_in[b]);
+
+      // Estimates of the blocks this word completes
+      if (word_in_block == 0) block_valid = side_in.valid;
+      else block_valid &= side_in.valid;
+      if (last_word)
+        for (int b = 0; b < int'(BPW); b++)
+        model.forced.push_back(block_estimate(blocks_now[b], block_valid));
+
+      // Model and expected results
+      model.push_word(word_x, word_y, side_in, word_cfg, results, words);
+      foreach (results[i]) begin
+        automatic int b = results[i].position;
+        automatic int due = now + int'(LAT_SBPS);
+        automatic estimate_entry entry;
+        if (estimates.exists(due)) begin
+          entry = estimates[due];
+        end else begin
+          entry = new();
+          estimates[due] = entry;
+        end
+        entry.mask[b]   = 1'b1;
+        entry.result[b] = results[i];
+        if (!results[i].est_valid) invalid_blocks++;
+
+        // Steps two cycles after the estimates, for blocks with an estimate
+        if (results[i].est_valid) begin
+          automatic step_entry step;
+          if (steps_due.exists(due + STEP_DELAY)) begin
+            step = steps_due[due+STEP_DELAY];
+          end else begin
+            step = new();
+            steps_due[due+STEP_DELAY] = step;
+          end
+          step.mask[b]   = 1'b1;
+          step.result[b] = results[i];
+          if (results[i].step[0] != 0 || results[i].step[1] != 0) steps_nonzero++;
+          if (results[i].step[0] > 0 || results[i].step[1] > 0) steps_up++;
+          if (results[i].step[0] < 0 || results[i].step[1] < 0) steps_down++;
+        end
+
+        // Noise-free drift: the count moves exactly at the true wraps
+        for (int p = 0; p < 2; p++) begin
+          if (!results[i].est_valid) continue;
+          if ((blocks_now[b].kind == SEGMENT_DRIFT_UP || blocks_now[b].kind == SEGMENT_DRIFT_DOWN) &&
+              !blocks_now[b].freq_new && previous_block[p] == results[i].block - 1) begin
+            wraps_checked++;
+            if (results[i].step[p] != blocks_now[b].wraps[p] - previous_wraps[p])
+              fail($sformatf(
+                   "model: block %0d step %0d at %0d true wraps",
+                   results[i].block,
+                   results[i].step[p],
+                   blocks_now[b].wraps[p] - previous_wraps[p]
+                   ));
+          end
+          previous_block[p] = results[i].block;
+          previous_wraps[p] = blocks_now[b].wraps[p];
+        end
+
+        if (results[i].block == trace_block)
+          $display(
+              "trace block %0d: valid %0d phi x %0d y %0d theta x %0d y %0d step x %0d y %0d quad x %0d y %0d sections %0d",
+              results[i].block,
+              results[i].est_valid,
+              results[i].phi[0],
+              results[i].phi[1],
+              results[i].theta[0],
+              results[i].theta[1],
+              results[i].step[0],
+              results[i].step[1],
+              results[i].quad[0],
+              results[i].quad[1],
+              results[i].cfg.sections
+          );
+      end
+      foreach (words[i]) begin
+        automatic word_entry entry = new();
+        automatic int input_cycle = epoch_start + words[i].word;
+        entry.word = words[i];
+        entry.quad = results[results.size()-1].quad;
+        words_due[input_cycle+LATENCY] = entry;
+      end
+
+      // Estimates due in this cycle, garbage elsewhere
+      blk_in = '0;
+      est_valid_in = BPW'($urandom);
+      for (int b = 0; b < int'(BPW); b++) begin
+        phi_x_in[b]   = 16'($urandom);
+        phi_y_in[b]   = 16'($urandom);
+        theta_x_in[b] = 16'($urandom);
+        theta_y_in[b] = 16'($urandom);
+      end
+      if (estimates.exists(now)) begin
+        automatic estimate_entry e = estimates[now];
+        estimates.delete(now);
+        for (int b = 0; b < int'(BPW); b++) begin
+          if (!e.mask[b]) continue;
+          blk_in[b] = 1'b1;
+          est_valid_in[b] = e.result[b].est_valid;
+          if (e.result[b].est_valid) begin
+            phi_x_in[b]   = 16'(e.result[b].phi[0]);
+            phi_y_in[b]   = 16'(e.result[b].phi[1]);
+            theta_x_in[b] = 16'(e.result[b].theta[0]);
+            theta_y_in[b] = 16'(e.result[b].theta[1]);
+          end
+        end
+      end
+
+      @(negedge clk);
+      check_outputs();
+      @(posedge clk);
+      #1;
+      now++;
+      epoch_cycle++;
+    end
+
+    // Results still in flight are not compared
+    foreach (words_due[due])
+    if (due < now) fail($sformatf("word due in cycle %0d never compared", due));
+    foreach (steps_due[due])
+    if (due < now) fail($sformatf("step due in cycle %0d never compared", due));
+
+    // Coverage
+    for (int s = 0; s < 5; s++)
+    if (sections_seen[s] == 0) fail($sformatf("SECTIONS %0d not exercised", s));
+    for (int s = 0; s < 4; s++)
+    if (segments_seen[s] == 0) fail($sformatf("segment kind %0d not exercised", s));
+    if (steps_up == 0 || steps_down == 0) fail("quadrant steps of both signs not exercised");
+    if (wraps_checked == 0) fail("no drift wrap checked");
+
+    $display("tb_mrd_unwrap: %0d words (%0d symbols)", words_checked, symbols_checked);
+    $display(
+        "tb_mrd_unwrap: %0d steps (%0d blocks with a step, %0d up, %0d down), %0d drift checks",
+        steps_checked, steps_nonzero, steps_up, steps_down, wraps_checked);
+    $display("tb_mrd_unwrap: %0d invalid blocks, %0d restarts, %0d resets", invalid_blocks,
+             restarts_done, resets_done);
+    if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
+    else if (symbols_checked == 0 || steps_checked == 0) $display("TEST FAILED: nothing compared");
+    else if (restarts_done == 0 || resets_done == 0) $display("TEST FAILED: no restart or reset");
+    else $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

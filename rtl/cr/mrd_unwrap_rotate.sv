@@ -1,0 +1,131 @@
+// Compensation of one polarization's delayed word. Each symbol is multiplied
+// by the conjugate rotor of its group, rounded back to symbol scale and then
+// turned by its block's quadrant count with a swap and a negate.
+module mrd_unwrap_rotate
+  import mrd_pkg::*;
+#(
+    parameter int unsigned PARALLEL = 128,
+    localparam int unsigned BPW = blocks_per_word(PARALLEL),
+    localparam int unsigned GROUP_LEN = BLOCK_LEN / SECTIONS_MAX,
+    localparam int unsigned GROUPS = PARALLEL / GROUP_LEN
+) (
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  mrd_sym_t    [PARALLEL-1:0]             i_sym,
+    input  logic signed [  GROUPS-1:0][TRIG_W-1:0] i_cos,
+    input  logic signed [  GROUPS-1:0][TRIG_W-1:0] i_sin,
+    input  logic        [     BPW-1:0][       1:0] i_quad,
+    // Three cycles later
+    output mrd_cr_sym_t [PARALLEL-1:0]             o_sym,
+    // Count of the last block in o_sym
+    output logic        [         1:0]             o_quad
+);
+
+  localparam int unsigned BLOCK_SLOTS = (PARALLEL < BLOCK_LEN) ? PARALLEL : BLOCK_LEN;
+  // Symbols reach -512 and table entries 4096 at most, so a product fits in
+  // one bit less than the full width, and so does the rotated sum
+  localparam int unsigned PROD_W = SYM_W + TRIG_W - 1;
+  localparam logic signed [PROD_W-1:0] ROUND_HALF = PROD_W'(2 ** (TRIG_FRAC - 1));
+
+  typedef struct packed {
+    logic signed [PROD_W-1:0] re_cos;
+    logic signed [PROD_W-1:0] im_sin;
+    logic signed [PROD_W-1:0] im_cos;
+    logic signed [PROD_W-1:0] re_sin;
+  } prod_t;
+
+  // Products
+  prod_t [PARALLEL-1:0] prod_nxt;
+  prod_t [PARALLEL-1:0] prod_r;
+
+  always_comb begin
+    for (int s = 0; s < PARALLEL; s++) begin
+      logic signed [TRIG_W-1:0] cosine;
+      logic signed [TRIG_W-1:0] sine;
+      cosine = i_cos[s/GROUP_LEN];
+      sine = i_sin[s/GROUP_LEN];
+      prod_nxt[s].re_cos = i_sym[s].re * cosine;
+      prod_nxt[s].im_sin = i_sym[s].im * sine;
+      prod_nxt[s].im_cos = i_sym[s].im * cosine;
+      prod_nxt[s].re_sin = i_sym[s].re * sine;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    prod_r <= prod_nxt;
+  end
+
+  // Rounding
+  mrd_cr_sym_t [PARALLEL-1:0] rot_nxt;
+  mrd_cr_sym_t [PARALLEL-1:0] rot_r;
+
+  always_comb begin
+    for (int s = 0; s < PARALLEL; s++) begin
+      logic signed [PROD_W-1:0] sum_re;
+      logic signed [PROD_W-1:0] sum_im;
+      sum_re = prod_r[s].re_cos + prod_r[s].im_sin + ROUND_HALF;
+      sum_im = prod_r[s].im_cos - prod_r[s].re_sin + ROUND_HALF;
+      rot_nxt[s].re = CR_W'(sum_re >>> TRIG_FRAC);
+      rot_nxt[s].im = CR_W'(sum_im >>> TRIG_FRAC);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rot_r <= rot_nxt;
+  end
+
+  // Quadrant
+  logic [BPW-1:0][1:0] quad_e4_r;
+  logic [BPW-1:0][1:0] quad_e5_r;
+  logic [1:0] quad_out_r;
+  mrd_cr_sym_t [PARALLEL-1:0] sym_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quad_e4_r  <= '0;
+      quad_e5_r  <= '0;
+      quad_out_r <= '0;
+    end else begin
+      quad_e4_r  <= i_quad;
+      quad_e5_r  <= quad_e4_r;
+      quad_out_r <= quad_e5_r[BPW-1];
+    end
+  end
+
+  mrd_cr_sym_t [PARALLEL-1:0] sym_nxt;
+
+  always_comb begin
+    for (int s = 0; s < PARALLEL; s++) begin
+      unique case (quad_e5_r[s/BLOCK_SLOTS])
+        2'd0: sym_nxt[s] = rot_r[s];
+        2'd1: sym_nxt[s] = '{re: rot_r[s].im, im: -rot_r[s].re};
+        2'd2: sym_nxt[s] = '{re: -rot_r[s].re, im: -rot_r[s].im};
+        default: sym_nxt[s] = '{re: -rot_r[s].im, im: rot_r[s].re};
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sym_r <= sym_nxt;
+  end
+
+  assign o_sym  = sym_r;
+  assign o_quad = quad_out_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  // A symbol of at most 512 x 512 and a table entry give at most 724 after
+  // rounding. The products hold uninitialised values for a few cycles after
+  // power-up, hence the wait after reset.
+  localparam logic signed [CR_W-1:0] ROT_LIMIT = CR_W'(724);
+
+  for (genvar s = 0; s < PARALLEL; s++) begin : g_sva
+    a_rot_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rst_n [* 3] |-> (rot_r[s].re >= -ROT_LIMIT) && (rot_r[s].re <= ROT_LIMIT) &&
+        (rot_r[s].im >= -ROT_LIMIT) && (rot_r[s].im <= ROT_LIMIT))
+    else $error("mrd_unwrap_rotate: slot %0d rotated beyond %0d", s, ROT_LIMIT);
+  end
+`endif
+
+endmodule
