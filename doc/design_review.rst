@@ -177,3 +177,40 @@ Second review
      - The fallback measures the offset from each polarization's mean slicer
        phase error.
      - No test yet (sequencer not built).
+
+Found by the top-level tests
+----------------------------
+
+These were found when the first end-to-end runs at 16 symbols per clock were
+compared with the transmitted data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The direction vote held only seven samples. In QPSK at 9.8 dB with
+       dfTs = 1e-3 a single head-to-middle sample has the wrong sign in about
+       27% of blocks, so the vote was wrong in about 8% of blocks and each
+       wrong sign made the unwrapper step. The run showed 29 slips in 2^16
+       symbols.
+     - high
+     - A vote of 127 samples, wrong in about 3e-9 of blocks.
+     - Top-level ``dfts`` and ``slip_sweep`` runs (slips counted).
+   * - T2
+     - The mean of cos 4θ shrinks with the angle noise of the symbols as
+       well as with the phase change, so its arccos is biased upward at any
+       SNR with decision errors. At zero residual in 16QAM at 16.5 dB the
+       spread reads about 0.27 rad, far above the deadzone, and the BER is
+       about 2.6 times the AWGN figure. The first review's fix (averaging
+       the cosine instead of the angle) removes only part of the bias.
+     - high
+     - Not fixed yet. The magnitude must come from the angle of the mean of
+       the complex products h⁴·conj(t⁴), which the noise does not bias, for
+       example by shift-and-add vectoring of the two running sums.
+     - Top-level ``ber`` runs in 16QAM (listed as known failures).

@@ -1,0 +1,116 @@
+Test plan
+=========
+
+Every test is self-checking, runs on a fixed seed from random initial state
+with assertions on, and compares against a model written from the
+specification or against the transmitted data. ``make test`` runs the list in
+``dv/tests/list``. Unit testbenches sit under ``dv/<unit>/``, the reference
+model under ``dv/model/`` and the top-level testbench under ``dv/top/``.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Testbench
+     - Tests
+     - What it checks
+   * - ``tb_mrd_fe``
+     - ``fe_*``
+     - Latency and slot mapping bit-exact with the estimators off, every skew
+       code of the FIR bit-exact, convergence of DC, orthogonality and gain
+       within printed bounds, reset and invalid words in traffic.
+   * - ``tb_mrd_eq``
+     - ``eq_*``
+     - The butterfly convolution and saturation bit-exact, tap sets changing
+       between words, latency and sideband, reset in traffic.
+   * - ``tb_mrd_eqad``
+     - ``eqad_*``
+     - Tap window reads and writes, centre-spike reset, atomic hand-over on
+       load, rounding and saturation of the handed-over set.
+   * - ``tb_mrd_nco``
+     - ``nco_*``
+     - Phase ramp and derotation bit-exact, frequency updates at the block
+       rule (between the two blocks of a word at 128), back-to-back updates,
+       updates during invalid words, reset in traffic.
+   * - ``tb_mrd_sbps``
+     - ``cr_sbps_*``
+     - Every block angle bit-exact against the model across STAGES, WINDOW,
+       format and joint mode, the noise-free bound, mid-block gaps, reset.
+   * - ``tb_mrd_spread``
+     - ``cr_spread_*``
+     - Every block spread bit-exact, AVG_LOG2 changes and their clear, RING_L,
+       the new-frequency clear, no ring pair, spread beyond π, restart.
+   * - ``tb_mrd_unwrap``
+     - ``cr_unwrap_*``
+     - Every compensated symbol and quadrant step bit-exact, noise-free wraps
+       at ±1e-3, SECTIONS, held state over invalid blocks, restart.
+   * - ``tb_mrd_cr``
+     - ``cr_chain_*``
+     - The carrier-recovery units connected as at the top, bit-exact, with
+       the noise-free wrap, deadzone, bound and corner-case checks.
+   * - ``tb_mrd_pilot``
+     - ``pilot_*``
+     - Decision words, pilot flags, frame marker, slips, pilot errors, lock
+       states and the ADC-side projection bit-exact against the pilot model.
+   * - ``tb_mrd_ctl``
+     - ``ctl_*``
+     - Every register, byte strobes, every PSLVERR case, resets and the first
+       access after each, W1C and counter collisions, commit rules.
+
+Top-level tests
+---------------
+
+The top-level testbench drives ``mrd_top`` at PARALLEL = 16 through plant
+models (framed PRBS transmitters, phase noise, frequency offset, Jones
+matrix, ISI, IQ skew, AWGN, ADC) and an APB host. An FEC-side checker aligns
+on the frame marker and compares every data slot with the transmitted bits,
+and a scoreboard compares every decision word bit for bit with the
+carrier-recovery and pilot model driven from the symbols at the
+carrier-recovery input. The tests cover both formats clean and noisy, the
+residual-frequency sweep with 0.5 MHz linewidth, constant latency in every
+setting, forced slips at every pilot position, a format change under traffic,
+polarization swap and offset reporting, each reset alone in traffic with an
+access in the first cycle after it, APB errors and byte strobes, and a valid
+gap while locked.
+
+Planned cases for parts not built yet
+-------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Part
+     - Case
+   * - mrd_ted
+     - A transmitter clock 10 ppm off from the start of acquisition: the
+       timing loop runs from the start of CMA with the decision-free
+       detector, the main tap stays within one symbol of the centre, and
+       acquisition completes. A step of 0.25 symbol pulled back in.
+   * - mrd_eqad adaptation
+     - Acquisition with Jones angles from 0 to 90 degrees and with a forced
+       one-symbol X to Y offset: the swap and offset are reported and
+       corrected in the tap rows before lock. Both outputs converging on one
+       polarization: the guard rebuilds Y and raises POL_GUARD.
+   * - sequencer
+     - Joint-polarization cost enabled with X to Y offsets across the range;
+       a Y phase moved 0.4 rad from X in joint mode is detected from the
+       slicer phase error and falls back to per-polarization cost. A loss of
+       lock from pilot errors and from a valid gap restarts acquisition.
+   * - mrd_fest
+     - The FFT estimate against NumPy's FFT of the captured samples, one
+       butterfly per cycle, INTERVAL_US below one estimate refused, a peak
+       under the floor discarded. A drifting offset with a short interval
+       puts several updates and spread clears inside one run.
+   * - frame loss
+     - QPSK at BER 1e-3 over many frames with no loss of frame (six misses
+       needed), and a real loss found within six frames.
+   * - slips at BER 1e-3
+     - No false slip in QPSK at BER 1e-3 over 2^22 symbols (eight agreeing
+       pilots needed).
+   * - format change at 128
+     - The announce word three frames ahead at PARALLEL = 128, where the
+       decode takes about 62 cycles, with both ends switching on one symbol.

@@ -1,0 +1,14 @@
+rtl/lint_waivers.vlt
+dv/cr/cr_lint.vlt
+rtl/common/mrd_pkg.sv
+rtl/common/mrd_reg_pkg.sv
+rtl/gen/mrd_trig_pkg.sv
+rtl/gen/mrd_acos_pkg.sv
+rtl/gen/mrd_skew_pkg.sv
+rtl/common/mrd_ram_1r1w.sv
+rtl/cr/mrd_cr_cfg.sv
+-f rtl/cr/sbps.f
+-f rtl/cr/spread.f
+-f rtl/cr/unwrap.f
+-f dv/model/model.f
+dv/cr/tb_mrd_cr.sv

@@ -1,0 +1,1478 @@
+// Carrier-recovery chain testbench against the carrier recovery model
+module tb_mrd_cr;
+  import mrd_pkg::*;
+  import mrd_cr_model_pkg::*;
+
+  parameter int unsigned PARALLEL = 128;
+
+  localparam int unsigned BPW = blocks_per_word(PARALLEL);
+  localparam int unsigned WPB = words_per_block(PARALLEL);
+  localparam int LATENCY = int'(lat_cr(PARALLEL));
+  localparam int STEP_DELAY = 2;
+  localparam int MAX_REPORTS = 6;
+  localparam int SOURCES = 2;
+  localparam int MODEL = 0;
+  localparam int RTL = 1;
+
+  // Channel figures
+  localparam real SYMBOL_RATE = 53.125e9;
+  localparam real LINEWIDTH = 0.5e6;
+  localparam real SNR_QPSK_DB = 9.8;
+  localparam real SNR_16QAM_DB = 16.5;
+  localparam real DRIFT = 1.0e-3;
+  localparam real DEADZONE_RAD = 0.1;
+  localparam real ZERO_FRACTION = 0.99;
+
+  // Largest displacement of a rounded point, in LSB
+  // Half an LSB on both axes moves a point by at most sqrt(0.5)/r rad
+  localparam real ROUNDING_LSB = 0.7071067811865476;
+
+  // A spread beyond pi/4 is compared as the cosine of four times its
+  // magnitude. Rounded noise-free points still carry fourth powers a few
+  // percent off their nominal size, and near a cosine of -1 that alone moves
+  // the angle by hundreds of units, so the cosine gets this much slack.
+  localparam real FOLD_COS_TOLERANCE = 0.08;
+
+  typedef enum int {
+    TEST_CHAIN_RANDOM,
+    TEST_WRAP_NOISE_FREE,
+    TEST_DEADZONE_ZERO_RESIDUAL,
+    TEST_FREQ_BETWEEN_BLOCKS,
+    TEST_NO_RING_PAIR,
+    TEST_SPREAD_BEYOND_PI,
+    TEST_SBPS_BOUND
+  } test_e;
+
+  typedef enum int {
+    PAIR_FULL,
+    PAIR_NO_HEAD,
+    PAIR_NO_TAIL
+  } pair_e;
+
+  // Clock, reset and DUT
+  logic clk;
+  logic rst_n;
+  logic preset_n;
+  logic restart;
+  mrd_side_t side_in;
+  mrd_cr_cfg_t cfg_in;
+  mrd_sym_t [PARALLEL-1:0] x_in;
+  mrd_sym_t [PARALLEL-1:0] y_in;
+  mrd_cr_cfg_t [BPW-1:0] blk_cfg;
+  logic [BPW-1:0] sbps_blk;
+  logic [BPW-1:0] est_valid;
+  logic signed [BPW-1:0][ANGLE_W-1:0] phi_x;
+  logic signed [BPW-1:0][ANGLE_W-1:0] phi_y;
+  logic [BPW-1:0] spread_blk;
+  logic signed [BPW-1:0][ANGLE_W-1:0] theta_x;
+  logic signed [BPW-1:0][ANGLE_W-1:0] theta_y;
+  mrd_side_t side_out;
+  mrd_cr_sym_t [PARALLEL-1:0] x_out;
+  mrd_cr_sym_t [PARALLEL-1:0] y_out;
+  logic [1:0] quad_x;
+  logic [1:0] quad_y;
+  logic signed [BPW-1:0][1:0] step_x;
+  logic signed [BPW-1:0][1:0] step_y;
+  logic [BPW-1:0] step_valid;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  mrd_cr_cfg #(
+      .PARALLEL(PARALLEL)
+  ) u_cfg (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_preset_n   (preset_n),
+      .i_commit     (side_in.commit),
+      .i_commit_slot(side_in.commit_slot),
+      .i_cfg        (cfg_in),
+      .o_blk_cfg    (blk_cfg)
+  );
+
+  mrd_sbps #(
+      .PARALLEL(PARALLEL)
+  ) u_sbps (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_side     (side_in),
+      .i_blk_cfg  (blk_cfg),
+      .i_x        (x_in),
+      .i_y        (y_in),
+      .o_blk      (sbps_blk),
+      .o_est_valid(est_valid),
+      .o_phi_x    (phi_x),
+      .o_phi_y    (phi_y)
+  );
+
+  mrd_spread #(
+      .PARALLEL(PARALLEL)
+  ) u_spread (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_side   (side_in),
+      .i_blk_cfg(blk_cfg),
+      .i_x      (x_in),
+      .i_y      (y_in),
+      .i_restart(restart),
+      .o_blk    (spread_blk),
+      .o_theta_x(theta_x),
+      .o_theta_y(theta_y)
+  );
+
+  mrd_unwrap #(
+      .PARALLEL(PARALLEL)
+  ) u_unwrap (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_side      (side_in),
+      .i_blk_cfg   (blk_cfg),
+      .i_x         (x_in),
+      .i_y         (y_in),
+      .i_restart   (restart),
+      .i_blk       (sbps_blk),
+      .i_est_valid (est_valid),
+      .i_phi_x     (phi_x),
+      .i_phi_y     (phi_y),
+      .i_theta_x   (theta_x),
+      .i_theta_y   (theta_y),
+      .o_side      (side_out),
+      .o_x         (x_out),
+      .o_y         (y_out),
+      .o_quad_x    (quad_x),
+      .o_quad_y    (quad_y),
+      .o_step_x    (step_x),
+      .o_step_y    (step_y),
+      .o_step_valid(step_valid)
+  );
+
+  // Watchdog
+  int watchdog;
+  int watchdog_limit = 1000000;
+
+  initial watchdog = 0;
+  always @(posedge clk) begin
+    watchdog <= watchdog + 1;
+    if (watchdog > watchdog_limit) begin
+      $display("TEST FAILED: watchdog expired after %0d cycles", watchdog);
+      $finish;
+    end
+  end
+
+  // Blocks, segments and expected results
+  class block_item;
+    int number;
+    int position;
+    mrd_cr_cfg_t cfg;
+    bit freq_new;
+    bit partner_clear;
+    pair_e pair;
+    mrd_sym_t x[$];
+    mrd_sym_t y[$];
+    cpx_t tx[2][BLOCK_LEN];
+    real middle[2];
+    real span_low[2];
+    real span_high[2];
+    real slope;
+    int direction;
+    bit measure;
+    bit excluded[2];
+    real allowance[2];
+  endclass
+
+  class segment_item;
+    mrd_cr_cfg_t cfg;
+    real slope;
+    real phase_noise;
+    real sigma;
+    bit freq_new;
+    int blocks;
+  endclass
+
+  class block_entry;
+    logic [BPW-1:0] mask;
+    mrd_cr_block_result result[BPW];
+    block_item item[BPW];
+
+    function new();
+      mask = '0;
+    endfunction
+  endclass
+
+  class word_entry;
+    mrd_cr_word_result word;
+    int quad[2];
+    block_item item[BPW];
+    int offset;
+  endclass
+
+  block_entry estimates_due[int];
+  block_entry steps_due[int];
+  word_entry words_due[int];
+
+  // Run state
+  test_e test;
+  string test_name;
+  int seed = 1;
+  int now = 0;
+  int errors = 0;
+  int cycles = 0;
+  int blocks_planned = 0;
+  int block_number = 0;
+  mrd_cr_model model;
+  mrd_cr_channel channel;
+
+  // Comparison counts
+  int cfg_checked = 0;
+  int angles_checked = 0;
+  int thetas_checked = 0;
+  int invalid_checked = 0;
+  int steps_checked = 0;
+  int words_checked = 0;
+  int symbols_checked = 0;
+
+  // Coverage of the random test
+  int stages_seen[SBPS_STAGES_MAX+1];
+  int window_seen[3];
+  int avg_seen[3];
+  int ring_seen[RING_L_MAX+1];
+  int sections_seen[5];
+  int format_seen[2];
+  int joint_seen[2];
+  int nonzero_theta_avg[3];
+  int freq_second = 0;
+  int freq_total = 0;
+  int restarts_done = 0;
+  int resets_done = 0;
+  int invalid_blocks = 0;
+  int gaps_mid_block = 0;
+  int steps_up = 0;
+  int steps_down = 0;
+  int commits_done = 0;
+
+  // Directed-check state, per source and polarization
+  int previous_theta[SOURCES][2];
+  int since_clear[SOURCES][2];
+  int step_sum[SOURCES][2];
+  int first_wraps[2];
+  bit first_seen = 1'b0;
+
+  // Directed-check counts
+  int wrap_checks = 0;
+  int wrap_steps = 0;
+  int decisions_checked = 0;
+  int decision_errors = 0;
+  int zero_measured[SOURCES][2];
+  int zero_count[SOURCES][2];
+  longint zero_magnitude[SOURCES][2];
+  int clear_checks = 0;
+  int clear_second_checks = 0;
+  int pair_checks[3];
+  int pair_nonzero = 0;
+  int pair_state_checks = 0;
+  int fold_checks = 0;
+  int fold_beyond = 0;
+  real fold_worst = 0.0;
+  int bound_checks[SOURCES][2];
+  int bound_excluded = 0;
+  int bound_failures[SOURCES][2];
+  real bound_worst[SOURCES][2];
+  real bound_worst_excess[SOURCES][2];
+
+  // Errors are counted per area, the text before the first colon
+  int area_errors[string];
+
+  function automatic void fail(string msg);
+    string area = msg;
+    for (int i = 0; i < msg.len(); i++) begin
+      if (msg[i] == ":") begin
+        area = msg.substr(0, i - 1);
+        break;
+      end
+    end
+    errors++;
+    if (!area_errors.exists(area)) area_errors[area] = 0;
+    area_errors[area]++;
+    if (area_errors[area] <= MAX_REPORTS) $display("ERROR cycle %0d: %s", now, msg);
+  endfunction
+
+  function automatic string cfg_text(mrd_cr_cfg_t cfg);
+    return $sformatf(
+        "format %s joint %0d stages %0d window %0d avg_log2 %0d ring_l %0d sections %0d deadzone %0d",
+        cfg.format.name(),
+        cfg.joint_pol,
+        cfg.stages,
+        cfg.window,
+        cfg.avg_log2,
+        cfg.ring_l,
+        cfg.sections,
+        cfg.deadzone
+    );
+  endfunction
+
+  function automatic int avg_class(logic [3:0] avg_log2);
+    if (avg_log2 == 4'd0) return 0;
+    if (avg_log2 == 4'(AVG_LOG2_MAX)) return 2;
+    return 1;
+  endfunction
+
+  function automatic real wrap_pi(real angle);
+    return angle - 2.0 * PI * $floor((angle + PI) / (2.0 * PI));
+  endfunction
+
+  // Odd multiples of pi/4 at or below the phase
+  function automatic int wraps_of(real phase);
+    return int'($floor((phase + PI / 4.0) / (PI / 2.0)));
+  endfunction
+
+  function automatic real noise_sigma(real snr_db);
+    real es = 10.0 * real'(QAM_S) * real'(QAM_S);
+    return $sqrt(es / (2.0 * (10.0 ** (snr_db / 10.0))));
+  endfunction
+
+  // Settings
+  mrd_cr_cfg_t cfg_committed;
+  mrd_cr_cfg_t cfg_current;
+  mrd_cr_cfg_t cfg_expected  [BPW];
+
+  function automatic mrd_cr_cfg_t random_cfg();
+    mrd_cr_cfg_t cfg;
+    int pick = int'($urandom_range(9));
+    cfg.format = mrd_format_e'($urandom_range(1));
+    cfg.joint_pol = 1'($urandom_range(1));
+    cfg.stages = 3'($urandom_range(SBPS_STAGES_MAX, SBPS_STAGES_MIN));
+    cfg.window = 2'($urandom_range(2));
+    cfg.avg_log2 = (pick < 3) ?
+        4'd0 : (pick < 5) ? 4'(AVG_LOG2_MAX) : 4'($urandom_range(AVG_LOG2_MAX - 1, 1));
+    cfg.ring_l = 3'($urandom_range(RING_L_MAX, 1));
+    cfg.sections = 3'($urandom_range(4));
+    cfg.deadzone = ($urandom_range(1) != 0) ? CR_CFG_DEFAULT.deadzone : 13'($urandom_range(1500));
+    return cfg;
+  endfunction
+
+  // Settings of a running segment with new SBPS, ring and section fields
+  function automatic mrd_cr_cfg_t vary_cfg(mrd_cr_cfg_t base);
+    mrd_cr_cfg_t cfg = random_cfg();
+    cfg.format   = base.format;
+    cfg.avg_log2 = base.avg_log2;
+    if (test != TEST_CHAIN_RANDOM) cfg.deadzone = base.deadzone;
+
+    // An eight-symbol 16QAM window can hold no qualifying symbol and then miss
+    // the SBPS bound, which would fake a wrong step, so wraps use 16 or 32.
+    if (test == TEST_WRAP_NOISE_FREE && cfg.format == FMT_16QAM && cfg.window == 2'd0)
+      cfg.window = 2'd1;
+    return cfg;
+  endfunction
+
+  // Channel
+  real phase;
+  real offset_y;
+  segment_item segment;
+  int segment_left = 0;
+  int segments_done = 0;
+  int restart_at[$];
+  int reset_at[$];
+  int gap_left = 0;
+  real previous_low[2];
+  real previous_high[2];
+  int previous_direction = 0;
+  int clear_spacing = 0;
+
+  function automatic real random_slope(real low, real high);
+    real magnitude = low + (high - low) * channel.uniform();
+    return ($urandom_range(1) != 0) ? magnitude : -magnitude;
+  endfunction
+
+  function automatic segment_item new_segment();
+    segment_item s = new();
+    s.cfg = random_cfg();
+    s.freq_new = 1'b1;
+    s.slope = 0.0;
+    s.phase_noise = 0.0;
+    s.sigma = 0.0;
+    s.blocks = 40;
+    case (test)
+      TEST_CHAIN_RANDOM: begin
+        if (segments_done == 0) begin
+          s.cfg.avg_log2 = 4'(AVG_LOG2_MAX);
+          s.cfg.format   = FMT_QPSK;
+        end
+        if (segments_done == 1) s.cfg.avg_log2 = 4'd0;
+        s.blocks = (3 << s.cfg.avg_log2) / 2 + 20 + int'($urandom_range(120));
+        if ($urandom_range(4) != 0) s.slope = 2.0 * PI * (channel.uniform() - 0.5) * 4.0 * DRIFT;
+        else if (segments_done > 0 && $urandom_range(1) != 0) begin
+          s.slope = segment.slope;
+          s.freq_new = 1'b0;
+        end
+        s.phase_noise = $sqrt(2.0 * PI * 1.0e6 * channel.uniform() / SYMBOL_RATE);
+        if ($urandom_range(4) != 0)
+          s.sigma = noise_sigma(
+              ((s.cfg.format == FMT_QPSK) ? 8.0 : 14.0) + 12.0 * channel.uniform()
+          );
+      end
+      TEST_WRAP_NOISE_FREE: begin
+        s.cfg.format = (segments_done < 2) ? FMT_QPSK : FMT_16QAM;
+        s.cfg.avg_log2 = 4'($urandom_range(4));
+        s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
+        s.slope = 2.0 * PI * DRIFT * ((segments_done % 2 == 0) ? 1.0 : -1.0);
+        s.blocks = blocks_planned / 4;
+      end
+      TEST_DEADZONE_ZERO_RESIDUAL: begin
+        s.cfg = CR_CFG_DEFAULT;
+        s.cfg.format = (segments_done == 0) ? FMT_QPSK : FMT_16QAM;
+        s.cfg.avg_log2 = 4'(AVG_LOG2_MAX);
+        s.cfg.deadzone = 13'($rtoi(DEADZONE_RAD * ANGLE_PER_RAD + 0.5));
+        s.phase_noise = $sqrt(2.0 * PI * LINEWIDTH / SYMBOL_RATE);
+        s.sigma = noise_sigma((s.cfg.format == FMT_QPSK) ? SNR_QPSK_DB : SNR_16QAM_DB);
+        s.blocks = blocks_planned / 2;
+      end
+      TEST_FREQ_BETWEEN_BLOCKS: begin
+        s.cfg.format = FMT_QPSK;
+        s.cfg.avg_log2 = segment == null ? 4'($urandom_range(3, 1)) : segment.cfg.avg_log2;
+        s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
+        s.slope = 2.0 * PI * random_slope(DRIFT, 1.8 * DRIFT);
+        s.blocks = 1000000;
+      end
+      TEST_NO_RING_PAIR: begin
+        s.cfg.format = FMT_16QAM;
+        s.cfg.avg_log2 = 4'($urandom_range(3, 1));
+        s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
+        s.slope = 2.0 * PI * random_slope(DRIFT, 1.5 * DRIFT);
+        s.blocks = 1000000;
+      end
+      TEST_SPREAD_BEYOND_PI: begin
+        s.cfg.format = mrd_format_e'(segments_done % 2);
+        s.cfg.avg_log2 = 4'($urandom_range(3));
+        s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
+        s.slope = random_slope(0.0125, 0.0225);
+        s.blocks = 30 + int'($urandom_range(30));
+      end
+      default: begin
+        s.blocks = 1000000;
+      end
+    endcase
+    if (test != TEST_CHAIN_RANDOM && test != TEST_SBPS_BOUND && test != TEST_DEADZONE_ZERO_RESIDUAL)
+      s.cfg = vary_cfg(s.cfg);
+    segments_done++;
+    return s;
+  endfunction
+
+  // Middle-ring point of one class, (192, 64) or (64, 192) and quarter turns
+  function automatic cpx_t middle_point(int class_index);
+    cpx_t s;
+    int   turn = int'($urandom_range(3));
+    s.re = (class_index == 0) ? longint'(QAM_OUTER) : longint'(QAM_S);
+    s.im = (class_index == 0) ? longint'(QAM_S) : longint'(QAM_OUTER);
+    for (int i = 0; i < turn; i++) s = '{re: -s.im, im: s.re};
+    return s;
+  endfunction
+
+  function automatic real radius(cpx_t s);
+    return $sqrt(real'(s.re) * real'(s.re) + real'(s.im) * real'(s.im));
+  endfunction
+
+  function automatic bit point_qualifies(cpx_t s);
+    longint r2 = s.re * s.re + s.im * s.im;
+    return r2 < longint'(R2_MID_LO) || r2 >= longint'(R2_MID_HI);
+  endfunction
+
+  // One block of both polarizations with the channel of the running segment
+  function automatic block_item make_block(int position, mrd_cr_cfg_t cfg);
+    block_item blk = new();
+    int window = int'(window_len(cfg.window));
+    int lo = BLOCK_LEN / 2 - window / 2;
+    bit all_middle[2] = '{1'b0, 1'b0};
+    real low[2];
+    real high[2];
+
+    blk.number = block_number++;
+    blk.position = position;
+    blk.cfg = cfg;
+    blk.slope = segment.slope;
+    blk.direction = (segment.slope > 0.0) ? 1 : (segment.slope < 0.0) ? -1 : 0;
+    blk.pair = PAIR_FULL;
+    blk.measure = 1'b0;
+    blk.partner_clear = 1'b0;
+
+    // Independent constant phases for the bound test
+    if (test == TEST_SBPS_BOUND) begin
+      phase = 2.0 * PI * channel.uniform();
+      offset_y = cfg.joint_pol ? 0.0 : 2.0 * PI * channel.uniform();
+      if (cfg.format == FMT_16QAM && $urandom_range(19) == 0) begin
+        all_middle[0] = 1'b1;
+        all_middle[1] = cfg.joint_pol || $urandom_range(1) != 0;
+      end
+    end
+
+    if (test == TEST_NO_RING_PAIR) begin
+      int pick = int'($urandom_range(99));
+      blk.pair = (pick < 30) ? PAIR_NO_HEAD : (pick < 50) ? PAIR_NO_TAIL : PAIR_FULL;
+    end
+
+    for (int p = 0; p < 2; p++) begin
+      int class_index = int'($urandom_range(1));
+      for (int j = 0; j < BLOCK_LEN; j++) begin
+        bit in_window = j >= lo && j < lo + window;
+        blk.tx[p][j] = channel.point(cfg.format);
+        if (all_middle[p] && in_window)
+          blk.tx[p][j] = middle_point(window == 8 ? class_index : int'($urandom_range(1)));
+        if (blk.pair == PAIR_NO_HEAD && j < RING_L_MAX)
+          blk.tx[p][j] = middle_point(int'($urandom_range(1)));
+        if (blk.pair == PAIR_NO_TAIL && j >= BLOCK_LEN - RING_L_MAX)
+          blk.tx[p][j] = middle_point(int'($urandom_range(1)));
+      end
+    end
+
+    for (int j = 0; j < BLOCK_LEN; j++) begin
+      for (int p = 0; p < 2; p++) begin
+        real angle = phase + ((p == 0) ? 0.0 : offset_y);
+        mrd_sym_t r = channel.receive(blk.tx[p][j], angle, segment.sigma);
+        if (p == 0) blk.x.push_back(r);
+        else blk.y.push_back(r);
+        if (j == 0 || angle < low[p]) low[p] = angle;
+        if (j == 0 || angle > high[p]) high[p] = angle;
+        if (j == BLOCK_LEN / 2 - 1) blk.middle[p] = angle;
+        if (j == BLOCK_LEN / 2) blk.middle[p] = (blk.middle[p] + angle) / 2.0;
+      end
+      phase += segment.slope;
+      if (segment.phase_noise > 0.0) phase += segment.phase_noise * channel.gaussian();
+    end
+
+    // Wrap span over this block and the one before
+    for (int p = 0; p < 2; p++) begin
+      blk.span_low[p] = (block_number > 1 && previous_low[p] < low[p]) ? previous_low[p] : low[p];
+      blk.span_high[p]  = (block_number > 1 && previous_high[p] > high[p]) ? previous_high[p] : high[p];
+      previous_low[p] = low[p];
+      previous_high[p] = high[p];
+    end
+    if (previous_direction != blk.direction) blk.direction = 0;
+    previous_direction = (segment.slope > 0.0) ? 1 : (segment.slope < 0.0) ? -1 : 0;
+
+    // Bound allowance and the known limitation
+    for (int p = 0; p < 2; p++) begin
+      real smallest = 1.0e9;
+      for (int q = 0; q < 2; q++) begin
+        if (q != p && !cfg.joint_pol) continue;
+        for (int j = lo; j < lo + window; j++)
+        if (radius(blk.tx[q][j]) < smallest) smallest = radius(blk.tx[q][j]);
+      end
+      blk.allowance[p] = ROUNDING_LSB / smallest * ANGLE_PER_RAD;
+      blk.excluded[p]  = 1'b0;
+      if (cfg.format == FMT_16QAM) begin
+        for (int q = 0; q < 2; q++) begin
+          int count = 0;
+          if (q != p && !cfg.joint_pol) continue;
+          for (int j = lo; j < lo + window; j++) if (point_qualifies(blk.tx[q][j])) count++;
+          if (count == 0) blk.excluded[p] = 1'b1;
+        end
+      end
+    end
+    return blk;
+  endfunction
+
+  // Directed checks on a spread value, from the model or the RTL
+  function automatic void check_theta(int source, block_item item, int p, int theta, int votes);
+    string who = (source == MODEL) ? "model" : "rtl";
+    int a = int'(item.cfg.avg_log2);
+    case (test)
+      TEST_DEADZONE_ZERO_RESIDUAL: begin
+        if (item.measure) begin
+          zero_measured[source][item.cfg.format]++;
+          if (theta == 0) zero_count[source][item.cfg.format]++;
+          zero_magnitude[source][item.cfg.format] += longint'(theta) * ((theta < 0) ? -1 : 1);
+        end
+      end
+      TEST_FREQ_BETWEEN_BLOCKS: begin
+        bit expect_zero;
+        if (item.freq_new || item.number == 0) since_clear[source][p] = 1;
+        else since_clear[source][p]++;
+        expect_zero = since_clear[source][p] < (1 << a);
+        if (source == RTL) begin
+          clear_checks++;
+          if (item.partner_clear && !expect_zero) clear_second_checks++;
+        end
+        if ((theta == 0) != expect_zero)
+          fail($sformatf(
+               "%s: block %0d position %0d pol %0d: spread %0d, %0d blocks since the clear at avg_log2 %0d%s",
+               who,
+               item.number,
+               item.position,
+               p,
+               theta,
+               since_clear[source][p],
+               a,
+               item.partner_clear ? " (block 1 of this word clears)" : ""
+               ));
+      end
+      TEST_NO_RING_PAIR: begin
+        if (item.pair != PAIR_FULL) begin
+          if (source == RTL) begin
+            pair_checks[item.pair]++;
+            if (theta != 0) pair_nonzero++;
+          end
+          if (theta != previous_theta[source][p])
+            fail($sformatf(
+                 "%s: block %0d pol %0d without %s: spread %0d, block before %0d (%s)",
+                 who,
+                 item.number,
+                 p,
+                 (item.pair == PAIR_NO_HEAD) ? "head" : "tail",
+                 theta,
+                 previous_theta[source][p],
+                 cfg_text(
+                     item.cfg
+                 )
+                 ));
+        end else if (source == RTL) begin
+          pair_checks[PAIR_FULL]++;
+        end
+      end
+      TEST_SPREAD_BEYOND_PI: begin
+        if (theta != 0) begin
+          // In 16QAM the head and tail move inward by up to RING_L - 1 symbols
+          // each, and the averaged cosine lies between those of the extremes.
+          int shortest = (item.cfg.format == FMT_QPSK) ? BLOCK_LEN - 1 :
+              BLOCK_LEN - 1 - 2 * (int'(RING_L_MAX) - 1);
+          real cos_low = 1.0;
+          real cos_high = -1.0;
+          real measured = $cos(4.0 * real'(theta) / ANGLE_PER_RAD);
+          real outside = 0.0;
+          int magnitude = (theta < 0) ? -theta : theta;
+          real rate = (item.slope < 0.0) ? -item.slope : item.slope;
+          for (int d = shortest; d < BLOCK_LEN; d++) begin
+            real c = $cos(4.0 * real'(d) * rate);
+            if (c < cos_low) cos_low = c;
+            if (c > cos_high) cos_high = c;
+          end
+          if (measured < cos_low - FOLD_COS_TOLERANCE)
+            outside = cos_low - FOLD_COS_TOLERANCE - measured;
+          if (measured > cos_high + FOLD_COS_TOLERANCE)
+            outside = measured - cos_high - FOLD_COS_TOLERANCE;
+          if (source == RTL) begin
+            fold_checks++;
+            if (4.0 * real'(shortest) * rate > PI) fold_beyond++;
+            if (outside > fold_worst) fold_worst = outside;
+          end
+          if (magnitude > int'(ANGLE_EIGHTH))
+            fail($sformatf(
+                 "%s: block %0d pol %0d: spread %0d beyond pi/4", who, item.number, p, theta));
+
+          // An empty vote reads as positive, which is no folding error
+          if (votes > 0 && (theta > 0) != (item.slope > 0.0))
+            fail($sformatf(
+                 "%s: block %0d pol %0d: spread %0d has the wrong sign for %f rad per symbol",
+                 who,
+                 item.number,
+                 p,
+                 theta,
+                 item.slope
+                 ));
+          if (outside > 0.0)
+            fail($sformatf(
+                 "%s: block %0d pol %0d: spread %0d, cosine of 4x %f outside %f to %f for %f rad per symbol",
+                 who,
+                 item.number,
+                 p,
+                 theta,
+                 measured,
+                 cos_low,
+                 cos_high,
+                 item.slope
+                 ));
+        end
+      end
+      TEST_CHAIN_RANDOM: begin
+        if (source == RTL && theta != 0) nonzero_theta_avg[avg_class(item.cfg.avg_log2)]++;
+      end
+      default: ;
+    endcase
+    previous_theta[source][p] = theta;
+  endfunction
+
+  // Directed checks on a quadrant step
+  function automatic void check_step(int source, block_item item, int p, int step);
+    string who = (source == MODEL) ? "model" : "rtl";
+    if (step < -1 || step > 1)
+      fail($sformatf(
+           "%s: block %0d pol %0d: step %0d beyond one quadrant", who, item.number, p, step));
+    if (source == RTL) begin
+      if (step > 0) steps_up++;
+      if (step < 0) steps_down++;
+    end
+    if (test != TEST_WRAP_NOISE_FREE) return;
+    step_sum[source][p] += step;
+    if (source == RTL) begin
+      wrap_checks++;
+      if (step != 0) wrap_steps++;
+    end
+    if (step != 0 && wraps_of(item.span_high[p]) == wraps_of(item.span_low[p]))
+      fail($sformatf(
+           "%s: block %0d pol %0d: step %0d with no true wrap between %f and %f rad",
+           who,
+           item.number,
+           p,
+           step,
+           item.span_low[p],
+           item.span_high[p]
+           ));
+    if (step != 0 && item.direction != 0 && step != item.direction)
+      fail($sformatf(
+           "%s: block %0d pol %0d: step %0d against the phase drift", who, item.number, p, step));
+    begin
+      int truth = wraps_of(item.middle[p]) - first_wraps[p];
+      int difference = step_sum[source][p] - truth;
+      if (difference < -1 || difference > 1)
+        fail($sformatf(
+             "%s: block %0d pol %0d: %0d steps so far against %0d true wraps",
+             who,
+             item.number,
+             p,
+             step_sum[source][p],
+             truth
+             ));
+    end
+  endfunction
+
+  // Directed check on an SBPS angle
+  function automatic void check_phi(int source, block_item item, int p, int phi);
+    real truth, error, excess;
+    real bound;
+    int  f = int'(item.cfg.format);
+    if (test != TEST_SBPS_BOUND) return;
+    if (item.excluded[p]) begin
+      if (source == RTL) bound_excluded++;
+      return;
+    end
+    truth = item.middle[p] * ANGLE_PER_RAD;
+    error = real'(phi) - truth;
+    error = error - 16384.0 * $floor((error + 8192.0) / 16384.0);
+    if (error < 0.0) error = -error;
+    bound  = real'(1 << (13 - int'(item.cfg.stages))) + item.allowance[p];
+    excess = error - real'(1 << (13 - int'(item.cfg.stages)));
+    bound_checks[source][f]++;
+    if (error > bound_worst[source][f]) bound_worst[source][f] = error;
+    if (excess > bound_worst_excess[source][f]) bound_worst_excess[source][f] = excess;
+    if (error > bound) begin
+      bound_failures[source][f]++;
+      fail($sformatf(
+           "%s: block %0d pol %0d (%s): angle %0d, true %f, error %f over %f (allowance %f)",
+           who_of(
+               source
+           ),
+           item.number,
+           p,
+           cfg_text(
+               item.cfg
+           ),
+           phi,
+           truth,
+           error,
+           bound,
+           item.allowance[p]
+           ));
+    end
+  endfunction
+
+  function automatic string who_of(int source);
+    return (source == MODEL) ? "model" : "rtl";
+  endfunction
+
+  // Compensated symbols decide to the transmitted points
+  function automatic longint decide(longint v, mrd_format_e format);
+    if (format == FMT_QPSK) return (v >= 0) ? longint'(QPSK_LEVEL) : -longint'(QPSK_LEVEL);
+    if (v >= longint'(QAM_THRESH)) return longint'(QAM_OUTER);
+    if (v >= 0) return longint'(QAM_S);
+    if (v >= -longint'(QAM_THRESH)) return -longint'(QAM_S);
+    return -longint'(QAM_OUTER);
+  endfunction
+
+  function automatic void check_decisions(int source, word_entry e, mrd_cr_sym_t x[$],
+                                          mrd_cr_sym_t y[$]);
+    if (test != TEST_WRAP_NOISE_FREE) return;
+    for (int k = 0; k < int'(PARALLEL); k++) begin
+      block_item item = e.item[k/BLOCK_LEN];
+      int j = (PARALLEL >= BLOCK_LEN) ? k % BLOCK_LEN : e.offset + k;
+      for (int p = 0; p < 2; p++) begin
+        mrd_cr_sym_t s = (p == 0) ? x[k] : y[k];
+        longint re = decide(longint'(s.re), item.cfg.format);
+        longint im = decide(longint'(s.im), item.cfg.format);
+        if (source == RTL) decisions_checked++;
+        if (re != item.tx[p][j].re || im != item.tx[p][j].im) begin
+          if (source == RTL) decision_errors++;
+          fail($sformatf(
+               "%s: block %0d symbol %0d pol %0d: (%0d, %0d) decides to (%0d, %0d), sent (%0d, %0d)",
+               who_of(
+                   source
+               ),
+               item.number,
+               j,
+               p,
+               int'(s.re),
+               int'(s.im),
+               re,
+               im,
+               item.tx[p][j].re,
+               item.tx[p][j].im
+               ));
+        end
+      end
+    end
+  endfunction
+
+  // Model spread state around a word, for the ring-pair test
+  longint sum_before[2];
+  int unsigned count_before[2];
+  int votes_before[2][$];
+
+  function automatic void snapshot_spread();
+    for (int p = 0; p < 2; p++) begin
+      sum_before[p]   = model.spread[p].sum;
+      count_before[p] = model.spread[p].count;
+      votes_before[p] = model.spread[p].votes;
+    end
+  endfunction
+
+  function automatic bit same_votes(int a[$], int b[$]);
+    if (a.size() != b.size()) return 1'b0;
+    foreach (a[i]) if (a[i] != b[i]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void check_spread_state(block_item items[BPW]);
+    bit no_sample = 1'b1;
+    bit no_vote = 1'b1;
+    for (int b = 0; b < int'(BPW); b++) begin
+      if (items[b].pair == PAIR_FULL) no_sample = 1'b0;
+      if (items[b].pair != PAIR_NO_HEAD) no_vote = 1'b0;
+    end
+    if (!no_sample) return;
+    pair_state_checks++;
+    for (int p = 0; p < 2; p++) begin
+      if (model.spread[p].sum != sum_before[p] || model.spread[p].count != count_before[p])
+        fail($sformatf(
+             "model: block %0d pol %0d without a ring pair changed the sum %0d -> %0d or count %0d -> %0d",
+             items[0].number,
+             p,
+             sum_before[p],
+             model.spread[p].sum,
+             count_before[p],
+             model.spread[p].count
+             ));
+      if (no_vote && !same_votes(model.spread[p].votes, votes_before[p]))
+        fail($sformatf(
+             "model: block %0d pol %0d without a head changed the vote", items[0].number, p));
+    end
+  endfunction
+
+  // Output checks
+  task automatic check_outputs();
+    block_entry e;
+    logic [BPW-1:0] mask;
+
+    // Per-block settings
+    for (int b = 0; b < int'(BPW); b++) begin
+      cfg_checked++;
+      if (blk_cfg[b] !== cfg_expected[b])
+        fail($sformatf(
+             "cfg: o_blk_cfg[%0d] %s, expected %s",
+             b,
+             cfg_text(
+                 blk_cfg[b]
+             ),
+             cfg_text(
+                 cfg_expected[b]
+             )
+             ));
+    end
+
+    // SBPS angles and spreads
+    mask = '0;
+    e = null;
+    if (estimates_due.exists(now)) begin
+      e = estimates_due[now];
+      mask = e.mask;
+      estimates_due.delete(now);
+    end
+    if (sbps_blk !== mask || spread_blk !== mask) begin
+      fail($sformatf(
+           "estimates: sbps o_blk %b, spread o_blk %b, expected %b", sbps_blk, spread_blk, mask));
+    end else begin
+      for (int b = 0; b < int'(BPW); b++) begin
+        mrd_cr_block_result r;
+        int got_phi[2];
+        int got_theta[2];
+        if (!mask[b]) continue;
+        r = e.result[b];
+        got_phi[0] = int'($signed(phi_x[b]));
+        got_phi[1] = int'($signed(phi_y[b]));
+        got_theta[0] = int'($signed(theta_x[b]));
+        got_theta[1] = int'($signed(theta_y[b]));
+        if (est_valid[b] !== r.est_valid) begin
+          fail($sformatf(
+               "sbps: block %0d o_est_valid %b, expected %b",
+               e.item[b].number,
+               est_valid[b],
+               r.est_valid
+               ));
+        end else if (r.est_valid) begin
+          for (int p = 0; p < 2; p++) begin
+            angles_checked++;
+            if (got_phi[p] != r.phi[p])
+              fail($sformatf(
+                   "sbps: block %0d position %0d pol %0d (%s): phi %0d, expected %0d",
+                   e.item[b].number,
+                   b,
+                   p,
+                   cfg_text(
+                       r.cfg
+                   ),
+                   got_phi[p],
+                   r.phi[p]
+                   ));
+            check_phi(RTL, e.item[b], p, got_phi[p]);
+          end
+        end else begin
+          invalid_checked++;
+        end
+        for (int p = 0; p < 2; p++) begin
+          thetas_checked++;
+          if (got_theta[p] != r.theta[p])
+            fail($sformatf(
+                 "spread: block %0d position %0d pol %0d (%s, valid %0d, freq_new %0d): theta %0d, expected %0d",
+                 e.item[b].number,
+                 b,
+                 p,
+                 cfg_text(
+                     r.cfg
+                 ),
+                 r.est_valid,
+                 e.item[b].freq_new,
+                 got_theta[p],
+                 r.theta[p]
+                 ));
+          check_theta(RTL, e.item[b], p, got_theta[p], r.votes[p]);
+        end
+      end
+    end
+
+    // Quadrant steps
+    mask = '0;
+    e = null;
+    if (steps_due.exists(now)) begin
+      e = steps_due[now];
+      mask = e.mask;
+      steps_due.delete(now);
+    end
+    if (step_valid !== mask) begin
+      fail($sformatf("unwrap: o_step_valid %b, expected %b", step_valid, mask));
+    end else begin
+      for (int b = 0; b < int'(BPW); b++) begin
+        int got[2];
+        if (!mask[b]) continue;
+        got[0] = int'($signed(step_x[b]));
+        got[1] = int'($signed(step_y[b]));
+        for (int p = 0; p < 2; p++) begin
+          steps_checked++;
+          if (got[p] != e.result[b].step[p])
+            fail($sformatf(
+                 "unwrap: block %0d pol %0d: step %0d, expected %0d",
+                 e.item[b].number,
+                 p,
+                 got[p],
+                 e.result[b].step[p]
+                 ));
+          check_step(RTL, e.item[b], p, got[p]);
+        end
+      end
+    end
+
+    // Compensated words
+    if (words_due.exists(now)) begin
+      word_entry w = words_due[now];
+      mrd_cr_sym_t got_x[$];
+      mrd_cr_sym_t got_y[$];
+      int mismatches = 0;
+      words_due.delete(now);
+      words_checked++;
+      if (side_out !== w.word.side)
+        fail($sformatf(
+             "unwrap: word %0d: o_side %h, expected %h", w.word.word, side_out, w.word.side));
+      if (quad_x !== 2'(w.quad[0]) || quad_y !== 2'(w.quad[1]))
+        fail($sformatf(
+             "unwrap: word %0d: o_quad x %0d y %0d, expected x %0d y %0d",
+             w.word.word,
+             quad_x,
+             quad_y,
+             w.quad[0],
+             w.quad[1]
+             ));
+      for (int k = 0; k < int'(PARALLEL); k++) begin
+        got_x.push_back(x_out[k]);
+        got_y.push_back(y_out[k]);
+        symbols_checked += 2;
+        if (x_out[k] !== w.word.x[k] || y_out[k] !== w.word.y[k]) begin
+          mismatches++;
+          if (mismatches == 1)
+            fail($sformatf(
+                 "unwrap: word %0d slot %0d (block %0d): x (%0d, %0d) y (%0d, %0d), expected x (%0d, %0d) y (%0d, %0d)",
+                 w.word.word,
+                 k,
+                 w.item[k/BLOCK_LEN].number,
+                 int'(x_out[k].re),
+                 int'(x_out[k].im),
+                 int'(y_out[k].re),
+                 int'(y_out[k].im),
+                 int'(w.word.x[k].re),
+                 int'(w.word.x[k].im),
+                 int'(w.word.y[k].re),
+                 int'(w.word.y[k].im)
+                 ));
+        end
+      end
+      check_decisions(RTL, w, got_x, got_y);
+    end else if (side_out.valid !== 1'b0) begin
+      fail("unwrap: o_side.valid set with no word due");
+    end
+  endtask
+
+  // Stimulus state
+  block_item blocks_now[BPW];
+  bit block_valid = 1'b0;
+
+  function automatic void plan_events();
+    case (test)
+      TEST_CHAIN_RANDOM: begin
+        for (int i = 0; i < 6; i++)
+        restart_at.push_back(cycles * (2 * i + 3) / 16 + int'($urandom_range(cycles / 20)));
+        for (int i = 0; i < 3; i++)
+        reset_at.push_back(cycles * (4 * i + 4) / 16 + int'($urandom_range(cycles / 20)));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // A commit inside a running segment
+  function automatic bit random_commit(bit first, output logic [6:0] slot, output mrd_cr_cfg_t cfg);
+    int chance = 0;
+    slot = '0;
+    cfg  = cfg_committed;
+    case (test)
+      TEST_CHAIN_RANDOM: chance = 6;
+      TEST_SBPS_BOUND: chance = 60;
+      TEST_WRAP_NOISE_FREE, TEST_NO_RING_PAIR, TEST_SPREAD_BEYOND_PI, TEST_FREQ_BETWEEN_BLOCKS:
+      chance = 3;
+      default: chance = 0;
+    endcase
+    if (int'($urandom_range(99)) >= chance) return 1'b0;
+    slot = 7'($urandom_range(PARALLEL - 1));
+    if (first && $urandom_range(1) != 0) slot = '0;
+    cfg = (test == TEST_SBPS_BOUND) ? random_cfg() : vary_cfg(segment.cfg);
+    return 1'b1;
+  endfunction
+
+  initial begin
+    automatic int epoch = 0;
+    automatic int epoch_start = 0;
+    automatic int reset_left = 0;
+    automatic int blocks_override = 0;
+
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "chain_random";
+    void'($value$plusargs("BLOCKS=%d", blocks_override));
+    void'($urandom(seed));
+    case (test_name)
+      "chain_random": test = TEST_CHAIN_RANDOM;
+      "wrap_noise_free": test = TEST_WRAP_NOISE_FREE;
+      "deadzone_zero_residual": test = TEST_DEADZONE_ZERO_RESIDUAL;
+      "freq_between_blocks": test = TEST_FREQ_BETWEEN_BLOCKS;
+      "no_ring_pair": test = TEST_NO_RING_PAIR;
+      "spread_beyond_pi": test = TEST_SPREAD_BEYOND_PI;
+      "sbps_bound": test = TEST_SBPS_BOUND;
+      default: begin
+        $display("TEST FAILED: unknown test %s", test_name);
+        $finish;
+      end
+    endcase
+    $display("tb_mrd_cr: TEST=%s PARALLEL=%0d SEED=%0d", test_name, PARALLEL, seed);
+
+    // Run length in blocks
+    case (test)
+      TEST_CHAIN_RANDOM: blocks_planned = 16000;
+      TEST_WRAP_NOISE_FREE: blocks_planned = 4000;
+      TEST_DEADZONE_ZERO_RESIDUAL: blocks_planned = 6000;
+      TEST_SBPS_BOUND: blocks_planned = 40000;
+      default: blocks_planned = 4000;
+    endcase
+    if (blocks_override > 0) blocks_planned = blocks_override;
+    cycles = blocks_planned * int'(WPB) / int'(BPW) + LATENCY + 8;
+    watchdog_limit = cycles + 200;
+
+    channel = new();
+    model = new(PARALLEL);
+    phase = (channel.uniform() - 0.5) * 0.8 - DRIFT * 2.0 * PI * 31.5;
+    offset_y = (test == TEST_WRAP_NOISE_FREE) ? 0.0 : 0.4 * (channel.uniform() - 0.5);
+    plan_events();
+    for (int s = 0; s < SOURCES; s++)
+    for (int p = 0; p < 2; p++) begin
+      previous_theta[s][p] = 0;
+      since_clear[s][p] = 0;
+      step_sum[s][p] = 0;
+      zero_measured[s][p] = 0;
+      zero_count[s][p] = 0;
+      zero_magnitude[s][p] = 0;
+      bound_checks[s][p] = 0;
+      bound_failures[s][p] = 0;
+      bound_worst[s][p] = 0.0;
+      bound_worst_excess[s][p] = -1.0e9;
+    end
+
+    // Preset, then a datapath reset that adopts the committed settings
+    cfg_committed = random_cfg();
+    cfg_in = cfg_committed;
+    side_in = '0;
+    x_in = '0;
+    y_in = '0;
+    restart = 1'b0;
+    preset_n = 1'b0;
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    preset_n = 1'b1;
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    cfg_current = cfg_committed;
+
+    for (int c = 0; c < cycles; c++) begin
+      automatic mrd_sym_t word_x[$];
+      automatic mrd_sym_t word_y[$];
+      automatic mrd_cr_cfg_t word_cfg[$];
+      automatic mrd_cr_block_result results[$];
+      automatic mrd_cr_word_result words[$];
+      automatic int word_in_block = epoch % int'(WPB);
+      automatic bit first = word_in_block == 0;
+      automatic mrd_side_t side = '0;
+      automatic bit commit = 1'b0;
+      automatic logic [6:0] slot = '0;
+      automatic mrd_cr_cfg_t commit_cfg = cfg_committed;
+      automatic segment_item starting = null;
+      automatic int start_position = -1;
+      automatic bit pulse = 1'b0;
+      automatic bit filled_before;
+
+      // Reset in mid-traffic
+      if (reset_at.size() > 0 && c >= reset_at[0]) begin
+        void'(reset_at.pop_front());
+        reset_left = 1 + int'($urandom_range(3));
+        resets_done++;
+      end
+      if (reset_left > 0) begin
+        reset_left--;
+        rst_n = 1'b0;
+        restart = 1'($urandom_range(1));
+        side_in = mrd_side_t'($urandom);
+        side_in.commit = 1'b0;
+        for (int k = 0; k < int'(PARALLEL); k++) begin
+          x_in[k] = mrd_sym_t'($urandom);
+          y_in[k] = mrd_sym_t'($urandom);
+        end
+        estimates_due.delete();
+        steps_due.delete();
+        words_due.delete();
+        model.reset();
+        cfg_current = cfg_committed;
+        epoch = 0;
+        epoch_start = now + 1;
+        @(posedge clk);
+        #1;
+        now++;
+        continue;
+      end
+
+      // Restart pulse, acting on the blocks whose last word is here or later
+      if (restart_at.size() > 0 && c >= restart_at[0]) begin
+        void'(restart_at.pop_front());
+        pulse = 1'b1;
+        restarts_done++;
+        model.restart_spread();
+        model.restart_unwrap();
+      end
+
+      // Segment starts and commits
+      if (first) begin
+        for (int b = 0; b < int'(BPW); b++) begin
+          if (segment_left <= 0 && starting == null) begin
+            starting = new_segment();
+            start_position = b;
+            segment_left = starting.blocks;
+          end
+          segment_left--;
+        end
+      end
+      if (starting != null) begin
+        commit = 1'b1;
+        commit_cfg = starting.cfg;
+        slot = (start_position == 0) ? 7'd0 :
+            7'((start_position - 1) * int'(BLOCK_LEN) + 1 + int'($urandom_range(BLOCK_LEN - 1)));
+      end else if (segment != null) begin
+        commit = random_commit(first, slot, commit_cfg);
+      end
+      for (int b = 0; b < int'(BPW); b++)
+      cfg_expected[b] = (commit && b * int'(BLOCK_LEN) >= int'(slot)) ? commit_cfg : cfg_current;
+      if (commit) begin
+        cfg_committed = commit_cfg;
+        cfg_current   = commit_cfg;
+        commits_done++;
+      end
+      side.commit = commit;
+      side.commit_slot = commit ? slot : 7'($urandom_range(PARALLEL - 1));
+
+      // New blocks at the first word
+      side.first = first;
+      if (first) begin
+        for (int b = 0; b < int'(BPW); b++) begin
+          automatic bit clear = (b == start_position) && starting.freq_new;
+          if (b == start_position) segment = starting;
+          if (test == TEST_FREQ_BETWEEN_BLOCKS) begin
+            clear_spacing--;
+            if (clear_spacing <= 0 && ((BPW == 1) || (b == 1) || $urandom_range(4) == 0)) begin
+              clear = 1'b1;
+              clear_spacing = (1 << segment.cfg.avg_log2) + 2 + int'($urandom_range(6));
+              segment.slope = 2.0 * PI * random_slope(DRIFT, 1.8 * DRIFT);
+            end
+          end
+          blocks_now[b] = make_block(b, cfg_expected[b]);
+          blocks_now[b].freq_new = clear;
+          if (test == TEST_CHAIN_RANDOM && segment.cfg.avg_log2 != 4'(AVG_LOG2_MAX) &&
+              $urandom_range(
+                  99
+              ) == 0)
+            blocks_now[b].freq_new = 1'b1;
+          side.freq_new[b] = blocks_now[b].freq_new;
+          if (blocks_now[b].freq_new) begin
+            freq_total++;
+            if (b == 1) freq_second++;
+          end
+          stages_seen[blocks_now[b].cfg.stages]++;
+          window_seen[blocks_now[b].cfg.window]++;
+          avg_seen[avg_class(blocks_now[b].cfg.avg_log2)]++;
+          ring_seen[blocks_now[b].cfg.ring_l]++;
+          sections_seen[blocks_now[b].cfg.sections]++;
+          format_seen[blocks_now[b].cfg.format]++;
+          joint_seen[blocks_now[b].cfg.joint_pol]++;
+        end
+        if (BPW > 1 && blocks_now[BPW-1].freq_new) blocks_now[0].partner_clear = 1'b1;
+      end
+
+      // Invalid words and gaps
+      side.valid = 1'b1;
+      if (test == TEST_CHAIN_RANDOM) begin
+        if (gap_left == 0 && $urandom_range(99) == 0) gap_left = 1 + int'($urandom_range(3));
+        side.valid = (gap_left == 0) && ($urandom_range(99) != 0);
+        if (gap_left > 0) gap_left--;
+        if (!side.valid && !first) gaps_mid_block++;
+      end
+
+      // Drive the word
+      for (int k = 0; k < int'(PARALLEL); k++) begin
+        automatic int b = k / int'(BLOCK_LEN);
+        automatic
+        int
+        j = (PARALLEL >= BLOCK_LEN) ? k % int'(BLOCK_LEN) : word_in_block * int'(PARALLEL) + k;
+        word_x.push_back(blocks_now[b].x[j]);
+        word_y.push_back(blocks_now[b].y[j]);
+      end
+      for (int b = 0; b < int'(BPW); b++) word_cfg.push_back(cfg_expected[b]);
+      rst_n   = 1'b1;
+      restart = pulse;
+      side_in = side;
+      cfg_in  = cfg_committed;
+      for (int k = 0; k < int'(PARALLEL); k++) begin
+        x_in[k] = word_x[k];
+        y_in[k] = word_y[k];
+      end
+
+      // Model and expected results
+      filled_before = model.spread[0].count == (1 << segment.cfg.avg_log2) &&
+          model.spread[1].count == (1 << segment.cfg.avg_log2);
+      if (test == TEST_NO_RING_PAIR) snapshot_spread();
+      model.push_word(word_x, word_y, side, word_cfg, results, words);
+      if (test == TEST_NO_RING_PAIR && results.size() > 0) check_spread_state(blocks_now);
+      foreach (results[i]) begin
+        automatic int b = results[i].position;
+        automatic int due = now + int'(LAT_SBPS);
+        automatic block_item item = blocks_now[b];
+        automatic block_entry entry;
+        if (!estimates_due.exists(due)) estimates_due[due] = new();
+        entry = estimates_due[due];
+        entry.mask[b] = 1'b1;
+        entry.result[b] = results[i];
+        entry.item[b] = item;
+        item.measure = filled_before && !item.freq_new;
+        if (!results[i].est_valid) invalid_blocks++;
+        if (!first_seen) begin
+          first_seen = 1'b1;
+          for (int p = 0; p < 2; p++) first_wraps[p] = wraps_of(item.middle[p]);
+        end
+        if (results[i].est_valid) begin
+          if (!steps_due.exists(due + STEP_DELAY)) steps_due[due+STEP_DELAY] = new();
+          entry = steps_due[due+STEP_DELAY];
+          entry.mask[b] = 1'b1;
+          entry.result[b] = results[i];
+          entry.item[b] = item;
+          for (int p = 0; p < 2; p++) begin
+            check_phi(MODEL, item, p, results[i].phi[p]);
+            check_step(MODEL, item, p, results[i].step[p]);
+          end
+        end
+        for (int p = 0; p < 2; p++)
+        check_theta(MODEL, item, p, results[i].theta[p], results[i].votes[p]);
+      end
+      foreach (words[i]) begin
+        automatic word_entry entry = new();
+        entry.word = words[i];
+        entry.quad = results[results.size()-1].quad;
+        entry.item = blocks_now;
+        entry.offset = (PARALLEL >= BLOCK_LEN) ? 0 : i * int'(PARALLEL);
+        words_due[epoch_start+words[i].word+LATENCY] = entry;
+        check_decisions(MODEL, entry, words[i].x, words[i].y);
+      end
+
+      @(negedge clk);
+      check_outputs();
+      @(posedge clk);
+      #1;
+      now++;
+      epoch++;
+    end
+
+    // Results due after the run are not compared
+    foreach (estimates_due[due])
+    if (due < now) fail($sformatf("run: estimate due in cycle %0d never compared", due));
+    foreach (words_due[due])
+    if (due < now) fail($sformatf("run: word due in cycle %0d never compared", due));
+
+    $display(
+        "tb_mrd_cr: compared %0d settings, %0d angles, %0d spreads, %0d steps, %0d words (%0d symbols), %0d invalid blocks",
+        cfg_checked, angles_checked, thetas_checked, steps_checked, words_checked, symbols_checked,
+        invalid_checked);
+    $display(
+        "tb_mrd_cr: %0d commits, %0d frequency clears (%0d on block 1), %0d restarts, %0d resets",
+        commits_done, freq_total, freq_second, restarts_done, resets_done);
+    report_test();
+    if (angles_checked == 0 || thetas_checked == 0 || steps_checked == 0 || symbols_checked == 0)
+      fail("run: nothing compared");
+    foreach (area_errors[area]) $display("tb_mrd_cr: %0d errors in %s", area_errors[area], area);
+    if (errors != 0) $display("TEST FAILED: %0d errors", errors);
+    else $display("TEST PASSED");
+    $finish;
+  end
+
+  // Test summaries and coverage
+  function automatic void report_test();
+    case (test)
+      TEST_CHAIN_RANDOM: begin
+        for (int s = SBPS_STAGES_MIN; s <= SBPS_STAGES_MAX; s++)
+        if (stages_seen[s] == 0) fail($sformatf("coverage: STAGES %0d not exercised", s));
+        for (int w = 0; w < 3; w++)
+        if (window_seen[w] == 0) fail($sformatf("coverage: WINDOW %0d not exercised", w));
+        for (int a = 0; a < 3; a++) begin
+          if (avg_seen[a] == 0) fail($sformatf("coverage: AVG_LOG2 class %0d not exercised", a));
+          if (nonzero_theta_avg[a] == 0)
+            fail($sformatf("coverage: no nonzero spread in AVG_LOG2 class %0d", a));
+        end
+        for (int l = 1; l <= int'(RING_L_MAX); l++)
+        if (ring_seen[l] == 0) fail($sformatf("coverage: RING_L %0d not exercised", l));
+        for (int s = 0; s < 5; s++)
+        if (sections_seen[s] == 0) fail($sformatf("coverage: SECTIONS %0d not exercised", s));
+        if (format_seen[0] == 0 || format_seen[1] == 0)
+          fail("coverage: both formats not exercised");
+        if (joint_seen[0] == 0 || joint_seen[1] == 0)
+          fail("coverage: joint and per-polarization not exercised");
+        if (BPW > 1 && freq_second == 0) fail("coverage: no frequency clear on block 1 of a word");
+        if (restarts_done == 0 || resets_done == 0) fail("coverage: no restart or no reset");
+        if (invalid_blocks == 0) fail("coverage: no invalid block");
+        if (WPB > 1 && gaps_mid_block == 0) fail("coverage: no mid-block gap");
+        if (steps_up == 0 || steps_down == 0)
+          fail("coverage: quadrant steps of both signs not exercised");
+        $display("tb_mrd_cr: %0d invalid blocks, %0d mid-block gaps, %0d steps up, %0d down",
+                 invalid_blocks, gaps_mid_block, steps_up, steps_down);
+      end
+      TEST_WRAP_NOISE_FREE: begin
+        $display("tb_mrd_cr: %0d step checks (%0d steps), %0d decisions, %0d decision errors",
+                 wrap_checks, wrap_steps, decisions_checked, decision_errors);
+        if (wrap_checks == 0 || wrap_steps == 0 || decisions_checked == 0)
+          fail("coverage: no wrap or decision checked");
+        if (steps_up == 0 || steps_down == 0)
+          fail("coverage: wraps of both directions not exercised");
+      end
+      TEST_DEADZONE_ZERO_RESIDUAL: begin
+        for (int f = 0; f < 2; f++) begin
+          for (int s = 0; s < SOURCES; s++) begin
+            real fraction = (zero_measured[s][f] == 0) ? 0.0 :
+                real'(zero_count[s][f]) / real'(zero_measured[s][f]);
+            $display(
+                "tb_mrd_cr: %s %s: %0d of %0d spreads zero after the fill (fraction %f), mean magnitude %0.1f",
+                who_of(s), (f == 0) ? "QPSK" : "16QAM", zero_count[s][f], zero_measured[s][f],
+                fraction,
+                (zero_measured[s][f] == 0) ? 0.0 : real'(zero_magnitude[s][f]) / real'(zero_measured[s][f]));
+            if (zero_measured[s][f] < 1000)
+              fail($sformatf("%s %0d: only %0d spreads measured", who_of(s), f, zero_measured[s][f]
+                   ));
+            else if (fraction < ZERO_FRACTION)
+              fail($sformatf(
+                   "%s format %0d: zero fraction %f below %f", who_of(s), f, fraction, ZERO_FRACTION
+                   ));
+          end
+        end
+      end
+      TEST_FREQ_BETWEEN_BLOCKS: begin
+        $display("tb_mrd_cr: %0d clear-pattern checks, %0d block-0 checks next to a block-1 clear",
+                 clear_checks, clear_second_checks);
+        if (clear_checks == 0 || freq_total == 0) fail("coverage: no clear checked");
+        if (BPW > 1 && clear_second_checks == 0)
+          fail("coverage: no block-1 clear with block 0 checked");
+      end
+      TEST_NO_RING_PAIR: begin
+        $display(
+            "tb_mrd_cr: %0d full, %0d no-head, %0d no-tail spread checks (%0d nonzero), %0d model state checks",
+            pair_checks[PAIR_FULL], pair_checks[PAIR_NO_HEAD], pair_checks[PAIR_NO_TAIL],
+            pair_nonzero, pair_state_checks);
+        if (pair_checks[PAIR_NO_HEAD] == 0 || pair_checks[PAIR_NO_TAIL] == 0 || pair_nonzero == 0 ||
+            pair_state_checks == 0)
+          fail("coverage: ring-pair cases not exercised");
+      end
+      TEST_SPREAD_BEYOND_PI: begin
+        $display(
+            "tb_mrd_cr: %0d nonzero spreads checked, %0d beyond pi/4, worst cosine outside the folded range %f",
+            fold_checks, fold_beyond, fold_worst);
+        if (fold_checks == 0 || fold_beyond == 0) fail("coverage: no spread beyond pi/4 checked");
+      end
+      TEST_SBPS_BOUND: begin
+        for (int s = 0; s < SOURCES; s++)
+        for (int f = 0; f < 2; f++)
+        $display(
+            "tb_mrd_cr: %s %s: %0d angles checked, %0d over the bound, worst error %f, worst excess over pi/(4*2^M) %f",
+            who_of(
+                s
+            ),
+            (f == 0) ? "QPSK" : "16QAM",
+            bound_checks[s][f],
+            bound_failures[s][f],
+            bound_worst[s][f],
+            bound_worst_excess[s][f]
+        );
+        $display("tb_mrd_cr: %0d angles excluded as windows without a qualifying symbol",
+                 bound_excluded);
+        if (bound_checks[RTL][0] == 0 || bound_checks[RTL][1] == 0 || bound_excluded == 0)
+          fail("coverage: bound not exercised");
+        for (int s = SBPS_STAGES_MIN; s <= SBPS_STAGES_MAX; s++)
+        if (stages_seen[s] == 0) fail($sformatf("coverage: STAGES %0d not exercised", s));
+        for (int w = 0; w < 3; w++)
+        if (window_seen[w] == 0) fail($sformatf("coverage: WINDOW %0d not exercised", w));
+      end
+      default: ;
+    endcase
+  endfunction
+
+endmodule
