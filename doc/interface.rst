@@ -48,10 +48,11 @@ Ports
    * - ``o_dec_pilot``
      - PARALLEL
      - Bit ``k`` is set when slot ``k`` held a pilot. Its nibbles are zero.
-       Set only with frame lock.
+       Set only with frame lock and only on valid words.
    * - ``o_dec_sof``
      - 1
-     - The word holds the first symbol of a frame. Set only with frame lock.
+     - The word holds the first symbol of a frame. Set only with frame lock
+       and only on valid words, so a frame start inside a gap is not marked.
    * - ``o_dec_sof_slot``
      - log2(PARALLEL)
      - The slot of that first symbol, valid with ``o_dec_sof``.
@@ -209,7 +210,8 @@ accepted. Carrier-recovery units take the committed settings directly, so a
 commit that was in flight is completed everywhere. While ``i_rst_n`` is
 asserted an APB access to a status, monitor, interrupt-status, action or tap
 register gets ``PSLVERR`` with no effect, and configuration registers work
-normally.
+normally. An access counts as made during the reset when ``i_rst_n`` is
+asserted in any cycle from its setup phase to its completion.
 
 Registers
 ---------
@@ -608,7 +610,7 @@ The *class* column says how a write takes effect:
      - ``o_irq`` is set while any enabled event bit is set.
    * - 0x400 to 0x55C
      - TAP
-     - [19:0]
+     - [31:0]
      - tap
      - spike
      -
@@ -623,7 +625,8 @@ sets its bit in ``IRQ_STATUS``. Writing one clears a bit. When an event and a
 clear of the same bit meet in one cycle the bit stays set.
 
 The tap window holds the 44 complex equalizer taps at adaptation precision
-(20-bit signed, 1.0 = 2^18). Tap ``t = 11f + k`` of filter ``f`` (0 xx, 1 xy,
+(20-bit signed, 1.0 = 2^18), read sign-extended to 32 bits and written from
+bits [19:0] (bits [31:20] of a write are ignored). Tap ``t = 11f + k`` of filter ``f`` (0 xx, 1 xy,
 2 yx, 3 yy) and position ``k`` has its real part at ``0x400 + 8t`` and its
 imaginary part at ``0x404 + 8t``. Writes change the working taps, and the
 equalizer sees them only after ``ACTION.TAP_LOAD`` (or after an adaptation
@@ -656,9 +659,11 @@ A format change is the exception. A written ``MODE.FORMAT`` that differs from
 the committed format is pending (``STATUS.FORMAT_PENDING``). With frame lock
 it commits at the start of the third frame after the frame in which the
 announce word was received. With ``CTRL.FORCE_FORMAT`` set, or without frame
-lock, it commits like any other register. Other shadow registers written while
-a format change is pending commit at their own next boundary without it. When
-both fall on the same boundary they commit together.
+lock, it commits like any other register. Other shadow registers, including
+``MODE.JOINT_POL``, written while a format change is pending commit at their
+own next boundary without it. Once an announce word has fixed the boundary of
+a pending format change, other commits wait for that boundary and are made
+together with the format, so that no commit in flight can block it.
 
 Errors
 ------

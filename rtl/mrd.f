@@ -31,6 +31,7 @@ rtl/cr/mrd_cr_cfg.sv
 -f rtl/cr/unwrap.f
 
 // Pilot (rtl/pilot)
+-f rtl/pilot/pilot.f
 
 // Control and registers (rtl/ctl)
 

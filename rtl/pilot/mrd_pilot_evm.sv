@@ -1,0 +1,116 @@
+// Squared slicer error of a word per polarization: one cycle of squares and
+// four cycles of four-input adds, so the sums leave five cycles after the
+// errors at every PARALLEL. Invalid words give zero.
+module mrd_pilot_evm
+  import mrd_pkg::*;
+  import mrd_pilot_pkg::*;
+#(
+    parameter int unsigned PARALLEL = 128
+) (
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_valid,
+    input  mrd_cr_sym_t [1:0][PARALLEL-1:0] i_err,
+    output logic                            o_valid,
+    output logic        [1:0][        31:0] o_sum,
+    output logic        [7:0]               o_count
+);
+
+  localparam int unsigned TERMS = 2 * PARALLEL;
+  localparam int unsigned STAGES = 4;
+  localparam int unsigned WAY = 4;
+  localparam int unsigned SQ_W = 2 * (CR_W - 1);
+
+  function automatic int unsigned terms_after(int unsigned stage);
+    int unsigned n;
+    n = TERMS;
+    for (int unsigned s = 0; s < stage; s++) n = (n + WAY - 1) / WAY;
+    return n;
+  endfunction
+
+  if (terms_after(STAGES) != 1) begin : g_size_check
+    $error("mrd_pilot_evm: adder tree too short for PARALLEL");
+  end
+
+  // Squares. Errors stay above -1024, so a square fits in 20 bits.
+  logic [1:0][TERMS-1:0][SQ_W-1:0] square_r;
+  logic [STAGES:0] valid_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int o = 0; o < 2; o++) begin
+      for (int k = 0; k < PARALLEL; k++) begin
+        // verilator lint_off UNUSEDSIGNAL
+        logic signed [2*CR_W-1:0] re_sq;
+        logic signed [2*CR_W-1:0] im_sq;
+        // verilator lint_on UNUSEDSIGNAL
+        re_sq = i_err[o][k].re * i_err[o][k].re;
+        im_sq = i_err[o][k].im * i_err[o][k].im;
+        square_r[o][2*k]   <= re_sq[SQ_W-1:0];
+        square_r[o][2*k+1] <= im_sq[SQ_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[STAGES-1:0], i_valid};
+    end
+  end
+
+  // Adder tree
+  for (genvar o = 0; o < 2; o++) begin : g_pol
+    for (genvar s = 0; s < STAGES; s++) begin : g_stage
+      localparam int unsigned N_IN = terms_after(s);
+      localparam int unsigned N_OUT = terms_after(s + 1);
+      localparam int unsigned W_IN = SQ_W + 2 * s;
+      localparam int unsigned W_OUT = W_IN + 2;
+
+      logic [ N_IN-1:0][ W_IN-1:0] term;
+      logic [N_OUT-1:0][W_OUT-1:0] sum_r;
+
+      if (s == 0) begin : g_first
+        assign term = square_r[o];
+      end else begin : g_next
+        assign term = g_stage[s-1].sum_r;
+      end
+
+      // Two pair sums, then their sum
+      always_ff @(posedge i_clk) begin
+        for (int g = 0; g < N_OUT; g++) begin
+          logic [WAY-1:0][W_OUT-1:0] part;
+          for (int i = 0; i < WAY; i++) begin
+            part[i] = (WAY * g + i < N_IN) ? W_OUT'(term[WAY*g+i]) : '0;
+          end
+          sum_r[g] <= (part[0] + part[1]) + (part[2] + part[3]);
+        end
+      end
+    end
+
+    assign o_sum[o] = valid_r[STAGES] ? 32'(g_stage[STAGES-1].sum_r[0]) : '0;
+  end
+
+  assign o_valid = valid_r[STAGES];
+  assign o_count = valid_r[STAGES] ? 8'(PARALLEL) : '0;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic err_min;
+
+  always_comb begin
+    err_min = 1'b0;
+    for (int o = 0; o < 2; o++) begin
+      for (int k = 0; k < PARALLEL; k++) begin
+        err_min |= i_err[o][k].re == {1'b1, {(CR_W - 1) {1'b0}}};
+        err_min |= i_err[o][k].im == {1'b1, {(CR_W - 1) {1'b0}}};
+      end
+    end
+  end
+
+  a_err_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !err_min)
+  else $error("mrd_pilot_evm: slicer error at the negative limit");
+`endif
+
+endmodule
