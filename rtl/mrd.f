@@ -34,5 +34,6 @@ rtl/cr/mrd_cr_cfg.sv
 -f rtl/pilot/pilot.f
 
 // Control and registers (rtl/ctl)
+-f rtl/ctl/ctl.f
 
 // Top (rtl/top)

@@ -1,0 +1,1701 @@
+// mrd_ctl testbench with a cycle model of the register file
+module tb_mrd_ctl;
+  import mrd_pkg::*;
+  import mrd_reg_pkg::*;
+
+  parameter int unsigned PARALLEL = 16;
+
+  import "DPI-C" function int unsigned tb_hdr_addr(input string name);
+  import "DPI-C" function int unsigned tb_hdr_value(input string name);
+
+  // Numbers from the interface document
+  localparam int L_SPEC = (PARALLEL == 16) ? 61 : (PARALLEL == 32) ? 59 : 58;
+  localparam int FRAME_WORDS = 4096 / PARALLEL;
+  localparam int BLOCKS = (PARALLEL >= 128) ? 2 : 1;
+  localparam int TAP_WORDS = 88;
+  localparam int RANDOM_CYCLES = 60000;
+  localparam int WATCHDOG_CYCLES = 600000;
+  localparam int MAX_REPORTS = 20;
+
+  // Register table
+  typedef enum int {
+    R_NONE,
+    R_ID,
+    R_BUILD,
+    R_CTRL,
+    R_STATUS,
+    R_ACTION,
+    R_MODE,
+    R_SBPS,
+    R_SPREAD,
+    R_FEST,
+    R_NCO_CTRL,
+    R_NCO_FREQ,
+    R_FREQ_EST,
+    R_FE_CTRL,
+    R_FE_SKEW,
+    R_FE_DC_X,
+    R_FE_DC_Y,
+    R_FE_IQ_X,
+    R_FE_IQ_Y,
+    R_EQ_CTRL,
+    R_TED_CTRL,
+    R_RESID_FREQ,
+    R_EVM_X,
+    R_EVM_Y,
+    R_EVM_LEN,
+    R_SLIPS,
+    R_PILOT_ERR,
+    R_LOL_COUNT,
+    R_IRQ_STATUS,
+    R_IRQ_ENABLE,
+    R_TAP,
+    R_COUNT
+  } reg_e;
+
+  typedef enum int {
+    K_STATUS,
+    K_DIRECT,
+    K_SHADOW,
+    K_ACTION,
+    K_W1C,
+    K_TAP
+  } kind_e;
+
+  string        reg_name [R_COUNT];
+  int           reg_addr [R_COUNT];
+  kind_e        reg_kind [R_COUNT];
+  bit    [31:0] reg_reset[R_COUNT];
+  bit    [31:0] reg_mask [R_COUNT];
+
+  function automatic void reg_define(reg_e r, string name, int addr, kind_e kind, bit [31:0] reset,
+                                     bit [31:0] mask);
+    reg_name[r]  = name;
+    reg_addr[r]  = addr;
+    reg_kind[r]  = kind;
+    reg_reset[r] = reset;
+    reg_mask[r]  = mask;
+  endfunction
+
+  initial begin
+    reg_define(R_NONE, "unmapped", -1, K_STATUS, 0, 0);
+    reg_define(R_ID, "ID", 'h000, K_STATUS, 32'h4D52_4443, 32'hFFFF_FFFF);
+    reg_define(R_BUILD, "BUILD", 'h004, K_STATUS, 32'(PARALLEL) | 32'(L_SPEC << 8), 32'h0000_FFFF);
+    reg_define(R_CTRL, "CTRL", 'h010, K_DIRECT, 0, 32'h0000_0003);
+    reg_define(R_STATUS, "STATUS", 'h014, K_STATUS, 0, 32'h00FF_F1FF);
+    reg_define(R_ACTION, "ACTION", 'h018, K_ACTION, 0, 32'h0000_0007);
+    reg_define(R_MODE, "MODE", 'h020, K_SHADOW, 0, 32'h0000_0011);
+    reg_define(R_SBPS, "SBPS", 'h024, K_SHADOW, 32'h0000_0026, 32'h0000_0037);
+    reg_define(R_SPREAD, "SPREAD", 'h028, K_SHADOW, 32'h0413_0239, 32'h1FFF_077F);
+    reg_define(R_FEST, "FEST", 'h030, K_DIRECT, 32'h0064_0002, 32'hFFFF_0013);
+    reg_define(R_NCO_CTRL, "NCO_CTRL", 'h034, K_DIRECT, 0, 32'h0000_0001);
+    reg_define(R_NCO_FREQ, "NCO_FREQ", 'h038, K_DIRECT, 0, 32'h00FF_FFFF);
+    reg_define(R_FREQ_EST, "FREQ_EST", 'h03C, K_STATUS, 0, 32'h80FF_FFFF);
+    reg_define(R_FE_CTRL, "FE_CTRL", 'h040, K_DIRECT, 32'h0000_CC07, 32'h0000_FF0F);
+    reg_define(R_FE_SKEW, "FE_SKEW", 'h044, K_DIRECT, 0, 32'h0000_3F3F);
+    reg_define(R_FE_DC_X, "FE_DC_X", 'h048, K_STATUS, 0, 32'hFFFF_FFFF);
+    reg_define(R_FE_DC_Y, "FE_DC_Y", 'h04C, K_STATUS, 0, 32'hFFFF_FFFF);
+    reg_define(R_FE_IQ_X, "FE_IQ_X", 'h050, K_STATUS, 32'h0000_4000, 32'hFFFF_FFFF);
+    reg_define(R_FE_IQ_Y, "FE_IQ_Y", 'h054, K_STATUS, 32'h0000_4000, 32'hFFFF_FFFF);
+    reg_define(R_EQ_CTRL, "EQ_CTRL", 'h060, K_DIRECT, 32'h0000_FA00, 32'h0000_FF31);
+    reg_define(R_TED_CTRL, "TED_CTRL", 'h070, K_DIRECT, 32'h00C6_0000, 32'h00FF_FF01);
+    reg_define(R_RESID_FREQ, "RESID_FREQ", 'h080, K_STATUS, 0, 32'hFFFF_FFFF);
+    reg_define(R_EVM_X, "EVM_X", 'h084, K_STATUS, 0, 32'h00FF_FFFF);
+    reg_define(R_EVM_Y, "EVM_Y", 'h088, K_STATUS, 0, 32'h00FF_FFFF);
+    reg_define(R_EVM_LEN, "EVM_LEN", 'h08C, K_DIRECT, 32'd16, 32'h0000_001F);
+    reg_define(R_SLIPS, "SLIPS", 'h090, K_STATUS, 0, 32'hFFFF_FFFF);
+    reg_define(R_PILOT_ERR, "PILOT_ERR", 'h094, K_STATUS, 0, 32'hFFFF_FFFF);
+    reg_define(R_LOL_COUNT, "LOL_COUNT", 'h098, K_STATUS, 0, 32'h0000_FFFF);
+    reg_define(R_IRQ_STATUS, "IRQ_STATUS", 'h0A0, K_W1C, 0, 32'h0000_00FF);
+    reg_define(R_IRQ_ENABLE, "IRQ_ENABLE", 'h0A4, K_DIRECT, 0, 32'h0000_00FF);
+    reg_define(R_TAP, "TAP", 'h400, K_TAP, 0, 32'h000F_FFFF);
+  end
+
+  function automatic reg_e decode(bit [11:0] addr);
+    int word;
+    word = int'({addr[11:2], 2'b00});
+    if (word >= 'h400 && word <= 'h55C) return R_TAP;
+    for (int r = 1; r < R_TAP; r++) begin
+      if (reg_addr[r] == word) return reg_e'(r);
+    end
+    return R_NONE;
+  endfunction
+
+  function automatic bit rst_domain(reg_e r);
+    return reg_kind[r] inside {K_STATUS, K_ACTION, K_W1C, K_TAP};
+  endfunction
+
+  function automatic bit [31:0] strobe_mask(bit [3:0] strb);
+    bit [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{strb[b]}};
+    return mask;
+  endfunction
+
+  // Legal ranges of the merged word
+  function automatic bit legal(reg_e r, bit [31:0] w);
+    case (r)
+      R_SBPS: return (w[2:0] >= 4) && (w[5:4] <= 2);
+      R_SPREAD: return (w[3:0] <= 9) && (w[6:4] >= 1) && (w[6:4] <= 4) && (w[10:8] <= 4);
+      R_FEST: return (w[1:0] <= 2) && (int'(w[31:16]) >= (8 << w[1:0]));
+      R_FE_CTRL: return (w[11:8] >= 4) && (w[15:12] >= 4);
+      R_EVM_LEN: return (w[4:0] >= 8) && (w[4:0] <= 20);
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Clock, resets and stimulus
+  logic clk;
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  logic                      rst_n;
+  logic                      preset_n;
+  logic                      psel;
+  logic                      penable;
+  logic                      pwrite;
+  logic         [11:0]       paddr;
+  logic         [31:0]       pwdata;
+  logic         [ 3:0]       pstrb;
+  logic         [ 2:0]       pprot;
+  logic                      tap_ack;
+  logic signed  [19:0]       tap_rdata;
+  mrd_fe_est_t               fe_est_x;
+  mrd_fe_est_t               fe_est_y;
+  logic signed  [23:0]       nco_freq;
+  logic         [ 1:0]       spread_blk;
+  logic signed  [ 1:0][15:0] theta_x;
+  logic signed  [ 1:0][15:0] theta_y;
+  logic                      framed_x;
+  logic                      framed_y;
+  logic                      frame_lock;
+  logic                      swap;
+  logic                      same_pol;
+  logic         [ 7:0]       xy_offset;
+  logic                      slip_x;
+  logic                      slip_y;
+  logic         [ 4:0]       perr_x;
+  logic         [ 4:0]       perr_y;
+  logic                      loss;
+  logic                      announce;
+  logic                      err_valid;
+  logic         [31:0]       err_x;
+  logic         [31:0]       err_y;
+  logic         [ 7:0]       err_count;
+  logic                      adc_sof;
+  logic         [ 6:0]       adc_sof_slot;
+  logic                      adc_sof_announced;
+
+  logic         [31:0]       prdata;
+  logic                      pready;
+  logic                      pslverr;
+  mrd_fe_cfg_t               fe_cfg;
+  mrd_eq_cfg_t               eq_cfg;
+  mrd_nco_cfg_t              nco_cfg;
+  logic                      nco_cfg_wr;
+  mrd_cr_cfg_t               cr_cfg;
+  logic         [ 7:0]       pi_code;
+  logic                      commit;
+  logic         [ 6:0]       commit_slot;
+  logic                      restart;
+  logic                      tap_load;
+  logic                      tap_req;
+  logic                      tap_we;
+  logic         [ 6:0]       tap_addr;
+  logic signed  [19:0]       tap_wdata;
+  logic                      irq;
+
+  mrd_ctl #(
+      .PARALLEL(PARALLEL)
+  ) dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_preset_n         (preset_n),
+      .i_psel             (psel),
+      .i_penable          (penable),
+      .i_pwrite           (pwrite),
+      .i_paddr            (paddr),
+      .i_pwdata           (pwdata),
+      .i_pstrb            (pstrb),
+      .i_pprot            (pprot),
+      .o_prdata           (prdata),
+      .o_pready           (pready),
+      .o_pslverr          (pslverr),
+      .o_fe_cfg           (fe_cfg),
+      .o_eq_cfg           (eq_cfg),
+      .o_nco_cfg          (nco_cfg),
+      .o_nco_cfg_wr       (nco_cfg_wr),
+      .o_cr_cfg           (cr_cfg),
+      .o_pi_code          (pi_code),
+      .o_commit           (commit),
+      .o_commit_slot      (commit_slot),
+      .o_restart          (restart),
+      .o_tap_load         (tap_load),
+      .o_tap_req          (tap_req),
+      .o_tap_we           (tap_we),
+      .o_tap_addr         (tap_addr),
+      .o_tap_wdata        (tap_wdata),
+      .i_tap_ack          (tap_ack),
+      .i_tap_rdata        (tap_rdata),
+      .i_fe_est_x         (fe_est_x),
+      .i_fe_est_y         (fe_est_y),
+      .i_nco_freq         (nco_freq),
+      .i_spread_blk       (spread_blk),
+      .i_theta_x          (theta_x),
+      .i_theta_y          (theta_y),
+      .i_framed_x         (framed_x),
+      .i_framed_y         (framed_y),
+      .i_frame_lock       (frame_lock),
+      .i_swap             (swap),
+      .i_same_pol         (same_pol),
+      .i_xy_offset        (xy_offset),
+      .i_slip_x           (slip_x),
+      .i_slip_y           (slip_y),
+      .i_pilot_err_inc_x  (perr_x),
+      .i_pilot_err_inc_y  (perr_y),
+      .i_loss_of_frame    (loss),
+      .i_announce         (announce),
+      .i_err_sq_valid     (err_valid),
+      .i_err_sq_x         (err_x),
+      .i_err_sq_y         (err_y),
+      .i_err_count        (err_count),
+      .i_adc_sof          (adc_sof),
+      .i_adc_sof_slot     (adc_sof_slot),
+      .i_adc_sof_announced(adc_sof_announced),
+      .o_irq              (irq)
+  );
+
+  // Failure bookkeeping
+  longint cycle = 0;
+  int errors = 0;
+  int checks = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endfunction
+
+  // Coverage of the cases the test must reach
+  typedef enum int {
+    C_READ,
+    C_WRITE,
+    C_PARTIAL,
+    C_ERR_UNMAPPED,
+    C_ERR_READ_ONLY,
+    C_ERR_ILLEGAL,
+    C_ERR_RST,
+    C_CONFIG_IN_RST,
+    C_PRESET_WAIT,
+    C_PRESET_PULSE_READ,
+    C_FIRST_AFTER_RST,
+    C_FIRST_AFTER_PRESET,
+    C_TAP_READ,
+    C_TAP_WRITE,
+    C_TAP_RMW,
+    C_TAP_NEGATIVE,
+    C_W1C_COLLIDE,
+    C_CLEAR_COLLIDE,
+    C_SATURATE,
+    C_COMMIT_LOCKED,
+    C_COMMIT_UNLOCKED,
+    C_COMMIT_AFTER_FLIGHT,
+    C_BOUNDARY_BUSY,
+    C_FORMAT_HELD,
+    C_FORMAT_ANNOUNCED,
+    C_FORMAT_FORCED,
+    C_FORMAT_UNLOCKED,
+    C_OTHERS_WITHOUT_FORMAT,
+    C_FORMAT_TOGETHER,
+    C_WRITE_AT_LAUNCH,
+    C_COMMIT_DONE_IRQ,
+    C_FORMAT_CHANGE_IRQ,
+    C_EVM_PUBLISHED,
+    C_EVM_SATURATED,
+    C_EVM_READ,
+    C_RESID_NEWER,
+    C_LOCK_RISE,
+    C_IRQ_LINE,
+    C_RESTART,
+    C_TAP_LOAD,
+    C_NCO_WR,
+    C_COUNT
+  } cover_e;
+
+  int            reached          [  C_COUNT];
+
+  // Model state
+  bit     [31:0] m_word           [  R_COUNT];
+  bit            m_written        [  R_COUNT];
+  bit     [31:0] m_com_mode;
+  bit     [31:0] m_com_sbps;
+  bit     [31:0] m_com_spread;
+  longint        m_busy_until;
+  bit            m_format_flight;
+  bit     [ 7:0] m_irq;
+  bit     [15:0] m_slips_x;
+  bit     [15:0] m_slips_y;
+  bit     [15:0] m_perr_x;
+  bit     [15:0] m_perr_y;
+  bit     [15:0] m_lol;
+  bit     [15:0] m_resid_x;
+  bit     [15:0] m_resid_y;
+  bit     [23:0] m_evm_x;
+  bit     [23:0] m_evm_y;
+  longint        m_evm_sum_x;
+  longint        m_evm_sum_y;
+  longint        m_evm_cnt;
+  int            m_evm_quiet;
+  bit            m_lock_prev;
+  bit     [19:0] m_tap            [TAP_WORDS];
+  bit            m_restart_next;
+  bit            m_tap_load_next;
+  bit            m_nco_wr_next;
+  bit     [31:0] m_view_prev      [  R_COUNT];
+  bit            m_view_prev_exact[  R_COUNT];
+
+  // Transfer in progress as the model sees it
+  bit            x_active;
+  int            x_eligible;
+  bit            x_rst;
+  bit            x_short;
+  bit     [11:0] x_addr;
+  bit            x_write;
+  bit            x_preset_seen;
+
+  // Tap window device, one-cycle acknowledge like the equalizer tap bank
+  bit     [19:0] dev_tap          [TAP_WORDS];
+  bit            dev_ack_nxt;
+  bit     [19:0] dev_rdata_nxt;
+  bit            dev_we_nxt;
+  int            dev_addr_nxt;
+  bit     [19:0] dev_wdata_nxt;
+  bit            dev_reset_nxt;
+
+  function automatic bit [19:0] spike(int word);
+    // Real parts of xx and yy at position 5 are 1.0
+    return (word == 2 * (0 * 11 + 5) || word == 2 * (3 * 11 + 5)) ? 20'h4_0000 : 20'h0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (dev_reset_nxt) begin
+      for (int w = 0; w < TAP_WORDS; w++) dev_tap[w] <= spike(w);
+    end else if (dev_we_nxt) begin
+      dev_tap[dev_addr_nxt] <= dev_wdata_nxt;
+    end
+    tap_ack   <= dev_ack_nxt;
+    tap_rdata <= dev_rdata_nxt;
+  end
+
+  function automatic void preset_model();
+    for (int r = 0; r < R_COUNT; r++) begin
+      if (reg_kind[r] inside {K_DIRECT, K_SHADOW}) m_word[r] = reg_reset[r];
+      m_written[r] = 1'b0;
+    end
+    m_com_mode      = reg_reset[R_MODE];
+    m_com_sbps      = reg_reset[R_SBPS];
+    m_com_spread    = reg_reset[R_SPREAD];
+    m_busy_until    = -1;
+    m_format_flight = 1'b0;
+  endfunction
+
+  function automatic void rst_model();
+    m_irq       = '0;
+    m_slips_x   = '0;
+    m_slips_y   = '0;
+    m_perr_x    = '0;
+    m_perr_y    = '0;
+    m_lol       = '0;
+    m_resid_x   = '0;
+    m_resid_y   = '0;
+    m_evm_x     = '0;
+    m_evm_y     = '0;
+    m_evm_sum_x = 0;
+    m_evm_sum_y = 0;
+    m_evm_cnt   = 0;
+    m_lock_prev = 1'b0;
+    for (int w = 0; w < TAP_WORDS; w++) m_tap[w] = spike(w);
+  endfunction
+
+  function automatic mrd_cr_cfg_t cr_from_words(bit [31:0] mode, bit [31:0] sbps,
+                                                bit [31:0] spread);
+    mrd_cr_cfg_t cfg;
+    cfg.format    = mrd_format_e'(mode[0]);
+    cfg.joint_pol = mode[4];
+    cfg.stages    = sbps[2:0];
+    cfg.window    = sbps[5:4];
+    cfg.avg_log2  = spread[3:0];
+    cfg.ring_l    = spread[6:4];
+    cfg.sections  = spread[10:8];
+    cfg.deadzone  = spread[28:16];
+    return cfg;
+  endfunction
+
+  function automatic bit [15:0] sat16(longint value);
+    return (value > 65535) ? 16'hFFFF : 16'(value);
+  endfunction
+
+  // Commit rules
+  bit ev_commit_done;
+  bit m_launch_now;
+  bit ev_format_change;
+
+  function automatic void commit_step();
+    bit pending, force_format, free, boundary, format_go, any_written, launch;
+    bit [6:0] slot;
+    mrd_cr_cfg_t expected;
+
+    ev_commit_done   = (cycle == m_busy_until);
+    ev_format_change = ev_commit_done && m_format_flight;
+
+    pending          = m_word[R_MODE][0] != m_com_mode[0];
+    force_format     = m_word[R_CTRL][1];
+    free             = cycle > m_busy_until;
+    any_written      = m_written[R_MODE] || m_written[R_SBPS] || m_written[R_SPREAD];
+    if (frame_lock) begin
+      boundary  = adc_sof;
+      format_go = pending && (adc_sof_announced || force_format);
+    end else begin
+      boundary  = 1'b1;
+      format_go = pending;
+    end
+    launch = free && boundary && (any_written || format_go);
+    m_launch_now = launch;
+    slot = (launch && frame_lock) ? adc_sof_slot : 7'd0;
+
+    if (frame_lock && adc_sof && !free && (any_written || pending)) reached[C_BOUNDARY_BUSY]++;
+    if (frame_lock && adc_sof && free && pending && !adc_sof_announced && !force_format)
+      reached[C_FORMAT_HELD]++;
+
+    if (launch) begin
+      if (frame_lock) reached[C_COMMIT_LOCKED]++;
+      else reached[C_COMMIT_UNLOCKED]++;
+      if (format_go && frame_lock && adc_sof_announced && !force_format)
+        reached[C_FORMAT_ANNOUNCED]++;
+      if (format_go && frame_lock && force_format) reached[C_FORMAT_FORCED]++;
+      if (format_go && !frame_lock) reached[C_FORMAT_UNLOCKED]++;
+      if (pending && !format_go && any_written) reached[C_OTHERS_WITHOUT_FORMAT]++;
+      if (format_go && (m_written[R_SBPS] || m_written[R_SPREAD]) && frame_lock)
+        reached[C_FORMAT_TOGETHER]++;
+      if (format_go) m_com_mode[0] = m_word[R_MODE][0];
+      if (m_written[R_MODE]) m_com_mode[4] = m_word[R_MODE][4];
+      if (m_written[R_SBPS]) m_com_sbps = m_word[R_SBPS];
+      if (m_written[R_SPREAD]) m_com_spread = m_word[R_SPREAD];
+      m_written[R_MODE]   = 1'b0;
+      m_written[R_SBPS]   = 1'b0;
+      m_written[R_SPREAD] = 1'b0;
+      m_busy_until        = cycle + longint'(L_SPEC);
+      m_format_flight     = format_go;
+    end
+
+    expected = cr_from_words(m_com_mode, m_com_sbps, m_com_spread);
+    check(commit == launch, $sformatf("o_commit %0b, expected %0b", commit, launch));
+    if (launch)
+      check(commit_slot == slot, $sformatf("o_commit_slot %0d, expected %0d", commit_slot, slot));
+    check(cr_cfg == expected, $sformatf("o_cr_cfg %h, expected %h", cr_cfg, expected));
+  endfunction
+
+  // Register view of this cycle
+  function automatic bit [31:0] view(reg_e r);
+    bit lock, busy, pending;
+    case (r)
+      R_ID: return reg_reset[R_ID];
+      R_BUILD: return reg_reset[R_BUILD];
+      R_STATUS: begin
+        lock    = frame_lock && m_word[R_CTRL][0];
+        busy    = cycle <= m_busy_until;
+        pending = m_word[R_MODE][0] != m_com_mode[0];
+        return {
+          8'd0,
+          (framed_x && framed_y) ? xy_offset : 8'd0,
+          4'd0,
+          3'd0,
+          m_com_mode[0],
+          pending,
+          busy,
+          same_pol,
+          swap,
+          framed_y,
+          framed_x,
+          frame_lock,
+          lock
+        };
+      end
+      R_ACTION: return 0;
+      R_FREQ_EST: return {8'd0, nco_freq};
+      R_FE_DC_X: return {fe_est_x.dc_q, fe_est_x.dc_i};
+      R_FE_DC_Y: return {fe_est_y.dc_q, fe_est_y.dc_i};
+      R_FE_IQ_X: return {fe_est_x.ortho, fe_est_x.gain};
+      R_FE_IQ_Y: return {fe_est_y.ortho, fe_est_y.gain};
+      R_RESID_FREQ: return {m_resid_y, m_resid_x};
+      R_EVM_X: return {8'd0, m_evm_x};
+      R_EVM_Y: return {8'd0, m_evm_y};
+      R_SLIPS: return {m_slips_y, m_slips_x};
+      R_PILOT_ERR: return {m_perr_y, m_perr_x};
+      R_LOL_COUNT: return {16'd0, m_lol};
+      R_IRQ_STATUS: return {24'd0, m_irq};
+      R_NONE, R_TAP: return 0;
+      default: return m_word[r];
+    endcase
+  endfunction
+
+  // Effects of an accepted APB transfer on this cycle's events
+  bit [7:0] w_irq_clear;
+  bit       w_counter_clear;
+
+  function automatic void apply_write(reg_e r, bit [31:0] merged, bit [31:0] wdata,
+                                      bit [31:0] mask);
+    bit [31:0] action;
+    case (reg_kind[r])
+      K_DIRECT, K_SHADOW: begin
+        m_word[r] = merged & reg_mask[r];
+        if (reg_kind[r] == K_SHADOW) begin
+          if (m_launch_now) reached[C_WRITE_AT_LAUNCH]++;
+          m_written[r] = 1'b1;
+        end
+        if (r == R_NCO_CTRL || r == R_NCO_FREQ) m_nco_wr_next = 1'b1;
+      end
+      K_W1C:   w_irq_clear = 8'(wdata & mask);
+      K_ACTION: begin
+        action          = wdata & mask;
+        m_restart_next  = action[0];
+        w_counter_clear = action[1];
+        m_tap_load_next = action[2];
+      end
+      K_TAP:   m_tap[int'(x_addr[9:2])] = merged[19:0];
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void apb_step();
+    reg_e r;
+    bit tap, partial, expect_ready, error;
+    bit [31:0] old, mask, merged, expected;
+    int need;
+
+    w_irq_clear     = '0;
+    w_counter_clear = 1'b0;
+
+    if (!psel) begin
+      check(!pready, "PREADY without PSEL");
+      x_active = 1'b0;
+      return;
+    end
+
+    if (!x_active) begin
+      check(!penable, "TB: access phase without setup");
+      x_active      = 1'b1;
+      x_eligible    = 0;
+      x_rst         = 1'b0;
+      x_short       = 1'b0;
+      x_addr        = paddr;
+      x_write       = pwrite;
+      x_preset_seen = 1'b0;
+    end
+    check(paddr == x_addr && pwrite == x_write, "TB: address or direction changed in a transfer");
+
+    r       = decode(paddr);
+    tap     = (r == R_TAP);
+    partial = pwrite && (pstrb[2:0] != 3'b111);
+
+    if (!preset_n) begin
+      x_eligible    = 0;
+      x_rst         = !rst_n;
+      x_short       = 1'b0;
+      x_preset_seen = 1'b1;
+      check(!pready, "PREADY during i_preset_n");
+      return;
+    end
+
+    x_eligible++;
+    x_rst = x_rst || !rst_n;
+    if (x_eligible == 1 && x_rst) x_short = 1'b1;
+    if (x_eligible == 2 && !rst_n) x_short = 1'b1;
+    need = (partial && !x_short) ? 4 : 3;
+    expect_ready = penable && (!tap || x_eligible == need);
+    check(pready == expect_ready, $sformatf(
+          "PREADY %0b, expected %0b (%s, %0d eligible cycles)",
+          pready,
+          expect_ready,
+          reg_name[r],
+          x_eligible
+          ));
+    if (!pready) return;
+
+    // Completion
+    if (tap) old = {{12{m_tap[int'(paddr[9:2])][19]}}, m_tap[int'(paddr[9:2])]};
+    else old = m_word[r];
+    mask = strobe_mask(pstrb);
+    merged = (old & ~mask) | (pwdata & mask);
+    error = (r == R_NONE) || (pwrite && reg_kind[r] == K_STATUS) || (rst_domain(r) && x_rst) ||
+        (pwrite && !legal(r, merged));
+    check(pslverr == error, $sformatf(
+          "PSLVERR %0b, expected %0b (%s %s 0x%03h data %h strobes %b)",
+          pslverr,
+          error,
+          pwrite ? "write" : "read",
+          reg_name[r],
+          paddr,
+          pwdata,
+          pstrb
+          ));
+
+    if (error || pwrite) expected = 0;
+    else if (tap) expected = old;
+    else expected = m_view_prev[r];
+    if (!error && !pwrite && !tap && !m_view_prev_exact[r]) begin
+      expected = prdata;
+    end else if (!error && !pwrite && (r == R_EVM_X || r == R_EVM_Y)) begin
+      reached[C_EVM_READ]++;
+    end
+    check(prdata == expected, $sformatf(
+          "PRDATA %h, expected %h (%s 0x%03h)", prdata, expected, reg_name[r], paddr));
+
+    // Coverage
+    if (pwrite) reached[C_WRITE]++;
+    else reached[C_READ]++;
+    if (pwrite && pstrb != 4'hF && !error) reached[C_PARTIAL]++;
+    if (r == R_NONE) reached[C_ERR_UNMAPPED]++;
+    if (pwrite && reg_kind[r] == K_STATUS) reached[C_ERR_READ_ONLY]++;
+    if (pwrite && !legal(r, merged) && r != R_NONE) reached[C_ERR_ILLEGAL]++;
+    if (rst_domain(r) && x_rst) reached[C_ERR_RST]++;
+    if (!rst_domain(r) && r != R_NONE && x_rst) reached[C_CONFIG_IN_RST]++;
+    if (x_preset_seen) reached[C_PRESET_WAIT]++;
+    if (tap && !error && !pwrite) reached[C_TAP_READ]++;
+    if (tap && !error && !pwrite && old[31]) reached[C_TAP_NEGATIVE]++;
+    if (tap && !error && pwrite && !partial) reached[C_TAP_WRITE]++;
+    if (tap && !error && pwrite && partial) reached[C_TAP_RMW]++;
+
+    if (!error && pwrite) apply_write(r, merged, pwdata, mask);
+    x_active = 1'b0;
+  endfunction
+
+  // Monitors, counters and interrupt events of this cycle
+  function automatic void event_step(bit lock, bit [4:0] evm_log2);
+    bit lock_rise;
+    bit [7:0] events;
+    longint limit;
+
+    // Counters, an increment in the clearing cycle counts after the clear
+    if (w_counter_clear) begin
+      if (slip_x || slip_y || perr_x != 0 || perr_y != 0 || loss) reached[C_CLEAR_COLLIDE]++;
+      m_slips_x = 16'(slip_x);
+      m_slips_y = 16'(slip_y);
+      m_perr_x  = 16'(perr_x);
+      m_perr_y  = 16'(perr_y);
+      m_lol     = 16'(loss);
+    end else begin
+      if (m_slips_x == 16'hFFFF && slip_x) reached[C_SATURATE]++;
+      m_slips_x = sat16(longint'(m_slips_x) + longint'(slip_x));
+      m_slips_y = sat16(longint'(m_slips_y) + longint'(slip_y));
+      m_perr_x  = sat16(longint'(m_perr_x) + longint'(perr_x));
+      m_perr_y  = sat16(longint'(m_perr_y) + longint'(perr_y));
+      m_lol     = sat16(longint'(m_lol) + longint'(loss));
+    end
+
+    // Newest spread, block 1 is the newer one
+    for (int b = 0; b < BLOCKS; b++) begin
+      if (spread_blk[b]) begin
+        if (b == 1 && spread_blk[0]) reached[C_RESID_NEWER]++;
+        m_resid_x = theta_x[b];
+        m_resid_y = theta_y[b];
+      end
+    end
+
+    // EVM over 2^LOG2 symbols, closed by the batch that reaches the count
+    if (err_valid) begin
+      limit = longint'(1) << evm_log2;
+      m_evm_sum_x += longint'(err_x);
+      m_evm_sum_y += longint'(err_y);
+      m_evm_cnt += longint'(err_count);
+      if (m_evm_cnt >= limit) begin
+        m_evm_x = ((m_evm_sum_x >> evm_log2) > 64'hFF_FFFF) ? 24'hFF_FFFF :
+            24'(m_evm_sum_x >> evm_log2);
+        m_evm_y = ((m_evm_sum_y >> evm_log2) > 64'hFF_FFFF) ? 24'hFF_FFFF :
+            24'(m_evm_sum_y >> evm_log2);
+        if (m_evm_x == 24'hFF_FFFF || m_evm_y == 24'hFF_FFFF) reached[C_EVM_SATURATED]++;
+        reached[C_EVM_PUBLISHED]++;
+        m_evm_sum_x = 0;
+        m_evm_sum_y = 0;
+        m_evm_cnt   = 0;
+      end
+    end
+
+    // Interrupt status, an event wins over a clear
+    lock_rise   = lock && !m_lock_prev;
+    m_lock_prev = lock;
+    if (lock_rise) reached[C_LOCK_RISE]++;
+    events    = '0;
+    events[0] = lock_rise;
+    events[1] = loss;
+    events[2] = slip_x;
+    events[3] = slip_y;
+    events[6] = ev_commit_done;
+    events[7] = ev_format_change;
+    if ((events & w_irq_clear) != 0) reached[C_W1C_COLLIDE]++;
+    if (ev_commit_done) reached[C_COMMIT_DONE_IRQ]++;
+    if (ev_format_change) reached[C_FORMAT_CHANGE_IRQ]++;
+    m_irq = (m_irq & ~w_irq_clear) | events;
+  endfunction
+
+  // One model cycle, sampled after the stimulus of the cycle has settled
+  function automatic void step();
+    bit [31:0] view_now     [R_COUNT];
+    bit        view_exact   [R_COUNT];
+    bit        lock_now;
+    bit [ 4:0] evm_log2_now;
+
+    cycle++;
+
+    // Pulses from writes of the cycle before
+    check(restart == m_restart_next, $sformatf("o_restart %0b", restart));
+    check(tap_load == m_tap_load_next, $sformatf("o_tap_load %0b", tap_load));
+    check(nco_cfg_wr == m_nco_wr_next, $sformatf("o_nco_cfg_wr %0b", nco_cfg_wr));
+    if (restart) reached[C_RESTART]++;
+    if (tap_load) reached[C_TAP_LOAD]++;
+    if (nco_cfg_wr) reached[C_NCO_WR]++;
+    m_restart_next  = 1'b0;
+    m_tap_load_next = 1'b0;
+    m_nco_wr_next   = 1'b0;
+
+    // Resets act at once
+    if (!preset_n) preset_model();
+    if (!rst_n) rst_model();
+
+    if (preset_n) begin
+      commit_step();
+      check(
+          fe_cfg.dc_en == m_word[R_FE_CTRL][0] && fe_cfg.iq_en == m_word[R_FE_CTRL][1] &&
+                fe_cfg.skew_en == m_word[R_FE_CTRL][2] && fe_cfg.freeze == m_word[R_FE_CTRL][3] &&
+                fe_cfg.dc_shift == m_word[R_FE_CTRL][11:8] &&
+                fe_cfg.iq_shift == m_word[R_FE_CTRL][15:12] &&
+                fe_cfg.skew_x == m_word[R_FE_SKEW][5:0] && fe_cfg.skew_y == m_word[R_FE_SKEW][13:8],
+          "o_fe_cfg");
+      check(
+          eq_cfg.freeze == m_word[R_EQ_CTRL][0] && eq_cfg.mode == m_word[R_EQ_CTRL][5:4] &&
+                eq_cfg.mu_shift == m_word[R_EQ_CTRL][11:8] &&
+                eq_cfg.leak_shift == m_word[R_EQ_CTRL][15:12],
+          "o_eq_cfg");
+      check(nco_cfg.manual == m_word[R_NCO_CTRL][0] && nco_cfg.freq == m_word[R_NCO_FREQ][23:0],
+            "o_nco_cfg");
+      check(pi_code == m_word[R_TED_CTRL][15:8], "o_pi_code");
+    end else begin
+      ev_commit_done   = 1'b0;
+      ev_format_change = 1'b0;
+      check(!commit, "o_commit during i_preset_n");
+    end
+
+    if (preset_n && rst_n) begin
+      check(irq == ((m_irq & m_word[R_IRQ_ENABLE][7:0]) != 0), $sformatf(
+            "o_irq %0b, status %h enable %h", irq, m_irq, m_word[R_IRQ_ENABLE][7:0]));
+      if (irq) reached[C_IRQ_LINE]++;
+    end
+
+    // Read view, taken by the completer one cycle ahead of completion
+    for (int r = 0; r < R_COUNT; r++) begin
+      view_now[r]   = view(reg_e'(r));
+      view_exact[r] = 1'b1;
+    end
+    // EVM is published a few cycles after its last batch
+    view_exact[R_EVM_X] = m_evm_quiet >= 3;
+    view_exact[R_EVM_Y] = m_evm_quiet >= 3;
+
+    lock_now            = frame_lock && m_word[R_CTRL][0];
+    evm_log2_now        = m_word[R_EVM_LEN][4:0];
+    apb_step();
+
+    if (rst_n) event_step(lock_now, evm_log2_now);
+    if (err_valid) m_evm_quiet = 0;
+    else m_evm_quiet++;
+
+    m_view_prev       = view_now;
+    m_view_prev_exact = view_exact;
+
+    // Tap device response for the coming edge
+    dev_ack_nxt       = tap_req && rst_n;
+    dev_we_nxt        = tap_req && tap_we && rst_n;
+    dev_addr_nxt      = int'(tap_addr);
+    dev_wdata_nxt     = tap_wdata;
+    dev_rdata_nxt     = (tap_req && int'(tap_addr) < TAP_WORDS) ? dev_tap[tap_addr] : 20'h0;
+    dev_reset_nxt     = !rst_n;
+    if (tap_req) begin
+      check(tap_addr == 7'((paddr - 12'h400) >> 2), "o_tap_addr");
+      check(int'(tap_addr) < TAP_WORDS, "o_tap_addr out of range");
+      if (tap_we && pstrb[2:0] == 3'b111) check(tap_wdata == pwdata[19:0], "o_tap_wdata");
+    end
+  endfunction
+
+  always begin
+    @(negedge clk);
+    #2;
+    step();
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > longint'(WATCHDOG_CYCLES)) begin
+      $display("TEST FAILED: watchdog expired after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  // Bus driver, called at a falling edge and returning at one
+  bit [31:0] last_rdata;
+  bit        last_err;
+  int        last_waits;
+
+  task automatic apb(bit write, bit [11:0] addr, bit [31:0] data = 0, bit [3:0] strb = 4'hF);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = write ? data : 32'($urandom);
+    pstrb   = write ? strb : 4'h0;
+    pprot   = 3'($urandom);
+    @(negedge clk);
+    penable    = 1'b1;
+    last_waits = 0;
+    forever begin
+      #3;
+      if (pready) break;
+      last_waits++;
+      @(negedge clk);
+    end
+    last_rdata = prdata;
+    last_err   = pslverr;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic wr(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF);
+    apb(1'b1, addr, data, strb);
+  endtask
+
+  task automatic rd(bit [11:0] addr);
+    apb(1'b0, addr);
+  endtask
+
+  task automatic idle(int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  // Literal checks against the document, beside the model
+  task automatic expect_read(bit [11:0] addr, bit [31:0] value, string what);
+    rd(addr);
+    check(!last_err && last_rdata == value, $sformatf(
+          "%s: read %h err %0b, expected %h", what, last_rdata, last_err, value));
+  endtask
+
+  task automatic expect_error(bit write, bit [11:0] addr, bit [31:0] data, string what);
+    apb(write, addr, data);
+    check(last_err && last_rdata == 0, $sformatf(
+          "%s: PSLVERR %0b data %h", what, last_err, last_rdata));
+  endtask
+
+  // Background stimulus
+  bit bg_monitors;
+  bit bg_events;
+  bit bg_evm;
+  bit sof_run;
+  int sof_period;
+  int sof_count;
+  int sof_slot;
+  bit sof_announce_next;
+  bit sof_random;
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (bg_monitors) begin
+        fe_est_x   = {$urandom, $urandom};
+        fe_est_y   = {$urandom, $urandom};
+        nco_freq   = 24'($urandom);
+        spread_blk = 2'($urandom);
+        theta_x    = $urandom;
+        theta_y    = $urandom;
+        framed_x   = chance(70);
+        framed_y   = chance(70);
+        swap       = chance(20);
+        same_pol   = chance(20);
+        xy_offset  = 8'($urandom);
+        announce   = chance(5);
+        if (chance(2)) frame_lock = !frame_lock;
+      end
+      if (bg_events) begin
+        slip_x = chance(5);
+        slip_y = chance(5);
+        perr_x = chance(10) ? 5'($urandom) : 5'd0;
+        perr_y = chance(10) ? 5'($urandom) : 5'd0;
+        loss   = chance(2);
+      end
+      if (bg_evm) begin
+        err_valid = chance(60);
+        err_x     = chance(3) ? 32'hFFFF_FFFF : 32'($urandom_range(200000));
+        err_y     = 32'($urandom_range(200000));
+        err_count = 8'($urandom_range(PARALLEL));
+      end
+      if (sof_random || sof_run) begin
+        adc_sof           = 1'b0;
+        adc_sof_announced = 1'b0;
+      end
+      if (sof_random) begin
+        if (chance(4)) begin
+          adc_sof           = 1'b1;
+          adc_sof_slot      = 7'($urandom_range(PARALLEL - 1));
+          adc_sof_announced = chance(30);
+        end
+      end else if (sof_run) begin
+        sof_count++;
+        if (sof_count >= sof_period) begin
+          sof_count         = 0;
+          adc_sof           = 1'b1;
+          adc_sof_slot      = 7'(sof_slot);
+          adc_sof_announced = sof_announce_next;
+          sof_announce_next = 1'b0;
+        end
+      end
+    end
+
+  task automatic quiet_inputs();
+    bg_monitors = 1'b0;
+    bg_events   = 1'b0;
+    bg_evm      = 1'b0;
+    sof_run     = 1'b0;
+    sof_random  = 1'b0;
+    fe_est_x    = '{dc_i: 16'sd0, dc_q: 16'sd0, gain: 16'sd16384, ortho: 16'sd0};
+    fe_est_y    = '{dc_i: 16'sd0, dc_q: 16'sd0, gain: 16'sd16384, ortho: 16'sd0};
+    nco_freq    = '0;
+    spread_blk  = '0;
+    theta_x     = '0;
+    theta_y     = '0;
+    framed_x    = 1'b0;
+    framed_y    = 1'b0;
+    frame_lock  = 1'b0;
+    swap        = 1'b0;
+    same_pol    = 1'b0;
+    xy_offset   = '0;
+    slip_x      = 1'b0;
+    slip_y      = 1'b0;
+    perr_x      = '0;
+    perr_y      = '0;
+    loss        = 1'b0;
+    announce    = 1'b0;
+    err_valid   = 1'b0;
+    err_x       = '0;
+    err_y       = '0;
+    err_count   = '0;
+  endtask
+
+  // Wait until no commit is in flight and nothing is waiting to commit
+  task automatic settle_commits();
+    int guard = 0;
+    while ((cycle <= m_busy_until || m_written[R_MODE] || m_written[R_SBPS] ||
+            m_written[R_SPREAD]) && guard < 4 * FRAME_WORDS + 4 * L_SPEC) begin
+      @(negedge clk);
+      guard++;
+    end
+    idle(2);
+  endtask
+
+  // Random legal or illegal word for a register
+  function automatic bit [31:0] random_word(reg_e r);
+    bit [31:0] w;
+    w = $urandom;
+    if (chance(75)) begin
+      case (r)
+        R_SBPS: begin
+          w[2:0] = 3'($urandom_range(7, 4));
+          w[5:4] = 2'($urandom_range(2));
+        end
+        R_SPREAD: begin
+          w[3:0]  = 4'($urandom_range(9));
+          w[6:4]  = 3'($urandom_range(4, 1));
+          w[10:8] = 3'($urandom_range(4));
+        end
+        R_FEST: begin
+          w[1:0]   = 2'($urandom_range(2));
+          w[31:16] = 16'($urandom_range(65535, 32));
+        end
+        R_FE_CTRL: begin
+          w[11:8]  = 4'($urandom_range(15, 4));
+          w[15:12] = 4'($urandom_range(15, 4));
+        end
+        R_EVM_LEN: w[4:0] = 5'($urandom_range(20, 8));
+        default:   ;
+      endcase
+    end
+    return w;
+  endfunction
+
+  function automatic bit [11:0] random_addr(bit with_evm_len);
+    int   pick;
+    reg_e r;
+    pick = $urandom_range(99);
+    if (pick < 15) return 12'(('h400 + 4 * $urandom_range(TAP_WORDS - 1)) | $urandom_range(3));
+    if (pick < 20) return 12'($urandom);
+    do r = reg_e'($urandom_range(R_TAP - 1, 1)); while (r == R_EVM_LEN && !with_evm_len);
+    return 12'(reg_addr[r] | $urandom_range(3));
+  endfunction
+
+  // Header and package agree with the document
+  task automatic t_header();
+    for (int r = 1; r < R_COUNT; r++) begin
+      check(tb_hdr_addr(reg_name[r]) == 32'(reg_addr[r]), $sformatf(
+            "mrd_regs.h address of %s is %h", reg_name[r], tb_hdr_addr(reg_name[r])));
+    end
+    foreach (reg_name[r]) begin
+      if (r == R_NONE || r == R_TAP || r == R_ID || r == R_FE_DC_X || r == R_FE_DC_Y ||
+          r == R_FE_IQ_X || r == R_FE_IQ_Y || r == R_EVM_X || r == R_EVM_Y ||
+          r == R_LOL_COUNT || r == R_IRQ_ENABLE)
+        continue;
+      check(tb_hdr_value(reg_name[r]) == reg_mask[r], $sformatf(
+            "mrd_regs.h fields of %s are %h, expected %h",
+            reg_name[r],
+            tb_hdr_value(
+                reg_name[r]
+            ),
+            reg_mask[r]
+            ));
+    end
+    check(tb_hdr_value("IRQ_BITS") == 32'hFF, "mrd_regs.h interrupt bits");
+    check(tb_hdr_value("ID_VALUE") == reg_reset[R_ID], "mrd_regs.h ID value");
+    check(tb_hdr_value("TAP_LAST") == 32'h55C, "mrd_regs.h last tap");
+    check(tb_hdr_value("TAP_COUNT") == 44, "mrd_regs.h tap count");
+    check(tb_hdr_value("TAP_ONE") == 32'h4_0000, "mrd_regs.h tap one");
+    check(tb_hdr_value("TAP_RE_3_7") == 32'h400 + 8 * (3 * 11 + 7), "mrd_regs.h tap address");
+    check(tb_hdr_value("TAP_IM_3_7") == 32'h404 + 8 * (3 * 11 + 7), "mrd_regs.h tap address");
+    check(tb_hdr_value("DEADZONE_0P1RAD") == 1043, "mrd_regs.h deadzone");
+    check(
+        ADDR_ID == 12'(reg_addr[R_ID]) && ADDR_STATUS == 12'(reg_addr[R_STATUS]) &&
+              ADDR_SPREAD == 12'(reg_addr[R_SPREAD]) && ADDR_EVM_LEN == 12'(reg_addr[R_EVM_LEN]) &&
+              ADDR_IRQ_ENABLE == 12'(reg_addr[R_IRQ_ENABLE]) && ADDR_TAP_LAST == 12'h55C,
+        "mrd_reg_pkg addresses");
+    check(lat_total(PARALLEL) == L_SPEC, "lat_total differs from the latency table");
+  endtask
+
+  task automatic t_reset_values();
+    for (int r = 1; r < R_TAP; r++) rd(12'(reg_addr[r]));
+    expect_read(12'h000, 32'h4D52_4443, "ID");
+    expect_read(12'h004, reg_reset[R_BUILD], "BUILD");
+    expect_read(12'h024, 32'h0000_0026, "SBPS reset");
+    expect_read(12'h028, 32'h0413_0239, "SPREAD reset");
+    expect_read(12'h040, 32'h0000_CC07, "FE_CTRL reset");
+    expect_read(12'h050, 32'h0000_4000, "FE_IQ_X reset");
+    expect_read(12'h017, 32'h0, "STATUS reset with address bits [1:0] set");
+    expect_read(12'h400 + 8 * 5, 32'h0004_0000, "tap xx 5 spike");
+    expect_read(12'h400 + 8 * 38, 32'h0004_0000, "tap yy 5 spike");
+    expect_read(12'h404 + 8 * 38, 32'h0, "tap yy 5 imaginary");
+  endtask
+
+  task automatic t_config_rw();
+    reg_e regs[$] = '{
+        R_CTRL,
+        R_MODE,
+        R_SBPS,
+        R_SPREAD,
+        R_FEST,
+        R_NCO_CTRL,
+        R_NCO_FREQ,
+        R_FE_CTRL,
+        R_FE_SKEW,
+        R_EQ_CTRL,
+        R_TED_CTRL,
+        R_EVM_LEN,
+        R_IRQ_ENABLE
+    };
+    foreach (regs[i]) begin
+      for (int n = 0; n < 24; n++) begin
+        wr(12'(reg_addr[regs[i]]), random_word(regs[i]), (n < 8) ? 4'hF : 4'($urandom));
+        if (chance(50)) idle(1);
+        rd(12'(reg_addr[regs[i]]));
+      end
+      settle_commits();
+    end
+    // Named illegal values
+    expect_error(1'b1, 12'h024, 32'h0000_0003, "SBPS.STAGES 3");
+    expect_error(1'b1, 12'h024, 32'h0000_0034, "SBPS.WINDOW 3");
+    expect_error(1'b1, 12'h028, 32'h0413_023A, "SPREAD.AVG_LOG2 10");
+    expect_error(1'b1, 12'h028, 32'h0413_0209, "SPREAD.RING_L 0");
+    expect_error(1'b1, 12'h028, 32'h0413_0539, "SPREAD.SECTIONS 5");
+    expect_error(1'b1, 12'h030, 32'h0007_0000, "FEST.INTERVAL_US 7 at SIZE 0");
+    expect_error(1'b1, 12'h030, 32'h001F_0002, "FEST.INTERVAL_US 31 at SIZE 2");
+    expect_error(1'b1, 12'h030, 32'h0064_0003, "FEST.SIZE 3");
+    expect_error(1'b1, 12'h040, 32'h0000_C307, "FE_CTRL.DC_SHIFT 3");
+    expect_error(1'b1, 12'h08C, 32'h0000_0007, "EVM_LEN 7");
+    expect_error(1'b1, 12'h08C, 32'h0000_0015, "EVM_LEN 21");
+    // The merged word decides: a legal byte over an illegal neighbour
+    wr(12'h030, 32'h0000_0000, 4'b0001);
+    wr(12'h030, 32'h0008_0000, 4'b0100);
+    wr(12'h030, 32'h0000_0002, 4'b0001);
+    rd(12'h030);
+    wr(12'h030, 32'h0020_0000, 4'b1100);
+    wr(12'h030, 32'h0000_0002, 4'b0001);
+    expect_read(12'h030, 32'h0020_0002, "FEST after strobed writes");
+    wr(12'h08C, 32'h0000_0010);
+  endtask
+
+  task automatic t_errors();
+    int unmapped[$] = '{
+        'h008,
+        'h00C,
+        'h01C,
+        'h02C,
+        'h058,
+        'h05C,
+        'h064,
+        'h074,
+        'h09C,
+        'h0A8,
+        'h0FC,
+        'h3FC,
+        'h560,
+        'h7FC,
+        'h800,
+        'hFFC
+    };
+    foreach (unmapped[i]) begin
+      expect_error(1'b0, 12'(unmapped[i]), 0, $sformatf("read of unmapped 0x%03h", unmapped[i]));
+      expect_error(1'b1, 12'(unmapped[i]) | 12'($urandom_range(3)), $urandom, "write unmapped");
+    end
+    for (int r = 1; r < R_TAP; r++) begin
+      if (reg_kind[r] == K_STATUS) expect_error(1'b1, 12'(reg_addr[r]), $urandom, reg_name[r]);
+    end
+    expect_read(12'h018, 32'h0, "ACTION reads zero");
+  endtask
+
+  task automatic t_taps();
+    for (int n = 0; n < 300; n++) begin
+      bit [11:0] addr;
+      addr = 12'('h400 + 4 * $urandom_range(TAP_WORDS - 1));
+      case ($urandom_range(
+          3
+      ))
+        0: wr(addr, $urandom, 4'hF);
+        1: wr(addr, $urandom, 4'($urandom));
+        default: rd(addr);
+      endcase
+    end
+    wr(12'h400, 32'hFFF8_0001);
+    expect_read(12'h400, 32'hFFF8_0001, "negative tap sign-extended");
+    wr(12'h400, 32'h0000_0012, 4'b0001);
+    expect_read(12'h400, 32'hFFF8_0012, "tap low byte written alone");
+    check(last_waits == 1, $sformatf("tap read took %0d wait states", last_waits));
+    wr(12'h55C, 32'h0007_FFFF);
+    check(last_waits == 1, $sformatf("tap write took %0d wait states", last_waits));
+    expect_read(12'h55C, 32'h0007_FFFF, "last tap");
+    rd(12'h014);
+    check(last_waits == 0, $sformatf("register read took %0d wait states", last_waits));
+    wr(12'h018, 32'h0000_0004);
+    idle(3);
+  endtask
+
+  // Write IRQ_STATUS or ACTION while events arrive in the completing cycle
+  task automatic collide(bit [11:0] addr, bit [31:0] data, bit [4:0] inc);
+    fork
+      wr(addr, data);
+      begin
+        @(negedge clk);
+        slip_x = 1'b1;
+        slip_y = 1'b1;
+        loss   = 1'b1;
+        perr_x = inc;
+        perr_y = 5'd31;
+        @(negedge clk);
+        slip_x = 1'b0;
+        slip_y = 1'b0;
+        loss   = 1'b0;
+        perr_x = '0;
+        perr_y = '0;
+      end
+    join
+  endtask
+
+  task automatic t_irq_counters();
+    wr(12'h0A4, 32'h0000_00FF);
+    slip_x = 1'b1;
+    idle(1);
+    slip_x = 1'b0;
+    idle(2);
+    rd(12'h0A0);
+    check(irq, "o_irq after SLIP_X with all events enabled");
+    collide(12'h0A0, 32'hFF, 5'd3);
+    expect_read(12'h0A0, 32'h0000_000E, "IRQ_STATUS event against its clear");
+    wr(12'h0A0, 32'h0000_000E, 4'b0010);
+    rd(12'h0A0);
+    wr(12'h0A0, 32'h0000_000E);
+    rd(12'h0A0);
+    check(!irq, "o_irq after clearing");
+    collide(12'h018, 32'h2, 5'd7);
+    expect_read(12'h090, 32'h0001_0001, "SLIPS after clear with an increment");
+    expect_read(12'h094, 32'h001F_0007, "PILOT_ERR after clear with an increment");
+    expect_read(12'h098, 32'h0000_0001, "LOL_COUNT after clear with an increment");
+    // Saturation
+    slip_x = 1'b1;
+    slip_y = 1'b1;
+    loss   = 1'b1;
+    perr_x = 5'd31;
+    perr_y = 5'd17;
+    idle(65540);
+    rd(12'h090);
+    rd(12'h094);
+    rd(12'h098);
+    check(last_rdata == 32'h0000_FFFF, "LOL_COUNT saturates");
+    slip_x = 1'b0;
+    slip_y = 1'b0;
+    loss   = 1'b0;
+    perr_x = '0;
+    perr_y = '0;
+    wr(12'h018, 32'h2, 4'b0001);
+    rd(12'h090);
+    wr(12'h0A0, 32'hFF);
+    wr(12'h0A4, 32'h0);
+  endtask
+
+  task automatic t_monitors();
+    bg_monitors = 1'b1;
+    for (int n = 0; n < 400; n++) begin
+      rd(12'(reg_addr[reg_e'($urandom_range(R_IRQ_ENABLE, R_ID))]));
+    end
+    bg_monitors = 1'b0;
+    frame_lock  = 1'b0;
+    idle(2);
+    // EVM windows of 2^8 symbols
+    wr(12'h08C, 32'd8);
+    for (int n = 0; n < 20; n++) begin
+      err_valid = 1'b1;
+      err_count = 8'(PARALLEL);
+      err_x     = 32'($urandom_range(5000));
+      err_y     = 32'($urandom_range(5000));
+      idle(1);
+    end
+    err_valid = 1'b0;
+    idle(4);
+    rd(12'h084);
+    rd(12'h088);
+    // Saturated mean
+    for (int n = 0; n < 3; n++) begin
+      err_valid = 1'b1;
+      err_count = 8'd100;
+      err_x     = 32'hFFFF_FFFF;
+      err_y     = 32'h0000_1000;
+      idle(1);
+    end
+    err_valid = 1'b0;
+    idle(4);
+    expect_read(12'h084, 32'h00FF_FFFF, "EVM_X saturated");
+    rd(12'h088);
+    // Longest window with a saturated sum
+    wr(12'h08C, 32'd20);
+    err_valid = 1'b1;
+    err_count = 8'd255;
+    err_x     = 32'hFFFF_FFFF;
+    err_y     = 32'h0000_0100;
+    idle(4200);
+    err_valid = 1'b0;
+    idle(4);
+    rd(12'h084);
+    rd(12'h088);
+    wr(12'h08C, 32'd16);
+    // Spread of the newest block
+    for (int n = 0; n < 50; n++) begin
+      spread_blk = 2'($urandom);
+      theta_x    = $urandom;
+      theta_y    = $urandom;
+      idle(1);
+      spread_blk = '0;
+      rd(12'h080);
+    end
+  endtask
+
+  task automatic t_rst_domain();
+    wr(12'h010, 32'h1);
+    fork
+      begin
+        rst_n = 1'b0;
+        idle(30);
+        rst_n = 1'b1;
+      end
+      begin
+        repeat (8) begin
+          rd(random_addr(1'b0));
+          wr(random_addr(1'b0), $urandom, 4'($urandom));
+        end
+      end
+    join
+    // Setup in the first cycle after i_rst_n is released
+    rst_n = 1'b0;
+    idle(3);
+    rst_n = 1'b1;
+    reached[C_FIRST_AFTER_RST]++;
+    rd(12'h090);
+    check(!last_err, "read in the first cycle after i_rst_n");
+    rst_n = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    rd(12'h40C);
+    check(!last_err, "tap read in the first cycle after i_rst_n");
+    // i_rst_n during the setup phase only
+    fork
+      rd(12'h090);
+      begin
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join
+    check(last_err, "status read with i_rst_n in its setup phase");
+    // i_rst_n in the setup or the first access cycle of tap accesses
+    for (int n = 0; n < 6; n++) begin
+      fork
+        apb(n < 4, 12'h420, 32'h000A_5A5A, (n % 2 == 0) ? 4'b0011 : 4'hF);
+        begin
+          if (n >= 2) @(negedge clk);
+          rst_n = 1'b0;
+          @(negedge clk);
+          rst_n = 1'b1;
+        end
+      join
+      check(last_err, $sformatf("tap access %0d with i_rst_n during it", n));
+      rd(12'h420);
+    end
+    idle(2);
+  endtask
+
+  task automatic t_preset();
+    wr(12'h070, 32'h00AB_CD01);
+    wr(12'h0A4, 32'h0000_0040);
+    // A transfer started during i_preset_n waits for its end
+    preset_n = 1'b0;
+    fork
+      rd(12'h070);
+      begin
+        idle(5);
+        preset_n = 1'b1;
+      end
+    join
+    check(!last_err && last_rdata == 32'h00C6_0000 && last_waits == 4, $sformatf(
+          "TED_CTRL read through i_preset_n: %h after %0d waits", last_rdata, last_waits));
+    // One reset cycle under a pending read of a written register
+    wr(12'h070, 32'h00AB_CD01);
+    fork
+      rd(12'h070);
+      begin
+        preset_n = 1'b0;
+        idle(1);
+        preset_n = 1'b1;
+      end
+    join
+    reached[C_PRESET_PULSE_READ]++;
+    check(last_rdata == 32'h00C6_0000, $sformatf("read over a one-cycle reset: %h", last_rdata));
+    wr(12'h070, 32'h00AB_CD01);
+    fork
+      rd(12'h070);
+      begin
+        @(negedge clk);
+        preset_n = 1'b0;
+        @(negedge clk);
+        preset_n = 1'b1;
+      end
+    join
+    check(last_rdata == 32'h00C6_0000 && last_waits == 1, $sformatf(
+          "read with a reset in its access phase: %h", last_rdata));
+    // The merged word of a write waiting through a reset is checked against
+    // the reset values (FEST.SIZE back to 2 needs 32 us)
+    for (int n = 0; n < 2; n++) begin
+      wr(12'h030, 32'h0064_0000);
+      fork
+        wr(12'h030, (n == 0) ? 32'h000A_0000 : 32'h0028_0000, 4'b1100);
+        begin
+          preset_n = 1'b0;
+          idle(1);
+          preset_n = 1'b1;
+        end
+      join
+      check(last_err == (n == 0), $sformatf("FEST interval written through a reset: %0b", last_err
+            ));
+      rd(12'h030);
+    end
+    // Setup in the first cycle after i_preset_n is released
+    wr(12'h038, 32'h12_3456);
+    preset_n = 1'b0;
+    idle(3);
+    preset_n = 1'b1;
+    reached[C_FIRST_AFTER_PRESET]++;
+    expect_read(12'h038, 32'h0, "NCO_FREQ in the first cycle after i_preset_n");
+    // Taps and writes through the reset
+    fork
+      wr(12'h410, 32'h0001_2345, 4'b0011);
+      begin
+        preset_n = 1'b0;
+        idle(2);
+        preset_n = 1'b1;
+      end
+    join
+    preset_n = 1'b0;
+    fork
+      begin
+        wr(12'h090, 32'h1);
+        wr(12'h414, 32'h1);
+      end
+      begin
+        idle(1);
+        preset_n = 1'b1;
+      end
+    join
+    rd(12'h410);
+    // i_rst_n only in the last cycle of i_preset_n under pending transfers
+    for (int n = 0; n < 2; n++) begin
+      preset_n = 1'b0;
+      fork
+        apb(n == 1, (n == 1) ? 12'h418 : 12'h090, 32'h1234_5678);
+        begin
+          idle(2);
+          rst_n = 1'b0;
+          @(negedge clk);
+          rst_n    = 1'b1;
+          preset_n = 1'b1;
+        end
+      join
+      check(last_err, $sformatf("access %0d with i_rst_n at the end of i_preset_n", n));
+    end
+    rd(12'h418);
+    idle(2);
+  endtask
+
+  task automatic t_commit_unlocked();
+    frame_lock = 1'b0;
+    wr(12'h0A4, 32'h0000_00C0);
+    wr(12'h024, 32'h0000_0015);
+    wr(12'h028, 32'h0020_0111);
+    rd(12'h014);
+    idle(L_SPEC + 4);
+    rd(12'h014);
+    rd(12'h0A0);
+    check(irq, "COMMIT_DONE raises o_irq");
+    wr(12'h0A0, 32'hFF);
+    // Writes while a commit is in flight
+    wr(12'h024, 32'h0000_0007);
+    idle(5);
+    wr(12'h028, 32'h0010_0243);
+    wr(12'h020, 32'h0000_0010);
+    idle(L_SPEC + 10);
+    reached[C_COMMIT_AFTER_FLIGHT]++;
+    rd(12'h014);
+    // Format without frame lock, with STATUS read in the launch cycle
+    for (int n = 0; n < 2; n++) begin
+      settle_commits();
+      wr(12'h020, 32'h0000_0010 | 32'(n));
+      rd(12'h014);
+      check(last_rdata[8:6] == {n[0], 2'b01}, $sformatf(
+            "STATUS in the launch cycle of format %0d: %h", n, last_rdata));
+      idle(L_SPEC + 4);
+      rd(12'h014);
+      rd(12'h0A0);
+      wr(12'h0A0, 32'hFF);
+    end
+    settle_commits();
+  endtask
+
+  task automatic t_commit_locked();
+    frame_lock = 1'b1;
+    sof_period = FRAME_WORDS;
+    sof_count  = 0;
+    sof_slot   = $urandom_range(PARALLEL - 1);
+    sof_run    = 1'b1;
+    idle(3);
+    wr(12'h024, 32'h0000_0026);
+    idle(FRAME_WORDS + 2);
+    rd(12'h014);
+    wr(12'h028, 32'h0413_0239);
+    idle(3);
+    wr(12'h024, 32'h0000_0016);
+    idle(2 * FRAME_WORDS + 2 * L_SPEC);
+    // Format to QPSK, held until an announced boundary
+    wr(12'h020, 32'h0000_0000);
+    idle(3 * FRAME_WORDS + L_SPEC);
+    rd(12'h014);
+    check(last_rdata[7], "FORMAT_PENDING while waiting for the announce word");
+    // Another register commits on its own
+    wr(12'h028, 32'h0413_0349);
+    idle(FRAME_WORDS + L_SPEC + 2);
+    rd(12'h014);
+    sof_announce_next = 1'b1;
+    idle(FRAME_WORDS + 2);
+    rd(12'h014);
+    check(!last_rdata[7] && !last_rdata[8], "format committed at the announced boundary");
+    idle(L_SPEC + 2);
+    rd(12'h0A0);
+    wr(12'h0A0, 32'hFF);
+    // Format and another register on one boundary
+    settle_commits();
+    idle(FRAME_WORDS - sof_count + 2);
+    wr(12'h020, 32'h0000_0011);
+    wr(12'h024, 32'h0000_0027);
+    sof_announce_next = 1'b1;
+    idle(FRAME_WORDS + L_SPEC + 4);
+    rd(12'h014);
+    settle_commits();
+    // Forced format change
+    wr(12'h010, 32'h0000_0002);
+    wr(12'h020, 32'h0000_0000);
+    idle(FRAME_WORDS + 4);
+    rd(12'h014);
+    check(!last_rdata[7], "forced format committed at the next boundary");
+    wr(12'h010, 32'h0000_0000);
+    settle_commits();
+    sof_run = 1'b0;
+    // Shadow writes that complete in the launch cycle wait for the next commit
+    for (int n = 0; n < 3; n++) begin
+      wr(12'h024, 32'h0000_0005 + 32'(n));
+      fork
+        wr(12'h020 + 12'(4 * n), (n == 2) ? 32'h0412_0239 : 32'h0000_0010 * 32'(n) + 32'h26);
+        begin
+          @(negedge clk);
+          adc_sof      = 1'b1;
+          adc_sof_slot = 7'($urandom_range(PARALLEL - 1));
+          @(negedge clk);
+          adc_sof = 1'b0;
+        end
+      join
+      idle(L_SPEC + 2);
+      adc_sof = 1'b1;
+      @(negedge clk);
+      adc_sof = 1'b0;
+      idle(L_SPEC + 2);
+    end
+    frame_lock = 1'b0;
+    idle(2);
+  endtask
+
+  task automatic t_random(int cycles);
+    longint stop;
+    bit evm_segment;
+    bit [11:0] addr;
+    stop        = cycle + longint'(cycles);
+    bg_monitors = 1'b1;
+    bg_events   = 1'b1;
+    sof_random  = 1'b1;
+    while (cycle < stop) begin
+      if (chance(2)) begin
+        evm_segment = !evm_segment;
+        bg_evm      = evm_segment;
+        err_valid   = 1'b0;
+        idle(4);
+      end
+      case ($urandom_range(
+          99
+      )) inside
+        [0 : 1]: begin
+          rst_n = 1'b0;
+          idle($urandom_range(3, 1));
+          rst_n = 1'b1;
+        end
+        [2 : 3]: begin
+          fork
+            rd(random_addr(1'b0));
+            begin
+              preset_n = 1'b0;
+              idle($urandom_range(3, 1));
+              preset_n = 1'b1;
+            end
+          join
+        end
+        [4 : 20]:  idle($urandom_range(6));
+        [21 : 30]: begin
+          addr = 12'h020 + 12'(4 * $urandom_range(2));
+          wr(addr, random_word(decode(addr)), chance(80) ? 4'hF : 4'($urandom));
+        end
+        [31 : 33]: wr(12'h010, 32'($urandom_range(3)));
+        default: begin
+          addr = random_addr(!evm_segment);
+          if (chance(50)) rd(addr);
+          else wr(addr, random_word(decode(addr)), chance(70) ? 4'hF : 4'($urandom));
+        end
+      endcase
+    end
+    bg_monitors = 1'b0;
+    bg_events   = 1'b0;
+    bg_evm      = 1'b0;
+    sof_random  = 1'b0;
+    quiet_inputs();
+    idle(4);
+  endtask
+
+  // Main sequence
+  initial begin
+    int     seed;
+    cover_e case_name;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_mrd_ctl: PARALLEL %0d, seed %0d", PARALLEL, seed);
+
+    rst_n             = 1'b0;
+    preset_n          = 1'b0;
+    psel              = 1'b0;
+    penable           = 1'b0;
+    pwrite            = 1'b0;
+    paddr             = '0;
+    pwdata            = '0;
+    pstrb             = '0;
+    pprot             = '0;
+    sof_announce_next = 1'b0;
+    sof_period        = FRAME_WORDS;
+    sof_count         = 0;
+    sof_slot          = 0;
+    adc_sof_slot      = '0;
+    quiet_inputs();
+    preset_model();
+    rst_model();
+    @(negedge clk);
+    idle(4);
+    rst_n    = 1'b1;
+    preset_n = 1'b1;
+    idle(2);
+
+    $display("tb_mrd_ctl: header at cycle %0d", cycle);
+    t_header();
+    $display("tb_mrd_ctl: reset_values at cycle %0d", cycle);
+    t_reset_values();
+    $display("tb_mrd_ctl: config_rw at cycle %0d", cycle);
+    t_config_rw();
+    $display("tb_mrd_ctl: errors at cycle %0d", cycle);
+    t_errors();
+    $display("tb_mrd_ctl: taps at cycle %0d", cycle);
+    t_taps();
+    $display("tb_mrd_ctl: irq_counters at cycle %0d", cycle);
+    t_irq_counters();
+    $display("tb_mrd_ctl: monitors at cycle %0d", cycle);
+    t_monitors();
+    $display("tb_mrd_ctl: rst_domain at cycle %0d", cycle);
+    t_rst_domain();
+    $display("tb_mrd_ctl: preset at cycle %0d", cycle);
+    t_preset();
+    $display("tb_mrd_ctl: commit_unlocked at cycle %0d", cycle);
+    t_commit_unlocked();
+    $display("tb_mrd_ctl: commit_locked at cycle %0d", cycle);
+    t_commit_locked();
+    $display("tb_mrd_ctl: random at cycle %0d", cycle);
+    t_random(RANDOM_CYCLES);
+
+    for (int c = 0; c < C_COUNT; c++) begin
+      case_name = cover_e'(c);
+      if (reached[c] == 0 && !(c == C_RESID_NEWER && BLOCKS == 1))
+        fail($sformatf("case never reached: %s", case_name.name()));
+    end
+    $display("tb_mrd_ctl: %0d cycles, %0d checks, %0d errors", cycle, checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d mismatches", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,275 @@
+// Register file and control of Mardin-CR. The APB completer decodes a transfer
+// once and every register block answers for its own registers: direct
+// configuration, the committed shadows, the status and monitors, and the
+// interrupt status. Read data from the blocks is OR-ed and registered by the
+// completer, and the tap window is passed on to mrd_eqad.
+module mrd_ctl
+  import mrd_pkg::*;
+  import mrd_reg_pkg::*;
+  import mrd_ctl_pkg::*;
+#(
+    parameter int unsigned PARALLEL = 128
+) (
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic                                              i_preset_n,
+    // APB4
+    input  logic                                              i_psel,
+    input  logic                                              i_penable,
+    input  logic                                              i_pwrite,
+    input  logic         [       APB_ADDR_W-1:0]              i_paddr,
+    input  logic         [       APB_DATA_W-1:0]              i_pwdata,
+    input  logic         [     APB_DATA_W/8-1:0]              i_pstrb,
+    // Every protection type has the same access
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic         [                  2:0]              i_pprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic         [       APB_DATA_W-1:0]              o_prdata,
+    output logic                                              o_pready,
+    output logic                                              o_pslverr,
+    // Configuration
+    output mrd_fe_cfg_t                                       o_fe_cfg,
+    output mrd_eq_cfg_t                                       o_eq_cfg,
+    output mrd_nco_cfg_t                                      o_nco_cfg,
+    output logic                                              o_nco_cfg_wr,
+    output mrd_cr_cfg_t                                       o_cr_cfg,
+    output logic         [                  7:0]              o_pi_code,
+    // Commit marker for the word entering the ADC lanes
+    output logic                                              o_commit,
+    output logic         [                  6:0]              o_commit_slot,
+    // Actions
+    output logic                                              o_restart,
+    output logic                                              o_tap_load,
+    // Tap window
+    output logic                                              o_tap_req,
+    output logic                                              o_tap_we,
+    output logic         [TAP_WINDOW_ADDR_W-1:0]              o_tap_addr,
+    output logic signed  [        TAP_ACC_W-1:0]              o_tap_wdata,
+    input  logic                                              i_tap_ack,
+    input  logic signed  [        TAP_ACC_W-1:0]              i_tap_rdata,
+    // Monitors
+    input  mrd_fe_est_t                                       i_fe_est_x,
+    input  mrd_fe_est_t                                       i_fe_est_y,
+    input  logic signed  [            NCO_W-1:0]              i_nco_freq,
+    input  logic         [       BLOCKS_MAX-1:0]              i_spread_blk,
+    input  logic signed  [       BLOCKS_MAX-1:0][ANGLE_W-1:0] i_theta_x,
+    input  logic signed  [       BLOCKS_MAX-1:0][ANGLE_W-1:0] i_theta_y,
+    // Pilot
+    input  logic                                              i_framed_x,
+    input  logic                                              i_framed_y,
+    input  logic                                              i_frame_lock,
+    input  logic                                              i_swap,
+    input  logic                                              i_same_pol,
+    input  logic         [                  7:0]              i_xy_offset,
+    input  logic                                              i_slip_x,
+    input  logic                                              i_slip_y,
+    input  logic         [                  4:0]              i_pilot_err_inc_x,
+    input  logic         [                  4:0]              i_pilot_err_inc_y,
+    input  logic                                              i_loss_of_frame,
+    // The commit uses the projected flag i_adc_sof_announced instead
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                                              i_announce,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                                              i_err_sq_valid,
+    input  logic         [                 31:0]              i_err_sq_x,
+    input  logic         [                 31:0]              i_err_sq_y,
+    input  logic         [                  7:0]              i_err_count,
+    input  logic                                              i_adc_sof,
+    input  logic         [                  6:0]              i_adc_sof_slot,
+    input  logic                                              i_adc_sof_announced,
+    // Interrupt
+    output logic                                              o_irq
+);
+
+  // Completer
+  mrd_ctl_reg_e              sel;
+  logic                      wr;
+  logic                      illegal;
+  logic         [WORD_W-1:0] rdata;
+
+  mrd_ctl_apb u_apb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_preset_n (i_preset_n),
+      .i_psel     (i_psel),
+      .i_penable  (i_penable),
+      .i_pwrite   (i_pwrite),
+      .i_paddr    (i_paddr),
+      .i_pwdata   (i_pwdata),
+      .i_pstrb    (i_pstrb),
+      .o_prdata   (o_prdata),
+      .o_pready   (o_pready),
+      .o_pslverr  (o_pslverr),
+      .o_sel      (sel),
+      .o_wr       (wr),
+      .i_illegal  (illegal),
+      .i_rdata    (rdata),
+      .o_tap_req  (o_tap_req),
+      .o_tap_we   (o_tap_we),
+      .o_tap_addr (o_tap_addr),
+      .o_tap_wdata(o_tap_wdata),
+      .i_tap_ack  (i_tap_ack),
+      .i_tap_rdata(i_tap_rdata)
+  );
+
+  // Direct configuration
+  logic          [   WORD_W-1:0] cfg_rdata;
+  logic                          cfg_illegal;
+  mrd_ctl_ctrl_t                 ctrl;
+  logic          [          4:0] evm_log2;
+  logic          [IRQ_COUNT-1:0] irq_enable;
+
+  mrd_ctl_cfg u_cfg (
+      .i_clk       (i_clk),
+      .i_preset_n  (i_preset_n),
+      .i_sel       (sel),
+      .i_wr        (wr),
+      .i_wdata     (i_pwdata),
+      .i_strb      (i_pstrb),
+      .o_illegal   (cfg_illegal),
+      .o_rdata     (cfg_rdata),
+      .o_fe_cfg    (o_fe_cfg),
+      .o_eq_cfg    (o_eq_cfg),
+      .o_nco_cfg   (o_nco_cfg),
+      .o_nco_cfg_wr(o_nco_cfg_wr),
+      .o_pi_code   (o_pi_code),
+      .o_ctrl      (ctrl),
+      .o_evm_log2  (evm_log2),
+      .o_irq_enable(irq_enable)
+  );
+
+  // Shadows and commit
+  logic [WORD_W-1:0] commit_rdata;
+  logic              commit_illegal;
+  logic              commit_busy;
+  logic              format_pending;
+  logic              format;
+  logic              commit_done;
+  logic              format_change;
+
+  mrd_ctl_commit #(
+      .PARALLEL(PARALLEL)
+  ) u_commit (
+      .i_clk              (i_clk),
+      .i_preset_n         (i_preset_n),
+      .i_sel              (sel),
+      .i_wr               (wr),
+      .i_wdata            (i_pwdata),
+      .i_strb             (i_pstrb),
+      .o_illegal          (commit_illegal),
+      .o_rdata            (commit_rdata),
+      .i_frame_lock       (i_frame_lock),
+      .i_adc_sof          (i_adc_sof),
+      .i_adc_sof_slot     (i_adc_sof_slot),
+      .i_adc_sof_announced(i_adc_sof_announced),
+      .i_force_format     (ctrl.force_format),
+      .o_cr_cfg           (o_cr_cfg),
+      .o_commit           (o_commit),
+      .o_commit_slot      (o_commit_slot),
+      .o_busy             (commit_busy),
+      .o_format_pending   (format_pending),
+      .o_format           (format),
+      .o_commit_done      (commit_done),
+      .o_format_change    (format_change)
+  );
+
+  // Status, monitors and actions
+  logic [WORD_W-1:0] mon_rdata;
+  logic              lock_rise;
+
+  mrd_ctl_mon #(
+      .PARALLEL(PARALLEL)
+  ) u_mon (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_sel            (sel),
+      .i_wr             (wr),
+      .i_wdata          (i_pwdata),
+      .i_strb           (i_pstrb),
+      .o_rdata          (mon_rdata),
+      .i_acquire        (ctrl.acquire),
+      .i_evm_log2       (evm_log2),
+      .i_commit_busy    (commit_busy),
+      .i_format_pending (format_pending),
+      .i_format         (format),
+      .i_fe_est_x       (i_fe_est_x),
+      .i_fe_est_y       (i_fe_est_y),
+      .i_nco_freq       (i_nco_freq),
+      .i_spread_blk     (i_spread_blk),
+      .i_theta_x        (i_theta_x),
+      .i_theta_y        (i_theta_y),
+      .i_framed_x       (i_framed_x),
+      .i_framed_y       (i_framed_y),
+      .i_frame_lock     (i_frame_lock),
+      .i_swap           (i_swap),
+      .i_same_pol       (i_same_pol),
+      .i_xy_offset      (i_xy_offset),
+      .i_slip_x         (i_slip_x),
+      .i_slip_y         (i_slip_y),
+      .i_pilot_err_inc_x(i_pilot_err_inc_x),
+      .i_pilot_err_inc_y(i_pilot_err_inc_y),
+      .i_loss_of_frame  (i_loss_of_frame),
+      .i_err_sq_valid   (i_err_sq_valid),
+      .i_err_sq_x       (i_err_sq_x),
+      .i_err_sq_y       (i_err_sq_y),
+      .i_err_count      (i_err_count),
+      .o_restart        (o_restart),
+      .o_tap_load       (o_tap_load),
+      .o_lock_rise      (lock_rise)
+  );
+
+  // Interrupt. The polarization guard and the frequency estimator are not
+  // built, so their events are tied off here.
+  logic                 pol_guard_event_unbuilt;
+  logic                 fest_floor_event_unbuilt;
+  logic [IRQ_COUNT-1:0] irq_event;
+  logic [   WORD_W-1:0] irq_rdata;
+
+  assign pol_guard_event_unbuilt  = 1'b0;
+  assign fest_floor_event_unbuilt = 1'b0;
+
+  always_comb begin
+    irq_event                 = '0;
+    irq_event[IRQ_LOCK]       = lock_rise;
+    irq_event[IRQ_LOSS]       = i_loss_of_frame;
+    irq_event[IRQ_SLIP_X]     = i_slip_x;
+    irq_event[IRQ_SLIP_Y]     = i_slip_y;
+    irq_event[IRQ_POL_GUARD]  = pol_guard_event_unbuilt;
+    irq_event[IRQ_FEST_FLOOR] = fest_floor_event_unbuilt;
+    irq_event[IRQ_COMMIT]     = commit_done;
+    irq_event[IRQ_FORMAT]     = format_change;
+  end
+
+  mrd_ctl_irq u_irq (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_sel   (sel),
+      .i_wr    (wr),
+      .i_wdata (i_pwdata),
+      .i_strb  (i_pstrb),
+      .o_rdata (irq_rdata),
+      .i_event (irq_event),
+      .i_enable(irq_enable),
+      .o_irq   (o_irq)
+  );
+
+  // Register blocks answer only for their own registers
+  assign rdata   = cfg_rdata | commit_rdata | mon_rdata | irq_rdata;
+  assign illegal = cfg_illegal || commit_illegal;
+
+  // Assertions
+  a_one_block_answers :
+  assert property (@(posedge i_clk) i_psel |-> $onehot0(
+      {cfg_rdata != '0, commit_rdata != '0, mon_rdata != '0, irq_rdata != '0}
+  ))
+  else $error("mrd_ctl: two register blocks answer one address");
+
+  a_irq_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_preset_n) !$isunknown(o_irq))
+  else $error("mrd_ctl: unknown interrupt");
+
+  a_commit_known :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n) !$isunknown({o_commit, o_cr_cfg}))
+  else $error("mrd_ctl: unknown commit marker or settings");
+
+endmodule

@@ -1,0 +1,210 @@
+// APB4 completer of the register file and bridge to the equalizer tap window.
+// Registers answer in the first access cycle with read data and decode errors
+// taken one cycle earlier, so only the i_rst_n check sits between the bus and
+// the completion. A tap access sends its request in the setup phase and
+// completes the cycle after the acknowledge, and a tap write with some strobes
+// clear reads the tap first and writes the merged word (a second wait state).
+module mrd_ctl_apb
+  import mrd_reg_pkg::*;
+  import mrd_ctl_pkg::*;
+(
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_preset_n,
+    // APB4
+    input  logic                                  i_psel,
+    input  logic                                  i_penable,
+    input  logic                                  i_pwrite,
+    // Address bits [1:0] are ignored
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic         [        APB_ADDR_W-1:0] i_paddr,
+    // verilator lint_on UNUSEDSIGNAL
+    // Only the tap bits of the write data are used here
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic         [            WORD_W-1:0] i_pwdata,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic         [            STRB_W-1:0] i_pstrb,
+    output logic         [            WORD_W-1:0] o_prdata,
+    output logic                                  o_pready,
+    output logic                                  o_pslverr,
+    // Register blocks
+    output mrd_ctl_reg_e                          o_sel,
+    output logic                                  o_wr,
+    input  logic                                  i_illegal,
+    input  logic         [            WORD_W-1:0] i_rdata,
+    // Tap window
+    output logic                                  o_tap_req,
+    output logic                                  o_tap_we,
+    output logic         [ TAP_WINDOW_ADDR_W-1:0] o_tap_addr,
+    output logic signed  [mrd_pkg::TAP_ACC_W-1:0] o_tap_wdata,
+    input  logic                                  i_tap_ack,
+    input  logic signed  [mrd_pkg::TAP_ACC_W-1:0] i_tap_rdata
+);
+
+  localparam int unsigned TAP_W = mrd_pkg::TAP_ACC_W;
+  localparam int unsigned TAP_BYTES = (TAP_W + 7) / 8;
+
+  typedef enum logic [2:0] {
+    TAP_IDLE,
+    TAP_READ,
+    TAP_WRITE,
+    TAP_SKIP,
+    TAP_DONE
+  } tap_state_e;
+
+  // Decode
+  mrd_ctl_reg_e sel;
+  logic         tap_sel;
+  logic         access;
+
+  assign sel     = reg_decode(i_paddr[APB_ADDR_W-1:2]);
+  assign tap_sel = (sel == REG_TAP);
+  assign access  = i_psel && i_penable;
+  assign o_sel   = sel;
+
+  // i_rst_n seen low during the transfer. A transfer that waits through
+  // i_preset_n keeps only the last reset cycle, where its read data is taken.
+  logic complete;
+  logic rst_hit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_preset_n) begin
+      rst_hit_r <= i_psel && !i_rst_n;
+    end else begin
+      rst_hit_r <= i_psel && !complete && (rst_hit_r || !i_rst_n);
+    end
+  end
+
+  // Tap sequencer
+  tap_state_e             tap_state_nxt;
+  tap_state_e             tap_state_r;
+  logic                   tap_full;
+  logic       [TAP_W-1:0] tap_mask;
+
+  assign tap_full = &i_pstrb[TAP_BYTES-1:0];
+  assign tap_mask = TAP_W'(strobe_mask(i_pstrb));
+
+  always_comb begin
+    tap_state_nxt = tap_state_r;
+    o_tap_req     = 1'b0;
+    o_tap_we      = 1'b0;
+    if (i_preset_n) begin
+      case (tap_state_r)
+        TAP_IDLE: begin
+          if (i_psel && tap_sel) begin
+            if (i_rst_n && !rst_hit_r) begin
+              o_tap_req     = 1'b1;
+              o_tap_we      = i_pwrite && tap_full;
+              tap_state_nxt = o_tap_we ? TAP_WRITE : TAP_READ;
+            end else begin
+              tap_state_nxt = TAP_SKIP;
+            end
+          end
+        end
+        TAP_READ: begin
+          // Second half of a partial write
+          if (i_psel && i_pwrite && i_rst_n) begin
+            o_tap_req     = 1'b1;
+            o_tap_we      = 1'b1;
+            tap_state_nxt = TAP_WRITE;
+          end else begin
+            tap_state_nxt = TAP_DONE;
+          end
+        end
+        TAP_WRITE, TAP_SKIP: tap_state_nxt = TAP_DONE;
+        TAP_DONE: begin
+          if (complete || !i_psel) tap_state_nxt = TAP_IDLE;
+        end
+        default: tap_state_nxt = TAP_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_preset_n) begin
+      tap_state_r <= TAP_IDLE;
+    end else begin
+      tap_state_r <= tap_state_nxt;
+    end
+  end
+
+  assign o_tap_addr = i_paddr[2+:TAP_WINDOW_ADDR_W];
+
+  // The write data follows the state alone, to keep i_rst_n off this path
+  assign o_tap_wdata = (tap_state_r == TAP_READ) ?
+      (i_tap_rdata & ~tap_mask) | (i_pwdata[TAP_W-1:0] & tap_mask) : i_pwdata[TAP_W-1:0];
+
+  // Errors known from the address and data, taken with the read data. These
+  // flops load in every cycle of a transfer up to its completion, including
+  // the cycles under i_preset_n, so they have no reset.
+  logic              static_error;
+  logic              static_error_r;
+  logic              rst_domain_r;
+  logic              tap_sel_r;
+  logic [WORD_W-1:0] prdata_r;
+
+  assign static_error = (sel == REG_NONE) || (i_pwrite && (reg_read_only(sel) || i_illegal));
+
+  always_ff @(posedge i_clk) begin
+    if (i_psel && !complete) begin
+      static_error_r <= static_error;
+      rst_domain_r   <= reg_rst_domain(sel);
+      tap_sel_r      <= tap_sel;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_psel && i_pwrite) begin
+      prdata_r <= '0;
+    end else if (tap_state_r == TAP_READ) begin
+      prdata_r <= {{(WORD_W - TAP_W) {i_tap_rdata[TAP_W-1]}}, i_tap_rdata};
+    end else if (i_psel && !tap_sel) begin
+      prdata_r <= static_error ? '0 : i_rdata;
+    end
+  end
+
+  // Completion
+  logic rst_error;
+  logic error;
+
+  assign complete  = access && i_preset_n && (!tap_sel_r || tap_state_r == TAP_DONE);
+  assign rst_error = rst_domain_r && (!i_rst_n || rst_hit_r);
+  assign error     = static_error_r || rst_error;
+
+  assign o_pready  = complete;
+  assign o_pslverr = complete && error;
+  assign o_wr      = complete && i_pwrite && !error && !tap_sel_r;
+  assign o_prdata  = (complete && !rst_error) ? prdata_r : '0;
+
+  // Assertions
+  a_ready_in_access :
+  assert property (@(posedge i_clk) o_pready |-> i_psel && i_penable)
+  else $error("mrd_ctl_apb: PREADY outside an access phase");
+
+  a_no_ready_in_preset :
+  assert property (@(posedge i_clk) !i_preset_n |-> !o_pready)
+  else $error("mrd_ctl_apb: transfer completed during i_preset_n");
+
+  a_pslverr_with_ready :
+  assert property (@(posedge i_clk) o_pslverr |-> o_pready)
+  else $error("mrd_ctl_apb: PSLVERR without PREADY");
+
+  a_tap_ack :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      (tap_state_r == TAP_READ || tap_state_r == TAP_WRITE) |-> i_tap_ack)
+  else $error("mrd_ctl_apb: tap acknowledge missing");
+
+  a_tap_req_in_transfer :
+  assert property (@(posedge i_clk) o_tap_req |-> i_psel && tap_sel && i_rst_n && i_preset_n)
+  else $error("mrd_ctl_apb: tap request outside a tap transfer");
+
+  a_tap_wait_state :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      i_psel && !i_penable && tap_sel |=> !o_pready)
+  else $error("mrd_ctl_apb: tap access without a wait state");
+
+  a_strobes_known :
+  assert property (@(posedge i_clk) i_psel |-> !$isunknown({i_penable, i_pwrite, i_paddr}))
+  else $error("mrd_ctl_apb: unknown APB controls");
+
+endmodule

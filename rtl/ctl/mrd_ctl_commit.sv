@@ -1,0 +1,293 @@
+// Shadow registers and the commit controller. Writes to MODE, SBPS and SPREAD
+// land in shadows, and a commit copies the written ones into the committed set
+// and marks the word and slot where they begin: at the next frame boundary with
+// frame lock, at slot 0 of the next word without it. A format change waits for
+// an announced boundary unless it is forced or the frame is not locked, and
+// the committed set holds until the marker has left the pipeline.
+module mrd_ctl_commit
+  import mrd_pkg::*;
+  import mrd_reg_pkg::*;
+  import mrd_ctl_pkg::*;
+#(
+    parameter int unsigned PARALLEL = 128
+) (
+    input  logic                      i_clk,
+    input  logic                      i_preset_n,
+    // Register access
+    input  mrd_ctl_reg_e              i_sel,
+    input  logic                      i_wr,
+    input  logic         [WORD_W-1:0] i_wdata,
+    input  logic         [STRB_W-1:0] i_strb,
+    output logic                      o_illegal,
+    output logic         [WORD_W-1:0] o_rdata,
+    // Frame boundary at the ADC input
+    input  logic                      i_frame_lock,
+    input  logic                      i_adc_sof,
+    input  logic         [       6:0] i_adc_sof_slot,
+    input  logic                      i_adc_sof_announced,
+    input  logic                      i_force_format,
+    // Committed settings and marker
+    output mrd_cr_cfg_t               o_cr_cfg,
+    output logic                      o_commit,
+    output logic         [       6:0] o_commit_slot,
+    // Status and events
+    output logic                      o_busy,
+    output logic                      o_format_pending,
+    output logic                      o_format,
+    output logic                      o_commit_done,
+    output logic                      o_format_change
+);
+
+  localparam int unsigned LATENCY = lat_total(PARALLEL);
+  localparam int unsigned BUSY_W = $clog2(LATENCY + 1);
+
+  // Shadow layouts
+  typedef struct packed {
+    logic        joint_pol;
+    mrd_format_e format;
+  } mode_t;
+
+  typedef struct packed {
+    logic [1:0] window;
+    logic [2:0] stages;
+  } sbps_t;
+
+  typedef struct packed {
+    logic [12:0] deadzone;
+    logic [2:0]  sections;
+    logic [2:0]  ring_l;
+    logic [3:0]  avg_log2;
+  } spread_t;
+
+  localparam mode_t MODE_DEFAULT = '{
+      joint_pol: CR_CFG_DEFAULT.joint_pol,
+      format: CR_CFG_DEFAULT.format
+  };
+  localparam sbps_t SBPS_DEFAULT = '{
+      window: CR_CFG_DEFAULT.window,
+      stages: CR_CFG_DEFAULT.stages
+  };
+  localparam spread_t SPREAD_DEFAULT = '{
+      deadzone: CR_CFG_DEFAULT.deadzone,
+      sections: CR_CFG_DEFAULT.sections,
+      ring_l: CR_CFG_DEFAULT.ring_l,
+      avg_log2: CR_CFG_DEFAULT.avg_log2
+  };
+
+  function automatic logic [WORD_W-1:0] mode_word(mode_t value);
+    return {27'd0, value.joint_pol, 3'd0, value.format};
+  endfunction
+
+  function automatic logic [WORD_W-1:0] sbps_word(sbps_t value);
+    return {26'd0, value.window, 1'b0, value.stages};
+  endfunction
+
+  function automatic logic [WORD_W-1:0] spread_word(spread_t value);
+    return {3'd0, value.deadzone, 5'd0, value.sections, 1'b0, value.ring_l, value.avg_log2};
+  endfunction
+
+  // Shadows and written flags
+  mode_t   mode_r;
+  sbps_t   sbps_r;
+  spread_t spread_r;
+  logic    mode_written_r;
+  logic    sbps_written_r;
+  logic    spread_written_r;
+
+  // Views with the reset values during i_preset_n, where a waiting transfer
+  // takes its read data and checks its write
+  mode_t   mode_v;
+  sbps_t   sbps_v;
+  spread_t spread_v;
+
+  assign mode_v   = i_preset_n ? mode_r : MODE_DEFAULT;
+  assign sbps_v   = i_preset_n ? sbps_r : SBPS_DEFAULT;
+  assign spread_v = i_preset_n ? spread_r : SPREAD_DEFAULT;
+
+  // Merged words, whose unlisted bits are dropped
+  // verilator lint_off UNUSEDSIGNAL
+  logic [WORD_W-1:0] mode_m;
+  logic [WORD_W-1:0] sbps_m;
+  logic [WORD_W-1:0] spread_m;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign mode_m   = strobe_merge(mode_word(mode_v), i_wdata, i_strb);
+  assign sbps_m   = strobe_merge(sbps_word(sbps_v), i_wdata, i_strb);
+  assign spread_m = strobe_merge(spread_word(spread_v), i_wdata, i_strb);
+
+  // Legal ranges
+  logic sbps_legal;
+  logic spread_legal;
+
+  assign sbps_legal = (sbps_m[2:0] >= 3'(SBPS_STAGES_MIN)) && (sbps_m[5:4] <= 2'd2);
+  assign spread_legal = (spread_m[3:0] <= 4'(AVG_LOG2_MAX)) && (spread_m[6:4] >= 3'd1) &&
+      (spread_m[6:4] <= 3'(RING_L_MAX)) && (spread_m[10:8] <= 3'd4);
+
+  always_comb begin
+    case (i_sel)
+      REG_SBPS:   o_illegal = !sbps_legal;
+      REG_SPREAD: o_illegal = !spread_legal;
+      default:    o_illegal = 1'b0;
+    endcase
+  end
+
+  // Launch
+  mrd_cr_cfg_t              committed_r;
+  mrd_cr_cfg_t              cfg_next;
+  logic        [BUSY_W-1:0] busy_r;
+  logic                     format_flight_r;
+  logic                     format_pending;
+  logic                     format_go;
+  logic                     boundary;
+  logic                     launch;
+
+  assign format_pending = (mode_r.format != committed_r.format);
+
+  always_comb begin
+    if (i_frame_lock) begin
+      boundary  = i_adc_sof;
+      format_go = format_pending && (i_adc_sof_announced || i_force_format);
+    end else begin
+      boundary  = 1'b1;
+      format_go = format_pending;
+    end
+    launch = i_preset_n && (busy_r == '0) && boundary &&
+        (mode_written_r || sbps_written_r || spread_written_r || format_go);
+  end
+
+  always_comb begin
+    cfg_next = committed_r;
+    if (format_go) cfg_next.format = mode_r.format;
+    if (mode_written_r) cfg_next.joint_pol = mode_r.joint_pol;
+    if (sbps_written_r) begin
+      cfg_next.stages = sbps_r.stages;
+      cfg_next.window = sbps_r.window;
+    end
+    if (spread_written_r) begin
+      cfg_next.avg_log2 = spread_r.avg_log2;
+      cfg_next.ring_l   = spread_r.ring_l;
+      cfg_next.sections = spread_r.sections;
+      cfg_next.deadzone = spread_r.deadzone;
+    end
+  end
+
+  // The new set is on o_cr_cfg in the launch cycle itself, together with the
+  // marker, so a datapath reset in that cycle adopts it.
+  assign o_cr_cfg      = launch ? cfg_next : committed_r;
+  assign o_commit      = launch;
+  assign o_commit_slot = i_frame_lock ? i_adc_sof_slot : 7'd0;
+
+  // Shadow writes
+  logic mode_wr;
+  logic sbps_wr;
+  logic spread_wr;
+
+  assign mode_wr   = i_wr && (i_sel == REG_MODE);
+  assign sbps_wr   = i_wr && (i_sel == REG_SBPS);
+  assign spread_wr = i_wr && (i_sel == REG_SPREAD);
+
+  // A write in the launch cycle keeps its flag for the next commit
+  always_ff @(posedge i_clk) begin
+    if (!i_preset_n) begin
+      mode_r           <= MODE_DEFAULT;
+      sbps_r           <= SBPS_DEFAULT;
+      spread_r         <= SPREAD_DEFAULT;
+      mode_written_r   <= 1'b0;
+      sbps_written_r   <= 1'b0;
+      spread_written_r <= 1'b0;
+    end else begin
+      if (mode_wr) begin
+        mode_r.format    <= mrd_format_e'(mode_m[0]);
+        mode_r.joint_pol <= mode_m[4];
+      end
+      if (sbps_wr) begin
+        sbps_r.stages <= sbps_m[2:0];
+        sbps_r.window <= sbps_m[5:4];
+      end
+      if (spread_wr) begin
+        spread_r.avg_log2 <= spread_m[3:0];
+        spread_r.ring_l   <= spread_m[6:4];
+        spread_r.sections <= spread_m[10:8];
+        spread_r.deadzone <= spread_m[28:16];
+      end
+      mode_written_r   <= mode_wr || (mode_written_r && !launch);
+      sbps_written_r   <= sbps_wr || (sbps_written_r && !launch);
+      spread_written_r <= spread_wr || (spread_written_r && !launch);
+    end
+  end
+
+  // Committed set and marker in flight
+  always_ff @(posedge i_clk) begin
+    if (!i_preset_n) begin
+      committed_r     <= CR_CFG_DEFAULT;
+      busy_r          <= '0;
+      format_flight_r <= 1'b0;
+    end else if (launch) begin
+      committed_r     <= cfg_next;
+      busy_r          <= BUSY_W'(LATENCY);
+      format_flight_r <= format_go;
+    end else if (busy_r != '0) begin
+      busy_r <= busy_r - 1'b1;
+    end
+  end
+
+  // Events, in the last cycle of the marker in the pipeline
+  assign o_commit_done    = i_preset_n && (busy_r == BUSY_W'(1));
+  assign o_format_change  = o_commit_done && format_flight_r;
+
+  // Status from the launch cycle on, reset values during i_preset_n
+  assign o_busy           = i_preset_n && (launch || busy_r != '0);
+  assign o_format_pending = i_preset_n && (mode_r.format != o_cr_cfg.format);
+  assign o_format         = i_preset_n && (o_cr_cfg.format == FMT_16QAM);
+
+  // Read back
+  always_comb begin
+    case (i_sel)
+      REG_MODE:   o_rdata = mode_word(mode_v);
+      REG_SBPS:   o_rdata = sbps_word(sbps_v);
+      REG_SPREAD: o_rdata = spread_word(spread_v);
+      default:    o_rdata = '0;
+    endcase
+  end
+
+  // Assertions
+  a_one_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n) o_commit |=> !o_commit [* LATENCY])
+  else $error("mrd_ctl_commit: commit launched with one in flight");
+
+  a_busy_length :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      o_commit |=> (busy_r != '0) [* LATENCY] ##1 (busy_r == '0))
+  else $error("mrd_ctl_commit: busy does not last lat_total cycles");
+
+  a_locked_on_boundary :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      o_commit && i_frame_lock |-> i_adc_sof)
+  else $error("mrd_ctl_commit: commit off the frame boundary with frame lock");
+
+  a_slot_in_word :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      o_commit |-> int'(o_commit_slot) < PARALLEL)
+  else $error("mrd_ctl_commit: commit slot outside the word");
+
+  a_cfg_stable :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      !o_commit |=> o_commit || (o_cr_cfg == $past(
+      o_cr_cfg
+  )))
+  else $error("mrd_ctl_commit: committed settings changed without a commit");
+
+  a_format_announced :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      o_commit && (o_cr_cfg.format != committed_r.format) && i_frame_lock && !i_force_format
+      |-> i_adc_sof_announced)
+  else $error("mrd_ctl_commit: format committed at an unannounced boundary");
+
+  a_legal_shadows :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      (sbps_r.stages >= 3'(SBPS_STAGES_MIN)) && (sbps_r.window <= 2'd2) &&
+      (spread_r.avg_log2 <= 4'(AVG_LOG2_MAX)) && (spread_r.ring_l >= 3'd1) &&
+      (spread_r.ring_l <= 3'(RING_L_MAX)) && (spread_r.sections <= 3'd4))
+  else $error("mrd_ctl_commit: shadow out of range");
+
+endmodule
