@@ -37,3 +37,4 @@ rtl/cr/mrd_cr_cfg.sv
 -f rtl/ctl/ctl.f
 
 // Top (rtl/top)
+rtl/top/mrd_top.sv
