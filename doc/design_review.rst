@@ -34,8 +34,8 @@ First review
        rad in QPSK at zero residual), so the 0.1 rad deadzone never engaged.
      - high
      - Average cos 4θ and take the arccos of the mean.
-     - ``cr_spread_*`` (zero residual below the deadzone). RESID_FREQ at the
-       top level: no test yet.
+     - ``cr_deadzone_zero_residual_*`` at the operating SNR, which still fails
+       (see T2).
    * - R3
      - Joint-polarization cost enabled while the X and Y phases are
        unrelated: with 0.5 rad between them about 20% of symbols are wrong
@@ -51,7 +51,8 @@ First review
      - A start word per polarization, swap and offset reported by mrd_pilot
        and corrected in the tap rows, orthogonal rebuild reversed about the
        X main tap.
-     - No test yet (mrd_pilot not built).
+     - ``top_pol_swap`` and ``top_xy_offset*`` (reporting only). The tap-row
+       correction is not built.
    * - R5
      - Mueller-Muller timing behind an adaptive equalizer has no restoring
        force, so phase and tap centroid drift together.
@@ -64,7 +65,7 @@ First review
      - high
      - Configuration belongs to ``i_preset_n``, only written registers are
        committed, and ``i_rst_n``-domain registers answer PSLVERR during it.
-     - No test yet (mrd_ctl not built).
+     - ``top_reset_rst``, ``top_reset_preset`` and ``ctl_*``.
    * - R7
      - The noise-free bound π/(4·2^M) failed for 16QAM at small windows when
        a window was heavy in middle-ring points (0.70 rad off in one case).
@@ -78,7 +79,7 @@ First review
        different frames.
      - medium
      - An announce word, and a commit at the announced boundary.
-     - No test yet (mrd_pilot and mrd_ctl not built).
+     - ``top_format_change`` at 16.
    * - R9
      - A slip inside the start word made the frame miss its start word, and
        one miss dropped lock. A restart kept stale framing.
@@ -86,7 +87,9 @@ First review
      - Start words matched on corrected decisions with one error allowed,
        loss of frame only after consecutive misses, and a restart clears
        every pilot state.
-     - No test yet (mrd_pilot not built).
+     - ``slip_sweep`` (every pilot position, start word included) and
+       ``pilot_*``. A restart after a changed polarization assignment has no
+       test yet.
    * - R10
      - mrd_eq and mrd_sbps at 16 are far past 40,000 cells for place and
        route.
@@ -110,8 +113,8 @@ First review
      - medium
      - Blocks stay aligned to cycles and a block with a missing word gives no
        estimate.
-     - ``cr_sbps_*`` and ``cr_spread_*`` (gaps at 16), ``nco_*`` (phase
-       across gaps).
+     - ``cr_sbps_*`` and ``cr_chain_random_p16`` (gaps at 16), ``nco_*``
+       (phase across gaps), ``top_*_latency``. No run at 32 yet.
    * - R14
      - Single-port FFT banks could not serve a butterfly per cycle, and a
        2^22-symbol run is shorter than the 100 µs estimate interval.
@@ -147,21 +150,23 @@ Second review
        three times a second per polarization on the line.
      - high
      - Loss of frame after six consecutive misses (:doc:`pilot`).
-     - No test yet (mrd_pilot not built).
+     - ``pilot_*`` (loss after six corrupted start words). The long QPSK run
+       at BER 1e-3 is planned, not run.
    * - S3
      - At 128 the announce word is decoded about 62 cycles after its frame
        enters, after the next frame has already started carrier recovery.
      - high
      - The announce word is sent three frames ahead, and the format commits
        at the start of the third frame after it.
-     - No test yet (mrd_pilot and mrd_ctl not built).
+     - ``top_format_change`` at 16. No run at 128 yet.
    * - S4
      - Two noisy pilots agreeing on one wrong quadrant were taken as a slip,
        about 0.13 false events per 2^22 symbols in QPSK.
      - high
      - Eight consecutive reference pilots must agree, and they are not
        counted as pilot errors once confirmed.
-     - No test yet (mrd_pilot not built).
+     - ``slip_sweep`` and ``pilot_*``. The long QPSK run at BER 1e-3 is
+       planned, not run.
    * - S5
      - Committing a larger AVG_LOG2 under traffic left the running sum
        divided by the new length, a spread of about 0.36 rad at zero
