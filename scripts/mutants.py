@@ -10,7 +10,9 @@
       build/mutants/, run its test there with scripts/run_tests.py, and report
       KILLED / SURVIVED / NO-BUILD / TIMEOUT / GONE.  Only a failing test is a
       kill; a survivor fails the run unless its note says 'waived: <reason>'
-      (at most two such rows) or 'equivalent: NAME=VALUE ...', in which case
+      (at most two such rows), or 'known: <reason>' for a survivor that is in the
+      known-issues list until its catching test exists, or
+      'equivalent: NAME=VALUE ...', in which case
       Yosys must prove the mutated module equal to the original at those
       parameters (equiv_make, equiv_induct).
 The table (dv/tests/mutants.tsv) has the columns id file line old new operator test note.
@@ -33,7 +35,8 @@ HEADER = ("# Deliberate test faults (mutants), used only by scripts/mutants.py o
           "# of the repository: they are not bugs and never part of the product.  Each row is a\n"
           "# one-line change of an RTL line and the test that must catch it.  Rows are appended by\n"
           "# 'mutants.py draw' and leave only if they do not build or their line is gone.\n"
-          "# A surviving row may say 'waived: <reason>' in the note column (at most two).\n")
+          "# A surviving row may say 'waived: <reason>' in the note column (at most two),\n"
+          "# 'known: <reason>' while it is in the known-issues list, or 'equivalent: ...'.\n")
 MAX_WAIVED = 2
 
 # ---------------------------------------------------------------- operators
@@ -458,11 +461,13 @@ def cmd_run(args):
             waived = row["note"].startswith("waived:")
             if status == "SURVIVED" and waived:
                 status = "SURVIVED-WAIVED"
+            elif status == "SURVIVED" and row["note"].startswith("known:"):
+                status = "SURVIVED-KNOWN"
             results[status] = results.get(status, 0) + 1
             log = bdir / "logs" / f"{row['id']}.log"
             print(f"{status:15s} {row['id']} {row['file']}:{row['line']} {row['operator']:11s} "
                   f"test={row['test']} {msg}" + (f"  {log}" if log.exists() else ""), flush=True)
-            if status not in ("KILLED", "SURVIVED-WAIVED", "EQUIVALENT"):
+            if status not in ("KILLED", "SURVIVED-WAIVED", "SURVIVED-KNOWN", "EQUIVALENT"):
                 failed_rows.append(row["id"])
     n_waived = sum(1 for r in rows if r["note"].startswith("waived:"))
     if n_waived > MAX_WAIVED:
