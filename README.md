@@ -95,6 +95,11 @@ feature or a known weakness, with its reason.
   carrier-recovery units match the model bit for bit in their own tests, so
   the cause is in the slicer and pilot path or in the scoreboard, and it has
   not been found yet.
+- mrd_ctl does not yet hold other commits back once an announce word has
+  fixed the boundary of a pending format change, as `doc/interface.rst`
+  (Commit) now requires. A SPREAD or SBPS write shortly before an announced
+  boundary can therefore still block the format change at 128, where a
+  commit stays in flight for almost two frames.
 - `top_valid_gap` fails: a gap in `i_adc_valid` while locked is not a loss of
   lock, because the sequencer is not built.
 - Not built: mrd_ted (the timing loop, including the decision-free detector
