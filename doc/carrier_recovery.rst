@@ -159,7 +159,12 @@ four times the phase change from head to tail::
 
   c = clamp(rnd(vh.re*vt.re + vh.im*vt.im, 12), -4096, 4096)
 
-and the direction sample is positive when
+together with the sine term of the same product::
+
+  s = clamp(rnd(vh.im*vt.re - vh.re*vt.im, 12), -4096, 4096)
+
+so that ``(c, s)`` is :math:`h^4 \overline{t^4}` scaled to 4096, whose angle
+is minus four times the spread. The direction sample is positive when
 ``vmid.im*vh.re - vmid.re*vh.im >= 0`` and negative otherwise, which is the
 sign of :math:`\mathrm{Im}\{m^4 \overline{h^4}\}`.
 
@@ -170,28 +175,57 @@ sample has the wrong sign in about 27% of blocks. A vote of seven would then
 be wrong in about 8% of blocks, and each wrong sign makes the unwrapper step
 by a quadrant. A vote of 127 is wrong in about 3e-9 of blocks.
 
-Each polarization keeps a running sum of the last ``2^A`` spread samples
-(``A = SPREAD.AVG_LOG2``, 0 to 9), a count of samples held (0 to ``2^A``), a
-delay line of past samples and a vote over the last ``VOTE_LEN`` (127) direction
-samples. A block is processed in this order:
+We average the complex product rather than the cosine alone. Noise on the
+symbols shrinks the mean of ``c`` as well as turning it, so the arccos of a
+mean cosine reads well above zero at zero residual (about 0.27 rad in 16QAM
+at 16.5 dB). The angle of the mean of ``(c, s)`` is not biased by noise that
+is symmetric about the true angle, so we normalize the mean vector to unit
+length before the arccos table.
+
+Each polarization keeps two running sums ``SC`` and ``SS`` of the last
+``2^A`` spread samples (``A = SPREAD.AVG_LOG2``, 0 to 9), a count of samples
+held (0 to ``2^A``), a delay line of past ``(c, s)`` pairs and a vote over the
+last ``VOTE_LEN`` (127) direction samples. A block is processed in this
+order:
 
 1. Clear. When the block carries the NCO's new-frequency flag, or its
-   ``AVG_LOG2`` differs from that of the block before it, the sum, the count
+   ``AVG_LOG2`` differs from that of the block before it, the sums, the count
    and the vote are emptied. The first block after reset has nothing to
    compare with and starts from the empty state anyway.
-2. Sum. With a spread sample ``c``, the sum adds ``c``. When the count is
-   already ``2^A`` the sum also subtracts the sample taken ``2^A`` samples
-   earlier, otherwise the count goes up by one.
+2. Sum. With a spread sample, ``SC`` adds ``c`` and ``SS`` adds ``s``. When
+   the count is already ``2^A`` the sums also subtract the pair taken ``2^A``
+   samples earlier, otherwise the count goes up by one. Both sums fit in 23
+   bits signed.
 3. Vote. With a direction sample, the vote drops its oldest entry when it
    holds ``VOTE_LEN`` and takes the new one.
 4. Output. While the count is below ``2^A`` the block's spread is zero.
-   Otherwise ``mean = sum >>> A``, the table index is
-   ``(clamp(mean, -4096, 4095) + 4096) >> 3``, and the magnitude is
+   Otherwise the cosine ``q`` of the mean vector is formed as below, the
+   table index is ``(q + 4096) >> 3``, and the magnitude is
    ``ACOS_TABLE[index]``, which holds
    :math:`\mathrm{round}(2^{16}/(2\pi) \cdot \arccos(c)/4)` at the centre of
    each index step. A magnitude below ``SPREAD.DEADZONE`` gives zero.
    Otherwise the sign comes from the vote: positive when the held entries sum
    to zero or more.
+
+The cosine of the mean vector is taken without a divide. Let ``a = |SC|``,
+``b = |SS|`` and ``m = max(a, b)``. When ``m`` is zero, ``q = 4095``.
+Otherwise, with ``n`` the position of the leading one of ``m`` (bit 0 is
+position 0)::
+
+  a1 = a >> (n - 11),  b1 = b >> (n - 11)     when n >= 11
+  a1 = a << (11 - n),  b1 = b << (11 - n)     when n <  11
+  E  = a1*a1 + b1*b1                          (2^22 <= E < 2^25)
+  F  = E >> 2 and k = 1 when E >= 2^24, else F = E and k = 0
+  R  = RSQRT_TABLE[(F >> 14) - 256]
+  q0 = min(rnd(a1*R, 12 + k), 4095)
+  q  = q0 when SC >= 0, else -q0
+
+``RSQRT_TABLE`` has 768 entries, and entry ``j`` holds
+:math:`\mathrm{round}(2^{24}/\sqrt{(j + 256.5) \cdot 2^{14}})`, which lies
+between 4096 and 8192. The shift keeps the larger of ``a1`` and ``b1`` in
+``[2048, 4096)`` and drops the bits below, so ``q`` is within about 0.2% of
+the exact cosine, about 0.003 rad of spread at the 0.1 rad deadzone. A
+``SC`` that is zero or positive counts as positive.
 
 The result :math:`\hat\theta` is the block's phase change, in ``[-8192,
 8192]``. Because the table is indexed by the cosine, a spread beyond
