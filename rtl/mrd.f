@@ -24,6 +24,9 @@ rtl/common/mrd_ram_1r1w.sv
 // NCO (rtl/nco)
 -f rtl/nco/nco.f
 
+// Frequency estimator (rtl/fest)
+-f rtl/fest/fest.f
+
 // Carrier recovery (rtl/cr)
 rtl/cr/mrd_cr_cfg.sv
 -f rtl/cr/sbps.f

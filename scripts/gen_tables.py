@@ -44,6 +44,11 @@ def skew_table():
     return rows
 
 
+def twiddle_tables():
+    ang = 2 * math.pi * np.arange(512) / 1024
+    return [rnd(65536 * math.cos(a)) for a in ang], [rnd(65536 * math.sin(a)) for a in ang]
+
+
 def lit(v, width, signed):
     if signed:
         return f"-{width}'sd{-v}" if v < 0 else f"{width}'sd{v}"
@@ -89,6 +94,7 @@ def build():
     cos_t, sin_t = trig_tables()
     acos_t = acos_table()
     skew_t = skew_table()
+    tw_cos, tw_sin = twiddle_tables()
     # Self-checks
     assert len(cos_t) == len(sin_t) == len(acos_t) == 1024
     assert cos_t[0] == 4096 and sin_t[0] == 0 and sin_t[256] == 4096 and cos_t[512] == -4096
@@ -98,6 +104,8 @@ def build():
     assert len(skew_t) == 64 and all(len(r) == 7 for r in skew_t)
     assert skew_t[32] == [0, 0, 0, 1024, 0, 0, 0]
     assert all(abs(sum(r) - 1024) <= 3 for r in skew_t)
+    assert len(tw_cos) == len(tw_sin) == 512
+    assert tw_cos[0] == 65536 and tw_sin[0] == 0 and tw_cos[256] == 0 and tw_sin[256] == 65536
     return {
         "mrd_trig_pkg.sv": package(
             "mrd_trig_pkg",
@@ -112,6 +120,11 @@ def build():
             "SKEW_TABLE[c][k]: 7-tap windowed sinc, delays x by (c-32)/64 symbol:\n"
             "y[n] = sum_k SKEW_TABLE[c][k] * x[n+3-k] / 1024",
             fmt_2d("SKEW_TABLE", skew_t, 12, True)),
+        "mrd_twiddle_pkg.sv": package(
+            "mrd_twiddle_pkg",
+            "TW_COS[e] = round(65536*cos(2*pi*e/1024)), TW_SIN[e] likewise with sin, e = 0 to 511.\n"
+            "The FFT twiddle is TW_COS[e] - j*TW_SIN[e].",
+            fmt_1d("TW_COS", tw_cos, 18, True) + [""] + fmt_1d("TW_SIN", tw_sin, 18, True)),
     }
 
 

@@ -1,0 +1,249 @@
+Frequency estimator arithmetic
+==============================
+
+mrd_fest measures the absolute carrier frequency offset at the equalizer
+output and hands it to the NCO. The fourth power of a QPSK or 16QAM symbol
+removes most of the data phase, so a received stream
+:math:`r_m = s_m e^{j 2\pi f m}` turns into a tone at :math:`4f` turns per
+symbol. We capture ``N`` symbols per polarization, take their fourth powers,
+run one radix-2 FFT per polarization, add the two power spectra, and refine
+the peak bin by interpolation. This page gives the arithmetic exactly, so that
+a checker can rebuild every intermediate value from the captured symbols.
+Named constants are those of ``rtl/fest/mrd_fest_pkg.sv``, and ``rnd(v, f)``
+is the round-half-up shift of :doc:`carrier_recovery`.
+
+Operation
+---------
+
+An estimate runs through five phases, one after the other:
+
+1. Capture. ``N = 256 << FEST.SIZE`` symbols of each polarization are
+   written to the capture buffer, one equalizer word per cycle.
+2. Load. Two symbols per polarization per cycle are read back, raised to the
+   fourth power and written into the FFT memory in bit-reversed order.
+3. FFT. ``n = log2(N)`` radix-2 stages of ``N/2`` butterflies, one
+   butterfly per cycle per polarization.
+4. Peak. The last stage adds the two power spectra as it writes them and
+   tracks the peak and the total power.
+5. Interpolation. The two neighbours of the peak are read back, two square
+   roots and one division (all sequential, one bit per cycle) refine the peak,
+   and the result is either handed to the NCO or discarded under the floor.
+
+Both polarizations run in lockstep through the same address sequence, so the
+two FFTs share one controller and one twiddle table.
+
+Capture
+-------
+
+A capture starts in the cycle after an estimate is started (see Scheduling
+below). From then on every word at the equalizer output is looked at:
+
+* a valid word is stored and counted, and the capture ends with the
+  ``N/PARALLEL``-th stored word;
+* an invalid word empties the capture, so the next valid word is stored as the
+  first one again.
+
+The captured sequence is therefore always ``N/PARALLEL`` consecutive valid
+words. Symbol ``m`` of it is slot ``m mod PARALLEL`` of stored word
+``m / PARALLEL``, and ``x_m`` and ``y_m`` are its two polarizations. The
+buffer is ``PARALLEL/2`` single-port RAMs, one per pair of slots, each
+``1024/PARALLEL`` words deep and 80 bits wide (two symbols of both
+polarizations), so the load can read one slot pair per cycle.
+
+Fourth power
+------------
+
+For a symbol ``z = a + jb`` (10-bit signed components) the square is rounded
+to 12 bits and squared again::
+
+  c = rnd(a*a - b*b, Z2_SHIFT)        Z2_SHIFT = 9
+  d = rnd(2*a*b,     Z2_SHIFT)
+  u = rnd(c*c - d*d, Z4_SHIFT)        Z4_SHIFT = 4
+  w = rnd(2*c*d,     Z4_SHIFT)
+
+and ``u + jw`` is the FFT input. The shifts are fixed. They are chosen for
+the worst input, a symbol at the corner of the 10-bit range, which gives
+``|u + jw|`` of at most ``1.002 * 2^16``, a quarter of the 18-bit range
+(``FFT_W`` = 18). A noise-free QPSK point (±143, ±143) gives ``u = -398``,
+``w = 0``, and a 16QAM outer point (±192, ±192) gives ``u = -1296``.
+
+The fourth powers of symbol ``m`` land at FFT address ``bitrev_n(m)``, the
+``n``-bit reversal of ``m``.
+
+FFT
+---
+
+The FFT is decimation in time over addresses ``0`` to ``N-1``. Stage ``s``
+(1 to ``n``) has span ``h = 2^(s-1)``. Butterfly ``j`` (0 to ``N/2-1``) of the
+stage pairs the addresses::
+
+  i0 = ((j >> (s-1)) << s) + (j mod h)
+  i1 = i0 + h
+
+and uses twiddle index ``e = (j mod h) << (10 - s)``, the exponent of
+:math:`W = e^{-j 2\pi e/1024}`. The twiddle table holds
+``TW_COS[e] = round(65536 cos(2 pi e/1024))`` and
+``TW_SIN[e] = round(65536 sin(2 pi e/1024))`` for ``e`` = 0 to 511 (18-bit
+signed, generated into ``rtl/gen/mrd_twiddle_pkg.sv``), so ``e`` does not
+depend on ``N``. With ``C = TW_COS[e]`` and ``S = TW_SIN[e]`` the butterfly
+on ``A = X[i0]`` and ``B = X[i1]`` is exact up to one rounding per output::
+
+  t.re = B.re*C + B.im*S
+  t.im = B.im*C - B.re*S
+  X'[i0] = rnd(A*65536 + t, 17)      per component
+  X'[i1] = rnd(A*65536 - t, 17)
+
+The shift of 17 is 16 for the twiddle scale and 1 for the fixed stage scale of
+one half. After ``n`` stages address ``k`` holds bin ``k`` of the DFT
+:math:`X[k] = \frac{1}{N}\sum_m u_m e^{-j 2\pi m k/N}` (NumPy's ``fft``
+divided by ``N``). A butterfly output is at most half the sum of its input
+magnitudes plus 1.1 LSB, so the magnitude never passes ``2^16 + 11`` and
+nothing saturates. Each stage adds at most 0.71 LSB of rounding and 0.36 LSB
+of twiddle error per value, and every value reaches each output through
+stages whose total gain is one, so every output bin of both polarizations
+lies within ``1.1 * n`` LSB (complex magnitude) of NumPy's FFT of the same
+``u + jw``, divided by ``N``.
+
+Memory
+------
+
+Every butterfly reads two words and writes two words per polarization in the
+same cycle. The memory of each polarization is a ping-pong pair of sets, and
+each set is two single-port banks of 512 words of 36 bits. Address ``i`` is in
+bank ``parity(i)`` (the XOR of its bits) at row ``i >> 1``. Addresses ``i0``
+and ``i1`` differ in one bit, so they always sit in different banks, and the
+two reads and the two writes of a butterfly never meet on one bank. The load
+writes set 0, stage ``s`` reads set ``(s-1) mod 2`` and writes the other set,
+so a stage never reads and writes the same set. Between stages the pipeline
+drains before the next stage reads, which costs ``FFT_DRAIN`` cycles per
+stage.
+
+Peak
+----
+
+While the last stage writes its outputs, the power of bin ``k`` is::
+
+  P[k] = Xx.re^2 + Xx.im^2 + Xy.re^2 + Xy.im^2
+
+(37 bits unsigned) from the rounded outputs of both polarizations. Butterfly
+``j`` of the last stage produces bins ``j`` and ``j + N/2``. The peak ``k`` is
+the bin of the largest ``P``, and of equal powers the one that comes first in
+the order 0, ``N/2``, 1, ``N/2+1``, 2, and so on. The sum ``T`` of all ``N``
+powers (48 bits) is formed at the same time.
+
+Floor
+-----
+
+The estimate is discarded when the peak does not stand out of the spectrum::
+
+  P[k] * N <= FLOOR_RATIO * T          FLOOR_RATIO = 16
+
+that is, when the peak is at most 16 times the mean bin power. A pure tone
+gives a ratio of up to ``N``, and the largest of ``N`` bins of noise alone is
+about 9 times the mean at ``N`` = 1024. An all-zero capture is discarded. A
+discarded estimate sets ``FREQ_EST.FLOOR``, raises the ``FEST_FLOOR`` event and
+leaves the NCO alone. An accepted estimate clears ``FREQ_EST.FLOOR``.
+
+Interpolation
+-------------
+
+The neighbours ``L = P[(k-1) mod N]`` and ``R = P[(k+1) mod N]`` are read back
+from the last set. The larger one is used, ``R`` when ``R >= L``, with
+``σ = +1`` for ``R`` and ``σ = -1`` for ``L``. Call the chosen power ``Q``.
+For a tone between two bins of a rectangular window the magnitudes of the peak
+and of its larger neighbour are in the ratio :math:`(1-\delta) : \delta`, so::
+
+  mk = isqrt(P[k])          floor of the square root
+  mn = isqrt(Q)
+  q  = floor(mn * 2^14 / (mk + mn))     0 when mk + mn = 0
+
+gives the fraction ``δ = σ q / 2^14`` of a bin (``q`` is at most 8192). Both
+square roots and the quotient are computed bit by bit, one bit per cycle.
+
+Frequency word
+--------------
+
+The signed bin is ``ks = k`` for ``k < N/2`` and ``k - N`` otherwise. The
+fourth power puts the tone at four times the offset, so the offset is
+:math:`f = (k_s + \delta)/(4N)` turns per symbol, and the NCO word (turns per
+symbol times 2^24, as ``NCO_FREQ``) is::
+
+  v = ks * 2^14 + σ*q
+  F = rnd(v, n - 8)                     F = v when n = 8
+
+``F`` lies within ``±(2^21 + 2^(21-n))``, so the range of the estimator is
+±1/8 turn per symbol. An offset outside it aliases by a quarter turn per
+symbol, which the fourth power cannot tell apart. As an example, at
+``N`` = 1024 an offset of 1e-3 turns per symbol puts the tone at bin 4.096,
+so ``k`` = 4, ``R`` is chosen, ``q`` is close to 1573 and ``F`` is close to
+16777.
+
+For a noise-free tone the interpolation is exact to within the integer
+rounding of the square roots. The estimate of a noise-free QPSK capture is
+within 0.01 bin, that is 0.01/(4N) turns per symbol, of the true offset. With
+noise the error grows with the noise in the neighbour bin. For QPSK at 10 dB
+and 16QAM at 17 dB SNR per symbol the estimate must be within 0.2 bin at
+``N`` = 256 and within 0.1 bin at 512 and 1024.
+
+Scheduling
+----------
+
+An estimate starts when the estimator is idle and either the one-shot request
+from the sequencer is pending, or ``FEST.ENABLE`` is set and the interval
+timer has run out. A request that comes while an estimate runs is kept (one
+deep) and starts the next estimate when this one ends.
+
+The interval timer counts microseconds of the 415.04 MHz clock. A microsecond
+is 415 cycles, and every 25th microsecond is 416 cycles, so 25 µs are exactly
+10,376 cycles. The timer restarts at zero when an estimate starts and
+saturates at 65535. After ``i_rst_n`` it starts saturated, so setting
+``FEST.ENABLE`` starts an estimate at once, and estimates then start every
+``FEST.INTERVAL_US`` microseconds, as long as no gap stretches a capture.
+A change of ``FEST.SIZE`` or ``FEST.INTERVAL_US`` is taken at the start of
+the next estimate.
+
+Without gaps an estimate takes::
+
+  cycles = N/PARALLEL + N/2 + n * (N/2 + FFT_DRAIN) + INTERP_CYCLES
+
+which is at most 1,346, 2,663 and 5,800 cycles at ``N`` = 256, 512 and 1024
+(``FFT_DRAIN`` = 8, ``INTERP_CYCLES`` = 72). That is 3.3, 6.5 and 14.0 µs, below
+the minimum ``FEST.INTERVAL_US`` of 8, 16 and 32 that the register file
+enforces.
+
+Output
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_req``
+     - 1
+     - One-shot request from the sequencer (a pulse).
+   * - ``o_busy``
+     - 1
+     - An estimate is running.
+   * - ``o_valid``
+     - 1
+     - One-cycle strobe of an accepted estimate, to the NCO.
+   * - ``o_freq``
+     - 24
+     - The estimate ``F``, valid with ``o_valid``.
+   * - ``o_floor``
+     - 1
+     - The last estimate was discarded (``FREQ_EST.FLOOR``).
+   * - ``o_floor_event``
+     - 1
+     - One-cycle strobe of a discarded estimate (``FEST_FLOOR``).
+
+With ``NCO_CTRL.MANUAL`` clear the NCO takes ``o_freq`` at ``o_valid`` and
+applies it at the next block boundary (:doc:`architecture`). ``FREQ_EST.FREQ``
+reads the frequency in force in the NCO.
+
+``i_rst_n`` returns the estimator to idle at once. An estimate in progress is
+abandoned with no strobe, the pending request is dropped, the interval timer is
+saturated and ``FREQ_EST.FLOOR`` is cleared.

@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+"""Check an mrd_fest testbench log against NumPy (doc/frequency.rst).
+
+  check_fest.py LOG    exit 0 when every estimate in LOG passes
+"""
+import math
+import sys
+
+import numpy as np
+
+FLOOR_RATIO = 16
+FRAC = 14
+TRUTH_CLEAN = 0.05   # bins, noise-free QPSK
+TRUTH_NOISY = 1.0    # bins, 16QAM or noise
+
+
+def rnd(v, f):
+    return (v + (1 << (f - 1))) >> f
+
+
+def fourth_power(re, im):
+    a = re.astype(np.int64)
+    b = im.astype(np.int64)
+    c = rnd(a * a - b * b, 9)
+    d = rnd(2 * a * b, 9)
+    return rnd(c * c - d * d, 4), rnd(2 * c * d, 4)
+
+
+def bit_reverse(m, n):
+    return int(format(m, f"0{n}b")[::-1], 2)
+
+
+def parse(path):
+    estimates = []
+    cur = None
+    with open(path) as f:
+        for line in f:
+            w = line.split()
+            if not w:
+                continue
+            if w[0] == "E":
+                cur = {"id": int(w[1]), "n": int(w[2]), "par": int(w[3]), "f": float(w[4]),
+                       "kind": w[5], "gaps": int(w[6]), "words": [], "pow": [], "bins": [],
+                       "result": None}
+                estimates.append(cur)
+            elif w[0] == "W":
+                cur["words"].append([int(v) for v in w[1:]])
+            elif w[0] == "P":
+                cur["pow"].append([int(v) for v in w[1:]])
+            elif w[0] == "B":
+                cur["bins"].append([int(v) for v in w[1:]])
+            elif w[0] == "R":
+                cur["result"] = [int(v) for v in w[1:]]
+    return estimates
+
+
+def captured(est):
+    """The last N/PARALLEL valid words after the last invalid one."""
+    n, par = est["n"], est["par"]
+    words = (1 << n) // par
+    run = []
+    for w in est["words"]:
+        run = run + [w[1:]] if w[0] else []
+    if len(run) != words:
+        return None
+    data = np.array(run, dtype=np.int64)
+    x = data[:, :2 * par].reshape(-1, 2)
+    y = data[:, 2 * par:].reshape(-1, 2)
+    return x, y
+
+
+def peak_in_order(power, n):
+    """Largest power, ties to the first of 0, N/2, 1, N/2+1, ..."""
+    half = (1 << n) // 2
+    best, bin_ = -1, 0
+    for j in range(half):
+        for k in (j, j + half):
+            if power[k] > best:
+                best, bin_ = power[k], k
+    return bin_
+
+
+def isqrt(v):
+    return math.isqrt(int(v))
+
+
+def word_from(power, k, n):
+    """NCO word from integer powers, exactly as the specification."""
+    N = 1 << n
+    left, right = power[(k - 1) % N], power[(k + 1) % N]
+    sign, q_pow = (1, right) if right >= left else (-1, left)
+    mk, mn = isqrt(power[k]), isqrt(q_pow)
+    q = (mn << FRAC) // (mk + mn) if mk + mn else 0
+    ks = k if k < N // 2 else k - N
+    v = (ks << FRAC) + sign * q
+    return v if n == 8 else rnd(v, n - 8)
+
+
+def check(est):
+    errs = []
+    n, N = est["n"], 1 << est["n"]
+    res = est["result"]
+    if res is None:
+        return ["no result"], ""
+    valid, freq, floor, peak_bin, cycles = res
+
+    # Capture and fourth powers, bit exact
+    cap = captured(est)
+    if cap is None:
+        return ["capture window not found in the word log"], ""
+    x, y = cap
+    ux, wx = fourth_power(x[:, 0], x[:, 1])
+    uy, wy = fourth_power(y[:, 0], y[:, 1])
+    pw = {}
+    for a, xr, xi, yr, yi in est["pow"]:
+        if a in pw:
+            errs.append(f"FFT address {a} loaded twice")
+        pw[a] = (xr, xi, yr, yi)
+    if len(pw) != N:
+        errs.append(f"{len(pw)} FFT inputs loaded, expected {N}")
+    bad = 0
+    for m in range(N):
+        got = pw.get(bit_reverse(m, n))
+        want = (ux[m], wx[m], uy[m], wy[m])
+        if got is None or tuple(got) != tuple(int(v) for v in want):
+            bad += 1
+            if bad <= 3:
+                errs.append(f"fourth power of symbol {m}: got {got}, expected {want}")
+    if bad:
+        errs.append(f"{bad} fourth powers differ")
+
+    # Spectrum against NumPy
+    ref_x = np.fft.fft(ux + 1j * wx) / N
+    ref_y = np.fft.fft(uy + 1j * wy) / N
+    got_x = np.zeros(N, complex)
+    got_y = np.zeros(N, complex)
+    seen = np.zeros(N, int)
+    for k, xr, xi, yr, yi in est["bins"]:
+        got_x[k], got_y[k] = xr + 1j * xi, yr + 1j * yi
+        seen[k] += 1
+    if not np.all(seen == 1):
+        errs.append(f"last stage wrote {int(seen.sum())} bins, {int(np.sum(seen == 1))} of them once")
+    bound = 1.1 * n
+    err = max(np.max(np.abs(got_x - ref_x)), np.max(np.abs(got_y - ref_y)))
+    if err > bound:
+        errs.append(f"spectrum error {err:.2f} LSB above the bound {bound:.1f}")
+
+    # Peak
+    p_rtl = [int(got_x[k].real) ** 2 + int(got_x[k].imag) ** 2 + int(got_y[k].real) ** 2
+             + int(got_y[k].imag) ** 2 for k in range(N)]
+    p_ref = np.abs(ref_x) ** 2 + np.abs(ref_y) ** 2
+    want_bin = peak_in_order(p_rtl, n)
+    if peak_bin != want_bin:
+        errs.append(f"peak bin {peak_bin}, the largest power is at {want_bin}")
+    ref_bin = int(np.argmax(p_ref))
+    mag_ref = np.sqrt(p_ref)
+    slack = 2 * math.sqrt(2) * bound
+    if mag_ref[peak_bin] < mag_ref[ref_bin] - slack:
+        errs.append(f"peak bin {peak_bin}, NumPy's peak is {ref_bin}")
+    same_peak = peak_bin == ref_bin
+
+    # Floor, exact on the RTL powers and against NumPy away from the threshold
+    total = sum(p_rtl)
+    want_floor = p_rtl[peak_bin] * N <= FLOOR_RATIO * total
+    if bool(floor) != want_floor:
+        errs.append(f"floor {floor}, the rule gives {int(want_floor)}")
+    ratio = p_ref[ref_bin] * N / p_ref.sum() if p_ref.sum() > 0 else 0.0
+    if ratio > 1.1 * FLOOR_RATIO and floor:
+        errs.append(f"discarded with a peak {ratio:.1f} times the mean")
+    if ratio < 0.9 * FLOOR_RATIO and not floor:
+        errs.append(f"accepted with a peak {ratio:.1f} times the mean")
+    if est["kind"] == "floor" and not floor:
+        errs.append("all-zero capture accepted")
+
+    note = f"peak {peak_bin}{'' if same_peak else ' (NumPy ' + str(ref_bin) + ')'} ratio {ratio:.0f}"
+    if floor:
+        return errs, note + " floor"
+
+    # Estimate: exact from the RTL powers, close to NumPy, close to the truth
+    want_word = word_from(p_rtl, peak_bin, n)
+    if freq != want_word:
+        errs.append(f"NCO word {freq}, the rule on the RTL spectrum gives {want_word}")
+    scale = 1 << (22 - n)
+    got_bins = freq / scale
+    left, right = p_ref[(ref_bin - 1) % N], p_ref[(ref_bin + 1) % N]
+    nb = right if right >= left else left
+    sign = 1 if right >= left else -1
+    mk, mn = math.sqrt(p_ref[ref_bin]), math.sqrt(nb)
+    ks = ref_bin if ref_bin < N // 2 else ref_bin - N
+    ref_bins = ks + sign * mn / (mk + mn)
+    tol = (math.sqrt(2) * bound + 1) / (mk + mn) + 2.0 ** (1 - FRAC) + 2.0 / scale
+    if abs(min(left, right) - max(left, right)) <= 4 * slack * (mk + mn):
+        tol += 2 * mn / (mk + mn)
+    if same_peak and abs(got_bins - ref_bins) > tol:
+        errs.append(f"estimate {got_bins:.4f} bins, NumPy {ref_bins:.4f} (tolerance {tol:.4f})")
+    truth = est["f"] * 4 * N
+    miss = (got_bins - truth + N / 2) % N - N / 2
+    limit = {"clean": TRUTH_CLEAN, "noisy": TRUTH_NOISY}.get(est["kind"])
+    if limit is not None and abs(miss) > limit:
+        errs.append(f"estimate {got_bins:.4f} bins, true offset {truth:.4f} (limit {limit})")
+    return errs, note + f" miss {miss:+.4f} bin, {cycles} cycles"
+
+
+def main():
+    if len(sys.argv) != 2:
+        print(__doc__)
+        return 2
+    estimates = parse(sys.argv[1])
+    if not estimates:
+        print("check_fest: no estimates in the log")
+        return 1
+    failed = 0
+    for est in estimates:
+        errs, note = check(est)
+        tag = f"estimate {est['id']} N={1 << est['n']} f={est['f']:+.6f} {est['kind']}"
+        if errs:
+            failed += 1
+            print(f"check_fest: FAIL {tag}: " + "; ".join(errs))
+        else:
+            print(f"check_fest: ok   {tag}: {note}")
+    print(f"check_fest: {len(estimates) - failed} of {len(estimates)} estimates pass")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
