@@ -54,18 +54,19 @@ Fourth power
 ------------
 
 For a symbol ``z = a + jb`` (10-bit signed components) the square is rounded
-to 12 bits and squared again::
+to 12 bits (``Z2_W``) and squared again exactly::
 
   c = rnd(a*a - b*b, Z2_SHIFT)        Z2_SHIFT = 9
   d = rnd(2*a*b,     Z2_SHIFT)
-  u = rnd(c*c - d*d, Z4_SHIFT)        Z4_SHIFT = 4
-  w = rnd(2*c*d,     Z4_SHIFT)
+  u = c*c - d*d
+  w = 2*c*d
 
-and ``u + jw`` is the FFT input. The shifts are fixed. They are chosen for
-the worst input, a symbol at the corner of the 10-bit range, which gives
-``|u + jw|`` of at most ``1.002 * 2^16``, a quarter of the 18-bit range
-(``FFT_W`` = 18). A noise-free QPSK point (±143, ±143) gives ``u = -398``,
-``w = 0``, and a 16QAM outer point (±192, ±192) gives ``u = -1296``.
+and ``u + jw`` is the FFT input. The shift is fixed and chosen for the worst
+input, a symbol at the corner of the 10-bit range, for which ``|c + jd|`` is at
+most 1024.7 and ``|u + jw|`` at most ``1.0014 * 2^20``. That is a quarter of
+the range of the 22-bit FFT words (``FFT_W``), whatever the format. A
+noise-free QPSK point (±143, ±143) gives ``c = 0``, ``d = ±80`` and
+``u = -6400``, and a 16QAM outer point (±192, ±192) gives ``u = -20736``.
 
 The fourth powers of symbol ``m`` land at FFT address ``bitrev_n(m)``, the
 ``n``-bit reversal of ``m``.
@@ -94,29 +95,35 @@ on ``A = X[i0]`` and ``B = X[i1]`` is exact up to one rounding per output::
   X'[i1] = rnd(A*65536 - t, 17)
 
 The shift of 17 is 16 for the twiddle scale and 1 for the fixed stage scale of
-one half. After ``n`` stages address ``k`` holds bin ``k`` of the DFT
-:math:`X[k] = \frac{1}{N}\sum_m u_m e^{-j 2\pi m k/N}` (NumPy's ``fft``
-divided by ``N``). A butterfly output is at most half the sum of its input
-magnitudes plus 1.1 LSB, so the magnitude never passes ``2^16 + 11`` and
-nothing saturates. Each stage adds at most 0.71 LSB of rounding and 0.36 LSB
-of twiddle error per value, and every value reaches each output through
-stages whose total gain is one, so every output bin of both polarizations
-lies within ``1.1 * n`` LSB (complex magnitude) of NumPy's FFT of the same
-``u + jw``, divided by ``N``.
+one half. After ``n`` stages address ``k`` holds bin ``k`` of
+:math:`X[k] = \frac{1}{N}\sum_m (u_m + j w_m) e^{-j 2\pi m k/N}`, which is
+NumPy's ``fft`` divided by ``N``, up to rounding.
+
+A butterfly output is at most half the sum of its input magnitudes plus one
+LSB, so no value ever passes ``2^20 + 2^10`` and nothing saturates. Each stage
+adds at most 0.71 LSB of rounding and ``5.4e-6 * M`` of twiddle error to a
+value, where ``M`` is the largest input magnitude ``|u + jw|`` of the capture.
+An error made at stage ``s`` reaches an output through ``n - s`` halvings
+along ``2^(n-s)`` paths, so the gain is one and the stage errors simply add.
+Every output bin of both polarizations therefore lies within::
+
+  E = n * (0.71 + 5.4e-6 * (M + n))    LSB, as a complex magnitude
+
+of NumPy's FFT of the same ``u + jw`` divided by ``N``. For noise-free QPSK at
+``N`` = 1024 that is 7.5 LSB, against a tone of 6400.
 
 Memory
 ------
 
 Every butterfly reads two words and writes two words per polarization in the
 same cycle. The memory of each polarization is a ping-pong pair of sets, and
-each set is two single-port banks of 512 words of 36 bits. Address ``i`` is in
+each set is two single-port banks of 512 words of 44 bits. Address ``i`` is in
 bank ``parity(i)`` (the XOR of its bits) at row ``i >> 1``. Addresses ``i0``
 and ``i1`` differ in one bit, so they always sit in different banks, and the
 two reads and the two writes of a butterfly never meet on one bank. The load
 writes set 0, stage ``s`` reads set ``(s-1) mod 2`` and writes the other set,
-so a stage never reads and writes the same set. Between stages the pipeline
-drains before the next stage reads, which costs ``FFT_DRAIN`` cycles per
-stage.
+so a stage never reads and writes the same set. Between stages the
+butterfly pipeline drains before the next stage reads.
 
 Peak
 ----
@@ -125,11 +132,12 @@ While the last stage writes its outputs, the power of bin ``k`` is::
 
   P[k] = Xx.re^2 + Xx.im^2 + Xy.re^2 + Xy.im^2
 
-(37 bits unsigned) from the rounded outputs of both polarizations. Butterfly
+(45 bits unsigned, ``POW_W``) from the rounded outputs of both
+polarizations. Butterfly
 ``j`` of the last stage produces bins ``j`` and ``j + N/2``. The peak ``k`` is
 the bin of the largest ``P``, and of equal powers the one that comes first in
 the order 0, ``N/2``, 1, ``N/2+1``, 2, and so on. The sum ``T`` of all ``N``
-powers (48 bits) is formed at the same time.
+powers (56 bits) is formed at the same time.
 
 Floor
 -----
@@ -157,8 +165,9 @@ and of its larger neighbour are in the ratio :math:`(1-\delta) : \delta`, so::
   mn = isqrt(Q)
   q  = floor(mn * 2^14 / (mk + mn))     0 when mk + mn = 0
 
-gives the fraction ``δ = σ q / 2^14`` of a bin (``q`` is at most 8192). Both
-square roots and the quotient are computed bit by bit, one bit per cycle.
+gives the fraction ``δ = σ q / 2^14`` of a bin (``q`` is at most 8192). The
+square roots (23 bits) and the quotient (14 bits) are computed bit by bit,
+one bit per cycle.
 
 Frequency word
 --------------
@@ -178,12 +187,19 @@ symbol, which the fourth power cannot tell apart. As an example, at
 so ``k`` = 4, ``R`` is chosen, ``q`` is close to 1573 and ``F`` is close to
 16777.
 
-For a noise-free tone the interpolation is exact to within the integer
-rounding of the square roots. The estimate of a noise-free QPSK capture is
-within 0.01 bin, that is 0.01/(4N) turns per symbol, of the true offset. With
-noise the error grows with the noise in the neighbour bin. For QPSK at 10 dB
-and 16QAM at 17 dB SNR per symbol the estimate must be within 0.2 bin at
-``N`` = 256 and within 0.1 bin at 512 and 1024.
+For a noise-free tone the interpolation is exact up to the rounding of the
+fourth powers, the FFT and the square roots. The side is the weak point.
+When the tone sits within a few hundredths of a bin of the peak, the two
+neighbours differ by less than the noise, the wrong one can be chosen, and
+the estimate is then off by up to twice the true fraction.
+
+The estimate must be within 0.05 bin of the true offset for noise-free QPSK,
+and within one bin for 16QAM and for QPSK at 10 dB SNR. One bin is
+``1/(4N)`` turns per symbol, at most 9.8e-4 (at ``N`` = 256), which is still
+inside the ±1e-3 residual that carrier recovery tracks. The fourth power of
+16QAM carries only about 15% of its power in the tone, so at ``N`` = 256 the
+peak of a 16QAM capture can fall under the floor near a half-bin offset and
+the estimate is then discarded. ``FEST.SIZE`` 1 or 2 is meant for 16QAM.
 
 Scheduling
 ----------
@@ -202,14 +218,18 @@ saturates at 65535. After ``i_rst_n`` it starts saturated, so setting
 A change of ``FEST.SIZE`` or ``FEST.INTERVAL_US`` is taken at the start of
 the next estimate.
 
-Without gaps an estimate takes::
+Without gaps the result strobe comes::
 
-  cycles = N/PARALLEL + N/2 + n * (N/2 + FFT_DRAIN) + INTERP_CYCLES
+  N/PARALLEL + (n + 1) * N/2 + 5*n + 81
 
-which is at most 1,346, 2,663 and 5,800 cycles at ``N`` = 256, 512 and 1024
-(``FFT_DRAIN`` = 8, ``INTERP_CYCLES`` = 72). That is 3.3, 6.5 and 14.0 µs, below
-the minimum ``FEST.INTERVAL_US`` of 8, 16 and 32 that the register file
-enforces.
+cycles after the cycle of the request. That is 1,289, 2,718 and 5,827 cycles
+at ``N`` = 256, 512 and 1024 at 16 symbols per clock (3.1, 6.5 and 14.0 µs),
+and fewer at larger ``PARALLEL``. The minimum ``FEST.INTERVAL_US`` of 8, 16
+and 32 that the register file enforces is therefore always longer than an
+estimate. The fixed part of the count is the load and each stage waiting for
+the butterfly pipeline to drain before the next stage reads, the peak
+pipeline, and the interpolation (two neighbour reads, 23 + 23 + 14 bit
+steps).
 
 Output
 ------

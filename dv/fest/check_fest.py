@@ -23,11 +23,35 @@ def fourth_power(re, im):
     b = im.astype(np.int64)
     c = rnd(a * a - b * b, 9)
     d = rnd(2 * a * b, 9)
-    return rnd(c * c - d * d, 4), rnd(2 * c * d, 4)
+    return c * c - d * d, 2 * c * d
 
 
 def bit_reverse(m, n):
     return int(format(m, f"0{n}b")[::-1], 2)
+
+
+TW_COS = np.array([int(math.floor(65536 * math.cos(2 * math.pi * e / 1024) + 0.5)) for e in range(512)])
+TW_SIN = np.array([int(math.floor(65536 * math.sin(2 * math.pi * e / 1024) + 0.5)) for e in range(512)])
+
+
+def fft_fixed(u, w, n):
+    """The fixed-point FFT of the specification, bin k at index k."""
+    N = 1 << n
+    re = np.zeros(N, np.int64)
+    im = np.zeros(N, np.int64)
+    rev = np.array([bit_reverse(m, n) for m in range(N)])
+    re[rev], im[rev] = u, w
+    j = np.arange(N // 2)
+    for s in range(1, n + 1):
+        h = 1 << (s - 1)
+        i0 = ((j >> (s - 1)) << s) + (j & (h - 1))
+        i1 = i0 + h
+        c, si = TW_COS[(j & (h - 1)) << (10 - s)], TW_SIN[(j & (h - 1)) << (10 - s)]
+        tr = re[i1] * c + im[i1] * si
+        ti = im[i1] * c - re[i1] * si
+        ar, ai = (re[i0] + 1) << 16, (im[i0] + 1) << 16
+        re[i0], im[i0], re[i1], im[i1] = (ar + tr) >> 17, (ai + ti) >> 17, (ar - tr) >> 17, (ai - ti) >> 17
+    return re + 1j * im
 
 
 def parse(path):
@@ -140,7 +164,12 @@ def check(est):
         seen[k] += 1
     if not np.all(seen == 1):
         errs.append(f"last stage wrote {int(seen.sum())} bins, {int(np.sum(seen == 1))} of them once")
-    bound = 1.1 * n
+    exact_x, exact_y = fft_fixed(ux, wx, n), fft_fixed(uy, wy, n)
+    off = int(np.sum(got_x != exact_x) + np.sum(got_y != exact_y))
+    if off:
+        errs.append(f"{off} bins differ from the fixed-point FFT of the specification")
+    biggest = max(np.max(np.abs(ux + 1j * wx)), np.max(np.abs(uy + 1j * wy)))
+    bound = n * (0.71 + 5.4e-6 * (biggest + n))
     err = max(np.max(np.abs(got_x - ref_x)), np.max(np.abs(got_y - ref_y)))
     if err > bound:
         errs.append(f"spectrum error {err:.2f} LSB above the bound {bound:.1f}")
@@ -172,7 +201,7 @@ def check(est):
     if est["kind"] == "floor" and not floor:
         errs.append("all-zero capture accepted")
 
-    note = f"peak {peak_bin}{'' if same_peak else ' (NumPy ' + str(ref_bin) + ')'} ratio {ratio:.0f}"
+    note = f"error {err:.2f} LSB, peak {peak_bin}{'' if same_peak else ' (NumPy ' + str(ref_bin) + ')'} ratio {ratio:.0f}"
     if floor:
         return errs, note + " floor"
 

@@ -388,15 +388,15 @@ module tb_mrd_fest;
           zero_input = 1'b1;
           run_estimate(s, "floor", gaps_none, -1);
           zero_input = 1'b0;
-          f_true = 0.01;
-          run_estimate(s, "clean", gaps_none, -1);
-          sigma  = 200.0;
+          sigma = 200.0;
           format = 2;
           run_estimate(s, "noise", gaps_none, -1);
           sigma  = 0.0;
           format = 0;
+          f_true = 0.01;
+          run_estimate(s, "clean", gaps_none, -1);
+          if (est_floor) fail("FREQ_EST.FLOOR still set after an accepted estimate");
         end
-        if (est_floor) fail("FREQ_EST.FLOOR still set at the end");
       end
 
       // Gaps during the capture

@@ -375,6 +375,7 @@ module mrd_fest
   // Butterflies
   mrd_fest_bfly u_bfly_x (
       .i_clk (i_clk),
+      .i_rst_n(i_rst_n),
       .i_a   (rd_x[0]),
       .i_b   (rd_x[1]),
       .i_cos (tw_cos_r),
@@ -386,6 +387,7 @@ module mrd_fest
 
   mrd_fest_bfly u_bfly_y (
       .i_clk (i_clk),
+      .i_rst_n(i_rst_n),
       .i_a   (rd_y[0]),
       .i_b   (rd_y[1]),
       .i_cos (tw_cos_r),

@@ -5,6 +5,7 @@ module mrd_fest_bfly
   import mrd_fest_pkg::*;
 (
     input  logic                     i_clk,
+    input  logic                     i_rst_n,
     input  mrd_fest_val_t            i_a,
     input  mrd_fest_val_t            i_b,
     input  logic signed   [TW_W-1:0] i_cos,
@@ -78,12 +79,12 @@ module mrd_fest_bfly
   // Assertions
   // verilog_format: off
   a_top_fits :
-  assert property (@(posedge i_clk) i_live |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_live |->
       (top_re >>> SHIFT) == SUM_W'(FFT_W'(top_re >>> SHIFT)) &&
       (top_im >>> SHIFT) == SUM_W'(FFT_W'(top_im >>> SHIFT)));
 
   a_bot_fits :
-  assert property (@(posedge i_clk) i_live |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_live |->
       (bot_re >>> SHIFT) == SUM_W'(FFT_W'(bot_re >>> SHIFT)) &&
       (bot_im >>> SHIFT) == SUM_W'(FFT_W'(bot_im >>> SHIFT)));
   // verilog_format: on

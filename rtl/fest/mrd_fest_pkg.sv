@@ -14,11 +14,10 @@ package mrd_fest_pkg;
 
   // Fourth power
   localparam int unsigned Z2_SHIFT = 9;
-  localparam int unsigned Z4_SHIFT = 4;
   localparam int unsigned Z2_W = 12;
 
   // FFT data and twiddles
-  localparam int unsigned FFT_W = 18;
+  localparam int unsigned FFT_W = 22;
   localparam int unsigned TW_W = 18;
   localparam int unsigned TW_FRAC = 16;
   localparam int unsigned TW_ADDR_W = 9;

@@ -1,5 +1,5 @@
-// Fourth power of one symbol, scaled into the FFT input width. Four stages:
-// square products, round the square, second products, round the result.
+// Fourth power of one symbol in the FFT input width. Four stages: square
+// products, the square rounded to Z2_W bits, second products, the result.
 module mrd_fest_pow4
   import mrd_pkg::*;
   import mrd_fest_pkg::*;
@@ -50,18 +50,10 @@ module mrd_fest_pow4
     cross2_r <= SQ2_W'(z2_re_r) * SQ2_W'(z2_im_r);
   end
 
-  // Stage 4 fourth power, rounded
-  localparam logic signed [SQ2_W:0] Z4_HALF = (SQ2_W + 1)'(1) <<< (Z4_SHIFT - 1);
-
-  logic signed [SQ2_W:0] quad_re;
-  logic signed [SQ2_W:0] quad_im;
-
-  assign quad_re = (SQ2_W + 1)'(re2_sq_r) - (SQ2_W + 1)'(im2_sq_r) + Z4_HALF;
-  assign quad_im = ((SQ2_W + 1)'(cross2_r) <<< 1) + Z4_HALF;
-
+  // Stage 4 fourth power
   always_ff @(posedge i_clk) begin
-    o_val.re <= FFT_W'(quad_re >>> Z4_SHIFT);
-    o_val.im <= FFT_W'(quad_im >>> Z4_SHIFT);
+    o_val.re <= FFT_W'(re2_sq_r - im2_sq_r);
+    o_val.im <= FFT_W'(cross2_r <<< 1);
   end
 
 endmodule
