@@ -205,6 +205,7 @@ module tb_mrd_ctl;
   logic         [ 6:0]       tap_addr;
   logic signed  [19:0]       tap_wdata;
   logic                      irq;
+  logic         [18:0]       fest_cfg;
 
   mrd_ctl #(
       .PARALLEL(PARALLEL)
@@ -226,6 +227,7 @@ module tb_mrd_ctl;
       .o_eq_cfg           (eq_cfg),
       .o_nco_cfg          (nco_cfg),
       .o_nco_cfg_wr       (nco_cfg_wr),
+      .o_fest_cfg         (fest_cfg),
       .o_cr_cfg           (cr_cfg),
       .o_pi_code          (pi_code),
       .o_commit           (commit),
@@ -241,6 +243,8 @@ module tb_mrd_ctl;
       .i_fe_est_x         (fe_est_x),
       .i_fe_est_y         (fe_est_y),
       .i_nco_freq         (nco_freq),
+      .i_fest_floor       (1'b0),
+      .i_fest_floor_event (1'b0),
       .i_spread_blk       (spread_blk),
       .i_theta_x          (theta_x),
       .i_theta_y          (theta_y),

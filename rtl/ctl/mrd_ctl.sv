@@ -32,6 +32,7 @@ module mrd_ctl
     output mrd_eq_cfg_t                                       o_eq_cfg,
     output mrd_nco_cfg_t                                      o_nco_cfg,
     output logic                                              o_nco_cfg_wr,
+    output logic         [       FEST_CFG_W-1:0]              o_fest_cfg,
     output mrd_cr_cfg_t                                       o_cr_cfg,
     output logic         [                  7:0]              o_pi_code,
     // Commit marker for the word entering the ADC lanes
@@ -51,6 +52,8 @@ module mrd_ctl
     input  mrd_fe_est_t                                       i_fe_est_x,
     input  mrd_fe_est_t                                       i_fe_est_y,
     input  logic signed  [            NCO_W-1:0]              i_nco_freq,
+    input  logic                                              i_fest_floor,
+    input  logic                                              i_fest_floor_event,
     input  logic         [       BLOCKS_MAX-1:0]              i_spread_blk,
     input  logic signed  [       BLOCKS_MAX-1:0][ANGLE_W-1:0] i_theta_x,
     input  logic signed  [       BLOCKS_MAX-1:0][ANGLE_W-1:0] i_theta_y,
@@ -132,6 +135,7 @@ module mrd_ctl
       .o_eq_cfg    (o_eq_cfg),
       .o_nco_cfg   (o_nco_cfg),
       .o_nco_cfg_wr(o_nco_cfg_wr),
+      .o_fest_cfg  (o_fest_cfg),
       .o_pi_code   (o_pi_code),
       .o_ctrl      (ctrl),
       .o_evm_log2  (evm_log2),
@@ -195,6 +199,7 @@ module mrd_ctl
       .i_fe_est_x       (i_fe_est_x),
       .i_fe_est_y       (i_fe_est_y),
       .i_nco_freq       (i_nco_freq),
+      .i_fest_floor     (i_fest_floor),
       .i_spread_blk     (i_spread_blk),
       .i_theta_x        (i_theta_x),
       .i_theta_y        (i_theta_y),
@@ -218,15 +223,13 @@ module mrd_ctl
       .o_lock_rise      (lock_rise)
   );
 
-  // Interrupt. The polarization guard and the frequency estimator are not
-  // built, so their events are tied off here.
+  // Interrupt. The polarization guard is not built, so its event is tied off
+  // here.
   logic                 pol_guard_event_unbuilt;
-  logic                 fest_floor_event_unbuilt;
   logic [IRQ_COUNT-1:0] irq_event;
   logic [   WORD_W-1:0] irq_rdata;
 
-  assign pol_guard_event_unbuilt  = 1'b0;
-  assign fest_floor_event_unbuilt = 1'b0;
+  assign pol_guard_event_unbuilt = 1'b0;
 
   always_comb begin
     irq_event                 = '0;
@@ -235,7 +238,7 @@ module mrd_ctl
     irq_event[IRQ_SLIP_X]     = i_slip_x;
     irq_event[IRQ_SLIP_Y]     = i_slip_y;
     irq_event[IRQ_POL_GUARD]  = pol_guard_event_unbuilt;
-    irq_event[IRQ_FEST_FLOOR] = fest_floor_event_unbuilt;
+    irq_event[IRQ_FEST_FLOOR] = i_fest_floor_event;
     irq_event[IRQ_COMMIT]     = commit_done;
     irq_event[IRQ_FORMAT]     = format_change;
   end

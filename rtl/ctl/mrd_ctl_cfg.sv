@@ -17,6 +17,7 @@ module mrd_ctl_cfg
     output mrd_eq_cfg_t                   o_eq_cfg,
     output mrd_nco_cfg_t                  o_nco_cfg,
     output logic                          o_nco_cfg_wr,
+    output mrd_ctl_fest_t                 o_fest_cfg,
     output logic          [          7:0] o_pi_code,
     output mrd_ctl_ctrl_t                 o_ctrl,
     output logic          [          4:0] o_evm_log2,
@@ -204,6 +205,7 @@ module mrd_ctl_cfg
   assign o_eq_cfg     = eq_r;
   assign o_nco_cfg    = nco_r;
   assign o_nco_cfg_wr = nco_wr_r;
+  assign o_fest_cfg   = fest_r;
   assign o_pi_code    = ted_r.pi_code;
   assign o_ctrl       = ctrl_v;
   assign o_evm_log2   = evm_log2_r;

@@ -26,6 +26,7 @@ module mrd_ctl_mon
     input  mrd_fe_est_t                                i_fe_est_x,
     input  mrd_fe_est_t                                i_fe_est_y,
     input  logic signed  [     NCO_W-1:0]              i_nco_freq,
+    input  logic                                       i_fest_floor,
     // Below 128 symbols per clock only block 0 is used
     // verilator lint_off UNUSEDSIGNAL
     input  logic         [BLOCKS_MAX-1:0]              i_spread_blk,
@@ -199,13 +200,13 @@ module mrd_ctl_mon
     lock
   };
 
-  // Read back. FREQ_EST.FLOOR reads zero because the estimator is not built.
+  // Read back
   always_comb begin
     case (i_sel)
       REG_ID:         o_rdata = ID_VALUE;
       REG_BUILD:      o_rdata = {16'd0, 8'(LATENCY), 8'(PARALLEL)};
       REG_STATUS:     o_rdata = status;
-      REG_FREQ_EST:   o_rdata = {8'd0, i_nco_freq};
+      REG_FREQ_EST:   o_rdata = {i_fest_floor, 7'd0, i_nco_freq};
       REG_FE_DC_X:    o_rdata = {i_fe_est_x.dc_q, i_fe_est_x.dc_i};
       REG_FE_DC_Y:    o_rdata = {i_fe_est_y.dc_q, i_fe_est_y.dc_i};
       REG_FE_IQ_X:    o_rdata = {i_fe_est_x.ortho, i_fe_est_x.gain};

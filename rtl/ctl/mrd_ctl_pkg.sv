@@ -62,6 +62,8 @@ package mrd_ctl_pkg;
     logic       manual;
   } mrd_ctl_ted_t;
 
+  localparam int unsigned FEST_CFG_W = $bits(mrd_ctl_fest_t);
+
   localparam mrd_ctl_ctrl_t CTRL_DEFAULT = '{force_format: 1'b0, acquire: 1'b0};
   localparam mrd_ctl_fest_t FEST_DEFAULT = '{interval_us: 16'd100, enable: 1'b0, size: 2'd2};
   localparam mrd_ctl_ted_t TED_DEFAULT = '{

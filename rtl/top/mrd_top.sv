@@ -3,8 +3,8 @@
 // ADC words pass the front end, the equalizer, the NCO and carrier recovery,
 // and leave as decision words lat_total(PARALLEL) cycles later. The register
 // file configures every unit and places commits on frame boundaries. The
-// frequency estimator, timing detector and tap adaptation are not built yet,
-// so the NCO and the interpolator code run from their manual registers.
+// timing detector and tap adaptation are not built yet, so the interpolator
+// code runs from its manual register.
 module mrd_top
   import mrd_pkg::*;
   import mrd_reg_pkg::*;
@@ -53,6 +53,7 @@ module mrd_top
   mrd_eq_cfg_t eq_cfg;
   mrd_nco_cfg_t nco_cfg;
   logic nco_cfg_wr;
+  mrd_ctl_pkg::mrd_ctl_fest_t fest_cfg;
   mrd_cr_cfg_t cr_cfg;
   logic commit;
   logic [6:0] commit_slot;
@@ -136,20 +137,46 @@ module mrd_top
       .o_y    (eq_y)
   );
 
-  // NCO
+  // Frequency estimator
   //
-  // The frequency estimator is not built, so its strobe is held low and the
-  // NCO follows NCO_FREQ with NCO_CTRL.MANUAL set.
+  // The one-shot request belongs to the sequencer, which is not built, so it
+  // is held low and estimates come from FEST.ENABLE alone.
+  logic fest_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fest_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic fest_valid;
   logic signed [NCO_W-1:0] fest_freq;
+  logic fest_floor;
+  logic fest_floor_event;
+
+  assign fest_req = 1'b0;
+
+  mrd_fest #(
+      .PARALLEL(PARALLEL)
+  ) u_fest (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (eq_side.valid),
+      .i_x          (eq_x),
+      .i_y          (eq_y),
+      .i_size       (fest_cfg.size),
+      .i_enable     (fest_cfg.enable),
+      .i_interval_us(fest_cfg.interval_us),
+      .i_req        (fest_req),
+      .o_busy       (fest_busy),
+      .o_valid      (fest_valid),
+      .o_freq       (fest_freq),
+      .o_floor      (fest_floor),
+      .o_floor_event(fest_floor_event)
+  );
+
+  // NCO
   logic signed [NCO_W-1:0] nco_freq;
   mrd_side_t nco_side;
   mrd_side_t cr_in_side;
   mrd_sym_t [PARALLEL-1:0] cr_in_x;
   mrd_sym_t [PARALLEL-1:0] cr_in_y;
-
-  assign fest_valid = 1'b0;
-  assign fest_freq  = '0;
 
   mrd_nco #(
       .PARALLEL(PARALLEL)
@@ -391,6 +418,7 @@ module mrd_top
       .o_eq_cfg           (eq_cfg),
       .o_nco_cfg          (nco_cfg),
       .o_nco_cfg_wr       (nco_cfg_wr),
+      .o_fest_cfg         (fest_cfg),
       .o_cr_cfg           (cr_cfg),
       .o_pi_code          (o_pi_code),
       .o_commit           (commit),
@@ -406,6 +434,8 @@ module mrd_top
       .i_fe_est_x         (fe_est_x),
       .i_fe_est_y         (fe_est_y),
       .i_nco_freq         (nco_freq),
+      .i_fest_floor       (fest_floor),
+      .i_fest_floor_event (fest_floor_event),
       .i_spread_blk       (spread_blk_pair),
       .i_theta_x          (theta_x_pair),
       .i_theta_y          (theta_y_pair),
