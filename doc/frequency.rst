@@ -100,7 +100,8 @@ one half. After ``n`` stages address ``k`` holds bin ``k`` of
 NumPy's ``fft`` divided by ``N``, up to rounding.
 
 A butterfly output is at most half the sum of its input magnitudes plus one
-LSB, so no value ever passes ``2^20 + 2^10`` and nothing saturates. Each stage
+LSB, so no value ever passes ``1.002 * 2^20``, half the range of the 22-bit
+words, and nothing saturates. Each stage
 adds at most 0.71 LSB of rounding and ``5.4e-6 * M`` of twiddle error to a
 value, where ``M`` is the largest input magnitude ``|u + jw|`` of the capture.
 An error made at stage ``s`` reaches an output through ``n - s`` halvings
@@ -132,9 +133,8 @@ While the last stage writes its outputs, the power of bin ``k`` is::
 
   P[k] = Xx.re^2 + Xx.im^2 + Xy.re^2 + Xy.im^2
 
-(45 bits unsigned, ``POW_W``) from the rounded outputs of both
-polarizations. Butterfly
-``j`` of the last stage produces bins ``j`` and ``j + N/2``. The peak ``k`` is
+(45 bits unsigned, ``POW_W``) from the rounded outputs of both polarizations.
+Butterfly ``j`` of the last stage produces bins ``j`` and ``j + N/2``. The peak ``k`` is
 the bin of the largest ``P``, and of equal powers the one that comes first in
 the order 0, ``N/2``, 1, ``N/2+1``, 2, and so on. The sum ``T`` of all ``N``
 powers (56 bits) is formed at the same time.
@@ -207,7 +207,8 @@ Scheduling
 An estimate starts when the estimator is idle and either the one-shot request
 from the sequencer is pending, or ``FEST.ENABLE`` is set and the interval
 timer has run out. A request that comes while an estimate runs is kept (one
-deep) and starts the next estimate when this one ends.
+deep) and starts the next estimate when this one ends. A request in the cycle
+an estimate starts is served by that estimate.
 
 The interval timer counts microseconds of the 415.04 MHz clock. A microsecond
 is 415 cycles, and every 25th microsecond is 416 cycles, so 25 µs are exactly
@@ -231,8 +232,8 @@ the butterfly pipeline to drain before the next stage reads, the peak
 pipeline, and the interpolation (two neighbour reads, 23 + 23 + 14 bit
 steps).
 
-Output
-------
+Ports
+-----
 
 .. list-table::
    :header-rows: 1
@@ -241,6 +242,12 @@ Output
    * - Port
      - Width
      - Meaning
+   * - ``i_valid``, ``i_x``, ``i_y``
+     - 1, 20 x PARALLEL each
+     - Equalizer output word and its valid flag.
+   * - ``i_size``, ``i_enable``, ``i_interval_us``
+     - 2, 1, 16
+     - ``FEST.SIZE``, ``FEST.ENABLE`` and ``FEST.INTERVAL_US``.
    * - ``i_req``
      - 1
      - One-shot request from the sequencer (a pulse).

@@ -201,6 +201,12 @@ def check(est):
     if est["kind"] == "floor" and not floor:
         errs.append("all-zero capture accepted")
 
+    # Estimate time, which also shows one butterfly per cycle
+    if est["gaps"] == 0:
+        want_cycles = N // est["par"] + (n + 1) * N // 2 + 5 * n + 81
+        if cycles != want_cycles:
+            errs.append(f"result after {cycles} cycles, expected {want_cycles}")
+
     note = f"error {err:.2f} LSB, peak {peak_bin}{'' if same_peak else ' (NumPy ' + str(ref_bin) + ')'} ratio {ratio:.0f}"
     if floor:
         return errs, note + " floor"
