@@ -147,8 +147,9 @@ The estimate is discarded when the peak does not stand out of the spectrum::
   P[k] * N <= FLOOR_RATIO * T          FLOOR_RATIO = 16
 
 that is, when the peak is at most 16 times the mean bin power. A pure tone
-gives a ratio of up to ``N``, and the largest of ``N`` bins of noise alone is
-about 9 times the mean at ``N`` = 1024. An all-zero capture is discarded. A
+gives a ratio of up to ``N``, while Gaussian noise alone gave peaks of 5 to 6
+times the mean at every size in the floor test. An all-zero capture is
+discarded. A
 discarded estimate sets ``FREQ_EST.FLOOR``, raises the ``FEST_FLOOR`` event and
 leaves the NCO alone. An accepted estimate clears ``FREQ_EST.FLOOR``.
 
@@ -216,8 +217,8 @@ is 415 cycles, and every 25th microsecond is 416 cycles, so 25 µs are exactly
 saturates at 65535. After ``i_rst_n`` it starts saturated, so setting
 ``FEST.ENABLE`` starts an estimate at once, and estimates then start every
 ``FEST.INTERVAL_US`` microseconds, as long as no gap stretches a capture.
-A change of ``FEST.SIZE`` or ``FEST.INTERVAL_US`` is taken at the start of
-the next estimate.
+A change of ``FEST.SIZE`` is taken at the start of the next estimate, and
+clearing ``FEST.ENABLE`` lets an estimate that has started finish.
 
 Without gaps the result strobe comes::
 

@@ -36,6 +36,8 @@ module mrd_fest
   localparam int unsigned BFLY_LAT = 5;
   localparam int unsigned LOAD_DRAIN = LOAD_LAT;
   localparam int unsigned FFT_DRAIN = BFLY_LAT;
+  // The last stage also waits for the peak pipeline, whose bin the neighbour
+  // reads need.
   localparam int unsigned PEAK_DRAIN = BFLY_LAT + 5;
   localparam int unsigned NB_LAT = 2;
   localparam int unsigned NB_READS = 2;
@@ -50,6 +52,8 @@ module mrd_fest
   mrd_fest_state_e               state_r;
   mrd_fest_state_e               state_nxt;
 
+  // Every 25th microsecond is one cycle longer, so 25 us are exactly 10,376
+  // cycles of the 415.04 MHz clock.
   assign us_tick = (us_mod_r == 5'(US_LONG_EVERY - 1)) ? (presc_r == PRESC_W'(US_CYCLES))
                                                      : (presc_r == PRESC_W'(US_CYCLES - 1));
 
