@@ -147,7 +147,7 @@ The estimate is discarded when the peak does not stand out of the spectrum::
   P[k] * N <= FLOOR_RATIO * T          FLOOR_RATIO = 16
 
 that is, when the peak is at most 16 times the mean bin power. A pure tone
-gives a ratio of up to ``N``, while Gaussian noise alone gave peaks of 5 to 6
+gives a ratio of up to ``N``, while Gaussian noise alone gave peaks of 3 to 6
 times the mean at every size in the floor test. An all-zero capture is
 discarded. A
 discarded estimate sets ``FREQ_EST.FLOOR``, raises the ``FEST_FLOOR`` event and
