@@ -152,6 +152,7 @@ module tb_mrd_top;
   bit scoreboard_on;
   int unsigned jump_count;
   logic [31:0] sbps_setting;
+  logic [31:0] fest_setting;
   logic [31:0] spread_setting;
   longint watchdog_limit;
 
@@ -332,8 +333,9 @@ module tb_mrd_top;
 
   task automatic configure(mrd_format_e target);
     bit ok;
-    apb.write(ADDR_NCO_CTRL, 32'h1);
+    apb.write(ADDR_NCO_CTRL, (fest_setting != 0) ? 32'h0 : 32'h1);
     apb.write(ADDR_NCO_FREQ, 32'h0);
+    if (fest_setting != 0) apb.write(ADDR_FEST, fest_setting);
     apb.write(ADDR_FE_CTRL, fe_estimators ? FE_CTRL_DEFAULT : FE_CTRL_OFF);
     apb.write(ADDR_EQ_CTRL, EQ_CTRL_FROZEN);
     apb.write(ADDR_TED_CTRL, TED_CTRL_MANUAL);
@@ -425,6 +427,20 @@ module tb_mrd_top;
     $display("cycle %0d: RESID_FREQ X/Y%s", cycle, text);
   endtask
 
+  // The estimate in force against the plant offset, within one FFT bin
+  task automatic check_fest_estimate();
+    logic [31:0] value;
+    real estimate, bin;
+    apb.read(ADDR_FREQ_EST, value);
+    estimate = real'($signed(value[23:0])) / 16777216.0;
+    bin = 1.0 / (4.0 * real'(256 << fest_setting[1:0]));
+    $display("FREQ_EST %.6e turns per symbol, dfTs %.6e, FLOOR %0d", estimate, dfts, value[31]);
+    if (value[31]) fail("FREQ_EST.FLOOR set");
+    if (value[30:24] != 0) fail($sformatf("FREQ_EST unlisted bits 0x%02h", value[30:24]));
+    if (estimate - dfts > bin || dfts - estimate > bin)
+      fail($sformatf("FREQ_EST %.6e more than one bin from dfTs %.6e", estimate, dfts));
+  endtask
+
   // Framed traffic with a BER check: clean, noisy, ber, dfts
   task automatic test_traffic(real penalty_db, bit check_lower);
     bit ok;
@@ -438,6 +454,7 @@ module tb_mrd_top;
     check_checker(1'b1);
     check_ber(penalty_db, check_lower);
     expect_quiet_counters(!error_free_expected());
+    if (fest_setting != 0) check_fest_estimate();
   endtask
 
   // Latency by the valid pattern and by the symbol content, under many settings
@@ -1228,6 +1245,7 @@ module tb_mrd_top;
     acquire = plusarg_int("ACQUIRE", 0) != 0;
     if (!$value$plusargs("SBPS=%h", sbps_setting)) sbps_setting = SBPS_DEFAULT;
     if (!$value$plusargs("SPREAD=%h", spread_setting)) spread_setting = SPREAD_DEFAULT;
+    if (!$value$plusargs("FEST=%h", fest_setting)) fest_setting = '0;
     fe_estimators = plusarg_int("FE_EST", (test_name == "noisy") ? 1 : 0) != 0;
     jump_count = int'(plusarg_int("JUMPS", $test$plusargs("SYMBOLS=") ? symbols / (2 * FRAME_LEN) :
                                   FRAME_BLOCKS));
