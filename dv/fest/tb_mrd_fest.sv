@@ -333,6 +333,44 @@ module tb_mrd_fest;
     wait_idle();
   endtask
 
+  // A request during an estimate starts the next one right after it, and
+  // nothing starts without a request while FEST.ENABLE is clear
+  task automatic run_pending();
+    int idle_cycles;
+    int guard;
+    wait_idle();
+    size = 2'd0;
+    step(1'b1);
+    req = 1'b1;
+    step(1'b1);
+    req = 1'b0;
+    repeat (100) step(1'b1);
+    if (!busy) fail("requested estimate not running");
+    req = 1'b1;
+    step(1'b1);
+    req   = 1'b0;
+    guard = 0;
+    while (busy && guard < 100000) begin
+      step(1'b1);
+      guard++;
+    end
+    idle_cycles = 0;
+    while (!busy && idle_cycles < 10) begin
+      step(1'b1);
+      idle_cycles++;
+    end
+    if (idle_cycles != 1)
+      fail($sformatf("pending request started after %0d idle cycles, expected 1", idle_cycles));
+    wait_idle();
+    for (int i = 0; i < 20000; i++) begin
+      step(1'b1);
+      if (busy) begin
+        fail("estimate started without a request");
+        break;
+      end
+    end
+  endtask
+
   // Test selection
   string test_name;
   int seed = 1;
@@ -428,6 +466,7 @@ module tb_mrd_fest;
       "interval": begin
         for (int s = 0; s < 3; s++) run_periodic(s, 8 << s);
         run_periodic(0, 51);
+        run_pending();
       end
 
       default: fail({"unknown test ", test_name});
