@@ -1,6 +1,4 @@
-// mrd_fest testbench: drives tones through the estimator, logs what it
-// captured, its FFT input, its last stage and its results, and has
-// dv/fest/check_fest.py compare them with NumPy
+// mrd_fest testbench, whose log dv/fest/check_fest.py checks against NumPy
 module tb_mrd_fest;
   import mrd_pkg::*;
   import mrd_fest_pkg::*;
