@@ -427,18 +427,19 @@ module tb_mrd_top;
     $display("cycle %0d: RESID_FREQ X/Y%s", cycle, text);
   endtask
 
-  // The estimate in force against the plant offset, within one FFT bin
+  // The estimate in force against the plant offset now, within one FFT bin
   task automatic check_fest_estimate();
     logic [31:0] value;
     real estimate, bin;
     apb.read(ADDR_FREQ_EST, value);
     estimate = real'($signed(value[23:0])) / 16777216.0;
     bin = 1.0 / (4.0 * real'(256 << fest_setting[1:0]));
-    $display("FREQ_EST %.6e turns per symbol, dfTs %.6e, FLOOR %0d", estimate, dfts, value[31]);
+    $display("FREQ_EST %.6e turns per symbol, dfTs %.6e, FLOOR %0d", estimate, plant.dfts,
+             value[31]);
     if (value[31]) fail("FREQ_EST.FLOOR set");
     if (value[30:24] != 0) fail($sformatf("FREQ_EST unlisted bits 0x%02h", value[30:24]));
-    if (estimate - dfts > bin || dfts - estimate > bin)
-      fail($sformatf("FREQ_EST %.6e more than one bin from dfTs %.6e", estimate, dfts));
+    if (estimate - plant.dfts > bin || plant.dfts - estimate > bin)
+      fail($sformatf("FREQ_EST %.6e more than one bin from dfTs %.6e", estimate, plant.dfts));
   endtask
 
   // Framed traffic with a BER check: clean, noisy, ber, dfts
