@@ -199,8 +199,9 @@ and within one bin for 16QAM and for QPSK at 10 dB SNR. One bin is
 ``1/(4N)`` turns per symbol, at most 9.8e-4 (at ``N`` = 256), which is still
 inside the ±1e-3 residual that carrier recovery tracks. The fourth power of
 16QAM carries only about 15% of its power in the tone, so at ``N`` = 256 the
-peak of a 16QAM capture can fall under the floor near a half-bin offset and
-the estimate is then discarded. ``FEST.SIZE`` 1 or 2 is meant for 16QAM.
+peak of a 16QAM capture can fall under the floor, most readily near a
+half-bin offset and with noise, and the estimate is then discarded.
+``FEST.SIZE`` 1 or 2 is meant for 16QAM.
 
 Scheduling
 ----------
