@@ -448,14 +448,20 @@ module tb_mrd_fest;
         end
       end
 
-      // Reset in the middle of the FFT, then a clean estimate
+      // Reset in the middle of the FFT or anywhere in an estimate, then a
+      // clean estimate
       "reset": begin
         for (int i = 0; i < count; i++) begin
           int s;
+          int total;
+          int when;
           s = i % 3;
+          total = (256 << s) / PARALLEL + (9 + s) * (128 << s) + 5 * (8 + s) + 81;
+          if (i % 2 == 0)
+            when = (256 << s) / PARALLEL + (128 << s) + 1 + $urandom_range(4 * (128 << s));
+          else when = 1 + $urandom_range(total - 2);
           f_true = -0.1 + 0.2 * real'($urandom) / 4294967296.0;
-          run_estimate(s, "reset", gaps_none,
-                       (256 << s) / PARALLEL + (128 << s) + 1 + $urandom_range(4 * (128 << s)));
+          run_estimate(s, "reset", gaps_none, when);
           run_estimate(s, "clean", gaps_none, -1);
         end
       end
