@@ -312,6 +312,8 @@ module tb_mrd_ctl;
     C_FORMAT_UNLOCKED,
     C_OTHERS_WITHOUT_FORMAT,
     C_FORMAT_TOGETHER,
+    C_COMMIT_DEFERRED,
+    C_DEFERRED_TOGETHER,
     C_WRITE_AT_LAUNCH,
     C_COMMIT_DONE_IRQ,
     C_FORMAT_CHANGE_IRQ,
@@ -337,6 +339,7 @@ module tb_mrd_ctl;
   bit     [31:0] m_com_spread;
   longint        m_busy_until;
   bit            m_format_flight;
+  bit            m_announced;
   bit     [ 7:0] m_irq;
   bit     [15:0] m_slips_x;
   bit     [15:0] m_slips_y;
@@ -402,6 +405,7 @@ module tb_mrd_ctl;
     m_com_spread    = reg_reset[R_SPREAD];
     m_busy_until    = -1;
     m_format_flight = 1'b0;
+    m_announced     = 1'b0;
   endfunction
 
   function automatic void rst_model();
@@ -446,7 +450,7 @@ module tb_mrd_ctl;
   bit ev_format_change;
 
   function automatic void commit_step();
-    bit pending, force_format, free, boundary, format_go, any_written, launch;
+    bit pending, force_format, free, boundary, format_go, any_written, launch, defer;
     bit [6:0] slot;
     mrd_cr_cfg_t expected;
 
@@ -464,13 +468,19 @@ module tb_mrd_ctl;
       boundary  = 1'b1;
       format_go = pending;
     end
-    launch = free && boundary && (any_written || format_go);
+    // An announce word fixes the boundary of a pending format change, and
+    // every other commit waits for it
+    defer = (m_announced || (frame_lock && announce)) && pending && frame_lock && !force_format;
+    launch = free && boundary && (any_written || format_go) && (!defer || format_go);
     m_launch_now = launch;
+    m_announced = frame_lock && (announce || (m_announced && !adc_sof_announced));
     slot = (launch && frame_lock) ? adc_sof_slot : 7'd0;
 
     if (frame_lock && adc_sof && !free && (any_written || pending)) reached[C_BOUNDARY_BUSY]++;
     if (frame_lock && adc_sof && free && pending && !adc_sof_announced && !force_format)
       reached[C_FORMAT_HELD]++;
+    if (defer && adc_sof && free && any_written && !format_go) reached[C_COMMIT_DEFERRED]++;
+    if (defer && launch && any_written) reached[C_DEFERRED_TOGETHER]++;
 
     if (launch) begin
       if (frame_lock) reached[C_COMMIT_LOCKED]++;
@@ -1577,6 +1587,85 @@ module tb_mrd_ctl;
     idle(2);
   endtask
 
+  // Frame starts at the ADC input between an announce found in frame F and
+  // the start of frame F + 3. The announce leaves mrd_pilot one word after
+  // pilot 15 of F, and the start of F + 1 reaches the ADC input lat_to_pilot
+  // words before its first symbol reaches the pilot input.
+  function automatic int starts_before_announced();
+    int announce_word = int'(((WORD_LEN - 1) * BLOCK_LEN) / PARALLEL) + 2;
+    int next_start = FRAME_WORDS - int'(lat_to_pilot(PARALLEL));
+    return (next_start > announce_word) ? 2 : 1;
+  endfunction
+
+  task automatic wait_frame_count(int count);
+    while (sof_count != count) @(negedge clk);
+  endtask
+
+  // SBPS and SPREAD written around an announce, just before a frame start
+  // that comes ahead of the announced one
+  task automatic t_commit_deferred();
+    int                 held;
+    bit                 format;
+    bit          [31:0] sbps_value;
+    bit          [31:0] spread_value;
+    mrd_cr_cfg_t        held_cfg;
+    held       = starts_before_announced();
+    frame_lock = 1'b1;
+    sof_period = FRAME_WORDS;
+    sof_count  = 0;
+    sof_slot   = $urandom_range(PARALLEL - 1);
+    sof_run    = 1'b1;
+    settle_commits();
+    rd(12'h014);
+    format = !last_rdata[8];
+    wr(12'h020, 32'(format));
+    settle_commits();
+    held_cfg     = cr_cfg;
+    sbps_value   = (held_cfg.stages == 3'd5) ? 32'h0000_0016 : 32'h0000_0025;
+    spread_value = (held_cfg.avg_log2 == 4'd4) ? 32'h0207_0135 : 32'h0207_0134;
+    rd(12'h014);
+    check(last_rdata[7] && !last_rdata[6], $sformatf(
+          "format pending and nothing in flight before the announce: STATUS %h", last_rdata));
+
+    wait_frame_count(FRAME_WORDS - 14);
+    wr(12'h024, sbps_value);
+    announce = 1'b1;
+    @(negedge clk);
+    announce = 1'b0;
+    wr(12'h028, spread_value);
+    check(sof_count > FRAME_WORDS - 14, "SPREAD written before the frame start");
+
+    // Held at every start before the announced one
+    for (int n = 0; n < held; n++) begin
+      wait_frame_count(4);
+      rd(12'h014);
+      check(last_rdata[7] && !last_rdata[6], $sformatf(
+            "commit held at frame start %0d of %0d before the announced one: STATUS %h",
+            n + 1,
+            held,
+            last_rdata
+            ));
+      check(cr_cfg == held_cfg, $sformatf("SBPS and SPREAD held back: o_cr_cfg %h", cr_cfg));
+    end
+    sof_announce_next = 1'b1;
+
+    // All of them together with the format
+    wait_frame_count(4);
+    rd(12'h014);
+    check(!last_rdata[7] && last_rdata[8] == format && last_rdata[6], $sformatf(
+          "format committed at the announced start: STATUS %h", last_rdata));
+    check(
+        cr_cfg.format == mrd_format_e'(format) && cr_cfg.stages == sbps_value[2:0] &&
+              cr_cfg.window == sbps_value[5:4] && cr_cfg.avg_log2 == spread_value[3:0] &&
+              cr_cfg.ring_l == spread_value[6:4] && cr_cfg.sections == spread_value[10:8] &&
+              cr_cfg.deadzone == spread_value[28:16],
+        $sformatf("format, SBPS and SPREAD in one commit: o_cr_cfg %h", cr_cfg));
+    settle_commits();
+    sof_run    = 1'b0;
+    frame_lock = 1'b0;
+    idle(2);
+  endtask
+
   task automatic t_random(int cycles);
     longint stop;
     bit evm_segment;
@@ -1684,6 +1773,8 @@ module tb_mrd_ctl;
     t_commit_unlocked();
     $display("tb_mrd_ctl: commit_locked at cycle %0d", cycle);
     t_commit_locked();
+    $display("tb_mrd_ctl: commit_deferred at cycle %0d", cycle);
+    t_commit_deferred();
     $display("tb_mrd_ctl: random at cycle %0d", cycle);
     t_random(RANDOM_CYCLES);
 

@@ -66,10 +66,7 @@ module mrd_ctl
     input  logic         [                  4:0]              i_pilot_err_inc_x,
     input  logic         [                  4:0]              i_pilot_err_inc_y,
     input  logic                                              i_loss_of_frame,
-    // The commit uses the projected flag i_adc_sof_announced instead
-    // verilator lint_off UNUSEDSIGNAL
     input  logic                                              i_announce,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic                                              i_err_sq_valid,
     input  logic         [                 31:0]              i_err_sq_x,
     input  logic         [                 31:0]              i_err_sq_y,
@@ -162,6 +159,7 @@ module mrd_ctl
       .i_adc_sof          (i_adc_sof),
       .i_adc_sof_slot     (i_adc_sof_slot),
       .i_adc_sof_announced(i_adc_sof_announced),
+      .i_announce         (i_announce),
       .i_force_format     (ctrl.force_format),
       .o_cr_cfg           (o_cr_cfg),
       .o_commit           (o_commit),

@@ -3,7 +3,8 @@
 // and marks the word and slot where they begin: at the next frame boundary with
 // frame lock, at slot 0 of the next word without it. A format change waits for
 // an announced boundary unless it is forced or the frame is not locked, and
-// the committed set holds until the marker has left the pipeline.
+// the committed set holds until the marker has left the pipeline. Once an
+// announce word has fixed that boundary, other commits wait for it too.
 module mrd_ctl_commit
   import mrd_pkg::*;
   import mrd_reg_pkg::*;
@@ -25,6 +26,7 @@ module mrd_ctl_commit
     input  logic                      i_adc_sof,
     input  logic         [       6:0] i_adc_sof_slot,
     input  logic                      i_adc_sof_announced,
+    input  logic                      i_announce,
     input  logic                      i_force_format,
     // Committed settings and marker
     output mrd_cr_cfg_t               o_cr_cfg,
@@ -143,6 +145,24 @@ module mrd_ctl_commit
 
   assign format_pending = (mode_r.format != committed_r.format);
 
+  // Announced boundary ahead. An announce word found in frame F fixes the
+  // start of frame F + 3, and a commit made at an earlier boundary can still
+  // be in flight there at 128, so the other commits are held for it.
+  logic announced_r;
+  logic announced;
+  logic defer;
+
+  assign announced = announced_r || (i_frame_lock && i_announce);
+  assign defer = announced && format_pending && i_frame_lock && !i_force_format;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_preset_n) begin
+      announced_r <= 1'b0;
+    end else begin
+      announced_r <= i_frame_lock && (i_announce || (announced_r && !i_adc_sof_announced));
+    end
+  end
+
   always_comb begin
     if (i_frame_lock) begin
       boundary  = i_adc_sof;
@@ -152,7 +172,8 @@ module mrd_ctl_commit
       format_go = format_pending;
     end
     launch = i_preset_n && (busy_r == '0) && boundary &&
-        (mode_written_r || sbps_written_r || spread_written_r || format_go);
+        (mode_written_r || sbps_written_r || spread_written_r || format_go) &&
+        (!defer || format_go);
   end
 
   always_comb begin
@@ -282,6 +303,20 @@ module mrd_ctl_commit
       o_commit && (o_cr_cfg.format != committed_r.format) && i_frame_lock && !i_force_format
       |-> i_adc_sof_announced)
   else $error("mrd_ctl_commit: format committed at an unannounced boundary");
+
+  a_deferred_to_announced :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      o_commit && defer |-> i_adc_sof_announced && i_adc_sof)
+  else $error("mrd_ctl_commit: commit made ahead of an announced format boundary");
+
+  a_deferred_together :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      o_commit && defer |-> o_cr_cfg.format == mode_r.format)
+  else $error("mrd_ctl_commit: deferred commit made without the format");
+
+  a_announced_locked :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n) announced_r |-> $past(i_frame_lock))
+  else $error("mrd_ctl_commit: announced boundary held without frame lock");
 
   a_legal_shadows :
   assert property (@(posedge i_clk) disable iff (!i_preset_n)
