@@ -34,6 +34,7 @@ module tb_mrd_pilot;
     EP_WORD_ERRORS,
     EP_SEARCH_EDGE,
     EP_HUNT_TIMEOUT,
+    EP_RESUME_EDGE,
     EP_COUNT
   } episode_e;
 
@@ -92,6 +93,15 @@ module tb_mrd_pilot;
     EDGE_RUNNER_UP,
     EDGE_COUNT
   } edge_e;
+
+  // Searches entered after the pilot that lost the frame, steered to the
+  // threshold in the last blocks of the first search or in the first blocks
+  // of the search after it
+  typedef enum int {
+    RESUME_LATE,
+    RESUME_NEXT,
+    RESUME_COUNT
+  } resume_e;
 
   // Clock and DUT
   logic clk;
@@ -624,6 +634,12 @@ module tb_mrd_pilot;
   int edge_count = 0;
   int edge_slot[2];
   int edge_target[2];
+  int edge_first[2];
+  resume_e resume_kind;
+  int resume_count = 0;
+  int resume_hunts[RESUME_COUNT];
+  longint resume_loss = -1;
+  bit resume_done = 1'b0;
   longint steer_first = -1;
   longint steer_last = -1;
   int pilot_slot = 0;
@@ -650,7 +666,7 @@ module tb_mrd_pilot;
     gap_permille = (kind == EP_GAPS) ? 40 : 3;
     slip_percent = (kind == EP_PLAIN || kind == EP_NOISE) ? 40 : 10;
     burst_percent = (kind == EP_PLAIN || kind == EP_NOISE || kind == EP_GAPS) ? 50 : 0;
-    if (kind == EP_SEARCH_EDGE || kind == EP_WORD_ERRORS) begin
+    if (kind == EP_SEARCH_EDGE || kind == EP_WORD_ERRORS || kind == EP_RESUME_EDGE) begin
       gap_permille = 0;
       slip_percent = 0;
     end
@@ -659,6 +675,8 @@ module tb_mrd_pilot;
     slip_plans.delete();
     burst_plans.delete();
     steer_first = -1;
+    resume_loss = -1;
+    resume_done = 1'b0;
     hunt_seen = 1'b0;
     timeout_seen = 1'b0;
     switch_at = -1;
@@ -691,15 +709,24 @@ module tb_mrd_pilot;
       default:  ;
     endcase
     if (kind == EP_SEARCH_EDGE) start_edge();
+
+    // At 128 the lost frame's pilot 15 sits in the first block of a word, so
+    // the search starts with the second block
+    if (kind == EP_RESUME_EDGE && PARALLEL == 128 && floor_mod(
+            model.symbol - line, 2 * BLOCK_SYMBOLS
+        ) < BLOCK_SYMBOLS)
+      line += BLOCK_SYMBOLS;
     if (kind == EP_HUNT_TIMEOUT)
       for (longint f = line / FRAME_SYMBOLS; f < line / FRAME_SYMBOLS + 40; f++)
       frame_kind[f] = WORD_CORRUPT;
-    if (kind != EP_NOISE && kind != EP_SEARCH_EDGE && kind != EP_WORD_ERRORS && $urandom_range(
+    if (kind != EP_NOISE && kind != EP_SEARCH_EDGE && kind != EP_WORD_ERRORS &&
+        kind != EP_RESUME_EDGE && $urandom_range(
             2
         ) == 0)
       sigma = (tx_format == FMT_QPSK) ? 40.0 * uniform() : 20.0 * uniform();
-    if (kind == EP_LOSS || kind == EP_WORD_ERRORS || kind == EP_SEARCH_EDGE ||
-        kind == EP_HUNT_TIMEOUT)
+    if (kind == EP_RESUME_EDGE) episode_budget = 4 * ACQUIRE_FRAMES * FRAME_WORDS;
+    else if (kind == EP_LOSS || kind == EP_WORD_ERRORS || kind == EP_SEARCH_EDGE ||
+             kind == EP_HUNT_TIMEOUT)
       episode_budget = 3 * ACQUIRE_FRAMES * FRAME_WORDS;
     else episode_budget = (ACQUIRE_FRAMES + 2 * TRACK_FRAMES + 4) * FRAME_WORDS;
   endfunction
@@ -743,8 +770,8 @@ module tb_mrd_pilot;
       damage_runs[damage_kind]++;
       for (int f = 0; f < CORRUPT_FRAMES; f++) damage[frame+longint'(f)] = make_damage(damage_kind);
     end
-    if (lock_cycle >= 0 && episode == EP_LOSS && !corrupt_done && now - lock_cycle > FRAME_WORDS)
-    begin
+    if (lock_cycle >= 0 && (episode == EP_LOSS || episode == EP_RESUME_EDGE) && !corrupt_done &&
+        now - lock_cycle > FRAME_WORDS) begin
       corrupt_done = 1'b1;
       for (int f = 0; f < CORRUPT_FRAMES; f++) frame_kind[frame+longint'(f)] = WORD_CORRUPT;
     end
@@ -779,9 +806,10 @@ module tb_mrd_pilot;
     edge_kind = edge_e'(edge_count % int'(EDGE_COUNT));
     edge_count++;
     edge_runs[edge_kind]++;
-    edge_slot[0]   = int'($urandom_range(BLOCK_LEN - 1));
-    edge_slot[1]   = (edge_slot[0] + int'($urandom_range(BLOCK_LEN - 1, 1))) % int'(BLOCK_LEN);
+    edge_slot[0] = int'($urandom_range(BLOCK_LEN - 1));
+    edge_slot[1] = (edge_slot[0] + int'($urandom_range(BLOCK_LEN - 1, 1))) % int'(BLOCK_LEN);
     edge_target[1] = -1;
+    edge_first = '{0, 0};
     case (edge_kind)
       EDGE_BELOW: edge_target[0] = SEARCH_WIN - 1;
       EDGE_AT: edge_target[0] = SEARCH_WIN;
@@ -808,7 +836,8 @@ module tb_mrd_pilot;
     mrd_cr_sym_t s;
     for (int e = 0; e < 2; e++) begin
       if (edge_target[e] < 0 || position != edge_slot[e] || n < steer_first) continue;
-      if (block < edge_target[e]) return sent[o][position];
+      if (block >= edge_first[e] && block < edge_first[e] + edge_target[e])
+        return sent[o][position];
       while (quadrant_of(
           p.re, p.im
       ) == quadrant_of(
@@ -821,6 +850,32 @@ module tb_mrd_pilot;
     return s;
   endfunction
 
+  // Steering of the searches that follow the loss of frame at pilot symbol m
+  function automatic void start_resume(longint m);
+    resume_kind = resume_e'(resume_count % int'(RESUME_COUNT));
+    resume_count++;
+    resume_loss = m;
+    edge_slot[0] = int'($urandom_range(BLOCK_LEN - 1));
+    edge_slot[1] = (edge_slot[0] + 1) % int'(BLOCK_LEN);
+    edge_target = '{SEARCH_WIN, -1};
+    edge_first = '{(resume_kind == RESUME_LATE) ? SEARCH_BLOCKS - SEARCH_WIN : SEARCH_BLOCKS, 0};
+    pilot_slot = edge_slot[0];
+    steer_first = block_ceil(m + 1);
+    steer_last = steer_first +
+        longint'((resume_kind == RESUME_LATE) ? 1 : 2) * longint'(SEARCH_BLOCKS) * BLOCK_SYMBOLS - 1;
+  endfunction
+
+  // Pilot 15 of the sixth missed start word, when it falls in the next word
+  function automatic longint loss_ahead();
+    longint first;
+    if (model.out[0].state != ACQ_FRAMED || model.out[0].misses != int'(FRAME_MISS_LIMIT) - 1)
+      return -1;
+    first = model.out[0].frame_start + longint'(WORD_LEN) * BLOCK_SYMBOLS - BLOCK_SYMBOLS;
+    if (first < model.symbol)
+      first += (model.symbol - first + FRAME_SYMBOLS - 1) / FRAME_SYMBOLS * FRAME_SYMBOLS;
+    return (first < model.symbol + longint'(PARALLEL)) ? first : -1;
+  endfunction
+
   function automatic bit episode_done();
     if (episode_cycles >= episode_budget) return 1'b1;
     if (commit_line >= 0) return 1'b0;
@@ -829,6 +884,7 @@ module tb_mrd_pilot;
       return (episode != EP_WORD_ERRORS || corrupt_done) && lock_cycle >= 0 &&
           now - lock_cycle > 3 * FRAME_WORDS && (episode != EP_WORD_ERRORS ||
           now - lock_cycle > (CORRUPT_FRAMES + 2) * FRAME_WORDS || episode_losses > 0);
+      EP_RESUME_EDGE: return resume_done && lock_cycle >= 0 && now - lock_cycle > 2 * FRAME_WORDS;
       EP_LOSS:
       return corrupt_done && episode_losses > 0 && lock_cycle >= 0 &&
           now - lock_cycle > 2 * FRAME_WORDS;
@@ -910,6 +966,8 @@ module tb_mrd_pilot;
     if (commit_line >= 0 && commit_line < line + longint'(PARALLEL) * (longint'(commit_lead) + 1))
       committed = commit_format;
     drop_word = 1'b0;
+    if (episode == EP_RESUME_EDGE && corrupt_done && resume_loss < 0 && loss_ahead() >= 0)
+      start_resume(loss_ahead());
     for (int k = 0; k < int'(PARALLEL); k++) begin
       longint n = model.symbol + longint'(k);
 
@@ -921,7 +979,8 @@ module tb_mrd_pilot;
             63
         )) * BLOCK_SYMBOLS + (BLOCK_SYMBOLS - longint'(pilot_slot)) % BLOCK_SYMBOLS;
       next_symbol(received);
-      if (steer_first >= 0 && n <= steer_last) begin
+      if (steer_first >= 0 && n <= steer_last && (episode != EP_RESUME_EDGE || n >= steer_first))
+      begin
         for (int o = 0; o < 2; o++) begin
           mrd_cr_sym_t value = steered(1'(o), n);
           received[o].re = int'(value.re);
@@ -1000,6 +1059,31 @@ module tb_mrd_pilot;
             model.out[0].slot
         );
     end
+    if (episode == EP_RESUME_EDGE && resume_loss >= model.symbol - longint'(PARALLEL) &&
+        resume_loss < model.symbol) begin
+      if (!r.loss_of_frame || model.out[0].search_first != steer_first)
+        fail($sformatf("stimulus: no loss of frame at the predicted pilot symbol %0d", resume_loss
+             ));
+      frame_kind.delete();
+    end
+    if (episode == EP_RESUME_EDGE && steer_first >= 0 && model.symbol > steer_last &&
+        model.symbol <= steer_last + longint'(PARALLEL)) begin
+      resume_done = 1'b1;
+      if (model.out[0].state == ACQ_HUNT && model.out[0].slot == edge_slot[0] &&
+          model.out[1].state == ACQ_HUNT && model.out[1].slot == edge_slot[0])
+        resume_hunts[resume_kind]++;
+      else fail($sformatf("stimulus: steered search %s did not end in HUNT", resume_kind.name()));
+      if (trace != 0)
+        $display(
+            "cycle %0d: resumed search %s after loss at %0d, slot %0d from block %0d: x %s",
+            now,
+            resume_kind.name(),
+            resume_loss,
+            edge_slot[0],
+            edge_first[0],
+            model.out[0].state.name()
+        );
+    end
     if (results.exists(now - 16)) results.delete(now - 16);
 
     if (r.frame_lock && lock_cycle < 0) begin
@@ -1023,9 +1107,21 @@ module tb_mrd_pilot;
 
   initial begin
     automatic int seed = 1;
+    automatic string kind_arg = "";
+    automatic int only_kind = -1;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("EPISODES=%d", episodes)) episodes = 4 * int'(EP_COUNT);
     void'($value$plusargs("TRACE=%d", trace));
+
+    // +KIND=<episode name> runs that episode only
+    if ($value$plusargs("KIND=%s", kind_arg)) begin
+      for (episode_e k = episode_e'(0); k < EP_COUNT; k = episode_e'(int'(k) + 1))
+      if (k.name() == kind_arg) only_kind = int'(k);
+      if (only_kind < 0) begin
+        $display("TEST FAILED: unknown episode kind '%s'", kind_arg);
+        $finish;
+      end
+    end
     void'($urandom(seed));
     $display("tb_mrd_pilot: PARALLEL=%0d SEED=%0d EPISODES=%0d", PARALLEL, seed, episodes);
     watchdog_limit = episodes * 3 * ACQUIRE_FRAMES * FRAME_WORDS + 1000;
@@ -1044,7 +1140,8 @@ module tb_mrd_pilot;
     for (int e = 0; e < episodes; e++) begin
       automatic
       episode_e
-      kind = (e < 4 * int'(EP_COUNT)) ? episode_e'(e % int'(EP_COUNT)) : episode_e'($urandom_range(
+      kind = (only_kind >= 0) ? episode_e'(only_kind) :
+          (e < 4 * int'(EP_COUNT)) ? episode_e'(e % int'(EP_COUNT)) : episode_e'($urandom_range(
           EP_COUNT - 1
       ));
       automatic
@@ -1052,7 +1149,7 @@ module tb_mrd_pilot;
       how = (e == 0) ? START_RESET : episode_start_e'($urandom_range(
           START_PRESET
       ));
-      if (kind == EP_SEARCH_EDGE) how = START_RESTART;
+      if (kind == EP_SEARCH_EDGE || kind == EP_RESUME_EDGE) how = START_RESTART;
       start_episode(kind);
       if (trace != 0) $display("cycle %0d: episode %s, start %s", now, kind.name(), how.name());
 
@@ -1081,7 +1178,8 @@ module tb_mrd_pilot;
         commit_now_slot = int'($urandom_range(PARALLEL - 1));
       end
       restart_at = ($urandom_range(4) == 0) ? int'($urandom_range(4 * FRAME_WORDS)) : -1;
-      if (kind == EP_SEARCH_EDGE || kind == EP_WORD_ERRORS || kind == EP_HUNT_TIMEOUT)
+      if (kind == EP_SEARCH_EDGE || kind == EP_WORD_ERRORS || kind == EP_HUNT_TIMEOUT ||
+          kind == EP_RESUME_EDGE)
         restart_at = -1;
 
       while (!episode_done()) begin
@@ -1097,17 +1195,24 @@ module tb_mrd_pilot;
     for (int i = 0; i < LAT_ERR_SQ + 2; i++) run_cycle(1'b0, 1'b0);
 
     // Coverage
-    if (locks_by_format[FMT_QPSK] == 0 || locks_by_format[FMT_16QAM] == 0)
-      fail("frame lock not reached in both formats");
-    if (slips_seen[0] == 0 || slips_seen[1] == 0) fail("slips not seen on both outputs");
-    if (err_inc_seen[0] == 0 || err_inc_seen[1] == 0) fail("pilot errors not seen on both outputs");
-    if (announces_seen == 0 || adc_announced_seen == 0) fail("no announce word or announced frame");
-    if (losses_seen == 0) fail("no loss of frame");
-    if (swaps_seen == 0 || same_pol_seen == 0 || offsets_seen == 0)
-      fail("swap, same polarization or offset not seen");
+    if (only_kind == int'(EP_RESUME_EDGE) || (only_kind < 0 && episodes >= 4 * int'(EP_COUNT)))
+      for (int k = 0; k < int'(RESUME_COUNT); k++)
+      if (resume_hunts[k] == 0) fail($sformatf("resumed search %0d never reached HUNT", k));
     if (sofs_seen == 0 || adc_sofs_seen == 0) fail("no start of frame");
-    if (model.commits == 0 || format_switches == 0) fail("no format commit");
-    if (episodes >= 4 * int'(EP_COUNT)) begin
+    if (only_kind < 0) begin
+      if (locks_by_format[FMT_QPSK] == 0 || locks_by_format[FMT_16QAM] == 0)
+        fail("frame lock not reached in both formats");
+      if (slips_seen[0] == 0 || slips_seen[1] == 0) fail("slips not seen on both outputs");
+      if (err_inc_seen[0] == 0 || err_inc_seen[1] == 0)
+        fail("pilot errors not seen on both outputs");
+      if (announces_seen == 0 || adc_announced_seen == 0)
+        fail("no announce word or announced frame");
+      if (losses_seen == 0) fail("no loss of frame");
+      if (swaps_seen == 0 || same_pol_seen == 0 || offsets_seen == 0)
+        fail("swap, same polarization or offset not seen");
+      if (model.commits == 0 || format_switches == 0) fail("no format commit");
+    end
+    if (only_kind < 0 && episodes >= 4 * int'(EP_COUNT)) begin
       for (int d = 0; d < int'(DAMAGE_COUNT); d++)
       if (damage_runs[d] == 0) fail($sformatf("word damage pattern %0d not run", d));
       if (edge_hunts == 0 || edge_misses == 0) fail("steered searches did not give both outcomes");
@@ -1131,6 +1236,8 @@ module tb_mrd_pilot;
         "tb_mrd_pilot: steered searches %0d to HUNT, %0d not; %0d HUNT timeouts; damage runs %0d %0d %0d %0d",
         edge_hunts, edge_misses, hunt_timeouts, damage_runs[0], damage_runs[1], damage_runs[2],
         damage_runs[3]);
+    $display("tb_mrd_pilot: resumed searches at the threshold to HUNT: late %0d, next %0d",
+             resume_hunts[RESUME_LATE], resume_hunts[RESUME_NEXT]);
     if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
     else if (symbols_compared == 0 || status_compared == 0 || slicer_compared == 0)
       $display("TEST FAILED: nothing compared");
