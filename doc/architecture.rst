@@ -109,9 +109,10 @@ per-block settings at the carrier-recovery input, and those settings travel
 with each block through SBPS, spread and unwrap. mrd_pilot switches its
 format at the marked slot.
 
-Processing blocks are aligned to cycles. Symbol ``n`` of a unit is counted
-from the first cycle after reset, one word per cycle, valid or not, and block
-``n >> 6`` never moves. A gap in the input therefore only clears ``valid`` on
+Processing blocks are aligned to cycles. Symbol 0 of a unit is the first
+symbol of the word that reaches it at the first rising edge of ``i_clk`` at
+which ``i_rst_n`` is high. Symbols are counted from there one word per cycle,
+valid or not, so block ``n >> 6`` never moves. A gap in the input therefore only clears ``valid`` on
 the affected words, and a block with a missing word gives no estimate.
 
 Carrier recovery

@@ -34,9 +34,10 @@ Blocks
 ------
 
 A processing block is 64 consecutive symbols of one polarization. Symbol
-``n`` (counted at the carrier-recovery input from the first cycle after
-``i_rst_n`` is released, one word of ``PARALLEL`` symbols per cycle whether
-valid or not) belongs to block ``n >> 6``. At 128 a word holds blocks 0 and 1
+``n`` belongs to block ``n >> 6``. Symbols are counted at the carrier-recovery
+input, one word of ``PARALLEL`` symbols per cycle whether valid or not, and
+symbol 0 is the first symbol of the word taken there at the first rising edge
+of ``i_clk`` at which ``i_rst_n`` is high. At 128 a word holds blocks 0 and 1
 (slots 0 to 63 and 64 to 127), at 64 one block, and at 32 or 16 a block spans
 two or four words. Block 0 of a word is always earlier in time than block 1.
 A block is *valid* when every word that holds it is valid. An invalid block

@@ -9,8 +9,9 @@ came before it or in its own slot. This page is exact enough for the
 reference model. Named constants are those of ``rtl/common/mrd_pkg.sv``.
 
 Symbols arrive from mrd_unwrap as 11-bit signed ``re`` and ``im``. Symbol
-``n`` counts from the first cycle after ``i_rst_n`` is released at the pilot
-input, one word per cycle, valid or not. Symbols of invalid words are decided
+``n`` counts at the pilot input, one word per cycle, valid or not, from symbol
+0 of the word taken at the first rising edge of ``i_clk`` at which ``i_rst_n``
+is high. Symbols of invalid words are decided
 but change no pilot state. Pilots are counted by position, so a pilot in an
 invalid word still takes its place in the HUNT and CONFIRM windows (where it
 prevents a match), counts toward the HUNT limit and the CONFIRM distance, and
