@@ -262,7 +262,10 @@ module tb_mrd_fest;
       end
       if (reset_after >= 0 && cycles == reset_after) begin
         rst_n = 1'b0;
-        repeat (3) step(1'b1);
+        repeat (3) begin
+          step(1'b1);
+          if (est_valid || floor_event) fail("result strobe while in reset");
+        end
         rst_n = 1'b1;
         step(1'b1);
         if (busy) fail("busy right after reset");
@@ -401,7 +404,10 @@ module tb_mrd_fest;
       $finish;
     end
 
-    repeat (4) step(1'b0);
+    repeat (4) begin
+      step(1'b0);
+      if (est_valid || floor_event) fail("result strobe while in reset");
+    end
     rst_n = 1'b1;
     repeat (4) step(1'b1);
 
