@@ -1,0 +1,493 @@
+#!/usr/bin/env python3
+"""Floating-point model of the carrier recovery and pilot logic, from the carrier-recovery input to the decisions."""
+import argparse
+import math
+import sys
+from collections import deque
+
+import numpy as np
+
+BLOCK_LEN = 64
+FRAME_BLOCKS = 64
+QAM_S = 64.0
+QPSK_LEVEL = math.sqrt(5.0) * QAM_S
+R2_MID_LO = ((math.sqrt(2.0) + math.sqrt(10.0)) / 2.0 * QAM_S) ** 2
+R2_MID_HI = ((math.sqrt(10.0) + math.sqrt(18.0)) / 2.0 * QAM_S) ** 2
+RING_INNER, RING_MIDDLE, RING_OUTER = 0, 1, 2
+# Mean power of the ring that normalizes a fourth power
+RING_POWER = {RING_INNER: 2.0 * QAM_S**2, RING_OUTER: 18.0 * QAM_S**2}
+QPSK_POWER = 10.0 * QAM_S**2
+ANGLE_UNIT = 2.0 * math.pi / 65536.0
+VOTE_LEN = 127
+WORD_LEN = 16
+SLIP_CONFIRM = 8
+FRAME_MISS_LIMIT = 6
+START_WORD = (0xF37408A7, 0x7812D65B)
+ANNOUNCE_WORD = (0xA8E5C9B0, 0x16CE1986)
+
+
+class BlockConfig:
+    """Committed carrier-recovery settings of one block, from the packed mrd_cr_cfg_t."""
+
+    def __init__(self, word):
+        self.format = (word >> 29) & 1
+        self.joint_pol = (word >> 28) & 1
+        self.stages = (word >> 25) & 7
+        self.window = 8 << ((word >> 23) & 3)
+        self.avg_log2 = (word >> 19) & 15
+        self.ring_l = (word >> 16) & 7
+        self.sections = 1 << ((word >> 13) & 7)
+        self.deadzone = (word & 0x1FFF) * ANGLE_UNIT
+
+
+def word_quadrants(word):
+    return [(word >> (2 * i)) & 3 for i in range(WORD_LEN)]
+
+
+def ring_of(z):
+    r2 = z.real**2 + z.imag**2
+    return np.where(r2 < R2_MID_LO, RING_INNER, np.where(r2 >= R2_MID_HI, RING_OUTER, RING_MIDDLE))
+
+
+# Decisions inside SBPS
+def sbps_decide(u, ring, qam16):
+    if not qam16:
+        return np.where(u.real >= 0, QPSK_LEVEL, -QPSK_LEVEL) + 1j * np.where(u.imag >= 0, QPSK_LEVEL, -QPSK_LEVEL)
+    outer = 3.0 * QAM_S
+
+    def level(v):
+        return np.where(v >= 2 * QAM_S, outer, np.where(v >= 0, QAM_S, np.where(v >= -2 * QAM_S, -QAM_S, -outer)))
+
+    dre = level(u.real)
+    dim = level(u.imag)
+    corner = (np.abs(dre) == outer) & (np.abs(dim) == outer)
+    move_im = corner & (np.abs(u.real) >= np.abs(u.imag))
+    move_re = corner & ~move_im
+    dim = np.where(move_im, np.sign(dim) * QAM_S, dim)
+    dre = np.where(move_re, np.sign(dre) * QAM_S, dre)
+    is_outer = ring == RING_OUTER
+    dre = np.where(is_outer, np.where(u.real >= 0, outer, -outer), dre)
+    dim = np.where(is_outer, np.where(u.imag >= 0, outer, -outer), dim)
+    return dre + 1j * dim
+
+
+def sbps(windows, cfg):
+    """Block angles of one block position; windows has shape (pols, blocks, W)."""
+    qam16 = cfg.format == 1
+    ring = ring_of(windows)
+    qualifying = ring != RING_MIDDLE
+    has_qualifying = qualifying.any(axis=2, keepdims=True)
+    coarse_set = np.where(has_qualifying, qualifying, True) if qam16 else np.ones_like(qualifying)
+    z = windows.astype(np.complex128)
+    angle = np.zeros(windows.shape[:2])
+    for m in range(1, cfg.stages + 1):
+        test = math.pi / 2 ** (m + 2)
+        cost_set = coarse_set if (qam16 and m <= 2) else np.ones_like(qualifying)
+        rotated = []
+        costs = []
+        for sigma in (1.0, -1.0):
+            u = z * np.exp(-1j * sigma * test)
+            d = sbps_decide(u, ring, qam16)
+            cost = (np.abs(u.real - d.real) + np.abs(u.imag - d.imag)) * cost_set
+            rotated.append(u)
+            costs.append(cost.sum(axis=2))
+        if cfg.joint_pol:
+            costs = [c.sum(axis=0, keepdims=True).repeat(z.shape[0], axis=0) for c in costs]
+        positive = costs[0] <= costs[1]
+        z = np.where(positive[:, :, None], rotated[0], rotated[1])
+        angle += np.where(positive, test, -test)
+    return angle
+
+
+def fourth_power(z, ring, qam16):
+    power = QPSK_POWER if not qam16 else RING_POWER.get(ring, None)
+    u = z * z / power
+    return u * u
+
+
+class SpreadState:
+    def __init__(self):
+        self.clear()
+
+    def clear(self):
+        self.samples = deque()
+        self.total = 0j
+        self.votes = deque()
+        self.vote_sum = 0
+
+
+def edge_symbols(block, cfg):
+    """Head, tail and middle symbols of one block of one polarization (None where missing)."""
+    if cfg.format == 0:
+        return block[0], block[63], block[32]
+    ring = ring_of(block)
+    ring_l = cfg.ring_l
+
+    def pick(indices):
+        for i in indices:
+            if ring[i] != RING_MIDDLE:
+                return block[i]
+        return None
+
+    return (pick(range(0, ring_l)), pick(range(63, 63 - ring_l, -1)), pick(range(32, 32 + ring_l)))
+
+
+def spread(blocks, valid, clear, cfgs):
+    """Signed spread of every block of one polarization, radians."""
+    state = SpreadState()
+    theta = np.zeros(len(blocks))
+    last_avg = None
+    for b, block in enumerate(blocks):
+        cfg = cfgs[b]
+        if clear[b] or last_avg is None or cfg.avg_log2 != last_avg:
+            state.clear()
+        last_avg = cfg.avg_log2
+        length = 1 << cfg.avg_log2
+        if valid[b]:
+            head, tail, mid = edge_symbols(block, cfg)
+            qam16 = cfg.format == 1
+            vh = None if head is None else fourth_power(head, int(ring_of(np.array(head))), qam16)
+            if vh is not None and tail is not None:
+                sample = vh * np.conj(fourth_power(tail, int(ring_of(np.array(tail))), qam16))
+                state.samples.append(sample)
+                state.total += sample
+                if len(state.samples) > length:
+                    state.total -= state.samples.popleft()
+            if vh is not None and mid is not None:
+                vm = fourth_power(mid, int(ring_of(np.array(mid))), qam16)
+                vote = 1 if (vm * np.conj(vh)).imag >= 0 else -1
+                state.votes.append(vote)
+                state.vote_sum += vote
+                if len(state.votes) > VOTE_LEN:
+                    state.vote_sum -= state.votes.popleft()
+        if len(state.samples) < length:
+            continue
+        size = abs(state.total)
+        cosine = 1.0 if size == 0.0 else min(1.0, max(-1.0, state.total.real / size))
+        magnitude = math.acos(cosine) / 4.0
+        if magnitude < cfg.deadzone:
+            continue
+        theta[b] = magnitude if state.vote_sum >= 0 else -magnitude
+    return theta
+
+
+def unwrap(phi, theta, valid, blocks, cfgs):
+    """Compensated symbols of one polarization and the quadrant count of every block."""
+    out = np.empty_like(blocks)
+    quadrants = np.zeros(len(blocks), dtype=int)
+    phi_prev = theta_prev = 0.0
+    k = 0
+    for b in range(len(blocks)):
+        if valid[b]:
+            d2 = 2.0 * (phi_prev - phi[b]) + theta_prev + theta[b]
+            k = (k + (1 if d2 > math.pi / 2 else -1 if d2 < -math.pi / 2 else 0)) % 4
+            phi_prev, theta_prev = phi[b], theta[b]
+        quadrants[b] = k
+        sections = cfgs[b].sections
+        span = BLOCK_LEN // sections
+        section = np.arange(BLOCK_LEN) // span
+        alpha = phi_prev + theta_prev * (2 * section + 1 - sections) / (2 * sections)
+        out[b] = blocks[b] * np.exp(-1j * (alpha + k * math.pi / 2))
+    return out, quadrants
+
+
+def carrier_recovery(x, y, word_valid, freq_new, cfg_words, parallel):
+    """Compensated symbols of both polarizations; inputs are per symbol and per word."""
+    nblocks = len(x) // BLOCK_LEN
+    words_per_block = max(1, BLOCK_LEN // parallel)
+    blocks_per_word = max(1, parallel // BLOCK_LEN)
+    symbols = np.stack([x[: nblocks * BLOCK_LEN], y[: nblocks * BLOCK_LEN]]).reshape(2, nblocks, BLOCK_LEN)
+
+    # Block validity, new-frequency flag and settings from the words that carry each block
+    if words_per_block > 1:
+        nwords = nblocks * words_per_block
+        valid = word_valid[:nwords].reshape(nblocks, words_per_block).all(axis=1)
+        clear = (freq_new[:nwords, 0].reshape(nblocks, words_per_block)[:, 0]) != 0
+        cfg_codes = cfg_words[:nwords, 0].reshape(nblocks, words_per_block)[:, 0]
+    else:
+        valid = np.repeat(word_valid, blocks_per_word)[:nblocks]
+        clear = freq_new[:, :blocks_per_word].reshape(-1)[:nblocks] != 0
+        cfg_codes = cfg_words[:, :blocks_per_word].reshape(-1)[:nblocks]
+    cache = {}
+    cfgs = []
+    for code in cfg_codes:
+        code = int(code)
+        if code not in cache:
+            cache[code] = BlockConfig(code)
+        cfgs.append(cache[code])
+
+    # SBPS per group of blocks with one setting
+    phi = np.zeros((2, nblocks))
+    for code, cfg in cache.items():
+        index = np.nonzero(cfg_codes == code)[0]
+        first = 32 - cfg.window // 2
+        windows = symbols[:, index, first : first + cfg.window]
+        phi[:, index] = sbps(windows, cfg)
+
+    out = np.empty_like(symbols)
+    quadrants = np.zeros((2, nblocks), dtype=int)
+    thetas = np.zeros((2, nblocks))
+    for p in range(2):
+        thetas[p] = spread(symbols[p], valid, clear, cfgs)
+        out[p], quadrants[p] = unwrap(phi[p], thetas[p], valid, symbols[p], cfgs)
+    formats = np.array([cfg.format for cfg in cfgs])
+    return out.reshape(2, -1), np.repeat(formats, BLOCK_LEN), phi, thetas, quadrants
+
+
+def slice_symbols(y, qam16):
+    """Decided points in units of S (levels +-1, +-3, or +-1 for QPSK) and raw quadrants."""
+    re = y.real
+    im = y.imag
+    if qam16:
+        thr = 2 * QAM_S
+        dre = np.where(re >= thr, 3, np.where(re >= 0, 1, np.where(re >= -thr, -1, -3)))
+        dim = np.where(im >= thr, 3, np.where(im >= 0, 1, np.where(im >= -thr, -1, -3)))
+    else:
+        dre = np.where(re >= 0, 1, -1)
+        dim = np.where(im >= 0, 1, -1)
+    quadrant = np.where(dre > 0, np.where(dim > 0, 0, 3), np.where(dim > 0, 1, 2))
+    return dre, dim, quadrant
+
+
+def rotate_decision(dre, dim, c):
+    """Multiply decided points by exp(-j c pi/2)."""
+    for turn in range(1, 4):
+        sel = c == turn
+        for _ in range(turn):
+            dre_sel, dim_sel = dim[sel], -dre[sel]
+            dre[sel], dim[sel] = dre_sel, dim_sel
+    return dre, dim
+
+
+def nibble_of(dre, dim, qam16):
+    """Line bits of decided points, as the transmitter maps them."""
+    if qam16:
+        return ((dre < 0).astype(int) << 3) | ((np.abs(dre) == 1).astype(int) << 2) | ((dim < 0).astype(int) << 1) | (np.abs(dim) == 1).astype(int)
+    return ((dre < 0).astype(int) << 1) | (dim < 0).astype(int)
+
+
+class PilotTracker:
+    """Frame phase, quadrant correction and slips of one output, over its pilot symbols."""
+
+    def __init__(self, pol):
+        self.start = word_quadrants(START_WORD[pol])
+        self.announce = word_quadrants(ANNOUNCE_WORD[pol])
+        self.start_diff = [(self.start[i] - self.start[i - 1]) % 4 for i in range(1, WORD_LEN)]
+        self.c = 0
+        self.state = "HUNT"
+        self.index = 0
+        self.history = deque(maxlen=WORD_LEN)
+        self.run_c = None
+        self.run_len = 0
+        self.misses = 0
+        self.slips = 0
+        self.pilot_errors = 0
+        self.frame_losses = 0
+        self.locks = 0
+        self.frame_pilots = []
+
+    def differential_match(self):
+        if len(self.history) < WORD_LEN or any(q is None for q in self.history):
+            return False
+        q = list(self.history)
+        return all((q[i] - q[i - 1]) % 4 == self.start_diff[i - 1] for i in range(1, WORD_LEN))
+
+    def close_run(self):
+        self.pilot_errors += self.run_len
+        self.run_c = None
+        self.run_len = 0
+
+    def pilot(self, q, valid):
+        """One pilot symbol with raw quadrant q; returns the correction after it."""
+        self.history.append(q if valid else None)
+        if self.state in ("HUNT", "CONFIRM"):
+            if self.state == "HUNT" and self.differential_match():
+                self.c = (q - self.start[WORD_LEN - 1]) % 4
+                self.state = "CONFIRM"
+                self.index = WORD_LEN - 1
+            elif self.state == "CONFIRM":
+                self.index = (self.index + 1) % FRAME_BLOCKS
+                if self.index == WORD_LEN - 1:
+                    if self.differential_match():
+                        self.state = "FRAMED"
+                        self.locks += 1
+                        self.misses = 0
+                        self.frame_pilots = []
+                    else:
+                        self.state = "HUNT"
+            return self.c
+
+        self.index = (self.index + 1) % FRAME_BLOCKS
+        j = self.index
+        if j < WORD_LEN:
+            self.frame_pilots.append(None if not valid else (q - self.c) % 4)
+            if j == WORD_LEN - 1:
+                self.check_start_word()
+            return self.c
+        if not valid:
+            return self.c
+        if (q - self.c) % 4 == 0:
+            self.close_run()
+        else:
+            if self.run_c == q:
+                self.run_len += 1
+            else:
+                self.close_run()
+                self.run_c = q
+                self.run_len = 1
+            if self.run_len >= SLIP_CONFIRM:
+                self.c = q
+                self.slips += 1
+                self.run_c = None
+                self.run_len = 0
+        return self.c
+
+    def check_start_word(self):
+        corrected = self.frame_pilots
+        self.frame_pilots = []
+
+        def mismatches(word):
+            return sum(1 for got, want in zip(corrected, word) if got is not None and got != want)
+
+        if mismatches(self.start) <= 1 or mismatches(self.announce) <= 1:
+            self.misses = 0
+            return
+        self.misses += 1
+        if self.misses >= FRAME_MISS_LIMIT:
+            self.frame_losses += 1
+            self.state = "HUNT"
+            self.c = 0
+            self.history.clear()
+            self.run_c = None
+            self.run_len = 0
+
+
+def decide(out, formats, word_valid_sym, tags, parallel):
+    """Corrected line bits of both outputs and the pilot trackers."""
+    trackers = []
+    nibbles = np.zeros(out.shape, dtype=int)
+    n = out.shape[1]
+    for p in range(2):
+        qam16 = formats.astype(bool)
+        dre_q, dim_q, quad_q = slice_symbols(out[p], False)
+        dre_m, dim_m, quad_m = slice_symbols(out[p], True)
+        dre = np.where(qam16, dre_m, dre_q)
+        dim = np.where(qam16, dim_m, dim_q)
+        quadrant = np.where(qam16, quad_m, quad_q)
+
+        # Corrections, pilot by pilot, in force from the symbol after each pilot
+        sent, pos = tags[p]["sent"][:n], tags[p]["pos"][:n]
+        pilots = np.nonzero(sent & (pos % BLOCK_LEN == 0))[0]
+        tracker = PilotTracker(p)
+        c_after = np.empty(len(pilots), dtype=int)
+        for i, s in enumerate(pilots):
+            c_after[i] = tracker.pilot(int(quadrant[s]), bool(word_valid_sym[s]))
+        trackers.append(tracker)
+        where = np.searchsorted(pilots, np.arange(n), side="left") - 1
+        correction = np.where(where >= 0, c_after[np.maximum(where, 0)], 0)
+
+        dre, dim = rotate_decision(dre.copy(), dim.copy(), correction)
+        nib = np.where(qam16, nibble_of(dre, dim, True), nibble_of(dre, dim, False))
+        nibbles[p] = nib
+    return nibbles, trackers
+
+
+def popcount4(v):
+    return (v & 1) + ((v >> 1) & 1) + ((v >> 2) & 1) + ((v >> 3) & 1)
+
+
+def read_dump(path, parallel):
+    """Words of the carrier-recovery input and the transmitted tags, from the testbench dump."""
+    raw = np.fromfile(path, dtype=np.uint8)
+    line_len = 18 + 22 * parallel + 1
+    if raw.size == 0 or raw.size % line_len != 0:
+        raise ValueError(f"{path}: {raw.size} bytes, not whole lines of {line_len}")
+    lines = raw.reshape(-1, line_len)[:, :-1]
+    lut = np.full(256, 255, dtype=np.uint8)
+    for i, ch in enumerate(b"0123456789abcdef"):
+        lut[ch] = i
+    lut[ord("x")] = lut[ord("z")] = 255
+    hexd = lut[lines].astype(np.int64)
+    if (hexd == 255).any():
+        raise ValueError(f"{path}: unknown or X digits in the dump")
+
+    def field(start, width):
+        value = np.zeros(hexd.shape[:-1] if hexd.ndim > 1 else (), dtype=np.int64)
+        for i in range(width):
+            value = (value << 4) | hexd[..., start + i]
+        return value
+
+    word_valid = (hexd[:, 0] & 1).astype(bool)
+    freq_new = np.stack([(hexd[:, 1] >> b) & 1 for b in range(2)], axis=1)
+    cfg_words = np.stack([field(2 + 8 * b, 8) for b in range(2)], axis=1)
+    slots = hexd[:, 18:].reshape(len(lines), parallel, 22)
+
+    def signed12(v):
+        return np.where(v >= 2048, v - 4096, v)
+
+    def slot_field(start, width):
+        value = np.zeros(slots.shape[:2], dtype=np.int64)
+        for i in range(width):
+            value = (value << 4) | slots[:, :, start + i]
+        return value.reshape(-1)
+
+    x = signed12(slot_field(0, 3)) + 1j * signed12(slot_field(3, 3))
+    y = signed12(slot_field(6, 3)) + 1j * signed12(slot_field(9, 3))
+    tags = []
+    for p in range(2):
+        base = 12 + 5 * p
+        head = slot_field(base, 1)
+        tags.append({
+            "sent": (head & 1).astype(bool),
+            "format": (head >> 3) & 1,
+            "pos": slot_field(base + 1, 3),
+            "nibble": slot_field(base + 4, 1),
+        })
+    return word_valid, freq_new, cfg_words, x, y, tags
+
+
+def run(path, parallel, first_line, last_line):
+    word_valid, freq_new, cfg_words, x, y, tags = read_dump(path, parallel)
+    out, formats, phi, thetas, quadrants = carrier_recovery(x, y, word_valid, freq_new, cfg_words, parallel)
+    n = out.shape[1]
+    word_valid_sym = np.repeat(word_valid, parallel)[:n]
+    nibbles, trackers = decide(out, formats, word_valid_sym, tags, parallel)
+
+    # Data symbols inside the window the FEC checker compared
+    line = np.arange(n) // parallel
+    window = (line >= first_line) & (line <= last_line)
+    bits = errors = symbols = 0
+    for p in range(2):
+        sent = tags[p]["sent"][:n]
+        data = window & sent & (tags[p]["pos"][:n] % BLOCK_LEN != 0)
+        qam16 = tags[p]["format"][:n][data].astype(bool)
+        diff = nibbles[p][data] ^ tags[p]["nibble"][:n][data]
+        errors += int(popcount4(diff).sum())
+        bits += int(np.where(qam16, 4, 2).sum())
+        symbols += int(data.sum())
+    return {
+        "bits": bits,
+        "errors": errors,
+        "symbols": symbols // 2,
+        "slips": sum(t.slips for t in trackers),
+        "frame_losses": sum(t.frame_losses for t in trackers),
+        "framed": all(t.state == "FRAMED" for t in trackers),
+        "spread_mean": float(np.mean(thetas[:, -min(1024, thetas.shape[1]):])),
+    }
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("dump")
+    parser.add_argument("--parallel", type=int, required=True)
+    parser.add_argument("--first", type=int, required=True, help="first dump line in the compared window")
+    parser.add_argument("--last", type=int, required=True, help="last dump line in the compared window")
+    args = parser.parse_args()
+    result = run(args.dump, args.parallel, args.first, args.last)
+    ber = result["errors"] / result["bits"] if result["bits"] else float("nan")
+    print(" ".join(f"{k}={v}" for k, v in result.items()), f"ber={ber:.4e}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
