@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """BER against the floating-point model, and long slip runs, on the mrd_top testbench."""
 import argparse
+import hashlib
 import json
 import math
 import os
@@ -74,17 +75,30 @@ def free_gb():
     raise RuntimeError("no MemAvailable in /proc/meminfo")
 
 
+def build_command(parallel, obj_dir, jobs):
+    return ["verilator", "--binary", "--timing", "--assert", "-Wall", "-j", str(jobs), "--x-assign", "unique",
+            "--x-initial", "unique", "-Mdir", str(obj_dir), "-o", "sim", "--top-module", "tb_mrd_ber",
+            f"-GPARALLEL={parallel}", "rtl/lint_waivers.vlt", "-f", "dv/ber/tb_ber.f"]
+
+
+def source_digest(parallel):
+    """A build is reused while its sources hash the same, whatever their file times."""
+    digest = hashlib.sha256(f"PARALLEL={parallel}".encode())
+    for name in ["rtl/lint_waivers.vlt"] + expand_filelist("dv/ber/tb_ber.f"):
+        digest.update(name.encode() + (ROOT / name).read_bytes())
+    return digest.hexdigest()
+
+
 def build(parallel, build_dir, jobs):
     obj_dir = build_dir / f"p{parallel}"
     sim = obj_dir / "sim"
-    sources = [ROOT / f for f in expand_filelist("dv/ber/tb_ber.f")] + [ROOT / "rtl/lint_waivers.vlt"]
-    if sim.exists() and sim.stat().st_mtime > max(s.stat().st_mtime for s in sources):
+    cmd = build_command(parallel, obj_dir, jobs)
+    digest = source_digest(parallel)
+    stamp = obj_dir / "sources.sha256"
+    if sim.exists() and stamp.exists() and stamp.read_text() == digest:
         return sim
     if parallel >= 64 and free_gb() < BUILD_FREE_GB:
         raise RuntimeError(f"only {free_gb():.1f} GB free, the build at {parallel} needs {BUILD_FREE_GB}")
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-j", str(jobs), "--x-assign", "unique",
-           "--x-initial", "unique", "-Mdir", str(obj_dir), "-o", "sim", "--top-module", "tb_mrd_ber",
-           f"-GPARALLEL={parallel}", "rtl/lint_waivers.vlt", "-f", "dv/ber/tb_ber.f"]
     log = build_dir / f"build_p{parallel}.log"
     print(f"building the testbench at {parallel} ({log})", flush=True)
     start = time.time()
@@ -92,6 +106,7 @@ def build(parallel, build_dir, jobs):
         rc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT).returncode
     if rc != 0 or not sim.exists():
         raise RuntimeError(f"build at {parallel} failed, see {log}")
+    stamp.write_text(digest)
     print(f"built in {time.time() - start:.0f} s", flush=True)
     return sim
 

@@ -15,6 +15,7 @@ module tb_mrd_ber;
   localparam int unsigned DECISION_DELAY = lat_cr(PARALLEL) + LAT_PILOT;
   localparam int unsigned FRAME_WORDS = FRAME_LEN / PARALLEL;
   localparam int unsigned ACQUIRE_FRAMES = 24;
+  localparam longint COMMIT_WAIT = 4096;
   localparam int unsigned POLL_CYCLES = 64;
 
   localparam logic [31:0] FE_CTRL_OFF = 32'h0000_CC00;
@@ -107,6 +108,8 @@ module tb_mrd_ber;
   mrd_format_e format;
   bit joint_pol;
   longint symbols;
+  longint commit_wait;
+  longint lock_frames;
   logic [31:0] sbps_setting;
   logic [31:0] spread_setting;
 
@@ -294,7 +297,7 @@ module tb_mrd_ber;
     apb.write(ADDR_SPREAD, spread_setting);
     apb.write(ADDR_MODE, mode);
     wait_status(32'h1 << STATUS_FORMAT | 32'h1 << STATUS_COMMIT_BUSY, 32'(format) << STATUS_FORMAT,
-                4 * FRAME_WORDS, "settings committed", ok);
+                commit_wait, "settings committed", ok);
   endtask
 
   // Traffic for a number of symbols per polarization, with frame lock polled throughout
@@ -350,6 +353,8 @@ module tb_mrd_ber;
     linewidth = plusarg_real("LW", 0.5e6);
     isi = plusarg_real("ISI", 0.0);
     symbols = plusarg_int("SYMBOLS", 1048576);
+    commit_wait = plusarg_int("COMMIT_WAIT", COMMIT_WAIT);
+    lock_frames = plusarg_int("LOCK_FRAMES", ACQUIRE_FRAMES);
     if (!$value$plusargs("SBPS=%h", sbps_setting)) sbps_setting = 32'h0000_0026;
     if (!$value$plusargs("SPREAD=%h", spread_setting)) spread_setting = 32'h0413_0239;
 
@@ -374,8 +379,8 @@ module tb_mrd_ber;
     configure(ok);
     if (ok) begin
       traffic = 1'b1;
-      wait_status(32'h1 << STATUS_FRAME_LOCK, 32'h1 << STATUS_FRAME_LOCK,
-                  longint'(ACQUIRE_FRAMES) * FRAME_WORDS, "frame lock", ok);
+      wait_status(32'h1 << STATUS_FRAME_LOCK, 32'h1 << STATUS_FRAME_LOCK, lock_frames * FRAME_WORDS,
+                  "frame lock", ok);
     end
     if (ok) begin
       apb.write(ADDR_ACTION, 32'h2);
