@@ -412,7 +412,8 @@ module tb_mrd_ber;
       if (fec.pilot_errors != 0) fail($sformatf("%0d pilot slot errors", fec.pilot_errors));
       if (fec.shift_events != 0)
         fail($sformatf("%0d lost or duplicated symbol events", fec.shift_events));
-      if (fec.compared_symbols / 2 < symbols - 2 * FRAME_LEN)
+      // Pilot slots are not compared
+      if (fec.compared_symbols / 2 < symbols / BLOCK_LEN * (BLOCK_LEN - 1) - 2 * FRAME_LEN)
         fail($sformatf("only %0d symbols compared", fec.compared_symbols / 2));
       if (run_mode == "slip") begin
         if (fec.onsets != 0 || slips_x != 0 || slips_y != 0)
