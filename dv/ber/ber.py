@@ -24,7 +24,7 @@ GAP_TARGET_DB = 0.2
 MODEL_PENALTY_MAX_DB = 1.0
 FORMATS = {0: "QPSK", 1: "16QAM"}
 SNR_STEP = 0.4
-MAX_EXTRA_POINTS = 4
+MAX_EXTRA_POINTS = 6
 BUILD_FREE_GB = 8
 
 
@@ -189,11 +189,12 @@ def measure_format(sim, run_dir, parallel, fmt, args, pool):
         best = min(done[0]["rtl_ber"], done[0]["model_ber"])
         if extra >= MAX_EXTRA_POINTS or (worst < TARGET_BER and best > TARGET_BER):
             break
+        # Two more points on each side that has not crossed the target yet
         snrs = []
         if worst >= TARGET_BER:
-            snrs.append(round(done[-1]["snr"] + SNR_STEP, 2))
+            snrs += [round(done[-1]["snr"] + SNR_STEP * i, 2) for i in (1, 2)]
         if best <= TARGET_BER:
-            snrs.append(round(done[0]["snr"] - SNR_STEP, 2))
+            snrs += [round(done[0]["snr"] - SNR_STEP * i, 2) for i in (1, 2)]
         extra += len(snrs)
     return sorted(points, key=lambda p: p["snr"])
 

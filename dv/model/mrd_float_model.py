@@ -407,18 +407,18 @@ def read_dump(path, parallel):
     for i, ch in enumerate(b"0123456789abcdef"):
         lut[ch] = i
     lut[ord("x")] = lut[ord("z")] = 255
-    hexd = lut[lines].astype(np.int64)
+    hexd = lut[lines]
     if (hexd == 255).any():
         raise ValueError(f"{path}: unknown or X digits in the dump")
 
     def field(start, width):
         value = np.zeros(hexd.shape[:-1] if hexd.ndim > 1 else (), dtype=np.int64)
         for i in range(width):
-            value = (value << 4) | hexd[..., start + i]
+            value = (value << 4) | hexd[..., start + i].astype(np.int64)
         return value
 
     word_valid = (hexd[:, 0] & 1).astype(bool)
-    freq_new = np.stack([(hexd[:, 1] >> b) & 1 for b in range(2)], axis=1)
+    freq_new = np.stack([(hexd[:, 1].astype(np.int64) >> b) & 1 for b in range(2)], axis=1)
     cfg_words = np.stack([field(2 + 8 * b, 8) for b in range(2)], axis=1)
     slots = hexd[:, 18:].reshape(len(lines), parallel, 22)
 
@@ -428,7 +428,7 @@ def read_dump(path, parallel):
     def slot_field(start, width):
         value = np.zeros(slots.shape[:2], dtype=np.int64)
         for i in range(width):
-            value = (value << 4) | slots[:, :, start + i]
+            value = (value << 4) | slots[:, :, start + i].astype(np.int64)
         return value.reshape(-1)
 
     x = signed12(slot_field(0, 3)) + 1j * signed12(slot_field(3, 3))
