@@ -362,7 +362,7 @@ class PilotTracker:
             self.run_len = 0
 
 
-def decide(out, formats, word_valid_sym, tags, parallel):
+def decide(out, formats, word_valid_sym, tags):
     """Corrected line bits of both outputs and the pilot trackers."""
     trackers = []
     nibbles = np.zeros(out.shape, dtype=int)
@@ -451,7 +451,7 @@ def run(path, parallel, first_line, last_line):
     out, formats, phi, thetas, quadrants = carrier_recovery(x, y, word_valid, freq_new, cfg_words, parallel)
     n = out.shape[1]
     word_valid_sym = np.repeat(word_valid, parallel)[:n]
-    nibbles, trackers = decide(out, formats, word_valid_sym, tags, parallel)
+    nibbles, trackers = decide(out, formats, word_valid_sym, tags)
 
     # Data symbols inside the window the FEC checker compared
     line = np.arange(n) // parallel
