@@ -9,6 +9,7 @@ rtl/common/mrd_reg_pkg.sv
 // Generated tables (scripts/gen_tables.py)
 rtl/gen/mrd_trig_pkg.sv
 rtl/gen/mrd_acos_pkg.sv
+rtl/gen/mrd_rsqrt_pkg.sv
 rtl/gen/mrd_skew_pkg.sv
 
 // Common blocks

@@ -33,6 +33,10 @@ def acos_table():
     return [rnd(65536 / (2 * math.pi) * math.acos(v) / 4) for v in x]
 
 
+def rsqrt_table():
+    return [rnd(2**24 / math.sqrt((j + 256.5) * 2**14)) for j in range(768)]
+
+
 def skew_table():
     rows = []
     for c in range(64):
@@ -88,6 +92,7 @@ def package(name, comment, body):
 def build():
     cos_t, sin_t = trig_tables()
     acos_t = acos_table()
+    rsqrt_t = rsqrt_table()
     skew_t = skew_table()
     # Self-checks
     assert len(cos_t) == len(sin_t) == len(acos_t) == 1024
@@ -95,6 +100,8 @@ def build():
     assert cos_t[256] == 0 and sin_t[768] == -4096
     assert acos_t[0] > 8000 and acos_t[1023] < 200 and all(0 <= v <= 8192 for v in acos_t)
     assert all(a >= b for a, b in zip(acos_t, acos_t[1:])), "acos not monotonic"
+    assert len(rsqrt_t) == 768 and all(4096 < v < 8192 for v in rsqrt_t)
+    assert all(a >= b for a, b in zip(rsqrt_t, rsqrt_t[1:])), "rsqrt not monotonic"
     assert len(skew_t) == 64 and all(len(r) == 7 for r in skew_t)
     assert skew_t[32] == [0, 0, 0, 1024, 0, 0, 0]
     assert all(abs(sum(r) - 1024) <= 3 for r in skew_t)
@@ -107,6 +114,10 @@ def build():
             "mrd_acos_pkg",
             "ACOS_TABLE[i] = round(65536/(2*pi) * arccos((8*i+4-4096)/4096) / 4)",
             fmt_1d("ACOS_TABLE", acos_t, 14, False)),
+        "mrd_rsqrt_pkg.sv": package(
+            "mrd_rsqrt_pkg",
+            "RSQRT_TABLE[j] = round(2^24 / sqrt((j+256.5) * 2^14))",
+            fmt_1d("RSQRT_TABLE", rsqrt_t, 13, False)),
         "mrd_skew_pkg.sv": package(
             "mrd_skew_pkg",
             "SKEW_TABLE[c][k]: 7-tap windowed sinc, delays x by (c-32)/64 symbol:\n"
