@@ -112,6 +112,11 @@ package mrd_pkg;
   localparam int unsigned COS_W = 14;
   localparam int unsigned AVG_LOG2_MAX = 9;
   localparam int unsigned SPREAD_SUM_W = COS_W + AVG_LOG2_MAX;
+  localparam int unsigned SPREAD_NORM_W = 12;
+  localparam int unsigned RSQRT_ADDR_W = 10;
+  localparam int unsigned RSQRT_BASE = 256;
+  localparam int unsigned RSQRT_SHIFT = 14;
+  localparam int unsigned RSQRT_W = 13;
   localparam int unsigned ACOS_ADDR_W = 10;
   localparam int unsigned ACOS_W = 14;
   localparam int unsigned VOTE_LEN = 127;
@@ -170,6 +175,11 @@ package mrd_pkg;
     logic signed [CR_W-1:0] re;
     logic signed [CR_W-1:0] im;
   } mrd_cr_sym_t;
+
+  typedef struct packed {
+    logic signed [COS_W-1:0] c;
+    logic signed [COS_W-1:0] s;
+  } mrd_spread_pair_t;
 
   typedef struct packed {
     logic signed [TAP_W-1:0] re;

@@ -1,9 +1,9 @@
 // Spread and direction estimator of the carrier recovery
 //
 // Every block launches one cycle after its last word, gets its spread and
-// direction samples per polarization in nine stages, updates the running sum,
-// count and vote in two more and turns the averaged cosine into a signed
-// spread in three. A register chain pads the result to LAT_SBPS so that it
+// direction samples per polarization in nine stages, updates the running sums,
+// count and vote in two more and turns the mean (c, s) vector into a signed
+// spread in ten. A register chain pads the result to LAT_SBPS so that it
 // leaves together with the SBPS angle of the same block.
 module mrd_spread
   import mrd_pkg::*;
@@ -34,7 +34,7 @@ module mrd_spread
   localparam int unsigned LAUNCH_AT = 1;
   localparam int unsigned SAMPLE_AT = LAUNCH_AT + 9;
   localparam int unsigned AVG_AT = SAMPLE_AT + 2;
-  localparam int unsigned THETA_AT = AVG_AT + 3;
+  localparam int unsigned THETA_AT = AVG_AT + 10;
   localparam int unsigned PAD = LAT_SBPS - THETA_AT;
 
   // Block launch
@@ -75,7 +75,7 @@ module mrd_spread
   logic                           tick_r    [ LAT_SBPS:LAUNCH_AT+1];
   logic [BPW-1:0]                 clear_r   [SAMPLE_AT:LAUNCH_AT+1];
   logic                           restart_r [SAMPLE_AT:LAUNCH_AT+1];
-  logic [BPW-1:0][     AVG_W-1:0] avg_log2_r[   AVG_AT:LAUNCH_AT+1];
+  logic [BPW-1:0][     AVG_W-1:0] avg_log2_r[SAMPLE_AT:LAUNCH_AT+1];
   logic [BPW-1:0][DEADZONE_W-1:0] deadzone_r[   AVG_AT:LAUNCH_AT+1];
 
   always_ff @(posedge i_clk) begin
@@ -93,20 +93,18 @@ module mrd_spread
     avg_log2_r[LAUNCH_AT+1] <= avg_log2;
     deadzone_r[LAUNCH_AT+1] <= deadzone;
     for (int s = LAUNCH_AT + 2; s <= int'(SAMPLE_AT); s++) begin
-      clear_r[s]   <= clear_r[s-1];
-      restart_r[s] <= restart_r[s-1];
-    end
-    for (int s = LAUNCH_AT + 2; s <= int'(AVG_AT); s++) begin
+      clear_r[s]    <= clear_r[s-1];
+      restart_r[s]  <= restart_r[s-1];
       avg_log2_r[s] <= avg_log2_r[s-1];
-      deadzone_r[s] <= deadzone_r[s-1];
     end
+    for (int s = LAUNCH_AT + 2; s <= int'(AVG_AT); s++) deadzone_r[s] <= deadzone_r[s-1];
   end
 
   // Samples per block and polarization
   logic [POLS-1:0][BPW-1:0] has_spread;
   logic [POLS-1:0][BPW-1:0] has_dir;
   logic [POLS-1:0][BPW-1:0] dir_pos;
-  logic signed [COS_W-1:0] cos[POLS][BPW];
+  mrd_spread_pair_t [POLS-1:0][BPW-1:0] pair;
 
   for (genvar b = 0; b < int'(BPW); b++) begin : g_blk
     for (genvar p = 0; p < int'(POLS); p++) begin : g_pol
@@ -117,7 +115,7 @@ module mrd_spread
           .i_ring_l    (ring_l[b]),
           .i_cand      ((p == 0) ? cand_x[b] : cand_y[b]),
           .o_has_spread(has_spread[p][b]),
-          .o_cos       (cos[p][b]),
+          .o_pair      (pair[p][b]),
           .o_has_dir   (has_dir[p][b]),
           .o_dir_pos   (dir_pos[p][b])
       );
@@ -128,7 +126,8 @@ module mrd_spread
   logic signed [ANGLE_W-1:0] theta[POLS][BPW];
 
   for (genvar p = 0; p < int'(POLS); p++) begin : g_avg
-    logic signed [SPREAD_SUM_W-1:0] sum[BPW];
+    logic signed [SPREAD_SUM_W-1:0] sum_c[BPW];
+    logic signed [SPREAD_SUM_W-1:0] sum_s[BPW];
     logic [BPW-1:0] full;
     logic [BPW-1:0] vote_pos;
 
@@ -142,10 +141,11 @@ module mrd_spread
         .i_clear     (clear_r[SAMPLE_AT]),
         .i_avg_log2  (avg_log2_r[SAMPLE_AT]),
         .i_has_spread(has_spread[p]),
-        .i_cos       (cos[p]),
+        .i_pair      (pair[p]),
         .i_has_dir   (has_dir[p]),
         .i_dir_pos   (dir_pos[p]),
-        .o_sum       (sum),
+        .o_sum_c     (sum_c),
+        .o_sum_s     (sum_s),
         .o_full      (full),
         .o_vote_pos  (vote_pos)
     );
@@ -153,10 +153,12 @@ module mrd_spread
     for (genvar b = 0; b < int'(BPW); b++) begin : g_theta
       mrd_spread_theta u_theta (
           .i_clk     (i_clk),
-          .i_sum     (sum[b]),
+          .i_rst_n   (i_rst_n),
+          .i_tick    (tick_r[AVG_AT]),
+          .i_sum_c   (sum_c[b]),
+          .i_sum_s   (sum_s[b]),
           .i_full    (full[b]),
           .i_vote_pos(vote_pos[b]),
-          .i_avg_log2(avg_log2_r[AVG_AT][b]),
           .i_deadzone(deadzone_r[AVG_AT][b]),
           .o_theta   (theta[p][b])
       );

@@ -1,10 +1,11 @@
-// Running spread sum, fill count and direction vote of one polarization
+// Running spread sums, fill count and direction vote of one polarization
 //
-// Samples get consecutive delay-line slots as they arrive, and the sample that
-// leaves the window is read from the delay line one cycle ahead of the update.
-// The blocks of one word are applied in order with a single multi-operand add
-// on the sum, and the state after every block is registered for its output.
-// At two blocks per word the delay line is split into even and odd slots.
+// Samples get consecutive delay-line slots as they arrive, and the (c, s) pair
+// that leaves the window is read from the delay line one cycle ahead of the
+// update. The blocks of one word are applied in order with a single
+// multi-operand add on each sum, and the state after every block is registered
+// for its output. At two blocks per word the delay line is split into even and
+// odd slots.
 module mrd_spread_avg
   import mrd_pkg::*;
 #(
@@ -12,19 +13,20 @@ module mrd_spread_avg
     localparam int unsigned BPW = blocks_per_word(PARALLEL),
     localparam int unsigned AVG_W = $bits(CR_CFG_DEFAULT.avg_log2)
 ) (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  logic                                      i_tick,
-    input  logic                                      i_restart,
-    input  logic        [         BPW-1:0]            i_clear,
-    input  logic        [         BPW-1:0][AVG_W-1:0] i_avg_log2,
-    input  logic        [         BPW-1:0]            i_has_spread,
-    input  logic signed [       COS_W-1:0]            i_cos       [BPW],
-    input  logic        [         BPW-1:0]            i_has_dir,
-    input  logic        [         BPW-1:0]            i_dir_pos,
-    output logic signed [SPREAD_SUM_W-1:0]            o_sum       [BPW],
-    output logic        [         BPW-1:0]            o_full,
-    output logic        [         BPW-1:0]            o_vote_pos
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_tick,
+    input  logic                                           i_restart,
+    input  logic             [         BPW-1:0]            i_clear,
+    input  logic             [         BPW-1:0][AVG_W-1:0] i_avg_log2,
+    input  logic             [         BPW-1:0]            i_has_spread,
+    input  mrd_spread_pair_t [         BPW-1:0]            i_pair,
+    input  logic             [         BPW-1:0]            i_has_dir,
+    input  logic             [         BPW-1:0]            i_dir_pos,
+    output logic signed      [SPREAD_SUM_W-1:0]            o_sum_c     [BPW],
+    output logic signed      [SPREAD_SUM_W-1:0]            o_sum_s     [BPW],
+    output logic             [         BPW-1:0]            o_full,
+    output logic             [         BPW-1:0]            o_vote_pos
 );
 
   localparam int unsigned PTR_W = AVG_LOG2_MAX;
@@ -36,6 +38,7 @@ module mrd_spread_avg
   localparam int unsigned ROWS = 1 << ROW_W;
   localparam int unsigned HELD_W = $clog2(VOTE_LEN + 1);
   localparam int unsigned TALLY_W = HELD_W + 1;
+  localparam int unsigned PAIR_W = $bits(mrd_spread_pair_t);
 
   // The latest NEAR samples can still be on their way into the delay line
   // when a window of 2^A <= NEAR needs them, so they are kept in flops.
@@ -48,6 +51,11 @@ module mrd_spread_avg
 
   function automatic logic [ROW_W-1:0] row_of(input logic [PTR_W-1:0] slot);
     return ROW_W'(slot >> BANK_LOG2);
+  endfunction
+
+  function automatic logic signed [SUM_W-1:0] term(input logic on,
+                                                   input logic signed [COS_W-1:0] value);
+    return on ? SUM_W'(value) : SUM_ZERO;
   endfunction
 
 
@@ -88,17 +96,17 @@ module mrd_spread_avg
     else wptr_r <= wptr_nxt;
   end
 
-  logic                    a_tick_r;
-  logic        [  BPW-1:0] a_add_r;
-  logic        [  BPW-1:0] a_clear_r;
-  logic        [  BPW-1:0] a_dir_r;
-  logic        [  BPW-1:0] a_dir_pos_r;
-  logic        [  BPW-1:0] a_far_r;
-  logic        [  BPW-1:0] a_pair_r;
-  logic signed [COS_W-1:0] a_cos_r      [BPW];
-  logic        [PTR_W-1:0] a_slot_r     [BPW];
-  logic        [CNT_W-1:0] a_length_r   [BPW];
-  logic        [CNT_W-1:0] a_length_m1_r[BPW];
+  logic                         a_tick_r;
+  logic             [  BPW-1:0] a_add_r;
+  logic             [  BPW-1:0] a_clear_r;
+  logic             [  BPW-1:0] a_dir_r;
+  logic             [  BPW-1:0] a_dir_pos_r;
+  logic             [  BPW-1:0] a_far_r;
+  logic             [  BPW-1:0] a_two_r;
+  mrd_spread_pair_t             a_pair_r     [BPW];
+  logic             [PTR_W-1:0] a_slot_r     [BPW];
+  logic             [CNT_W-1:0] a_length_r   [BPW];
+  logic             [CNT_W-1:0] a_length_m1_r[BPW];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -118,8 +126,8 @@ module mrd_spread_avg
     a_dir_pos_r <= i_dir_pos;
     a_far_r     <= far;
     for (int b = 0; b < int'(BPW); b++) begin
-      a_pair_r[b]      <= i_avg_log2[b] == AVG_W'(1);
-      a_cos_r[b]       <= i_cos[b];
+      a_two_r[b]       <= i_avg_log2[b] == AVG_W'(1);
+      a_pair_r[b]      <= i_pair[b];
       a_slot_r[b]      <= slot[b];
       a_length_r[b]    <= CNT_W'(1 << i_avg_log2[b]);
       a_length_m1_r[b] <= CNT_W'((1 << i_avg_log2[b]) - 1);
@@ -127,20 +135,20 @@ module mrd_spread_avg
   end
 
   // Delay line banks
-  logic signed [COS_W-1:0] old_far[BPW];
+  mrd_spread_pair_t old_far[BPW];
 
   if (BANKS == 1) begin : g_one_bank
 
-    logic signed [COS_W-1:0] rdata;
+    mrd_spread_pair_t rdata;
 
     mrd_ram_1r1w #(
-        .WIDTH(COS_W),
+        .WIDTH(PAIR_W),
         .DEPTH(ROWS)
     ) u_line (
         .i_clk  (i_clk),
         .i_we   (a_add_r[0]),
         .i_waddr(row_of(a_slot_r[0])),
-        .i_wdata(a_cos_r[0]),
+        .i_wdata(a_pair_r[0]),
         .i_re   (rd[0]),
         .i_raddr(row_of(old_slot[0])),
         .o_rdata(rdata)
@@ -151,7 +159,7 @@ module mrd_spread_avg
   end else begin : g_two_banks
 
     // Even and odd slots, so the consecutive slots of one word never share a bank
-    logic signed [COS_W-1:0] rdata[BANKS];
+    mrd_spread_pair_t rdata[BANKS];
     logic [BPW-1:0] a_bank_r;
 
     always_ff @(posedge i_clk) begin
@@ -159,11 +167,11 @@ module mrd_spread_avg
     end
 
     for (genvar j = 0; j < int'(BANKS); j++) begin : g_bank
-      logic                    we;
-      logic        [ROW_W-1:0] waddr;
-      logic signed [COS_W-1:0] wdata;
-      logic                    re;
-      logic        [ROW_W-1:0] raddr;
+      logic                         we;
+      logic             [ROW_W-1:0] waddr;
+      mrd_spread_pair_t             wdata;
+      logic                         re;
+      logic             [ROW_W-1:0] raddr;
 
       always_comb begin
         we    = 1'b0;
@@ -175,7 +183,7 @@ module mrd_spread_avg
           if (a_add_r[b] && (a_slot_r[b][0] == 1'(j))) begin
             we    = 1'b1;
             waddr = row_of(a_slot_r[b]);
-            wdata = a_cos_r[b];
+            wdata = a_pair_r[b];
           end
           if (rd[b] && (old_slot[b][0] == 1'(j))) begin
             re    = 1'b1;
@@ -185,7 +193,7 @@ module mrd_spread_avg
       end
 
       mrd_ram_1r1w #(
-          .WIDTH(COS_W),
+          .WIDTH(PAIR_W),
           .DEPTH(ROWS)
       ) u_line (
           .i_clk  (i_clk),
@@ -204,36 +212,38 @@ module mrd_spread_avg
 
   end
 
-  // Stage B sum, count and vote per block
-  logic signed [   SUM_W-1:0] sum_r;
-  logic        [   CNT_W-1:0] count_r;
-  logic        [VOTE_LEN-1:0] vote_hist_r;
-  logic        [  HELD_W-1:0] vote_held_r;
-  logic signed [ TALLY_W-1:0] vote_tally_r;
-  logic signed [   COS_W-1:0] recent_r        [NEAR];
+  // Stage B sums, count and vote per block
+  logic signed      [   SUM_W-1:0] sum_c_r;
+  logic signed      [   SUM_W-1:0] sum_s_r;
+  logic             [   CNT_W-1:0] count_r;
+  logic             [VOTE_LEN-1:0] vote_hist_r;
+  logic             [  HELD_W-1:0] vote_held_r;
+  logic signed      [ TALLY_W-1:0] vote_tally_r;
+  mrd_spread_pair_t                recent_r        [NEAR];
 
-  logic signed [   COS_W-1:0] old             [ BPW];
-  logic        [     BPW-1:0] sub;
-  logic        [     BPW-1:0] full_after;
-  logic        [   CNT_W-1:0] count_after     [ BPW];
-  logic signed [   SUM_W-1:0] sum_after       [ BPW];
-  logic        [VOTE_LEN-1:0] vote_hist_nxt;
-  logic        [  HELD_W-1:0] vote_held_nxt;
-  logic signed [ TALLY_W-1:0] vote_tally_nxt;
-  logic        [     BPW-1:0] vote_sign_after;
-  logic signed [   COS_W-1:0] recent_nxt      [NEAR];
+  mrd_spread_pair_t                old             [ BPW];
+  logic             [     BPW-1:0] sub;
+  logic             [     BPW-1:0] full_after;
+  logic             [   CNT_W-1:0] count_after     [ BPW];
+  logic signed      [   SUM_W-1:0] sum_c_after     [ BPW];
+  logic signed      [   SUM_W-1:0] sum_s_after     [ BPW];
+  logic             [VOTE_LEN-1:0] vote_hist_nxt;
+  logic             [  HELD_W-1:0] vote_held_nxt;
+  logic signed      [ TALLY_W-1:0] vote_tally_nxt;
+  logic             [     BPW-1:0] vote_sign_after;
+  mrd_spread_pair_t                recent_nxt      [NEAR];
 
-  // Leaving sample, from the flops for short windows
+  // Leaving pair, from the flops for short windows
   always_comb begin
-    logic signed [COS_W-1:0] window[NEAR];
+    mrd_spread_pair_t window[NEAR];
     window = recent_r;
     for (int b = 0; b < int'(BPW); b++) begin
       if (a_far_r[b]) old[b] = old_far[b];
-      else if (NEAR > 1 && a_pair_r[b]) old[b] = window[NEAR-1];
+      else if (NEAR > 1 && a_two_r[b]) old[b] = window[NEAR-1];
       else old[b] = window[0];
       if (a_add_r[b]) begin
         for (int n = int'(NEAR) - 1; n > 0; n--) window[n] = window[n-1];
-        window[0] = a_cos_r[b];
+        window[0] = a_pair_r[b];
       end
     end
     recent_nxt = window;
@@ -263,8 +273,8 @@ module mrd_spread_avg
     end
   end
 
-  // Sum after each block as one add of masked terms. A clear at block j
-  // drops the held sum and the terms of the blocks before j.
+  // Sums after each block as one add of masked terms each. A clear at block j
+  // drops the held sums and the terms of the blocks before j.
   always_comb begin
     for (int b = 0; b < int'(BPW); b++) begin
       logic           keep;
@@ -275,11 +285,13 @@ module mrd_spread_avg
         keep_term[j] = keep;
         keep = keep && !a_clear_r[j];
       end
-      sum_after[b] = keep ? sum_r : SUM_ZERO;
+      sum_c_after[b] = keep ? sum_c_r : SUM_ZERO;
+      sum_s_after[b] = keep ? sum_s_r : SUM_ZERO;
       for (int j = 0; j <= b; j++) begin
-        sum_after[b] = sum_after[b]
-            + ((keep_term[j] && a_add_r[j]) ? SUM_W'(a_cos_r[j]) : SUM_ZERO)
-            - ((keep_term[j] && sub[j]) ? SUM_W'(old[j]) : SUM_ZERO);
+        sum_c_after[b] = sum_c_after[b] + term(keep_term[j] && a_add_r[j], a_pair_r[j].c) -
+            term(keep_term[j] && sub[j], old[j].c);
+        sum_s_after[b] = sum_s_after[b] + term(keep_term[j] && a_add_r[j], a_pair_r[j].s) -
+            term(keep_term[j] && sub[j], old[j].s);
       end
     end
   end
@@ -313,12 +325,14 @@ module mrd_spread_avg
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sum_r        <= '0;
+      sum_c_r      <= '0;
+      sum_s_r      <= '0;
       count_r      <= '0;
       vote_held_r  <= '0;
       vote_tally_r <= '0;
     end else begin
-      sum_r        <= sum_after[BPW-1];
+      sum_c_r      <= sum_c_after[BPW-1];
+      sum_s_r      <= sum_s_after[BPW-1];
       count_r      <= count_after[BPW-1];
       vote_held_r  <= vote_held_nxt;
       vote_tally_r <= vote_tally_nxt;
@@ -331,19 +345,22 @@ module mrd_spread_avg
   end
 
   // Per-block results
-  logic signed [SUM_W-1:0] sum_out_r  [BPW];
+  logic signed [SUM_W-1:0] sum_c_out_r[BPW];
+  logic signed [SUM_W-1:0] sum_s_out_r[BPW];
   logic        [  BPW-1:0] full_out_r;
   logic        [  BPW-1:0] vote_out_r;
 
   always_ff @(posedge i_clk) begin
     if (a_tick_r) begin
-      sum_out_r  <= sum_after;
-      full_out_r <= full_after;
-      vote_out_r <= vote_sign_after;
+      sum_c_out_r <= sum_c_after;
+      sum_s_out_r <= sum_s_after;
+      full_out_r  <= full_after;
+      vote_out_r  <= vote_sign_after;
     end
   end
 
-  assign o_sum      = sum_out_r;
+  assign o_sum_c    = sum_c_out_r;
+  assign o_sum_s    = sum_s_out_r;
   assign o_full     = full_out_r;
   assign o_vote_pos = vote_out_r;
 
@@ -359,11 +376,18 @@ module mrd_spread_avg
       a_tick_r |-> (full_after[b] == (count_after[b] == a_length_r[b])))
     else $error("mrd_spread_avg: full flag disagrees with the count");
 
-    a_sum_bound :
+    a_sum_c_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      a_tick_r |-> ((int'(sum_after[b]) <= int'(count_after[b]) * COS_ONE)
-                    && (int'(sum_after[b]) >= -int'(count_after[b]) * COS_ONE)))
-    else $error("mrd_spread_avg: sum %0d beyond %0d samples", sum_after[b], count_after[b]);
+      a_tick_r |-> ((int'(sum_c_after[b]) <= int'(count_after[b]) * COS_ONE)
+                    && (int'(sum_c_after[b]) >= -int'(count_after[b]) * COS_ONE)))
+    else
+      $error("mrd_spread_avg: cosine sum %0d beyond %0d samples", sum_c_after[b], count_after[b]);
+
+    a_sum_s_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_tick_r |-> ((int'(sum_s_after[b]) <= int'(count_after[b]) * COS_ONE)
+                    && (int'(sum_s_after[b]) >= -int'(count_after[b]) * COS_ONE)))
+    else $error("mrd_spread_avg: sine sum %0d beyond %0d samples", sum_s_after[b], count_after[b]);
   end
 
   if (BPW > 1) begin : g_chk_banks

@@ -2,22 +2,23 @@
 //
 // We classify the twelve candidates by ring, pick the head, middle and tail
 // symbols, raise the three picks to the normalized fourth power and form the
-// cosine of the head-to-tail change and the sign of the head-to-middle change.
+// cosine and sine of the head-to-tail change and the sign of the head-to-middle
+// change.
 // The pick flags travel beside the fourth-power pipelines.
 module mrd_spread_sample
   import mrd_pkg::*;
 #(
     localparam int unsigned RING_W = $bits(CR_CFG_DEFAULT.ring_l)
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_valid,
-    input  mrd_format_e                    i_format,
-    input  logic        [      RING_W-1:0] i_ring_l,
-    input  mrd_sym_t    [3*RING_L_MAX-1:0] i_cand,
-    output logic                           o_has_spread,
-    output logic signed [       COS_W-1:0] o_cos,
-    output logic                           o_has_dir,
-    output logic                           o_dir_pos
+    input  logic                                i_clk,
+    input  logic                                i_valid,
+    input  mrd_format_e                         i_format,
+    input  logic             [      RING_W-1:0] i_ring_l,
+    input  mrd_sym_t         [3*RING_L_MAX-1:0] i_cand,
+    output logic                                o_has_spread,
+    output mrd_spread_pair_t                    o_pair,
+    output logic                                o_has_dir,
+    output logic                                o_dir_pos
 );
 
   localparam int unsigned CAND = 3 * RING_L_MAX;
@@ -29,6 +30,14 @@ module mrd_spread_sample
   localparam logic signed [S_W-1:0] S_HALF = S_W'(1) <<< (SPREAD_U_FRAC - 1);
   localparam logic signed [S_W-1:0] C_MAX = S_W'(COS_ONE);
   localparam logic signed [S_W-1:0] C_MIN = -C_MAX;
+
+  function automatic logic signed [COS_W-1:0] round_clamp(input logic signed [S_W-1:0] v);
+    logic signed [S_W-1:0] rounded;
+    rounded = (v + S_HALF) >>> SPREAD_U_FRAC;
+    if (rounded > C_MAX) return COS_W'(C_MAX);
+    if (rounded < C_MIN) return COS_W'(C_MIN);
+    return COS_W'(rounded);
+  endfunction
 
   // Candidate groups, each in priority order
   typedef enum int unsigned {
@@ -144,6 +153,8 @@ module mrd_spread_sample
   // Stage 8 products
   logic signed [PR_W-1:0] cos_re_r;
   logic signed [PR_W-1:0] cos_im_r;
+  logic signed [PR_W-1:0] sin_a_r;
+  logic signed [PR_W-1:0] sin_b_r;
   logic signed [PR_W-1:0] dir_a_r;
   logic signed [PR_W-1:0] dir_b_r;
   logic                   prod_spread_r;
@@ -152,34 +163,30 @@ module mrd_spread_sample
   always_ff @(posedge i_clk) begin
     cos_re_r      <= PR_W'($signed(v_re[HEAD])) * PR_W'($signed(v_re[TAIL]));
     cos_im_r      <= PR_W'($signed(v_im[HEAD])) * PR_W'($signed(v_im[TAIL]));
+    sin_a_r       <= PR_W'($signed(v_im[HEAD])) * PR_W'($signed(v_re[TAIL]));
+    sin_b_r       <= PR_W'($signed(v_re[HEAD])) * PR_W'($signed(v_im[TAIL]));
     dir_a_r       <= PR_W'($signed(v_im[MIDDLE])) * PR_W'($signed(v_re[HEAD]));
     dir_b_r       <= PR_W'($signed(v_re[MIDDLE])) * PR_W'($signed(v_im[HEAD]));
     prod_spread_r <= spread_pipe_r[POW_LAT-1];
     prod_dir_r    <= dir_pipe_r[POW_LAT-1];
   end
 
-  // Stage 9 cosine and direction
-  logic signed [  S_W-1:0] cos_sum;
-  logic signed [  S_W-1:0] cos_rnd;
-  logic signed [COS_W-1:0] cos_r;
-  logic                    has_spread_r;
-  logic                    has_dir_r;
-  logic                    dir_pos_r;
-
-  assign cos_sum = S_W'(cos_re_r) + S_W'(cos_im_r) + S_HALF;
-  assign cos_rnd = cos_sum >>> SPREAD_U_FRAC;
+  // Stage 9 cosine, sine and direction
+  mrd_spread_pair_t pair_r;
+  logic             has_spread_r;
+  logic             has_dir_r;
+  logic             dir_pos_r;
 
   always_ff @(posedge i_clk) begin
-    if (cos_rnd > C_MAX) cos_r <= COS_W'(C_MAX);
-    else if (cos_rnd < C_MIN) cos_r <= COS_W'(C_MIN);
-    else cos_r <= COS_W'(cos_rnd);
+    pair_r.c     <= round_clamp(S_W'(cos_re_r) + S_W'(cos_im_r));
+    pair_r.s     <= round_clamp(S_W'(sin_a_r) - S_W'(sin_b_r));
     dir_pos_r    <= dir_a_r >= dir_b_r;
     has_spread_r <= prod_spread_r;
     has_dir_r    <= prod_dir_r;
   end
 
   assign o_has_spread = has_spread_r;
-  assign o_cos        = cos_r;
+  assign o_pair       = pair_r;
   assign o_has_dir    = has_dir_r;
   assign o_dir_pos    = dir_pos_r;
 
@@ -200,8 +207,9 @@ module mrd_spread_sample
     else $error("mrd_spread_sample: middle-ring symbol picked in group %0d", g);
   end
 
-  a_cos_range :
-  assert property (@(posedge i_clk) ##1 ((S_W'(cos_r) <= C_MAX) && (S_W'(cos_r) >= C_MIN)))
-  else $error("mrd_spread_sample: cosine %0d out of range", cos_r);
+  a_pair_range :
+  assert property (@(posedge i_clk) ##1 ((S_W'(pair_r.c) <= C_MAX) && (S_W'(pair_r.c) >= C_MIN)
+                                         && (S_W'(pair_r.s) <= C_MAX) && (S_W'(pair_r.s) >= C_MIN)))
+  else $error("mrd_spread_sample: pair (%0d, %0d) out of range", pair_r.c, pair_r.s);
 
 endmodule

@@ -1,78 +1,90 @@
-// Signed spread from the averaged cosine, three stages
+// Signed spread from the two running sums, ten stages
+//
+// The cosine of the mean (c, s) vector takes eight stages in mrd_spread_norm,
+// while the fill flag, vote and deadzone wait beside it. Then the arccos table
+// gives the magnitude, and the deadzone and vote give the result.
 module mrd_spread_theta
   import mrd_pkg::*;
 #(
-    localparam int unsigned AVG_W = $bits(CR_CFG_DEFAULT.avg_log2),
     localparam int unsigned DEADZONE_W = $bits(CR_CFG_DEFAULT.deadzone)
 ) (
     input  logic                           i_clk,
-    input  logic signed [SPREAD_SUM_W-1:0] i_sum,
+    input  logic                           i_rst_n,
+    input  logic                           i_tick,
+    input  logic signed [SPREAD_SUM_W-1:0] i_sum_c,
+    input  logic signed [SPREAD_SUM_W-1:0] i_sum_s,
     input  logic                           i_full,
     input  logic                           i_vote_pos,
-    input  logic        [       AVG_W-1:0] i_avg_log2,
     input  logic        [  DEADZONE_W-1:0] i_deadzone,
     output logic signed [     ANGLE_W-1:0] o_theta
 );
 
-  // The clamped mean spans 2*COS_ONE, so the index keeps its top bits
-  localparam int unsigned MEAN_W = $clog2(2 * COS_ONE);
-  localparam int unsigned IDX_SHIFT = MEAN_W - ACOS_ADDR_W;
+  localparam int unsigned NORM_LAT = 8;
 
   localparam logic signed [ANGLE_W-1:0] THETA_MAX = ANGLE_W'(ANGLE_EIGHTH);
-  localparam logic signed [SPREAD_SUM_W-1:0] MEAN_MAX = SPREAD_SUM_W'(COS_ONE - 1);
-  localparam logic signed [SPREAD_SUM_W-1:0] MEAN_MIN = -SPREAD_SUM_W'(COS_ONE);
 
-  // Stage 1 mean and table index
-  logic signed [SPREAD_SUM_W-1:0] mean;
-  logic signed [      MEAN_W-1:0] mean_clamped;
-  logic        [ ACOS_ADDR_W-1:0] index_r;
-  logic                           s1_full_r;
-  logic                           s1_vote_r;
-  logic        [  DEADZONE_W-1:0] s1_deadzone_r;
+  // Cosine of the mean vector
+  logic                    norm_valid;
+  logic signed [COS_W-1:0] cos;
 
-  assign mean = i_sum >>> i_avg_log2;
+  mrd_spread_norm u_norm (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_tick),
+      .i_sum_c(i_sum_c),
+      .i_sum_s(i_sum_s),
+      .o_valid(norm_valid),
+      .o_cos  (cos)
+  );
 
-  always_comb begin
-    if (mean > MEAN_MAX) mean_clamped = MEAN_W'(MEAN_MAX);
-    else if (mean < MEAN_MIN) mean_clamped = MEAN_W'(MEAN_MIN);
-    else mean_clamped = MEAN_W'(mean);
-  end
+  // Block controls beside the cosine
+  logic [NORM_LAT:1]                 tick_r;
+  logic [NORM_LAT:1]                 full_r;
+  logic [NORM_LAT:1]                 vote_r;
+  logic [NORM_LAT:1][DEADZONE_W-1:0] deadzone_r;
 
-  // Adding COS_ONE flips the sign bit of the clamped mean
   always_ff @(posedge i_clk) begin
-    index_r       <= {~mean_clamped[MEAN_W-1], mean_clamped[MEAN_W-2:IDX_SHIFT]};
-    s1_full_r     <= i_full;
-    s1_vote_r     <= i_vote_pos;
-    s1_deadzone_r <= i_deadzone;
+    if (!i_rst_n) tick_r <= '0;
+    else tick_r <= {tick_r[NORM_LAT-1:1], i_tick};
   end
 
-  // Stage 2 arccos table
+  always_ff @(posedge i_clk) begin
+    full_r     <= {full_r[NORM_LAT-1:1], i_full};
+    vote_r     <= {vote_r[NORM_LAT-1:1], i_vote_pos};
+    deadzone_r <= {deadzone_r[NORM_LAT-1:1], i_deadzone};
+  end
+
+  // Stage 9 arccos table. Adding COS_ONE flips the sign bit of the 13-bit cosine.
   logic [    ACOS_W-1:0] magnitude_r;
-  logic                  s2_full_r;
-  logic                  s2_vote_r;
-  logic [DEADZONE_W-1:0] s2_deadzone_r;
+  logic                  s9_full_r;
+  logic                  s9_vote_r;
+  logic [DEADZONE_W-1:0] s9_deadzone_r;
 
   always_ff @(posedge i_clk) begin
-    magnitude_r   <= mrd_acos_pkg::ACOS_TABLE[index_r];
-    s2_full_r     <= s1_full_r;
-    s2_vote_r     <= s1_vote_r;
-    s2_deadzone_r <= s1_deadzone_r;
+    magnitude_r   <= mrd_acos_pkg::ACOS_TABLE[{~cos[COS_W-2], cos[COS_W-3:3]}];
+    s9_full_r     <= full_r[NORM_LAT];
+    s9_vote_r     <= vote_r[NORM_LAT];
+    s9_deadzone_r <= deadzone_r[NORM_LAT];
   end
 
-  // Stage 3 dead zone and sign
+  // Stage 10 deadzone and sign
   logic signed [ANGLE_W-1:0] theta_r;
 
   always_ff @(posedge i_clk) begin
-    if (!s2_full_r || (magnitude_r < ACOS_W'(s2_deadzone_r))) theta_r <= '0;
-    else if (s2_vote_r) theta_r <= ANGLE_W'(magnitude_r);
+    if (!s9_full_r || (magnitude_r < ACOS_W'(s9_deadzone_r))) theta_r <= '0;
+    else if (s9_vote_r) theta_r <= ANGLE_W'(magnitude_r);
     else theta_r <= -ANGLE_W'(magnitude_r);
   end
 
   assign o_theta = theta_r;
 
-  // Assertions, after the unreset stages have loaded
+  // Assertions
+  a_norm_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) norm_valid == tick_r[NORM_LAT])
+  else $error("mrd_spread_theta: cosine and block controls out of step");
+
   a_zero_until_full :
-  assert property (@(posedge i_clk) !s2_full_r |=> (theta_r == '0))
+  assert property (@(posedge i_clk) !s9_full_r |=> (theta_r == '0))
   else $error("mrd_spread_theta: spread %0d while the window is not full", theta_r);
 
   a_magnitude :
