@@ -223,14 +223,14 @@ position 0)::
 ``RSQRT_TABLE`` has 768 entries, and entry ``j`` holds
 :math:`\mathrm{round}(2^{24}/\sqrt{(j + 256.5) \cdot 2^{14}})`, which lies
 between 4096 and 8192. The shift keeps the larger of ``a1`` and ``b1`` in
-``[2048, 4096)`` and drops the bits below, so ``q`` is within about 0.2% of
-the exact cosine, about 0.003 rad of spread at the 0.1 rad deadzone. A
+``[2048, 4096)`` and drops the bits below, so ``q`` is within about 0.12% of
+the exact cosine, under 0.001 rad of spread at the 0.1 rad deadzone. A
 ``SC`` that is zero or positive counts as positive.
 
 The result :math:`\hat\theta` is the block's phase change, in ``[-8192,
 8192]``. Because the table is indexed by the cosine, a spread beyond
 :math:`\pi/4` (a fourth power beyond :math:`\pi`) folds back and its magnitude
-saturates without a sign error. A block without a spread sample leaves the sum
+saturates without a sign error. A block without a spread sample leaves the sums
 unchanged, and one without a direction sample leaves the vote unchanged. An
 empty vote counts as positive, so right after a clear the sign is positive
 until direction samples arrive.
