@@ -820,13 +820,15 @@ module tb_mrd_cr;
   endfunction
 
   // Model spread state around a word, for the ring-pair test
-  longint sum_before[2];
+  longint sum_c_before[2];
+  longint sum_s_before[2];
   int unsigned count_before[2];
   int votes_before[2][$];
 
   function automatic void snapshot_spread();
     for (int p = 0; p < 2; p++) begin
-      sum_before[p]   = model.spread[p].sum;
+      sum_c_before[p] = model.spread[p].sum_c;
+      sum_s_before[p] = model.spread[p].sum_s;
       count_before[p] = model.spread[p].count;
       votes_before[p] = model.spread[p].votes;
     end
@@ -848,13 +850,16 @@ module tb_mrd_cr;
     if (!no_sample) return;
     pair_state_checks++;
     for (int p = 0; p < 2; p++) begin
-      if (model.spread[p].sum != sum_before[p] || model.spread[p].count != count_before[p])
+      if (model.spread[p].sum_c != sum_c_before[p] || model.spread[p].sum_s != sum_s_before[p] ||
+          model.spread[p].count != count_before[p])
         fail($sformatf(
-             "model: block %0d pol %0d without a ring pair changed the sum %0d -> %0d or count %0d -> %0d",
+             "model: block %0d pol %0d without a ring pair changed the sums (%0d, %0d) -> (%0d, %0d) or count %0d -> %0d",
              items[0].number,
              p,
-             sum_before[p],
-             model.spread[p].sum,
+             sum_c_before[p],
+             sum_s_before[p],
+             model.spread[p].sum_c,
+             model.spread[p].sum_s,
              count_before[p],
              model.spread[p].count
              ));

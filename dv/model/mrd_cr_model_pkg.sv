@@ -224,10 +224,54 @@ package mrd_cr_model_pkg;
     if (qualifying(block[i])) middle = i;
   endfunction
 
+  // Reciprocal square root for the normalization, built here from its formula
+  localparam int RSQRT_SIZE = 768;
+  localparam int RSQRT_BASE = 256;
+  localparam int RSQRT_SHIFT = 14;
+
+  function automatic longint rsqrt_entry(int j);
+    real v = 16777216.0 / $sqrt((real'(j) + real'(RSQRT_BASE) + 0.5) * 16384.0);
+    return longint'($floor(v + 0.5));
+  endfunction
+
+  function automatic int leading_one(longint v);
+    int n = -1;
+    for (int i = 0; i < 63; i++) if (v[i]) n = i;
+    return n;
+  endfunction
+
+  // Cosine of the angle of (sc, ss), scaled to 4096, in [-4095, 4095]
+  function automatic longint mean_cosine(longint sc, longint ss);
+    longint a = abs_value(sc);
+    longint b = abs_value(ss);
+    longint m = (a > b) ? a : b;
+    longint a1, b1, e, f, r, q0;
+    int n, k;
+    if (m == 0) return COS_UNIT - 1;
+    n = leading_one(m);
+    if (n >= 11) begin
+      a1 = a >> (n - 11);
+      b1 = b >> (n - 11);
+    end else begin
+      a1 = a << (11 - n);
+      b1 = b << (11 - n);
+    end
+    e = a1 * a1 + b1 * b1;
+    if (e < (longint'(1) << 22) || e >= (longint'(1) << 25))
+      $error("mrd_cr_model: normalized square %0d out of range", e);
+    k  = (e >= (longint'(1) << 24)) ? 1 : 0;
+    f  = e >> (2 * k);
+    r  = rsqrt_entry(int'(f >> RSQRT_SHIFT) - RSQRT_BASE);
+    q0 = rnd(a1 * r, 12 + k);
+    if (q0 > COS_UNIT - 1) q0 = COS_UNIT - 1;
+    return (sc >= 0) ? q0 : -q0;
+  endfunction
+
   class mrd_cr_spread_state;
-    longint sum;
+    longint sum_c;
+    longint sum_s;
     int unsigned count;
-    int samples[$];
+    cpx_t samples[$];
     int votes[$];
     int unsigned prev_avg_log2;
 
@@ -241,7 +285,8 @@ package mrd_cr_model_pkg;
     endfunction
 
     function void restart();
-      sum   = 0;
+      sum_c = 0;
+      sum_s = 0;
       count = 0;
       samples.delete();
       votes.delete();
@@ -254,7 +299,6 @@ package mrd_cr_model_pkg;
       int head, tail, middle;
       int magnitude, vote_sum;
       logic [ACOS_ADDR_W-1:0] index;
-      longint mean;
 
       // Clear
       if (freq_new || a != prev_avg_log2) restart();
@@ -267,14 +311,22 @@ package mrd_cr_model_pkg;
         if (head >= 0 && tail >= 0) begin
           cpx_t vh = fourth_power(symbols[head], cfg.format);
           cpx_t vt = fourth_power(symbols[tail], cfg.format);
-          int c = int'(clamp(
-              rnd(vh.re * vt.re + vh.im * vt.im, SPREAD_U_FRAC), -COS_UNIT, COS_UNIT
-          ));
-          sum += longint'(c);
-          if (count == (1 << a)) sum -= longint'(samples[0]);
-          else count++;
-          samples.push_back(c);
+          cpx_t sample;
+          sample.re = clamp(rnd(vh.re * vt.re + vh.im * vt.im, SPREAD_U_FRAC), -COS_UNIT, COS_UNIT);
+          sample.im = clamp(rnd(vh.im * vt.re - vh.re * vt.im, SPREAD_U_FRAC), -COS_UNIT, COS_UNIT);
+          sum_c += sample.re;
+          sum_s += sample.im;
+          if (count == (1 << a)) begin
+            sum_c -= samples[0].re;
+            sum_s -= samples[0].im;
+          end else begin
+            count++;
+          end
+          samples.push_back(sample);
           if (samples.size() > (1 << a)) void'(samples.pop_front());
+          if (sum_c < -(longint'(1) << 22) || sum_c >= (longint'(1) << 22) ||
+              sum_s < -(longint'(1) << 22) || sum_s >= (longint'(1) << 22))
+            $error("mrd_cr_model: spread sum out of 23 bits");
         end
 
         // Vote
@@ -288,8 +340,7 @@ package mrd_cr_model_pkg;
 
       // Output
       if (count < (1 << a)) return 0;
-      mean = sum >>> a;
-      index = ACOS_ADDR_W'((clamp(mean, -COS_UNIT, COS_UNIT - 1) + COS_UNIT) >> 3);
+      index = ACOS_ADDR_W'((mean_cosine(sum_c, sum_s) + COS_UNIT) >> 3);
       magnitude = int'(ACOS_TABLE[index]);
       if (magnitude < int'(cfg.deadzone)) return 0;
       vote_sum = 0;
