@@ -225,7 +225,6 @@ package mrd_cr_model_pkg;
   endfunction
 
   // Reciprocal square root for the normalization, built here from its formula
-  localparam int RSQRT_SIZE = 768;
   localparam int RSQRT_BASE = 256;
   localparam int RSQRT_SHIFT = 14;
 
@@ -240,15 +239,20 @@ package mrd_cr_model_pkg;
     return n;
   endfunction
 
-  // Cosine of the angle of (sc, ss), scaled to 4096, in [-4095, 4095]
-  function automatic longint mean_cosine(longint sc, longint ss);
+  // Cosine of the angle of (sc, ss), scaled to 4096, in [-4095, 4095]. The
+  // leading-one position n of max(|sc|, |ss|) comes back in lead (-1 when
+  // zero) and the extra shift of the square in k.
+  function automatic longint mean_cosine(longint sc, longint ss, output int lead, output int k);
     longint a = abs_value(sc);
     longint b = abs_value(ss);
     longint m = (a > b) ? a : b;
     longint a1, b1, e, f, r, q0;
-    int n, k;
+    int n;
+    lead = -1;
+    k = 0;
     if (m == 0) return COS_UNIT - 1;
     n = leading_one(m);
+    lead = n;
     if (n >= 11) begin
       a1 = a >> (n - 11);
       b1 = b >> (n - 11);
@@ -275,6 +279,11 @@ package mrd_cr_model_pkg;
     int votes[$];
     int unsigned prev_avg_log2;
 
+    // Normalization of the last output, lead -2 when the average was not full
+    int lead;
+    int scale_k;
+    longint cosine;
+
     function new();
       reset();
     endfunction
@@ -285,9 +294,12 @@ package mrd_cr_model_pkg;
     endfunction
 
     function void restart();
-      sum_c = 0;
-      sum_s = 0;
-      count = 0;
+      sum_c  = 0;
+      sum_s  = 0;
+      count  = 0;
+      lead    = -2;
+      scale_k = 0;
+      cosine  = 0;
       samples.delete();
       votes.delete();
     endfunction
@@ -339,8 +351,10 @@ package mrd_cr_model_pkg;
       end
 
       // Output
+      lead = -2;
       if (count < (1 << a)) return 0;
-      index = ACOS_ADDR_W'((mean_cosine(sum_c, sum_s) + COS_UNIT) >> 3);
+      cosine = mean_cosine(sum_c, sum_s, lead, scale_k);
+      index = ACOS_ADDR_W'((cosine + COS_UNIT) >> 3);
       magnitude = int'(ACOS_TABLE[index]);
       if (magnitude < int'(cfg.deadzone)) return 0;
       vote_sum = 0;
@@ -432,6 +446,11 @@ package mrd_cr_model_pkg;
     int step[2];
     int quad[2];
     int votes[2];
+    int lead[2];
+    int scale_k[2];
+    longint cosine[2];
+    longint sum_c[2];
+    longint sum_s[2];
     mrd_cr_cfg_t cfg;
   endclass
 
@@ -508,7 +527,14 @@ package mrd_cr_model_pkg;
       r.phi[1] = cfg.joint_pol ? r.phi[0] : sbps_angle(window_y, window_x, cfg);
       r.theta[0] = spread[0].block(x, valid, freq_new, cfg);
       r.theta[1] = spread[1].block(y, valid, freq_new, cfg);
-      for (int p = 0; p < 2; p++) r.votes[p] = spread[p].votes.size();
+      for (int p = 0; p < 2; p++) begin
+        r.votes[p] = spread[p].votes.size();
+        r.lead[p] = spread[p].lead;
+        r.scale_k[p] = spread[p].scale_k;
+        r.cosine[p] = spread[p].cosine;
+        r.sum_c[p] = spread[p].sum_c;
+        r.sum_s[p] = spread[p].sum_s;
+      end
       return r;
     endfunction
 
