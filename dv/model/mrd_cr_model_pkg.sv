@@ -224,12 +224,65 @@ package mrd_cr_model_pkg;
     if (qualifying(block[i])) middle = i;
   endfunction
 
+  // Reciprocal square root for the normalization, built here from its formula
+  localparam int RSQRT_BASE = 256;
+  localparam int RSQRT_SHIFT = 14;
+
+  function automatic longint rsqrt_entry(int j);
+    real v = 16777216.0 / $sqrt((real'(j) + real'(RSQRT_BASE) + 0.5) * 16384.0);
+    return longint'($floor(v + 0.5));
+  endfunction
+
+  function automatic int leading_one(longint v);
+    int n = -1;
+    for (int i = 0; i < 63; i++) if (v[i]) n = i;
+    return n;
+  endfunction
+
+  // Cosine of the angle of (sc, ss), scaled to 4096, in [-4095, 4095]. The
+  // leading-one position n of max(|sc|, |ss|) comes back in lead (-1 when
+  // zero) and the extra shift of the square in k.
+  function automatic longint mean_cosine(longint sc, longint ss, output int lead, output int k);
+    longint a = abs_value(sc);
+    longint b = abs_value(ss);
+    longint m = (a > b) ? a : b;
+    longint a1, b1, e, f, r, q0;
+    int n;
+    lead = -1;
+    k = 0;
+    if (m == 0) return COS_UNIT - 1;
+    n = leading_one(m);
+    lead = n;
+    if (n >= 11) begin
+      a1 = a >> (n - 11);
+      b1 = b >> (n - 11);
+    end else begin
+      a1 = a << (11 - n);
+      b1 = b << (11 - n);
+    end
+    e = a1 * a1 + b1 * b1;
+    if (e < (longint'(1) << 22) || e >= (longint'(1) << 25))
+      $error("mrd_cr_model: normalized square %0d out of range", e);
+    k  = (e >= (longint'(1) << 24)) ? 1 : 0;
+    f  = e >> (2 * k);
+    r  = rsqrt_entry(int'(f >> RSQRT_SHIFT) - RSQRT_BASE);
+    q0 = rnd(a1 * r, 12 + k);
+    if (q0 > COS_UNIT - 1) q0 = COS_UNIT - 1;
+    return (sc >= 0) ? q0 : -q0;
+  endfunction
+
   class mrd_cr_spread_state;
-    longint sum;
+    longint sum_c;
+    longint sum_s;
     int unsigned count;
-    int samples[$];
+    cpx_t samples[$];
     int votes[$];
     int unsigned prev_avg_log2;
+
+    // Normalization of the last output, lead -2 when the average was not full
+    int lead;
+    int scale_k;
+    longint cosine;
 
     function new();
       reset();
@@ -241,8 +294,12 @@ package mrd_cr_model_pkg;
     endfunction
 
     function void restart();
-      sum   = 0;
-      count = 0;
+      sum_c  = 0;
+      sum_s  = 0;
+      count  = 0;
+      lead    = -2;
+      scale_k = 0;
+      cosine  = 0;
       samples.delete();
       votes.delete();
     endfunction
@@ -254,7 +311,6 @@ package mrd_cr_model_pkg;
       int head, tail, middle;
       int magnitude, vote_sum;
       logic [ACOS_ADDR_W-1:0] index;
-      longint mean;
 
       // Clear
       if (freq_new || a != prev_avg_log2) restart();
@@ -267,14 +323,22 @@ package mrd_cr_model_pkg;
         if (head >= 0 && tail >= 0) begin
           cpx_t vh = fourth_power(symbols[head], cfg.format);
           cpx_t vt = fourth_power(symbols[tail], cfg.format);
-          int c = int'(clamp(
-              rnd(vh.re * vt.re + vh.im * vt.im, SPREAD_U_FRAC), -COS_UNIT, COS_UNIT
-          ));
-          sum += longint'(c);
-          if (count == (1 << a)) sum -= longint'(samples[0]);
-          else count++;
-          samples.push_back(c);
+          cpx_t sample;
+          sample.re = clamp(rnd(vh.re * vt.re + vh.im * vt.im, SPREAD_U_FRAC), -COS_UNIT, COS_UNIT);
+          sample.im = clamp(rnd(vh.im * vt.re - vh.re * vt.im, SPREAD_U_FRAC), -COS_UNIT, COS_UNIT);
+          sum_c += sample.re;
+          sum_s += sample.im;
+          if (count == (1 << a)) begin
+            sum_c -= samples[0].re;
+            sum_s -= samples[0].im;
+          end else begin
+            count++;
+          end
+          samples.push_back(sample);
           if (samples.size() > (1 << a)) void'(samples.pop_front());
+          if (sum_c < -(longint'(1) << 22) || sum_c >= (longint'(1) << 22) ||
+              sum_s < -(longint'(1) << 22) || sum_s >= (longint'(1) << 22))
+            $error("mrd_cr_model: spread sum out of 23 bits");
         end
 
         // Vote
@@ -287,9 +351,10 @@ package mrd_cr_model_pkg;
       end
 
       // Output
+      lead = -2;
       if (count < (1 << a)) return 0;
-      mean = sum >>> a;
-      index = ACOS_ADDR_W'((clamp(mean, -COS_UNIT, COS_UNIT - 1) + COS_UNIT) >> 3);
+      cosine = mean_cosine(sum_c, sum_s, lead, scale_k);
+      index = ACOS_ADDR_W'((cosine + COS_UNIT) >> 3);
       magnitude = int'(ACOS_TABLE[index]);
       if (magnitude < int'(cfg.deadzone)) return 0;
       vote_sum = 0;
@@ -381,6 +446,11 @@ package mrd_cr_model_pkg;
     int step[2];
     int quad[2];
     int votes[2];
+    int lead[2];
+    int scale_k[2];
+    longint cosine[2];
+    longint sum_c[2];
+    longint sum_s[2];
     mrd_cr_cfg_t cfg;
   endclass
 
@@ -457,7 +527,14 @@ package mrd_cr_model_pkg;
       r.phi[1] = cfg.joint_pol ? r.phi[0] : sbps_angle(window_y, window_x, cfg);
       r.theta[0] = spread[0].block(x, valid, freq_new, cfg);
       r.theta[1] = spread[1].block(y, valid, freq_new, cfg);
-      for (int p = 0; p < 2; p++) r.votes[p] = spread[p].votes.size();
+      for (int p = 0; p < 2; p++) begin
+        r.votes[p] = spread[p].votes.size();
+        r.lead[p] = spread[p].lead;
+        r.scale_k[p] = spread[p].scale_k;
+        r.cosine[p] = spread[p].cosine;
+        r.sum_c[p] = spread[p].sum_c;
+        r.sum_s[p] = spread[p].sum_s;
+      end
       return r;
     endfunction
 
