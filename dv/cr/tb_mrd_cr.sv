@@ -33,6 +33,17 @@ module tb_mrd_cr;
   // the angle by hundreds of units, so the cosine gets this much slack.
   localparam real FOLD_COS_TOLERANCE = 0.08;
 
+  // Spread tracking: dfTs per segment, QPSK first and then 16QAM. The mean
+  // spread must be within TRACK_TOLERANCE rad of the true head-to-tail phase
+  // change, and at most TRACK_MISS of the blocks may read zero or the wrong sign.
+  localparam int TRACK_SEGMENTS = 6;
+  localparam real TRACK_DFTS[3] = '{5.0e-4, -5.0e-4, 1.0e-3};
+  localparam int TRACK_BLOCKS_QPSK = 960;
+  localparam int TRACK_BLOCKS_16QAM = 1150;
+  localparam int TRACK_MIN_MEASURED = 300;
+  localparam real TRACK_TOLERANCE = 0.02;
+  localparam real TRACK_MISS = 0.01;
+
   typedef enum int {
     TEST_CHAIN_RANDOM,
     TEST_WRAP_NOISE_FREE,
@@ -40,7 +51,9 @@ module tb_mrd_cr;
     TEST_FREQ_BETWEEN_BLOCKS,
     TEST_NO_RING_PAIR,
     TEST_SPREAD_BEYOND_PI,
-    TEST_SBPS_BOUND
+    TEST_SBPS_BOUND,
+    TEST_SPREAD_TRACK,
+    TEST_VALID_GAP
   } test_e;
 
   typedef enum int {
@@ -178,9 +191,13 @@ module tb_mrd_cr;
     bit measure;
     bit excluded[2];
     real allowance[2];
+    int segment_index;
+    int span[2];
+    bit all_valid;
   endclass
 
   class segment_item;
+    int index;
     mrd_cr_cfg_t cfg;
     real slope;
     real phase_noise;
@@ -278,6 +295,17 @@ module tb_mrd_cr;
   int bound_failures[SOURCES][2];
   real bound_worst[SOURCES][2];
   real bound_worst_excess[SOURCES][2];
+  longint track_sum[SOURCES][TRACK_SEGMENTS] = '{default: 0};
+  int track_count[SOURCES][TRACK_SEGMENTS] = '{default: 0};
+  int track_miss[SOURCES][TRACK_SEGMENTS] = '{default: 0};
+  longint track_span_sum[TRACK_SEGMENTS] = '{default: 0};
+  int track_span_count[TRACK_SEGMENTS] = '{default: 0};
+  real track_slope[TRACK_SEGMENTS];
+  mrd_format_e track_format[TRACK_SEGMENTS];
+  int gap_position_seen[WPB] = '{default: 0};
+  int gap_held_checks = 0;
+  int gap_clear_checks = 0;
+  int gap_valid_checks = 0;
 
   // Errors are counted per area, the text before the first colon
   int area_errors[string];
@@ -373,6 +401,8 @@ module tb_mrd_cr;
   int restart_at[$];
   int reset_at[$];
   int gap_left = 0;
+  int gap_delay = 0;
+  int gap_round = 0;
   real previous_low[2];
   real previous_high[2];
   int previous_direction = 0;
@@ -391,6 +421,7 @@ module tb_mrd_cr;
     s.phase_noise = 0.0;
     s.sigma = 0.0;
     s.blocks = 40;
+    s.index = segments_done;
     case (test)
       TEST_CHAIN_RANDOM: begin
         if (segments_done == 0) begin
@@ -426,6 +457,28 @@ module tb_mrd_cr;
         s.sigma = noise_sigma((s.cfg.format == FMT_QPSK) ? SNR_QPSK_DB : SNR_16QAM_DB);
         s.blocks = blocks_planned / 2;
       end
+      TEST_SPREAD_TRACK: begin
+        s.cfg = CR_CFG_DEFAULT;
+        s.cfg.format = (segments_done < TRACK_SEGMENTS / 2) ? FMT_QPSK : FMT_16QAM;
+        s.cfg.deadzone = 13'($rtoi(DEADZONE_RAD * ANGLE_PER_RAD + 0.5));
+        s.phase_noise = $sqrt(2.0 * PI * LINEWIDTH / SYMBOL_RATE);
+        s.sigma = noise_sigma((s.cfg.format == FMT_QPSK) ? SNR_QPSK_DB : SNR_16QAM_DB);
+        s.slope = 2.0 * PI * TRACK_DFTS[segments_done%3];
+        s.blocks = (s.cfg.format == FMT_QPSK) ? TRACK_BLOCKS_QPSK : TRACK_BLOCKS_16QAM;
+        if (segments_done >= TRACK_SEGMENTS) s.index = -1;
+        else begin
+          track_slope[s.index]  = s.slope;
+          track_format[s.index] = s.cfg.format;
+        end
+      end
+      TEST_VALID_GAP: begin
+        s.cfg.format = mrd_format_e'(segments_done % 2);
+        s.cfg.avg_log2 = 4'($urandom_range(4));
+        s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
+        s.slope = 2.0 * PI * random_slope(DRIFT, 1.8 * DRIFT);
+        s.sigma = noise_sigma(20.0);
+        s.blocks = 200 + int'($urandom_range(200));
+      end
       TEST_FREQ_BETWEEN_BLOCKS: begin
         s.cfg.format = FMT_QPSK;
         s.cfg.avg_log2 = segment == null ? 4'($urandom_range(3, 1)) : segment.cfg.avg_log2;
@@ -451,7 +504,8 @@ module tb_mrd_cr;
         s.blocks = 1000000;
       end
     endcase
-    if (test != TEST_CHAIN_RANDOM && test != TEST_SBPS_BOUND && test != TEST_DEADZONE_ZERO_RESIDUAL)
+    if (test != TEST_CHAIN_RANDOM && test != TEST_SBPS_BOUND &&
+        test != TEST_DEADZONE_ZERO_RESIDUAL && test != TEST_SPREAD_TRACK)
       s.cfg = vary_cfg(s.cfg);
     segments_done++;
     return s;
@@ -493,6 +547,8 @@ module tb_mrd_cr;
     blk.pair = PAIR_FULL;
     blk.measure = 1'b0;
     blk.partner_clear = 1'b0;
+    blk.segment_index = segment.index;
+    blk.all_valid = 1'b1;
 
     // Independent constant phases for the bound test
     if (test == TEST_SBPS_BOUND) begin
@@ -536,6 +592,28 @@ module tb_mrd_cr;
       end
       phase += segment.slope;
       if (segment.phase_noise > 0.0) phase += segment.phase_noise * channel.gaussian();
+    end
+
+    // Head-to-tail distance by the ring rule on the received symbols
+    for (int p = 0; p < 2; p++) begin
+      int head = -1;
+      int tail = -1;
+      int ring_l = int'(cfg.ring_l);
+      for (int j = BLOCK_LEN - 1; j >= 0; j--) begin
+        mrd_sym_t r = (p == 0) ? blk.x[j] : blk.y[j];
+        bit pick = (cfg.format == FMT_QPSK) || point_qualifies(to_cpx(r));
+        if (pick && j < ring_l) head = j;
+      end
+      for (int j = 0; j < BLOCK_LEN; j++) begin
+        mrd_sym_t r = (p == 0) ? blk.x[j] : blk.y[j];
+        bit pick = (cfg.format == FMT_QPSK) || point_qualifies(to_cpx(r));
+        if (pick && j >= BLOCK_LEN - ring_l) tail = j;
+      end
+      blk.span[p] = (head >= 0 && tail >= 0) ? tail - head : -1;
+      if (test == TEST_SPREAD_TRACK && blk.segment_index >= 0 && blk.span[p] >= 0) begin
+        track_span_sum[blk.segment_index] += longint'(blk.span[p]);
+        track_span_count[blk.segment_index]++;
+      end
     end
 
     // Wrap span over this block and the one before
@@ -683,6 +761,39 @@ module tb_mrd_cr;
       end
       TEST_CHAIN_RANDOM: begin
         if (source == RTL && theta != 0) nonzero_theta_avg[avg_class(item.cfg.avg_log2)]++;
+      end
+      TEST_SPREAD_TRACK: begin
+        int index = item.segment_index;
+        if (item.measure && index >= 0) begin
+          track_sum[source][index] += longint'(theta);
+          track_count[source][index]++;
+          if (theta == 0 || (theta > 0) != (item.slope > 0.0)) track_miss[source][index]++;
+        end
+      end
+      TEST_VALID_GAP: begin
+        // An invalid block leaves the sums and the vote alone, but its clear acts
+        if (!item.all_valid) begin
+          if (source == RTL) begin
+            if (item.freq_new) gap_clear_checks++;
+            else gap_held_checks++;
+          end
+          if (item.freq_new && theta != 0)
+            fail(
+                $sformatf(
+                "%s: invalid block %0d pol %0d with a clear: spread %0d", who, item.number, p, theta
+                ));
+          if (!item.freq_new && theta != previous_theta[source][p])
+            fail($sformatf(
+                 "%s: invalid block %0d pol %0d: spread %0d, block before %0d",
+                 who,
+                 item.number,
+                 p,
+                 theta,
+                 previous_theta[source][p]
+                 ));
+        end else if (source == RTL) begin
+          gap_valid_checks++;
+        end
       end
       default: ;
     endcase
@@ -1064,7 +1175,8 @@ module tb_mrd_cr;
     case (test)
       TEST_CHAIN_RANDOM: chance = 6;
       TEST_SBPS_BOUND: chance = 60;
-      TEST_WRAP_NOISE_FREE, TEST_NO_RING_PAIR, TEST_SPREAD_BEYOND_PI, TEST_FREQ_BETWEEN_BLOCKS:
+      TEST_WRAP_NOISE_FREE, TEST_NO_RING_PAIR, TEST_SPREAD_BEYOND_PI, TEST_FREQ_BETWEEN_BLOCKS,
+          TEST_VALID_GAP:
       chance = 3;
       default: chance = 0;
     endcase
@@ -1093,6 +1205,8 @@ module tb_mrd_cr;
       "no_ring_pair": test = TEST_NO_RING_PAIR;
       "spread_beyond_pi": test = TEST_SPREAD_BEYOND_PI;
       "sbps_bound": test = TEST_SBPS_BOUND;
+      "spread_track": test = TEST_SPREAD_TRACK;
+      "valid_gap": test = TEST_VALID_GAP;
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $finish;
@@ -1106,6 +1220,8 @@ module tb_mrd_cr;
       TEST_WRAP_NOISE_FREE: blocks_planned = 4000;
       TEST_DEADZONE_ZERO_RESIDUAL: blocks_planned = 6000;
       TEST_SBPS_BOUND: blocks_planned = 40000;
+      TEST_SPREAD_TRACK:
+      blocks_planned = TRACK_SEGMENTS / 2 * (TRACK_BLOCKS_QPSK + TRACK_BLOCKS_16QAM);
       default: blocks_planned = 4000;
     endcase
     if (blocks_override > 0) blocks_planned = blocks_override;
@@ -1248,6 +1364,7 @@ module tb_mrd_cr;
           end
           blocks_now[b] = make_block(b, cfg_expected[b]);
           blocks_now[b].freq_new = clear;
+          if (test == TEST_VALID_GAP && $urandom_range(9) == 0) blocks_now[b].freq_new = 1'b1;
           if (test == TEST_CHAIN_RANDOM && segment.cfg.avg_log2 != 4'(AVG_LOG2_MAX) &&
               $urandom_range(
                   99
@@ -1277,6 +1394,23 @@ module tb_mrd_cr;
         if (gap_left > 0) gap_left--;
         if (!side.valid && !first) gaps_mid_block++;
       end
+
+      // Gaps placed at every word of a block in turn, some running into the next block
+      if (test == TEST_VALID_GAP) begin
+        if (first && gap_left == 0 && gap_delay == 0 && $urandom_range(2) == 0) begin
+          gap_delay = gap_round % int'(WPB);
+          gap_left  = (gap_round % 5 == 4) ? int'(WPB) + 1 : 1 + int'($urandom_range(WPB - 1));
+          gap_round++;
+        end
+        if (gap_delay > 0) gap_delay--;
+        else if (gap_left > 0) begin
+          side.valid = 1'b0;
+          gap_left--;
+          gap_position_seen[word_in_block]++;
+          if (!first) gaps_mid_block++;
+        end
+      end
+      if (!side.valid) for (int b = 0; b < int'(BPW); b++) blocks_now[b].all_valid = 1'b0;
 
       // Drive the word
       for (int k = 0; k < int'(PARALLEL); k++) begin
@@ -1315,6 +1449,13 @@ module tb_mrd_cr;
         entry.item[b] = item;
         item.measure = filled_before && !item.freq_new;
         if (!results[i].est_valid) invalid_blocks++;
+        if (results[i].est_valid != item.all_valid)
+          fail($sformatf(
+               "model: block %0d est_valid %0d, expected %0d",
+               item.number,
+               results[i].est_valid,
+               item.all_valid
+               ));
         if (!first_seen) begin
           first_seen = 1'b1;
           for (int p = 0; p < 2; p++) first_wraps[p] = wraps_of(item.middle[p]);
@@ -1452,6 +1593,55 @@ module tb_mrd_cr;
             "tb_mrd_cr: %0d nonzero spreads checked, %0d beyond pi/4, worst cosine outside the folded range %f",
             fold_checks, fold_beyond, fold_worst);
         if (fold_checks == 0 || fold_beyond == 0) fail("coverage: no spread beyond pi/4 checked");
+      end
+      TEST_SPREAD_TRACK: begin
+        for (int i = 0; i < TRACK_SEGMENTS; i++) begin
+          real span = (track_span_count[i] == 0) ? 0.0 :
+              real'(track_span_sum[i]) / real'(track_span_count[i]);
+          real truth = track_slope[i] * span;
+          for (int s = 0; s < SOURCES; s++) begin
+            real mean = (track_count[s][i] == 0) ? 0.0 :
+                real'(track_sum[s][i]) / real'(track_count[s][i]) / ANGLE_PER_RAD;
+            real miss = (track_count[s][i] == 0) ? 1.0 :
+                real'(track_miss[s][i]) / real'(track_count[s][i]);
+            real error = (mean > truth) ? mean - truth : truth - mean;
+            $display(
+                "tb_mrd_cr: %s %s dfTs %0.1e: %0d spreads, mean %f rad, true %f rad (mean span %0.2f), error %f, %0d zero or wrong sign",
+                who_of(s), track_format[i].name(), track_slope[i] / (2.0 * PI), track_count[s][i],
+                mean, truth, span, error, track_miss[s][i]);
+            if (track_count[s][i] < TRACK_MIN_MEASURED)
+              fail($sformatf(
+                   "%s: segment %0d: only %0d spreads measured", who_of(s), i, track_count[s][i]));
+            else if (error > TRACK_TOLERANCE)
+              fail($sformatf(
+                   "%s: segment %0d: mean spread %f rad, true %f rad, beyond %f",
+                   who_of(
+                       s
+                   ),
+                   i,
+                   mean,
+                   truth,
+                   TRACK_TOLERANCE
+                   ));
+            if (miss > TRACK_MISS)
+              fail(
+                  $sformatf(
+                  "%s: segment %0d: %f of the spreads zero or of the wrong sign", who_of(s), i, miss
+                  ));
+          end
+        end
+      end
+      TEST_VALID_GAP: begin
+        $display(
+            "tb_mrd_cr: %0d invalid blocks (%0d held and %0d cleared spread checks), %0d valid, %0d mid-block gaps",
+            invalid_blocks, gap_held_checks, gap_clear_checks, gap_valid_checks, gaps_mid_block);
+        for (int w = 0; w < int'(WPB); w++) begin
+          $display("tb_mrd_cr: %0d invalid words at word %0d of a block", gap_position_seen[w], w);
+          if (gap_position_seen[w] == 0)
+            fail($sformatf("coverage: no gap at word %0d of a block", w));
+        end
+        if (gap_held_checks == 0 || gap_clear_checks == 0 || gap_valid_checks == 0)
+          fail("coverage: invalid blocks with and without a clear not checked");
       end
       TEST_SBPS_BOUND: begin
         for (int s = 0; s < SOURCES; s++)

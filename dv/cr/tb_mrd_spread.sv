@@ -12,6 +12,14 @@ module tb_mrd_spread;
   localparam int WATCHDOG_CYCLES = CYCLES + 2000;
   localparam int MAX_REPORTS = 10;
 
+  // Segments 5 to COVER_SEGMENTS step AVG_LOG2 through 0 to 9
+  localparam int COVER_SEGMENTS = 5 + int'(AVG_LOG2_MAX);
+  localparam int COVER_OUTPUTS = 20;
+  localparam int MAX_COVER_EXTRA = 3000;
+
+  // The normalized cosine is within about 0.2% of the exact one
+  localparam real COSINE_TOLERANCE = 0.002 * 4096.0;
+
   typedef enum int {
     SEGMENT_NORMAL,
     SEGMENT_NOISY,
@@ -90,6 +98,16 @@ module tb_mrd_spread;
   int ring_seen[RING_L_MAX+1];
   int negative_seen = 0;
   int nonzero_by_avg[AVG_LOG2_MAX+1];
+  int filled_by_avg[AVG_LOG2_MAX+1] = '{default: 0};
+  int weak_heads = 0;
+  int zero_heads = 0;
+  int norm_zero = 0;
+  int norm_left = 0;
+  int norm_none = 0;
+  int norm_right = 0;
+  int norm_k[2] = '{default: 0};
+  int cosine_checked = 0;
+  real cosine_worst = 0.0;
   int trace_block = -1;
 
   function automatic void fail(string msg);
@@ -123,6 +141,7 @@ module tb_mrd_spread;
   // Segment state: phase slope, noise, format and averaging length
   segment_e segment_kind;
   int segment_left = -1;
+  int segment_need = 0;
   int segments_done = 0;
   real segment_slope;
   real segment_sigma;
@@ -142,16 +161,24 @@ module tb_mrd_spread;
     if (segments_done <= 4) segment_avg = 4'($urandom_range(3));
     if (segments_done == 0) segment_avg = 4'(AVG_LOG2_MAX);
     if (segments_done == 3) segment_avg = 4'd0;
+
+    // Then every AVG_LOG2 in turn, each held until it has given nonzero spreads
+    segment_need = 0;
+    if (segments_done > 4 && segments_done <= COVER_SEGMENTS) begin
+      segment_avg  = 4'(segments_done - 5);
+      segment_need = COVER_OUTPUTS;
+    end
     if (segment_avg == 4'(AVG_LOG2_MAX)) segment_format = FMT_QPSK;
 
     // Long enough to fill the average and then give output for a while
     segment_left = (5 << segment_avg) / ((segment_format == FMT_QPSK) ? 4 : 2) + 30 +
         int'($urandom_range(90));
-    if (keep_slope && segments_done > 4) return 1'b0;
+    if (keep_slope && segments_done > COVER_SEGMENTS) return 1'b0;
 
     // Every kind early on, then at random
     if (segments_done <= 4)
       pick = (segments_done == 1) ? 80 : (segments_done == 2) ? 95 : (segments_done == 4) ? 60 : 0;
+    else if (segments_done <= COVER_SEGMENTS) pick = 0;
     segments_done++;
     segment_kind = (pick < 45) ? SEGMENT_NORMAL : (pick < 65) ? SEGMENT_NOISY :
         (pick < 85) ? SEGMENT_WIDE : SEGMENT_ZERO;
@@ -192,9 +219,11 @@ module tb_mrd_spread;
   function automatic block_t make_block();
     block_t blk;
     int no_pair;
+    int head_kind;
     bit new_frequency = 1'b0;
 
-    if (segment_left <= 0) new_frequency = new_segment();
+    if (segment_left <= 0 && (segment_need <= 0 || segment_left < -MAX_COVER_EXTRA))
+      new_frequency = new_segment();
     segment_left--;
 
     blk.kind = segment_kind;
@@ -218,6 +247,17 @@ module tb_mrd_spread;
         int'($urandom_range(1)) + 1 : 0;
     if (no_pair != 0) no_pair_blocks++;
 
+    // A weak or zero head makes a short spread sample, which at small
+    // AVG_LOG2 needs the left shift of the normalization or gives m = 0.
+    head_kind = 0;
+    if ((segment_kind == SEGMENT_NORMAL || segment_kind == SEGMENT_NOISY) && segment_avg <= 2 &&
+        no_pair == 0 && $urandom_range(
+            99
+        ) < 10)
+      head_kind = 1 + int'($urandom_range(1));
+    if (head_kind == 1) weak_heads++;
+    if (head_kind == 2) zero_heads++;
+
     for (int j = 0; j < BLOCK_LEN; j++) begin
       for (int p = 0; p < 2; p++) begin
         cpx_t s = channel.point(blk.cfg.format);
@@ -225,6 +265,11 @@ module tb_mrd_spread;
         if (no_pair == 1 && j < RING_L_MAX) s = middle_point();
         if (no_pair == 2 && j >= BLOCK_LEN - RING_L_MAX) s = middle_point();
         r = channel.receive(s, phase[p], segment_sigma);
+        if (j == 0 && head_kind == 1) begin
+          r.re = SYM_W'($urandom_range(40) - 20);
+          r.im = SYM_W'($urandom_range(40) - 20);
+        end
+        if (j == 0 && head_kind == 2) r = '0;
         if (p == 0) blk.x[j] = r;
         else blk.y[j] = r;
         phase[p] += segment_slope;
@@ -272,15 +317,43 @@ module tb_mrd_spread;
              ));
       thetas_checked += 2;
       if (r.theta[0] != 0 || r.theta[1] != 0) nonzero_by_avg[r.cfg.avg_log2]++;
+      for (int p = 0; p < 2; p++) begin
+        if (r.lead[p] >= -1) filled_by_avg[r.cfg.avg_log2]++;
+        if (r.lead[p] == -1) norm_zero++;
+        else if (r.lead[p] >= 0 && r.lead[p] < 11) norm_left++;
+        else if (r.lead[p] == 11) norm_none++;
+        else if (r.lead[p] > 11) norm_right++;
+        if (r.lead[p] >= 0) norm_k[r.scale_k[p]]++;
+      end
       if (r.theta[0] != 0) nonzero_checked++;
       if (r.theta[1] != 0) nonzero_checked++;
       if (r.theta[0] < 0 || r.theta[1] < 0) negative_seen++;
     end
   endtask
 
-  // Spec properties of the model on noise-free segments
+  // Spec properties of the model: the normalized cosine everywhere, zero and
+  // sign on noise-free segments
   function automatic void check_model(block_t blk, mrd_cr_block_result r);
     for (int p = 0; p < 2; p++) begin
+      if (r.lead[p] >= -1) begin
+        real sc = real'(r.sum_c[p]);
+        real ss = real'(r.sum_s[p]);
+        real exact = (r.lead[p] == -1) ? 4095.0 : 4096.0 * sc / $sqrt(sc * sc + ss * ss);
+        real error = real'(r.cosine[p]) - exact;
+        if (error < 0.0) error = -error;
+        cosine_checked++;
+        if (error > cosine_worst) cosine_worst = error;
+        if (error > COSINE_TOLERANCE)
+          fail($sformatf(
+               "model: block %0d pol %0d: cosine %0d of sums (%0d, %0d), exact %f",
+               r.block,
+               p,
+               r.cosine[p],
+               r.sum_c[p],
+               r.sum_s[p],
+               exact
+               ));
+      end
       if (blk.kind == SEGMENT_ZERO && r.est_valid) begin
         zero_checked++;
         if (r.theta[p] != 0)
@@ -433,6 +506,9 @@ module tb_mrd_spread;
         entry.mask[b]   = 1'b1;
         entry.result[b] = results[i];
         check_model(blocks_now[b], results[i]);
+        if (results[i].cfg.avg_log2 == segment_avg &&
+            (results[i].theta[0] != 0 || results[i].theta[1] != 0))
+          segment_need--;
         if (results[i].block == trace_block) begin
           $display("trace block %0d: %s valid %0d freq_new %0d theta x %0d y %0d",
                    results[i].block, cfg_text(results[i].cfg), results[i].est_valid,
@@ -463,15 +539,19 @@ module tb_mrd_spread;
     pending.delete();
 
     // Coverage
-    if (avg_seen[0] == 0 || avg_seen[AVG_LOG2_MAX] == 0) fail("AVG_LOG2 0 or 9 not exercised");
+    for (int a = 0; a <= int'(AVG_LOG2_MAX); a++) begin
+      if (filled_by_avg[a] == 0) fail($sformatf("AVG_LOG2 %0d never filled", a));
+      if (nonzero_by_avg[a] == 0) fail($sformatf("no nonzero spread at AVG_LOG2 %0d", a));
+    end
+    if (norm_zero == 0 || norm_left == 0 || norm_none == 0 || norm_right == 0)
+      fail("normalization: m = 0, left shift, no shift or right shift not exercised");
+    if (norm_k[0] == 0 || norm_k[1] == 0) fail("normalization: k = 0 or k = 1 not exercised");
     for (int l = 1; l <= int'(RING_L_MAX); l++)
     if (ring_seen[l] == 0) fail($sformatf("RING_L %0d not exercised", l));
     if (BPW > 1 && freq_clears_second == 0) fail("no frequency clear on block 1 of a word");
     if (wide_checked == 0) fail("no spread beyond pi checked");
     if (zero_checked == 0) fail("no zero-residual block checked");
     if (negative_seen == 0) fail("no negative spread compared");
-    if (nonzero_by_avg[0] == 0 || nonzero_by_avg[AVG_LOG2_MAX] == 0)
-      fail("no nonzero spread at AVG_LOG2 0 or 9");
 
     $display("tb_mrd_spread: %0d blocks, %0d spreads (%0d nonzero)", blocks_checked,
              thetas_checked, nonzero_checked);
@@ -480,6 +560,19 @@ module tb_mrd_spread;
     $display("tb_mrd_spread: %0d blocks without a ring pair, %0d wide and %0d zero-residual checks",
              no_pair_blocks, wide_checked, zero_checked);
     $display("tb_mrd_spread: %0d restarts, %0d resets", restarts_done, resets_done);
+    $display(
+        "tb_mrd_spread: %0d weak and %0d zero heads; normalization m = 0 %0d, left %0d, none %0d, right %0d, k = 0 %0d, k = 1 %0d",
+        weak_heads, zero_heads, norm_zero, norm_left, norm_none, norm_right, norm_k[0], norm_k[1]);
+    $display("tb_mrd_spread: %0d model cosines checked, worst error %f of 4096", cosine_checked,
+             cosine_worst);
+    for (int a = 0; a <= int'(AVG_LOG2_MAX); a++)
+    $display(
+        "tb_mrd_spread: AVG_LOG2 %0d: %0d blocks, %0d filled spreads, %0d blocks nonzero",
+        a,
+        avg_seen[a],
+        filled_by_avg[a],
+        nonzero_by_avg[a]
+    );
     if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
     else if (thetas_checked == 0 || nonzero_checked == 0) $display("TEST FAILED: nothing compared");
     else if (restarts_done == 0 || resets_done == 0) $display("TEST FAILED: no restart or reset");
