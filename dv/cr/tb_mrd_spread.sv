@@ -17,8 +17,8 @@ module tb_mrd_spread;
   localparam int COVER_OUTPUTS = 20;
   localparam int MAX_COVER_EXTRA = 3000;
 
-  // The normalized cosine is within about 0.2% of the exact one
-  localparam real COSINE_TOLERANCE = 0.002 * 4096.0;
+  // The normalized cosine is within about 0.12% of the exact one
+  localparam real COSINE_TOLERANCE = 0.0012 * 4096.0;
 
   typedef enum int {
     SEGMENT_NORMAL,

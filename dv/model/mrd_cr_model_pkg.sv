@@ -225,9 +225,6 @@ package mrd_cr_model_pkg;
   endfunction
 
   // Reciprocal square root for the normalization, built here from its formula
-  localparam int RSQRT_BASE = 256;
-  localparam int RSQRT_SHIFT = 14;
-
   function automatic longint rsqrt_entry(int j);
     real v = 16777216.0 / $sqrt((real'(j) + real'(RSQRT_BASE) + 0.5) * 16384.0);
     return longint'($floor(v + 0.5));
@@ -265,7 +262,7 @@ package mrd_cr_model_pkg;
       $error("mrd_cr_model: normalized square %0d out of range", e);
     k  = (e >= (longint'(1) << 24)) ? 1 : 0;
     f  = e >> (2 * k);
-    r  = rsqrt_entry(int'(f >> RSQRT_SHIFT) - RSQRT_BASE);
+    r  = rsqrt_entry(int'(f >> RSQRT_SHIFT) - int'(RSQRT_BASE));
     q0 = rnd(a1 * r, 12 + k);
     if (q0 > COS_UNIT - 1) q0 = COS_UNIT - 1;
     return (sc >= 0) ? q0 : -q0;
