@@ -18,10 +18,6 @@ module mrd_spread_norm
 );
 
   localparam int unsigned STAGES = 8;
-  localparam int unsigned RSQRT_ADDR_W = 10;
-  localparam int unsigned RSQRT_FIRST = 256;
-  localparam int unsigned RSQRT_STEP_LOG2 = 14;
-  localparam int unsigned RSQRT_W = 13;
   localparam int unsigned MAG_W = SPREAD_SUM_W - 1;
   localparam int unsigned LEAD_W = $clog2(MAG_W);
   localparam int unsigned TOP = SPREAD_NORM_W - 1;
@@ -116,12 +112,12 @@ module mrd_spread_norm
 
   assign length_sq = E_W'(s3_sq_a_r) + E_W'(s3_sq_b_r);
   assign wide_length = length_sq[E_W-1];
-  assign length_top = wide_length ? RSQRT_ADDR_W'(length_sq >> (RSQRT_STEP_LOG2 + 2))
-                                  : RSQRT_ADDR_W'(length_sq >> RSQRT_STEP_LOG2);
+  assign length_top = wide_length ? RSQRT_ADDR_W'(length_sq >> (RSQRT_SHIFT + 2))
+                                  : RSQRT_ADDR_W'(length_sq >> RSQRT_SHIFT);
 
   // Both sums zero leaves the length at zero, so the index is parked at 0
   always_ff @(posedge i_clk) begin
-    s4_index_r <= s3_zero_r ? '0 : length_top - RSQRT_ADDR_W'(RSQRT_FIRST);
+    s4_index_r <= s3_zero_r ? '0 : length_top - RSQRT_ADDR_W'(RSQRT_BASE);
     s4_wide_r  <= wide_length;
     s4_a_r     <= s3_a_r;
     s4_zero_r  <= s3_zero_r;
