@@ -35,14 +35,18 @@ module tb_mrd_cr;
 
   // Spread tracking: dfTs per segment, QPSK first and then 16QAM. The mean
   // spread must be within TRACK_TOLERANCE rad of the true head-to-tail phase
-  // change, and at most TRACK_MISS of the blocks may read zero or the wrong sign.
+  // change, and at most TRACK_ZERO of the blocks may fall into the deadzone.
+  // The sign may be wrong in up to TRACK_WRONG of the blocks. At dfTs = 5e-4
+  // in QPSK at 9.8 dB a direction sample is wrong about 40% of the time, so
+  // the vote of 127 is wrong in about 1% of blocks, in runs of tens of blocks.
   localparam int TRACK_SEGMENTS = 6;
   localparam real TRACK_DFTS[3] = '{5.0e-4, -5.0e-4, 1.0e-3};
   localparam int TRACK_BLOCKS_QPSK = 960;
   localparam int TRACK_BLOCKS_16QAM = 1150;
   localparam int TRACK_MIN_MEASURED = 300;
   localparam real TRACK_TOLERANCE = 0.02;
-  localparam real TRACK_MISS = 0.01;
+  localparam real TRACK_ZERO = 0.01;
+  localparam real TRACK_WRONG = 0.05;
 
   typedef enum int {
     TEST_CHAIN_RANDOM,
@@ -297,7 +301,8 @@ module tb_mrd_cr;
   real bound_worst_excess[SOURCES][2];
   longint track_sum[SOURCES][TRACK_SEGMENTS] = '{default: 0};
   int track_count[SOURCES][TRACK_SEGMENTS] = '{default: 0};
-  int track_miss[SOURCES][TRACK_SEGMENTS] = '{default: 0};
+  int track_zero[SOURCES][TRACK_SEGMENTS] = '{default: 0};
+  int track_wrong[SOURCES][TRACK_SEGMENTS] = '{default: 0};
   longint track_span_sum[TRACK_SEGMENTS] = '{default: 0};
   int track_span_count[TRACK_SEGMENTS] = '{default: 0};
   real track_slope[TRACK_SEGMENTS];
@@ -767,7 +772,8 @@ module tb_mrd_cr;
         if (item.measure && index >= 0) begin
           track_sum[source][index] += longint'(theta);
           track_count[source][index]++;
-          if (theta == 0 || (theta > 0) != (item.slope > 0.0)) track_miss[source][index]++;
+          if (theta == 0) track_zero[source][index]++;
+          else if ((theta > 0) != (item.slope > 0.0)) track_wrong[source][index]++;
         end
       end
       TEST_VALID_GAP: begin
@@ -1602,13 +1608,15 @@ module tb_mrd_cr;
           for (int s = 0; s < SOURCES; s++) begin
             real mean = (track_count[s][i] == 0) ? 0.0 :
                 real'(track_sum[s][i]) / real'(track_count[s][i]) / ANGLE_PER_RAD;
-            real miss = (track_count[s][i] == 0) ? 1.0 :
-                real'(track_miss[s][i]) / real'(track_count[s][i]);
+            real zero = (track_count[s][i] == 0) ? 1.0 :
+                real'(track_zero[s][i]) / real'(track_count[s][i]);
+            real wrong = (track_count[s][i] == 0) ? 1.0 :
+                real'(track_wrong[s][i]) / real'(track_count[s][i]);
             real error = (mean > truth) ? mean - truth : truth - mean;
             $display(
-                "tb_mrd_cr: %s %s dfTs %0.1e: %0d spreads, mean %f rad, true %f rad (mean span %0.2f), error %f, %0d zero or wrong sign",
+                "tb_mrd_cr: %s %s dfTs %0.1e: %0d spreads, mean %f rad, true %f rad (mean span %0.2f), error %f, %0d zero, %0d of the wrong sign",
                 who_of(s), track_format[i].name(), track_slope[i] / (2.0 * PI), track_count[s][i],
-                mean, truth, span, error, track_miss[s][i]);
+                mean, truth, span, error, track_zero[s][i], track_wrong[s][i]);
             if (track_count[s][i] < TRACK_MIN_MEASURED)
               fail($sformatf(
                    "%s: segment %0d: only %0d spreads measured", who_of(s), i, track_count[s][i]));
@@ -1623,11 +1631,11 @@ module tb_mrd_cr;
                    truth,
                    TRACK_TOLERANCE
                    ));
-            if (miss > TRACK_MISS)
-              fail(
-                  $sformatf(
-                  "%s: segment %0d: %f of the spreads zero or of the wrong sign", who_of(s), i, miss
-                  ));
+            if (zero > TRACK_ZERO)
+              fail($sformatf("%s: segment %0d: %f of the spreads zero", who_of(s), i, zero));
+            if (wrong > TRACK_WRONG)
+              fail($sformatf(
+                   "%s: segment %0d: %f of the spreads of the wrong sign", who_of(s), i, wrong));
           end
         end
       end
