@@ -9,3 +9,4 @@ lint_off -rule UNUSEDPARAM -file "*dv/model/mrd_cr_model_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*dv/model/mrd_cr_model_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*dv/cr/tb_mrd_*.sv"
 lint_off -rule DECLFILENAME -file "*dv/cr/tb_mrd_*.sv"
+lint_off -rule DECLFILENAME -file "*dv/cr/mrd_cr_tb_pkg.sv"

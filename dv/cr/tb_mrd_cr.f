@@ -12,4 +12,5 @@ rtl/cr/mrd_cr_cfg.sv
 -f rtl/cr/spread.f
 -f rtl/cr/unwrap.f
 -f dv/model/model.f
+dv/cr/mrd_cr_tb_pkg.sv
 dv/cr/tb_mrd_cr.sv

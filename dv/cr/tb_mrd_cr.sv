@@ -2,6 +2,7 @@
 module tb_mrd_cr;
   import mrd_pkg::*;
   import mrd_cr_model_pkg::*;
+  import mrd_cr_tb_pkg::*;
 
   parameter int unsigned PARALLEL = 128;
 
@@ -164,17 +165,9 @@ module tb_mrd_cr;
   );
 
   // Watchdog
-  int watchdog;
   int watchdog_limit = 1000000;
 
-  initial watchdog = 0;
-  always @(posedge clk) begin
-    watchdog <= watchdog + 1;
-    if (watchdog > watchdog_limit) begin
-      $display("TEST FAILED: watchdog expired after %0d cycles", watchdog);
-      $finish;
-    end
-  end
+  initial watchdog(clk, watchdog_limit);
 
   // Blocks, segments and expected results
   class block_item;
@@ -405,6 +398,7 @@ module tb_mrd_cr;
   int segments_done = 0;
   int restart_at[$];
   int reset_at[$];
+  mrd_cr_gaps random_gaps;
   int gap_left = 0;
   int gap_delay = 0;
   int gap_round = 0;
@@ -513,16 +507,6 @@ module tb_mrd_cr;
         test != TEST_DEADZONE_ZERO_RESIDUAL && test != TEST_SPREAD_TRACK)
       s.cfg = vary_cfg(s.cfg);
     segments_done++;
-    return s;
-  endfunction
-
-  // Middle-ring point of one class, (192, 64) or (64, 192) and quarter turns
-  function automatic cpx_t middle_point(int class_index);
-    cpx_t s;
-    int   turn = int'($urandom_range(3));
-    s.re = (class_index == 0) ? longint'(QAM_OUTER) : longint'(QAM_S);
-    s.im = (class_index == 0) ? longint'(QAM_S) : longint'(QAM_OUTER);
-    for (int i = 0; i < turn; i++) s = '{re: -s.im, im: s.re};
     return s;
   endfunction
 
@@ -1235,6 +1219,7 @@ module tb_mrd_cr;
     watchdog_limit = cycles + 200;
 
     channel = new();
+    random_gaps = new(1, 4);
     model = new(PARALLEL);
     phase = (channel.uniform() - 0.5) * 0.8 - DRIFT * 2.0 * PI * 31.5;
     offset_y = (test == TEST_WRAP_NOISE_FREE) ? 0.0 : 0.4 * (channel.uniform() - 0.5);
@@ -1395,9 +1380,7 @@ module tb_mrd_cr;
       // Invalid words and gaps
       side.valid = 1'b1;
       if (test == TEST_CHAIN_RANDOM) begin
-        if (gap_left == 0 && $urandom_range(99) == 0) gap_left = 1 + int'($urandom_range(3));
-        side.valid = (gap_left == 0) && ($urandom_range(99) != 0);
-        if (gap_left > 0) gap_left--;
+        side.valid = random_gaps.next_valid();
         if (!side.valid && !first) gaps_mid_block++;
       end
 

@@ -2,6 +2,7 @@
 module tb_mrd_sbps;
   import mrd_pkg::*;
   import mrd_cr_model_pkg::*;
+  import mrd_cr_tb_pkg::*;
 
   parameter int unsigned PARALLEL = 128;
 
@@ -53,16 +54,9 @@ module tb_mrd_sbps;
   );
 
   // Watchdog
-  int watchdog;
+  int watchdog_limit = WATCHDOG_CYCLES;
 
-  initial watchdog = 0;
-  always @(posedge clk) begin
-    watchdog <= watchdog + 1;
-    if (watchdog > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog expired after %0d cycles", watchdog);
-      $finish;
-    end
-  end
+  initial watchdog(clk, watchdog_limit);
 
   // Expected results by output cycle
   class expect_entry;
@@ -143,16 +137,6 @@ module tb_mrd_sbps;
     cfg.sections = 3'($urandom_range(4));
     cfg.deadzone = 13'($urandom);
     return cfg;
-  endfunction
-
-  // Middle-ring point of one class: (192, 64) and its quarter turns, or (64, 192) and its
-  function automatic cpx_t middle_point(int class_index);
-    cpx_t s;
-    int   turn = int'($urandom_range(3));
-    s.re = (class_index == 0) ? LEVEL_OUTER : LEVEL_INNER;
-    s.im = (class_index == 0) ? LEVEL_INNER : LEVEL_OUTER;
-    for (int i = 0; i < turn; i++) s = '{re: -s.im, im: s.re};
-    return s;
   endfunction
 
   function automatic real min_real(real a, real b);
@@ -343,7 +327,7 @@ module tb_mrd_sbps;
   block_t blocks_now[BPW];
   int word_in_block = 0;
   int reset_at[2];
-  int gap_left = 0;
+  mrd_cr_gaps gaps;
 
   initial begin
     automatic int seed = 1;
@@ -356,6 +340,7 @@ module tb_mrd_sbps;
     void'($urandom(seed));
     $display("tb_mrd_sbps: PARALLEL=%0d SEED=%0d", PARALLEL, seed);
     channel = new();
+    gaps = new(3, 7);
     model = new(PARALLEL);
     reset_at[0] = CYCLES / 3 + int'($urandom_range(CYCLES / 6));
     reset_at[1] = 2 * CYCLES / 3 + int'($urandom_range(CYCLES / 6));
@@ -415,9 +400,7 @@ module tb_mrd_sbps;
       side_in.freq_new = 2'($urandom);
 
       // Invalid words and gaps
-      if (gap_left == 0 && $urandom_range(99) < 3) gap_left = 1 + int'($urandom_range(6));
-      side_in.valid = (gap_left == 0) && ($urandom_range(99) >= 3);
-      if (gap_left > 0) gap_left--;
+      side_in.valid = gaps.next_valid();
       if (!side_in.valid && !side_in.first) gaps_mid_block++;
 
       // Symbols of this word

@@ -7,4 +7,5 @@ rtl/gen/mrd_rsqrt_pkg.sv
 rtl/common/mrd_ram_1r1w.sv
 -f rtl/cr/spread.f
 -f dv/model/model.f
+dv/cr/mrd_cr_tb_pkg.sv
 dv/cr/tb_mrd_spread.sv

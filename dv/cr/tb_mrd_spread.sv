@@ -2,6 +2,7 @@
 module tb_mrd_spread;
   import mrd_pkg::*;
   import mrd_cr_model_pkg::*;
+  import mrd_cr_tb_pkg::*;
 
   parameter int unsigned PARALLEL = 128;
 
@@ -58,16 +59,9 @@ module tb_mrd_spread;
   );
 
   // Watchdog
-  int watchdog;
+  int watchdog_limit = WATCHDOG_CYCLES;
 
-  initial watchdog = 0;
-  always @(posedge clk) begin
-    watchdog <= watchdog + 1;
-    if (watchdog > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog expired after %0d cycles", watchdog);
-      $finish;
-    end
-  end
+  initial watchdog(clk, watchdog_limit);
 
   // Expected results by output cycle
   class expect_entry;
@@ -206,14 +200,10 @@ module tb_mrd_spread;
   endfunction
 
   // Middle-ring point, (192, 64) or (64, 192) in any quadrant
-  function automatic cpx_t middle_point();
-    cpx_t s;
-    int   turn = int'($urandom_range(3));
-    bit   swap = 1'($urandom_range(1));
-    s.re = swap ? LEVEL_INNER : LEVEL_OUTER;
-    s.im = swap ? LEVEL_OUTER : LEVEL_INNER;
-    for (int i = 0; i < turn; i++) s = '{re: -s.im, im: s.re};
-    return s;
+  function automatic cpx_t any_middle_point();
+    int turn = int'($urandom_range(3));
+    int class_index = int'($urandom_range(1));
+    return middle_point_turned(class_index, turn);
   endfunction
 
   function automatic block_t make_block();
@@ -262,8 +252,8 @@ module tb_mrd_spread;
       for (int p = 0; p < 2; p++) begin
         cpx_t s = channel.point(blk.cfg.format);
         mrd_sym_t r;
-        if (no_pair == 1 && j < RING_L_MAX) s = middle_point();
-        if (no_pair == 2 && j >= BLOCK_LEN - RING_L_MAX) s = middle_point();
+        if (no_pair == 1 && j < RING_L_MAX) s = any_middle_point();
+        if (no_pair == 2 && j >= BLOCK_LEN - RING_L_MAX) s = any_middle_point();
         r = channel.receive(s, phase[p], segment_sigma);
         if (j == 0 && head_kind == 1) begin
           r.re = SYM_W'($urandom_range(40) - 20);
@@ -381,7 +371,7 @@ module tb_mrd_spread;
   block_t blocks_now[BPW];
   int reset_at[2];
   int restart_at[2];
-  int gap_left = 0;
+  mrd_cr_gaps gaps;
   logic [3:0] avg_before = 4'd0;
 
   initial begin
@@ -396,7 +386,8 @@ module tb_mrd_spread;
     void'($urandom(seed));
     $display("tb_mrd_spread: PARALLEL=%0d SEED=%0d", PARALLEL, seed);
     channel = new();
-    model   = new(PARALLEL);
+    gaps = new(2, 4);
+    model = new(PARALLEL);
     for (int p = 0; p < 2; p++) phase[p] = 2.0 * PI * channel.uniform();
     restart_at[0] = CYCLES / 5 + int'($urandom_range(CYCLES / 10));
     reset_at[0] = 2 * CYCLES / 5 + int'($urandom_range(CYCLES / 10));
@@ -475,9 +466,7 @@ module tb_mrd_spread;
       end
 
       // Invalid words
-      if (gap_left == 0 && $urandom_range(99) < 2) gap_left = 1 + int'($urandom_range(3));
-      side_in.valid = (gap_left == 0) && ($urandom_range(99) >= 2);
-      if (gap_left > 0) gap_left--;
+      side_in.valid = gaps.next_valid();
 
       for (int k = 0; k < int'(PARALLEL); k++) begin
         automatic int b = k / BLOCK_LEN;

@@ -6,4 +6,5 @@ rtl/gen/mrd_acos_pkg.sv
 rtl/common/mrd_ram_1r1w.sv
 -f rtl/cr/unwrap.f
 -f dv/model/model.f
+dv/cr/mrd_cr_tb_pkg.sv
 dv/cr/tb_mrd_unwrap.sv

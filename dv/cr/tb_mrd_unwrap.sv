@@ -2,6 +2,7 @@
 module tb_mrd_unwrap;
   import mrd_pkg::*;
   import mrd_cr_model_pkg::*;
+  import mrd_cr_tb_pkg::*;
 
   parameter int unsigned PARALLEL = 128;
 
@@ -77,16 +78,9 @@ module tb_mrd_unwrap;
   );
 
   // Watchdog
-  int watchdog;
+  int watchdog_limit = WATCHDOG_CYCLES;
 
-  initial watchdog = 0;
-  always @(posedge clk) begin
-    watchdog <= watchdog + 1;
-    if (watchdog > WATCHDOG_CYCLES) begin
-      $display("TEST FAILED: watchdog expired after %0d cycles", watchdog);
-      $finish;
-    end
-  end
+  initial watchdog(clk, watchdog_limit);
 
   // Estimates to drive and results to expect, by cycle
   class estimate_entry;
@@ -358,7 +352,7 @@ module tb_mrd_unwrap;
   block_t blocks_now[BPW];
   int reset_at[2];
   int restart_at[2];
-  int gap_left = 0;
+  mrd_cr_gaps gaps;
   int previous_block[2];
   int previous_wraps[2];
   bit block_valid = 1'b0;
@@ -376,6 +370,7 @@ module tb_mrd_unwrap;
     void'($urandom(seed));
     $display("tb_mrd_unwrap: PARALLEL=%0d SEED=%0d", PARALLEL, seed);
     channel = new();
+    gaps = new(2, 4);
     model = new(PARALLEL);
     model.force_estimates = 1'b1;
     estimator = new(PARALLEL);
@@ -465,9 +460,7 @@ module tb_mrd_unwrap;
       end
 
       // Invalid words
-      if (gap_left == 0 && $urandom_range(99) < 2) gap_left = 1 + int'($urandom_range(3));
-      side_in.valid = (gap_left == 0) && ($urandom_range(99) >= 2);
-      if (gap_left > 0) gap_left--;
+      side_in.valid = gaps.next_valid();
 
       for (int k = 0; k < int'(PARALLEL); k++) begin
         automatic int b = k / BLOCK_LEN;
