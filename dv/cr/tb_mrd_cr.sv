@@ -2,6 +2,7 @@
 module tb_mrd_cr;
   import mrd_pkg::*;
   import mrd_cr_model_pkg::*;
+  import mrd_cr_tb_pkg::*;
 
   parameter int unsigned PARALLEL = 128;
 
@@ -35,14 +36,18 @@ module tb_mrd_cr;
 
   // Spread tracking: dfTs per segment, QPSK first and then 16QAM. The mean
   // spread must be within TRACK_TOLERANCE rad of the true head-to-tail phase
-  // change, and at most TRACK_MISS of the blocks may read zero or the wrong sign.
+  // change, and at most TRACK_ZERO of the blocks may fall into the deadzone.
+  // The sign may be wrong in up to TRACK_WRONG of the blocks. At dfTs = 5e-4
+  // in QPSK at 9.8 dB a direction sample is wrong about 40% of the time, so
+  // the vote of 127 is wrong in about 1% of blocks, in runs of tens of blocks.
   localparam int TRACK_SEGMENTS = 6;
   localparam real TRACK_DFTS[3] = '{5.0e-4, -5.0e-4, 1.0e-3};
   localparam int TRACK_BLOCKS_QPSK = 960;
   localparam int TRACK_BLOCKS_16QAM = 1150;
   localparam int TRACK_MIN_MEASURED = 300;
   localparam real TRACK_TOLERANCE = 0.02;
-  localparam real TRACK_MISS = 0.01;
+  localparam real TRACK_ZERO = 0.01;
+  localparam real TRACK_WRONG = 0.05;
 
   typedef enum int {
     TEST_CHAIN_RANDOM,
@@ -160,17 +165,9 @@ module tb_mrd_cr;
   );
 
   // Watchdog
-  int watchdog;
   int watchdog_limit = 1000000;
 
-  initial watchdog = 0;
-  always @(posedge clk) begin
-    watchdog <= watchdog + 1;
-    if (watchdog > watchdog_limit) begin
-      $display("TEST FAILED: watchdog expired after %0d cycles", watchdog);
-      $finish;
-    end
-  end
+  initial watchdog(clk, watchdog_limit);
 
   // Blocks, segments and expected results
   class block_item;
@@ -297,7 +294,8 @@ module tb_mrd_cr;
   real bound_worst_excess[SOURCES][2];
   longint track_sum[SOURCES][TRACK_SEGMENTS] = '{default: 0};
   int track_count[SOURCES][TRACK_SEGMENTS] = '{default: 0};
-  int track_miss[SOURCES][TRACK_SEGMENTS] = '{default: 0};
+  int track_zero[SOURCES][TRACK_SEGMENTS] = '{default: 0};
+  int track_wrong[SOURCES][TRACK_SEGMENTS] = '{default: 0};
   longint track_span_sum[TRACK_SEGMENTS] = '{default: 0};
   int track_span_count[TRACK_SEGMENTS] = '{default: 0};
   real track_slope[TRACK_SEGMENTS];
@@ -400,6 +398,7 @@ module tb_mrd_cr;
   int segments_done = 0;
   int restart_at[$];
   int reset_at[$];
+  mrd_cr_gaps random_gaps;
   int gap_left = 0;
   int gap_delay = 0;
   int gap_round = 0;
@@ -508,16 +507,6 @@ module tb_mrd_cr;
         test != TEST_DEADZONE_ZERO_RESIDUAL && test != TEST_SPREAD_TRACK)
       s.cfg = vary_cfg(s.cfg);
     segments_done++;
-    return s;
-  endfunction
-
-  // Middle-ring point of one class, (192, 64) or (64, 192) and quarter turns
-  function automatic cpx_t middle_point(int class_index);
-    cpx_t s;
-    int   turn = int'($urandom_range(3));
-    s.re = (class_index == 0) ? longint'(QAM_OUTER) : longint'(QAM_S);
-    s.im = (class_index == 0) ? longint'(QAM_S) : longint'(QAM_OUTER);
-    for (int i = 0; i < turn; i++) s = '{re: -s.im, im: s.re};
     return s;
   endfunction
 
@@ -767,7 +756,8 @@ module tb_mrd_cr;
         if (item.measure && index >= 0) begin
           track_sum[source][index] += longint'(theta);
           track_count[source][index]++;
-          if (theta == 0 || (theta > 0) != (item.slope > 0.0)) track_miss[source][index]++;
+          if (theta == 0) track_zero[source][index]++;
+          else if ((theta > 0) != (item.slope > 0.0)) track_wrong[source][index]++;
         end
       end
       TEST_VALID_GAP: begin
@@ -1229,6 +1219,7 @@ module tb_mrd_cr;
     watchdog_limit = cycles + 200;
 
     channel = new();
+    random_gaps = new(1, 4);
     model = new(PARALLEL);
     phase = (channel.uniform() - 0.5) * 0.8 - DRIFT * 2.0 * PI * 31.5;
     offset_y = (test == TEST_WRAP_NOISE_FREE) ? 0.0 : 0.4 * (channel.uniform() - 0.5);
@@ -1389,9 +1380,7 @@ module tb_mrd_cr;
       // Invalid words and gaps
       side.valid = 1'b1;
       if (test == TEST_CHAIN_RANDOM) begin
-        if (gap_left == 0 && $urandom_range(99) == 0) gap_left = 1 + int'($urandom_range(3));
-        side.valid = (gap_left == 0) && ($urandom_range(99) != 0);
-        if (gap_left > 0) gap_left--;
+        side.valid = random_gaps.next_valid();
         if (!side.valid && !first) gaps_mid_block++;
       end
 
@@ -1602,13 +1591,15 @@ module tb_mrd_cr;
           for (int s = 0; s < SOURCES; s++) begin
             real mean = (track_count[s][i] == 0) ? 0.0 :
                 real'(track_sum[s][i]) / real'(track_count[s][i]) / ANGLE_PER_RAD;
-            real miss = (track_count[s][i] == 0) ? 1.0 :
-                real'(track_miss[s][i]) / real'(track_count[s][i]);
+            real zero = (track_count[s][i] == 0) ? 1.0 :
+                real'(track_zero[s][i]) / real'(track_count[s][i]);
+            real wrong = (track_count[s][i] == 0) ? 1.0 :
+                real'(track_wrong[s][i]) / real'(track_count[s][i]);
             real error = (mean > truth) ? mean - truth : truth - mean;
             $display(
-                "tb_mrd_cr: %s %s dfTs %0.1e: %0d spreads, mean %f rad, true %f rad (mean span %0.2f), error %f, %0d zero or wrong sign",
+                "tb_mrd_cr: %s %s dfTs %0.1e: %0d spreads, mean %f rad, true %f rad (mean span %0.2f), error %f, %0d zero, %0d of the wrong sign",
                 who_of(s), track_format[i].name(), track_slope[i] / (2.0 * PI), track_count[s][i],
-                mean, truth, span, error, track_miss[s][i]);
+                mean, truth, span, error, track_zero[s][i], track_wrong[s][i]);
             if (track_count[s][i] < TRACK_MIN_MEASURED)
               fail($sformatf(
                    "%s: segment %0d: only %0d spreads measured", who_of(s), i, track_count[s][i]));
@@ -1623,11 +1614,11 @@ module tb_mrd_cr;
                    truth,
                    TRACK_TOLERANCE
                    ));
-            if (miss > TRACK_MISS)
-              fail(
-                  $sformatf(
-                  "%s: segment %0d: %f of the spreads zero or of the wrong sign", who_of(s), i, miss
-                  ));
+            if (zero > TRACK_ZERO)
+              fail($sformatf("%s: segment %0d: %f of the spreads zero", who_of(s), i, zero));
+            if (wrong > TRACK_WRONG)
+              fail($sformatf(
+                   "%s: segment %0d: %f of the spreads of the wrong sign", who_of(s), i, wrong));
           end
         end
       end
