@@ -4,6 +4,7 @@ rtl/common/mrd_pkg.sv
 rtl/common/mrd_reg_pkg.sv
 rtl/gen/mrd_trig_pkg.sv
 rtl/gen/mrd_acos_pkg.sv
+rtl/gen/mrd_rsqrt_pkg.sv
 rtl/gen/mrd_skew_pkg.sv
 rtl/common/mrd_ram_1r1w.sv
 rtl/cr/mrd_cr_cfg.sv
@@ -11,4 +12,5 @@ rtl/cr/mrd_cr_cfg.sv
 -f rtl/cr/spread.f
 -f rtl/cr/unwrap.f
 -f dv/model/model.f
+dv/cr/mrd_cr_tb_pkg.sv
 dv/cr/tb_mrd_cr.sv

@@ -2,6 +2,7 @@
 module tb_mrd_cr;
   import mrd_pkg::*;
   import mrd_cr_model_pkg::*;
+  import mrd_cr_tb_pkg::*;
 
   parameter int unsigned PARALLEL = 128;
 
@@ -33,6 +34,21 @@ module tb_mrd_cr;
   // the angle by hundreds of units, so the cosine gets this much slack.
   localparam real FOLD_COS_TOLERANCE = 0.08;
 
+  // Spread tracking: dfTs per segment, QPSK first and then 16QAM. The mean
+  // spread must be within TRACK_TOLERANCE rad of the true head-to-tail phase
+  // change, and at most TRACK_ZERO of the blocks may fall into the deadzone.
+  // The sign may be wrong in up to TRACK_WRONG of the blocks. At dfTs = 5e-4
+  // in QPSK at 9.8 dB a direction sample is wrong about 40% of the time, so
+  // the vote of 127 is wrong in about 1% of blocks, in runs of tens of blocks.
+  localparam int TRACK_SEGMENTS = 6;
+  localparam real TRACK_DFTS[3] = '{5.0e-4, -5.0e-4, 1.0e-3};
+  localparam int TRACK_BLOCKS_QPSK = 960;
+  localparam int TRACK_BLOCKS_16QAM = 1150;
+  localparam int TRACK_MIN_MEASURED = 300;
+  localparam real TRACK_TOLERANCE = 0.02;
+  localparam real TRACK_ZERO = 0.01;
+  localparam real TRACK_WRONG = 0.05;
+
   typedef enum int {
     TEST_CHAIN_RANDOM,
     TEST_WRAP_NOISE_FREE,
@@ -40,7 +56,9 @@ module tb_mrd_cr;
     TEST_FREQ_BETWEEN_BLOCKS,
     TEST_NO_RING_PAIR,
     TEST_SPREAD_BEYOND_PI,
-    TEST_SBPS_BOUND
+    TEST_SBPS_BOUND,
+    TEST_SPREAD_TRACK,
+    TEST_VALID_GAP
   } test_e;
 
   typedef enum int {
@@ -147,17 +165,9 @@ module tb_mrd_cr;
   );
 
   // Watchdog
-  int watchdog;
   int watchdog_limit = 1000000;
 
-  initial watchdog = 0;
-  always @(posedge clk) begin
-    watchdog <= watchdog + 1;
-    if (watchdog > watchdog_limit) begin
-      $display("TEST FAILED: watchdog expired after %0d cycles", watchdog);
-      $finish;
-    end
-  end
+  initial watchdog(clk, watchdog_limit);
 
   // Blocks, segments and expected results
   class block_item;
@@ -178,9 +188,13 @@ module tb_mrd_cr;
     bit measure;
     bit excluded[2];
     real allowance[2];
+    int segment_index;
+    int span[2];
+    bit all_valid;
   endclass
 
   class segment_item;
+    int index;
     mrd_cr_cfg_t cfg;
     real slope;
     real phase_noise;
@@ -278,6 +292,18 @@ module tb_mrd_cr;
   int bound_failures[SOURCES][2];
   real bound_worst[SOURCES][2];
   real bound_worst_excess[SOURCES][2];
+  longint track_sum[SOURCES][TRACK_SEGMENTS] = '{default: 0};
+  int track_count[SOURCES][TRACK_SEGMENTS] = '{default: 0};
+  int track_zero[SOURCES][TRACK_SEGMENTS] = '{default: 0};
+  int track_wrong[SOURCES][TRACK_SEGMENTS] = '{default: 0};
+  longint track_span_sum[TRACK_SEGMENTS] = '{default: 0};
+  int track_span_count[TRACK_SEGMENTS] = '{default: 0};
+  real track_slope[TRACK_SEGMENTS];
+  mrd_format_e track_format[TRACK_SEGMENTS];
+  int gap_position_seen[WPB] = '{default: 0};
+  int gap_held_checks = 0;
+  int gap_clear_checks = 0;
+  int gap_valid_checks = 0;
 
   // Errors are counted per area, the text before the first colon
   int area_errors[string];
@@ -372,7 +398,10 @@ module tb_mrd_cr;
   int segments_done = 0;
   int restart_at[$];
   int reset_at[$];
+  mrd_cr_gaps random_gaps;
   int gap_left = 0;
+  int gap_delay = 0;
+  int gap_round = 0;
   real previous_low[2];
   real previous_high[2];
   int previous_direction = 0;
@@ -391,6 +420,7 @@ module tb_mrd_cr;
     s.phase_noise = 0.0;
     s.sigma = 0.0;
     s.blocks = 40;
+    s.index = segments_done;
     case (test)
       TEST_CHAIN_RANDOM: begin
         if (segments_done == 0) begin
@@ -426,6 +456,28 @@ module tb_mrd_cr;
         s.sigma = noise_sigma((s.cfg.format == FMT_QPSK) ? SNR_QPSK_DB : SNR_16QAM_DB);
         s.blocks = blocks_planned / 2;
       end
+      TEST_SPREAD_TRACK: begin
+        s.cfg = CR_CFG_DEFAULT;
+        s.cfg.format = (segments_done < TRACK_SEGMENTS / 2) ? FMT_QPSK : FMT_16QAM;
+        s.cfg.deadzone = 13'($rtoi(DEADZONE_RAD * ANGLE_PER_RAD + 0.5));
+        s.phase_noise = $sqrt(2.0 * PI * LINEWIDTH / SYMBOL_RATE);
+        s.sigma = noise_sigma((s.cfg.format == FMT_QPSK) ? SNR_QPSK_DB : SNR_16QAM_DB);
+        s.slope = 2.0 * PI * TRACK_DFTS[segments_done%3];
+        s.blocks = (s.cfg.format == FMT_QPSK) ? TRACK_BLOCKS_QPSK : TRACK_BLOCKS_16QAM;
+        if (segments_done >= TRACK_SEGMENTS) s.index = -1;
+        else begin
+          track_slope[s.index]  = s.slope;
+          track_format[s.index] = s.cfg.format;
+        end
+      end
+      TEST_VALID_GAP: begin
+        s.cfg.format = mrd_format_e'(segments_done % 2);
+        s.cfg.avg_log2 = 4'($urandom_range(4));
+        s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
+        s.slope = 2.0 * PI * random_slope(DRIFT, 1.8 * DRIFT);
+        s.sigma = noise_sigma(20.0);
+        s.blocks = 200 + int'($urandom_range(200));
+      end
       TEST_FREQ_BETWEEN_BLOCKS: begin
         s.cfg.format = FMT_QPSK;
         s.cfg.avg_log2 = segment == null ? 4'($urandom_range(3, 1)) : segment.cfg.avg_log2;
@@ -451,19 +503,10 @@ module tb_mrd_cr;
         s.blocks = 1000000;
       end
     endcase
-    if (test != TEST_CHAIN_RANDOM && test != TEST_SBPS_BOUND && test != TEST_DEADZONE_ZERO_RESIDUAL)
+    if (test != TEST_CHAIN_RANDOM && test != TEST_SBPS_BOUND &&
+        test != TEST_DEADZONE_ZERO_RESIDUAL && test != TEST_SPREAD_TRACK)
       s.cfg = vary_cfg(s.cfg);
     segments_done++;
-    return s;
-  endfunction
-
-  // Middle-ring point of one class, (192, 64) or (64, 192) and quarter turns
-  function automatic cpx_t middle_point(int class_index);
-    cpx_t s;
-    int   turn = int'($urandom_range(3));
-    s.re = (class_index == 0) ? longint'(QAM_OUTER) : longint'(QAM_S);
-    s.im = (class_index == 0) ? longint'(QAM_S) : longint'(QAM_OUTER);
-    for (int i = 0; i < turn; i++) s = '{re: -s.im, im: s.re};
     return s;
   endfunction
 
@@ -493,6 +536,8 @@ module tb_mrd_cr;
     blk.pair = PAIR_FULL;
     blk.measure = 1'b0;
     blk.partner_clear = 1'b0;
+    blk.segment_index = segment.index;
+    blk.all_valid = 1'b1;
 
     // Independent constant phases for the bound test
     if (test == TEST_SBPS_BOUND) begin
@@ -536,6 +581,28 @@ module tb_mrd_cr;
       end
       phase += segment.slope;
       if (segment.phase_noise > 0.0) phase += segment.phase_noise * channel.gaussian();
+    end
+
+    // Head-to-tail distance by the ring rule on the received symbols
+    for (int p = 0; p < 2; p++) begin
+      int head = -1;
+      int tail = -1;
+      int ring_l = int'(cfg.ring_l);
+      for (int j = BLOCK_LEN - 1; j >= 0; j--) begin
+        mrd_sym_t r = (p == 0) ? blk.x[j] : blk.y[j];
+        bit pick = (cfg.format == FMT_QPSK) || point_qualifies(to_cpx(r));
+        if (pick && j < ring_l) head = j;
+      end
+      for (int j = 0; j < BLOCK_LEN; j++) begin
+        mrd_sym_t r = (p == 0) ? blk.x[j] : blk.y[j];
+        bit pick = (cfg.format == FMT_QPSK) || point_qualifies(to_cpx(r));
+        if (pick && j >= BLOCK_LEN - ring_l) tail = j;
+      end
+      blk.span[p] = (head >= 0 && tail >= 0) ? tail - head : -1;
+      if (test == TEST_SPREAD_TRACK && blk.segment_index >= 0 && blk.span[p] >= 0) begin
+        track_span_sum[blk.segment_index] += longint'(blk.span[p]);
+        track_span_count[blk.segment_index]++;
+      end
     end
 
     // Wrap span over this block and the one before
@@ -684,6 +751,40 @@ module tb_mrd_cr;
       TEST_CHAIN_RANDOM: begin
         if (source == RTL && theta != 0) nonzero_theta_avg[avg_class(item.cfg.avg_log2)]++;
       end
+      TEST_SPREAD_TRACK: begin
+        int index = item.segment_index;
+        if (item.measure && index >= 0) begin
+          track_sum[source][index] += longint'(theta);
+          track_count[source][index]++;
+          if (theta == 0) track_zero[source][index]++;
+          else if ((theta > 0) != (item.slope > 0.0)) track_wrong[source][index]++;
+        end
+      end
+      TEST_VALID_GAP: begin
+        // An invalid block leaves the sums and the vote alone, but its clear acts
+        if (!item.all_valid) begin
+          if (source == RTL) begin
+            if (item.freq_new) gap_clear_checks++;
+            else gap_held_checks++;
+          end
+          if (item.freq_new && theta != 0)
+            fail(
+                $sformatf(
+                "%s: invalid block %0d pol %0d with a clear: spread %0d", who, item.number, p, theta
+                ));
+          if (!item.freq_new && theta != previous_theta[source][p])
+            fail($sformatf(
+                 "%s: invalid block %0d pol %0d: spread %0d, block before %0d",
+                 who,
+                 item.number,
+                 p,
+                 theta,
+                 previous_theta[source][p]
+                 ));
+        end else if (source == RTL) begin
+          gap_valid_checks++;
+        end
+      end
       default: ;
     endcase
     previous_theta[source][p] = theta;
@@ -820,13 +921,15 @@ module tb_mrd_cr;
   endfunction
 
   // Model spread state around a word, for the ring-pair test
-  longint sum_before[2];
+  longint sum_c_before[2];
+  longint sum_s_before[2];
   int unsigned count_before[2];
   int votes_before[2][$];
 
   function automatic void snapshot_spread();
     for (int p = 0; p < 2; p++) begin
-      sum_before[p]   = model.spread[p].sum;
+      sum_c_before[p] = model.spread[p].sum_c;
+      sum_s_before[p] = model.spread[p].sum_s;
       count_before[p] = model.spread[p].count;
       votes_before[p] = model.spread[p].votes;
     end
@@ -848,13 +951,16 @@ module tb_mrd_cr;
     if (!no_sample) return;
     pair_state_checks++;
     for (int p = 0; p < 2; p++) begin
-      if (model.spread[p].sum != sum_before[p] || model.spread[p].count != count_before[p])
+      if (model.spread[p].sum_c != sum_c_before[p] || model.spread[p].sum_s != sum_s_before[p] ||
+          model.spread[p].count != count_before[p])
         fail($sformatf(
-             "model: block %0d pol %0d without a ring pair changed the sum %0d -> %0d or count %0d -> %0d",
+             "model: block %0d pol %0d without a ring pair changed the sums (%0d, %0d) -> (%0d, %0d) or count %0d -> %0d",
              items[0].number,
              p,
-             sum_before[p],
-             model.spread[p].sum,
+             sum_c_before[p],
+             sum_s_before[p],
+             model.spread[p].sum_c,
+             model.spread[p].sum_s,
              count_before[p],
              model.spread[p].count
              ));
@@ -1059,7 +1165,8 @@ module tb_mrd_cr;
     case (test)
       TEST_CHAIN_RANDOM: chance = 6;
       TEST_SBPS_BOUND: chance = 60;
-      TEST_WRAP_NOISE_FREE, TEST_NO_RING_PAIR, TEST_SPREAD_BEYOND_PI, TEST_FREQ_BETWEEN_BLOCKS:
+      TEST_WRAP_NOISE_FREE, TEST_NO_RING_PAIR, TEST_SPREAD_BEYOND_PI, TEST_FREQ_BETWEEN_BLOCKS,
+          TEST_VALID_GAP:
       chance = 3;
       default: chance = 0;
     endcase
@@ -1088,6 +1195,8 @@ module tb_mrd_cr;
       "no_ring_pair": test = TEST_NO_RING_PAIR;
       "spread_beyond_pi": test = TEST_SPREAD_BEYOND_PI;
       "sbps_bound": test = TEST_SBPS_BOUND;
+      "spread_track": test = TEST_SPREAD_TRACK;
+      "valid_gap": test = TEST_VALID_GAP;
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $finish;
@@ -1101,6 +1210,8 @@ module tb_mrd_cr;
       TEST_WRAP_NOISE_FREE: blocks_planned = 4000;
       TEST_DEADZONE_ZERO_RESIDUAL: blocks_planned = 6000;
       TEST_SBPS_BOUND: blocks_planned = 40000;
+      TEST_SPREAD_TRACK:
+      blocks_planned = TRACK_SEGMENTS / 2 * (TRACK_BLOCKS_QPSK + TRACK_BLOCKS_16QAM);
       default: blocks_planned = 4000;
     endcase
     if (blocks_override > 0) blocks_planned = blocks_override;
@@ -1108,6 +1219,7 @@ module tb_mrd_cr;
     watchdog_limit = cycles + 200;
 
     channel = new();
+    random_gaps = new(1, 4);
     model = new(PARALLEL);
     phase = (channel.uniform() - 0.5) * 0.8 - DRIFT * 2.0 * PI * 31.5;
     offset_y = (test == TEST_WRAP_NOISE_FREE) ? 0.0 : 0.4 * (channel.uniform() - 0.5);
@@ -1243,6 +1355,7 @@ module tb_mrd_cr;
           end
           blocks_now[b] = make_block(b, cfg_expected[b]);
           blocks_now[b].freq_new = clear;
+          if (test == TEST_VALID_GAP && $urandom_range(9) == 0) blocks_now[b].freq_new = 1'b1;
           if (test == TEST_CHAIN_RANDOM && segment.cfg.avg_log2 != 4'(AVG_LOG2_MAX) &&
               $urandom_range(
                   99
@@ -1267,11 +1380,26 @@ module tb_mrd_cr;
       // Invalid words and gaps
       side.valid = 1'b1;
       if (test == TEST_CHAIN_RANDOM) begin
-        if (gap_left == 0 && $urandom_range(99) == 0) gap_left = 1 + int'($urandom_range(3));
-        side.valid = (gap_left == 0) && ($urandom_range(99) != 0);
-        if (gap_left > 0) gap_left--;
+        side.valid = random_gaps.next_valid();
         if (!side.valid && !first) gaps_mid_block++;
       end
+
+      // Gaps placed at every word of a block in turn, some running into the next block
+      if (test == TEST_VALID_GAP) begin
+        if (first && gap_left == 0 && gap_delay == 0 && $urandom_range(2) == 0) begin
+          gap_delay = gap_round % int'(WPB);
+          gap_left  = (gap_round % 5 == 4) ? int'(WPB) + 1 : 1 + int'($urandom_range(WPB - 1));
+          gap_round++;
+        end
+        if (gap_delay > 0) gap_delay--;
+        else if (gap_left > 0) begin
+          side.valid = 1'b0;
+          gap_left--;
+          gap_position_seen[word_in_block]++;
+          if (!first) gaps_mid_block++;
+        end
+      end
+      if (!side.valid) for (int b = 0; b < int'(BPW); b++) blocks_now[b].all_valid = 1'b0;
 
       // Drive the word
       for (int k = 0; k < int'(PARALLEL); k++) begin
@@ -1310,6 +1438,13 @@ module tb_mrd_cr;
         entry.item[b] = item;
         item.measure = filled_before && !item.freq_new;
         if (!results[i].est_valid) invalid_blocks++;
+        if (results[i].est_valid != item.all_valid)
+          fail($sformatf(
+               "model: block %0d est_valid %0d, expected %0d",
+               item.number,
+               results[i].est_valid,
+               item.all_valid
+               ));
         if (!first_seen) begin
           first_seen = 1'b1;
           for (int p = 0; p < 2; p++) first_wraps[p] = wraps_of(item.middle[p]);
@@ -1447,6 +1582,57 @@ module tb_mrd_cr;
             "tb_mrd_cr: %0d nonzero spreads checked, %0d beyond pi/4, worst cosine outside the folded range %f",
             fold_checks, fold_beyond, fold_worst);
         if (fold_checks == 0 || fold_beyond == 0) fail("coverage: no spread beyond pi/4 checked");
+      end
+      TEST_SPREAD_TRACK: begin
+        for (int i = 0; i < TRACK_SEGMENTS; i++) begin
+          real span = (track_span_count[i] == 0) ? 0.0 :
+              real'(track_span_sum[i]) / real'(track_span_count[i]);
+          real truth = track_slope[i] * span;
+          for (int s = 0; s < SOURCES; s++) begin
+            real mean = (track_count[s][i] == 0) ? 0.0 :
+                real'(track_sum[s][i]) / real'(track_count[s][i]) / ANGLE_PER_RAD;
+            real zero = (track_count[s][i] == 0) ? 1.0 :
+                real'(track_zero[s][i]) / real'(track_count[s][i]);
+            real wrong = (track_count[s][i] == 0) ? 1.0 :
+                real'(track_wrong[s][i]) / real'(track_count[s][i]);
+            real error = (mean > truth) ? mean - truth : truth - mean;
+            $display(
+                "tb_mrd_cr: %s %s dfTs %0.1e: %0d spreads, mean %f rad, true %f rad (mean span %0.2f), error %f, %0d zero, %0d of the wrong sign",
+                who_of(s), track_format[i].name(), track_slope[i] / (2.0 * PI), track_count[s][i],
+                mean, truth, span, error, track_zero[s][i], track_wrong[s][i]);
+            if (track_count[s][i] < TRACK_MIN_MEASURED)
+              fail($sformatf(
+                   "%s: segment %0d: only %0d spreads measured", who_of(s), i, track_count[s][i]));
+            else if (error > TRACK_TOLERANCE)
+              fail($sformatf(
+                   "%s: segment %0d: mean spread %f rad, true %f rad, beyond %f",
+                   who_of(
+                       s
+                   ),
+                   i,
+                   mean,
+                   truth,
+                   TRACK_TOLERANCE
+                   ));
+            if (zero > TRACK_ZERO)
+              fail($sformatf("%s: segment %0d: %f of the spreads zero", who_of(s), i, zero));
+            if (wrong > TRACK_WRONG)
+              fail($sformatf(
+                   "%s: segment %0d: %f of the spreads of the wrong sign", who_of(s), i, wrong));
+          end
+        end
+      end
+      TEST_VALID_GAP: begin
+        $display(
+            "tb_mrd_cr: %0d invalid blocks (%0d held and %0d cleared spread checks), %0d valid, %0d mid-block gaps",
+            invalid_blocks, gap_held_checks, gap_clear_checks, gap_valid_checks, gaps_mid_block);
+        for (int w = 0; w < int'(WPB); w++) begin
+          $display("tb_mrd_cr: %0d invalid words at word %0d of a block", gap_position_seen[w], w);
+          if (gap_position_seen[w] == 0)
+            fail($sformatf("coverage: no gap at word %0d of a block", w));
+        end
+        if (gap_held_checks == 0 || gap_clear_checks == 0 || gap_valid_checks == 0)
+          fail("coverage: invalid blocks with and without a clear not checked");
       end
       TEST_SBPS_BOUND: begin
         for (int s = 0; s < SOURCES; s++)
