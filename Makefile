@@ -101,10 +101,20 @@ check-tables: ## Fail if rtl/gen/*.sv differ from a fresh generation
 # ---------------------------------------------------------------- tests
 # make test [TEST=name] [FILTER=substring] [DFTS= LW= SNR= SEED= FORMAT= PARALLEL=] [PLUSARGS="+A=1"]
 TEST_TIMEOUT ?= 600
+TEST_LONG_TIMEOUT ?= 3600
 .PHONY: test mutants
 test: ## Build and run dv/tests/list (TEST=name runs one test)
 	@DFTS='$(DFTS)' LW='$(LW)' SNR='$(SNR)' SEED='$(SEED)' FORMAT='$(FORMAT)' PARALLEL='$(PARALLEL)' \
 	  $(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
+	  $(if $(TEST),--test $(TEST)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
+
+# Long top-level runs outside CI, from dv/tests/list_long; they reuse the builds of make test
+.PHONY: test-long
+test-long: ## Build and run dv/tests/list_long (top level at every PARALLEL and the settings sweeps)
+	@mkdir -p $(BUILD)/tests/obj $(BUILD)/tests-long; ln -sfn ../tests/obj $(BUILD)/tests-long/obj
+	@DFTS='$(DFTS)' LW='$(LW)' SNR='$(SNR)' SEED='$(SEED)' FORMAT='$(FORMAT)' PARALLEL='$(PARALLEL)' \
+	  $(PYTHON) scripts/run_tests.py --list dv/tests/list_long --build-dir $(BUILD)/tests-long \
+	  --jobs $(NPROC) --timeout $(TEST_LONG_TIMEOUT) --build-timeout 7200 \
 	  $(if $(TEST),--test $(TEST)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
 
 MUTANTS_FLAGS ?=

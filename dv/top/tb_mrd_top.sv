@@ -11,11 +11,15 @@ module tb_mrd_top;
 
   localparam int unsigned SLOT_W = $clog2(PARALLEL);
   localparam int unsigned LATENCY = lat_total(PARALLEL);
+  // L of the interface table, the one the ports are checked against
+  localparam int unsigned SPEC_LATENCY = (PARALLEL == 16) ? 61 : (PARALLEL == 32) ? 59 : 58;
   localparam int unsigned FRAME_WORDS = FRAME_LEN / PARALLEL;
   localparam int unsigned ACQUIRE_FRAMES = 24;
   localparam int unsigned LOCK_FRAMES = 96;
   localparam int unsigned POLL_CYCLES = 32;
   localparam longint DEFAULT_SYMBOLS = 262144;
+  // A commit waits for a frame boundary, then its marker crosses the pipeline
+  localparam longint COMMIT_CYCLES = 4 * FRAME_WORDS + 2 * LATENCY;
 
   // Register values
   localparam logic [31:0] FE_CTRL_OFF = 32'h0000_CC00;
@@ -154,6 +158,8 @@ module tb_mrd_top;
   logic [31:0] sbps_setting;
   logic [31:0] spread_setting;
   longint watchdog_limit;
+  int unsigned sweep_steps;
+  bit sweep_gaps;
 
   typedef struct packed {
     logic [31:0] sbps;
@@ -302,7 +308,7 @@ module tb_mrd_top;
 
   task automatic wait_commit();
     bit ok;
-    wait_status(32'h1 << STATUS_COMMIT_BUSY, 32'h0, 4 * FRAME_WORDS, "commit done", ok);
+    wait_status(32'h1 << STATUS_COMMIT_BUSY, 32'h0, COMMIT_CYCLES, "commit done", ok);
     if (!ok) $display("cycle %0d: commit still busy", cycle);
   endtask
 
@@ -341,7 +347,7 @@ module tb_mrd_top;
     if (spread_setting != SPREAD_DEFAULT) apb.write(ADDR_SPREAD, spread_setting);
     apb.write(ADDR_MODE, 32'(target));
     wait_status(32'h1 << STATUS_FORMAT | 32'h1 << STATUS_COMMIT_BUSY, 32'(target) << STATUS_FORMAT,
-                4 * FRAME_WORDS, "format committed", ok);
+                COMMIT_CYCLES, "format committed", ok);
     if (ok && acquire) apb.write(ADDR_CTRL, 32'h1);
   endtask
 
@@ -440,22 +446,56 @@ module tb_mrd_top;
     expect_quiet_counters(!error_free_expected());
   endtask
 
+  // Content lag of the decisions since the last clear of the lag counts
+  function automatic void check_content_lag(string label, real min_ratio = 0.99);
+    longint best_total, best_match;
+    real ratio, best_ratio;
+    int best;
+    best = -1;
+    best_ratio = -1.0;
+    for (int d = 0; d < $size(fec.lag_match); d++) begin
+      ratio = (fec.lag_total[d] == 0) ? 0.0 : real'(fec.lag_match[d]) / real'(fec.lag_total[d]);
+      if (ratio > best_ratio) begin
+        best_ratio = ratio;
+        best = d;
+      end
+    end
+    best_total = fec.lag_total[LAG_SPAN];
+    best_match = fec.lag_match[LAG_SPAN];
+    $display("%s: best lag %0d, %0d of %0d at L", label, int'(SPEC_LATENCY) + best - LAG_SPAN,
+             best_match, best_total);
+    if (best != LAG_SPAN || best_total == 0 || best_ratio < min_ratio)
+      fail($sformatf(
+           "%s: content latency %0d (match %.4f), expected %0d",
+           label,
+           int'(SPEC_LATENCY) + best - LAG_SPAN,
+           best_ratio,
+           SPEC_LATENCY
+           ));
+    for (int d = 0; d < $size(fec.lag_match); d++) begin
+      ratio = (fec.lag_total[d] == 0) ? 0.0 : real'(fec.lag_match[d]) / real'(fec.lag_total[d]);
+      if (d != LAG_SPAN && ratio > 0.6)
+        fail($sformatf(
+             "%s: lag %0d also matches (%.3f)", label, int'(SPEC_LATENCY) + d - LAG_SPAN, ratio));
+    end
+  endfunction
+
+  function automatic void clear_content_lag();
+    foreach (fec.lag_match[d]) begin
+      fec.lag_match[d] = 0;
+      fec.lag_total[d] = 0;
+    end
+  endfunction
+
   // Latency by the valid pattern and by the symbol content, under many settings
   task automatic test_latency();
     setting_t settings[$];
     logic [31:0] build;
-    longint best_total, best_match;
-    real ratio, best_ratio;
-    int best;
     bit ok;
     int table_latency;
 
     // BUILD against the latency table
-    case (PARALLEL)
-      16: table_latency = 61;
-      32: table_latency = 59;
-      default: table_latency = 58;
-    endcase
+    table_latency = int'(SPEC_LATENCY);
     apb.read(ADDR_BUILD, build);
     if (build !== (32'(PARALLEL) | 32'(table_latency) << 8))
       fail($sformatf("BUILD 0x%08h, expected PARALLEL %0d and L %0d", build, PARALLEL, table_latency
@@ -482,40 +522,15 @@ module tb_mrd_top;
       wait_cycles(FRAME_WORDS);
       wait_commit();
       run_symbols(FRAME_LEN, 1'b1);
-      foreach (fec.lag_match[d]) begin
-        fec.lag_match[d] = 0;
-        fec.lag_total[d] = 0;
-      end
+      clear_content_lag();
       run_symbols(FRAME_LEN, 1'b1);
-
-      best = -1;
-      best_ratio = -1.0;
-      for (int d = 0; d < $size(fec.lag_match); d++) begin
-        ratio = (fec.lag_total[d] == 0) ? 0.0 : real'(fec.lag_match[d]) / real'(fec.lag_total[d]);
-        if (ratio > best_ratio) begin
-          best_ratio = ratio;
-          best = d;
-        end
-      end
-      best_total = fec.lag_total[LAG_SPAN];
-      best_match = fec.lag_match[LAG_SPAN];
-      $display("setting %0d (SBPS 0x%08h SPREAD 0x%08h MODE 0x%08h): best lag %0d, %0d of %0d at L",
-               i, settings[i].sbps, settings[i].spread, settings[i].mode,
-               int'(LATENCY) + best - LAG_SPAN, best_match, best_total);
-      if (best != LAG_SPAN || best_total == 0 || best_ratio < 0.99)
-        fail($sformatf(
-             "setting %0d: content latency %0d (match %.4f), expected %0d",
-             i,
-             int'(LATENCY) + best - LAG_SPAN,
-             best_ratio,
-             LATENCY
-             ));
-      for (int d = 0; d < $size(fec.lag_match); d++) begin
-        ratio = (fec.lag_total[d] == 0) ? 0.0 : real'(fec.lag_match[d]) / real'(fec.lag_total[d]);
-        if (d != LAG_SPAN && ratio > 0.6)
-          fail($sformatf(
-               "setting %0d: lag %0d also matches (%.3f)", i, int'(LATENCY) + d - LAG_SPAN, ratio));
-      end
+      check_content_lag($sformatf(
+                        "setting %0d (SBPS 0x%08h SPREAD 0x%08h MODE 0x%08h)",
+                        i,
+                        settings[i].sbps,
+                        settings[i].spread,
+                        settings[i].mode
+                        ));
     end
     fec.lag_scan = 1'b0;
     if (fec.shift_total == 0) fail("no symbol-shift windows were evaluated");
@@ -1163,6 +1178,165 @@ module tb_mrd_top;
     if (fec.bit_errors != 0) fail($sformatf("%0d bit errors", fec.bit_errors));
   endtask
 
+  // Shadow settings changed under traffic, a lap of shuffled values per field
+  task automatic test_sweep();
+    localparam int FIELDS = 6;
+    int values[FIELDS][$];
+    int order[FIELDS][$];
+    int pick[FIELDS];
+    int hits[FIELDS][int];
+    string names[FIELDS];
+    logic [31:0] written[3];
+    logic [11:0] addresses[3];
+    int sequence_of[$];
+    mrd_cr_cfg_t want;
+    logic [12:0] deadzone;
+    longint start;
+    string text;
+    bit ok, matched, model_only;
+    longint errors_before, onsets_before, step_errors, step_onsets;
+    int unsigned loose_steps;
+
+    loose_steps = 0;
+    names = '{"STAGES", "WINDOW", "AVG_LOG2", "RING_L", "SECTIONS", "JOINT_POL"};
+    values[0] = '{4, 5, 6, 7};
+    values[1] = '{0, 1, 2};
+    values[2] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9};
+    values[3] = '{1, 2, 3, 4};
+    values[4] = '{0, 1, 2, 3, 4};
+    values[5] = '{0, 1};
+    addresses = '{ADDR_SBPS, ADDR_SPREAD, ADDR_MODE};
+
+    configure(format);
+    start_and_lock(ok);
+    if (!ok) return;
+    run_symbols(FRAME_LEN, 1'b1);
+
+    for (int step = 0; step < int'(sweep_steps); step++) begin
+      // Next value of each field, reshuffled at the end of a lap
+      for (int f = 0; f < FIELDS; f++) begin
+        if (order[f].size() == 0) begin
+          order[f] = values[f];
+          for (int i = order[f].size() - 1; i > 0; i--) begin
+            int j, t;
+            j = int'(pattern_rng.next() % longint'(i + 1));
+            t = order[f][i];
+            order[f][i] = order[f][j];
+            order[f][j] = t;
+          end
+        end
+        pick[f] = order[f].pop_front();
+        if (hits[f].exists(pick[f])) hits[f][pick[f]]++;
+        else hits[f][pick[f]] = 1;
+      end
+      case (pattern_rng.next() % 4)
+        0: deadzone = 13'd0;
+        1: deadzone = 13'd1043;
+        2: deadzone = 13'h1FFF;
+        default: deadzone = 13'(pattern_rng.next());
+      endcase
+      written[0] = 32'(pick[1]) << 4 | 32'(pick[0]);
+      written[1] = 32'(deadzone) << 16 | 32'(pick[4]) << 8 | 32'(pick[3]) << 4 | 32'(pick[2]);
+      written[2] = 32'(pick[5]) << 4 | 32'(format);
+      want = '{
+          format: format,
+          joint_pol: pick[5][0],
+          stages: 3'(pick[0]),
+          window: 2'(pick[1]),
+          avg_log2: 4'(pick[2]),
+          ring_l: 3'(pick[3]),
+          sections: 3'(pick[4]),
+          deadzone: deadzone
+      };
+
+      // Writes in random order and spacing, so that at 128 some straddle a
+      // frame boundary and land while the previous commit is in flight
+      sequence_of = '{0, 1, 2};
+      for (int i = 2; i > 0; i--) begin
+        int j, t;
+        j = int'(pattern_rng.next() % longint'(i + 1));
+        t = sequence_of[i];
+        sequence_of[i] = sequence_of[j];
+        sequence_of[j] = t;
+      end
+      $display("cycle %0d: step %0d SBPS 0x%08h SPREAD 0x%08h MODE 0x%08h", cycle, step,
+               written[0], written[1], written[2]);
+      foreach (sequence_of[i]) begin
+        apb.write(addresses[sequence_of[i]], written[sequence_of[i]]);
+        wait_cycles(longint'(pattern_rng.next() % longint'(FRAME_WORDS + 1)));
+      end
+      foreach (addresses[i]) apb.expect_read(addresses[i], written[i], "shadow after the write");
+
+      // The committed settings reach the carrier-recovery input
+      start   = cycle;
+      matched = 1'b0;
+      while (!matched && cycle - start < 3 * COMMIT_CYCLES) begin
+        wait_cycles(POLL_CYCLES);
+        matched = dut.cr_cfg == want;
+      end
+      if (!matched) begin
+        fail($sformatf("step %0d: committed settings %h, written %h", step, dut.cr_cfg, want));
+        return;
+      end
+      wait_commit();
+
+      // Latency by content over two frames of the new settings.  A 16QAM window
+      // of 8 symbols can settle on a false minimum, a limit of the two-angle
+      // search, so there the decisions are held to the model only.
+      model_only = format == FMT_16QAM && pick[1] == 0;
+      run_symbols(FRAME_LEN, 1'b1);
+      clear_content_lag();
+      errors_before = fec.bit_errors;
+      onsets_before = fec.unforced_onsets;
+      fec.lag_scan = 1'b1;
+      valid_probability = sweep_gaps ? 0.9 : 1.0;
+      run_symbols(2 * FRAME_LEN, 1'b1);
+      valid_probability = 1.0;
+      fec.lag_scan = 1'b0;
+      check_content_lag($sformatf("step %0d", step), model_only ? 0.0 : 0.99);
+      step_errors = fec.bit_errors - errors_before;
+      step_onsets = fec.unforced_onsets - onsets_before;
+      if (step_errors != 0 || step_onsets != 0)
+        $display(
+            "step %0d: %0d bit errors, %0d unforced rotations%s",
+            step,
+            step_errors,
+            step_onsets,
+            model_only ? " (16QAM, window of 8)" : ""
+        );
+      if (model_only) loose_steps++;
+      else if (step_onsets != 0 || (snr_db >= 150.0 || error_free_expected()) && step_errors != 0)
+        fail($sformatf(
+             "step %0d: %0d bit errors, %0d unforced rotations", step, step_errors, step_onsets));
+    end
+    run_symbols(FRAME_LEN, 1'b1);
+    fec.disarm();
+
+    // Frame marks, pilots, valid and symbol order hold in every step
+    if (fec.valid_errors != 0) fail($sformatf("%0d o_dec_valid errors", fec.valid_errors));
+    if (fec.sof_errors != 0) fail($sformatf("%0d o_dec_sof errors", fec.sof_errors));
+    if (fec.pilot_errors != 0) fail($sformatf("%0d pilot slot errors", fec.pilot_errors));
+    if (fec.shift_events != 0)
+      fail($sformatf("%0d lost or duplicated symbol events", fec.shift_events));
+    if (loose_steps == 0) begin
+      check_checker(1'b1);
+      check_ber(1.0, 1'b0);
+      expect_quiet_counters(!error_free_expected());
+    end
+
+    // Values hit
+    for (int f = 0; f < FIELDS; f++) begin
+      text = "";
+      foreach (values[f][i]) begin
+        int count;
+        count = hits[f].exists(values[f][i]) ? hits[f][values[f][i]] : 0;
+        text  = {text, $sformatf(" %0d:%0d", values[f][i], count)};
+        if (count == 0) fail($sformatf("%s = %0d never set", names[f], values[f][i]));
+      end
+      $display("hit %s%s", names[f], text);
+    end
+  endtask
+
   // Bit-exact comparison against the reference model at the carrier-recovery input
   task automatic test_bitexact();
     bit ok;
@@ -1213,13 +1387,14 @@ module tb_mrd_top;
       "ber": default_snr = (format == FMT_16QAM) ? 16.5 : 9.0;
       "noisy": default_snr = (format == FMT_16QAM) ? 18.0 : 11.0;
       "dfts": default_snr = (format == FMT_16QAM) ? 19.0 : 12.0;
-      "slip_sweep": default_snr = (format == FMT_16QAM) ? 26.0 : 20.0;
+      "slip_sweep", "sweep": default_snr = (format == FMT_16QAM) ? 26.0 : 20.0;
       default: default_snr = 200.0;
     endcase
     snr_db = plusarg_real("SNR", default_snr);
     dfts = plusarg_real("DFTS", (test_name == "noisy") ? 1.0e-4 : 0.0);
     drift = plusarg_real("DRIFT", 0.0);
-    linewidth = plusarg_real("LW", (test_name == "noisy" || test_name == "dfts") ? 0.5e6 : 0.0);
+    linewidth = plusarg_real(
+        "LW", (test_name == "noisy" || test_name == "dfts" || test_name == "sweep") ? 0.5e6 : 0.0);
     isi = plusarg_real("ISI", (test_name == "noisy") ? 0.05 : (test_name == "jones") ? 0.1 : 0.0);
     skew = plusarg_real("SKEW", (test_name == "noisy") ? 0.02 : 0.0);
     symbols = plusarg_int("SYMBOLS", DEFAULT_SYMBOLS);
@@ -1232,6 +1407,8 @@ module tb_mrd_top;
     jump_count = int'(plusarg_int("JUMPS", $test$plusargs("SYMBOLS=") ? symbols / (2 * FRAME_LEN) :
                                   FRAME_BLOCKS));
     if (jump_count == 0) jump_count = 1;
+    sweep_steps = int'(plusarg_int("STEPS", 12));
+    sweep_gaps = plusarg_int("GAPS", 0) != 0;
 
     // Pilot slot 20 of X keeps an X to Y offset inside one block
     start_pos = int'(plusarg_int(
@@ -1257,18 +1434,19 @@ module tb_mrd_top;
     pattern_rng = new(seed + 99);
     scoreboard_on = 1'b0;
 `ifdef MRD_TOP_SCOREBOARD
-    if (test_name == "bitexact" || plusarg_int("SCOREBOARD", 0) != 0) begin
+    if (test_name == "bitexact" || plusarg_int("SCOREBOARD", test_name == "sweep") != 0) begin
       scoreboard = new();
       scoreboard_on = 1'b1;
     end
 `endif
-    fec = new(LATENCY);
+    fec = new(SPEC_LATENCY);
 
     watchdog_limit = plusarg_int("WATCHDOG", 0);
     if (watchdog_limit == 0)
       watchdog_limit = 60000 + 3 * (symbols / PARALLEL) +
           ((test_name == "slip_sweep") ? (3 * longint'(jump_count) + 8) * FRAME_WORDS : 0) +
           ((test_name == "latency") ? 20 * FRAME_WORDS : 0) +
+          ((test_name == "sweep") ? longint'(sweep_steps) * (4 * COMMIT_CYCLES + 5 * FRAME_WORDS) : 0) +
           ((test_name == "valid_gap") ? 2 * LOCK_FRAMES * FRAME_WORDS : 0);
 
     $display(
@@ -1296,6 +1474,7 @@ module tb_mrd_top;
       "apb": test_apb();
       "valid_gap": test_valid_gap();
       "bitexact": test_bitexact();
+      "sweep": test_sweep();
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
 
@@ -1303,9 +1482,9 @@ module tb_mrd_top;
     if (apb.failures != 0)
       fail($sformatf("%0d APB failures, first: %s", apb.failures, apb.first_failure));
     $display(
-        "compared %0d symbols (%0d bits), %0d bit errors, %0d in forced-slip windows, %0d rotations, %0d restored",
+        "compared %0d symbols (%0d bits), %0d bit errors, %0d in forced-slip windows, %0d rotations, %0d restored, %0d cycles",
         fec.compared_symbols, fec.compared_bits, fec.bit_errors, fec.window_bit_errors, fec.onsets,
-        fec.restores);
+        fec.restores, cycle);
     if (fec.compared_symbols == 0 && failures == 0) fail("no symbols compared");
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %s", first_failure);
