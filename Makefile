@@ -34,8 +34,9 @@ SLANG_FLAGS ?= -Werror --error-limit=20
 # Elaboration parameters.  Measured on the unit RTL of 2026-12-20 (CPU time, peak
 # memory of one job): PARALLEL=16 0.5-18 s and up to 0.9 GB, PARALLEL=128 1-58 s and
 # up to 3.1 GB (mrd_eq), so all units run at 16 and 128, nproc jobs at a time, about
-# one minute on 8 cores.  mrd_top, roughly the sum of the units, runs at 16 only
-# (about 9 GB at 128); lint still covers it at 128.
+# one minute on 8 cores.  mrd_top, roughly the sum of the units, runs at 16 only:
+# at 128 it had not finished after 30 minutes (680 s of CPU) and 6.5 GB on a shared machine,
+# so the units keep their own 128 jobs.  Lint still covers mrd_top at 128.
 ELAB_PARALLEL ?= 16 128
 ELAB_TOP_PARALLEL ?= 16
 ELAB_TIMEOUT ?= 900
