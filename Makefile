@@ -34,8 +34,9 @@ SLANG_FLAGS ?= -Werror --error-limit=20
 # Elaboration parameters.  Measured on the unit RTL of 2026-12-20 (CPU time, peak
 # memory of one job): PARALLEL=16 0.5-18 s and up to 0.9 GB, PARALLEL=128 1-58 s and
 # up to 3.1 GB (mrd_eq), so all units run at 16 and 128, nproc jobs at a time, about
-# one minute on 8 cores.  mrd_top, roughly the sum of the units, runs at 16 only
-# (about 9 GB at 128); lint still covers it at 128.
+# one minute on 8 cores.  mrd_top, roughly the sum of the units, runs at 16 only:
+# at 128 it had not finished after 30 minutes (680 s of CPU) and 6.5 GB on a shared machine,
+# so the units keep their own 128 jobs.  Lint still covers mrd_top at 128.
 ELAB_PARALLEL ?= 16 128
 ELAB_TOP_PARALLEL ?= 16
 ELAB_TIMEOUT ?= 900
@@ -101,10 +102,20 @@ check-tables: ## Fail if rtl/gen/*.sv differ from a fresh generation
 # ---------------------------------------------------------------- tests
 # make test [TEST=name] [FILTER=substring] [DFTS= LW= SNR= SEED= FORMAT= PARALLEL=] [PLUSARGS="+A=1"]
 TEST_TIMEOUT ?= 600
+TEST_LONG_TIMEOUT ?= 3600
 .PHONY: test mutants
 test: ## Build and run dv/tests/list (TEST=name runs one test)
 	@DFTS='$(DFTS)' LW='$(LW)' SNR='$(SNR)' SEED='$(SEED)' FORMAT='$(FORMAT)' PARALLEL='$(PARALLEL)' \
 	  $(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
+	  $(if $(TEST),--test $(TEST)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
+
+# Long top-level runs outside CI, from dv/tests/list_long; they reuse the builds of make test
+.PHONY: test-long
+test-long: ## Build and run dv/tests/list_long (top level at every PARALLEL and the settings sweeps)
+	@mkdir -p $(BUILD)/tests/obj $(BUILD)/tests-long; ln -sfn ../tests/obj $(BUILD)/tests-long/obj
+	@DFTS='$(DFTS)' LW='$(LW)' SNR='$(SNR)' SEED='$(SEED)' FORMAT='$(FORMAT)' PARALLEL='$(PARALLEL)' \
+	  $(PYTHON) scripts/run_tests.py --list dv/tests/list_long --build-dir $(BUILD)/tests-long \
+	  --jobs $(NPROC) --timeout $(TEST_LONG_TIMEOUT) --build-timeout 7200 \
 	  $(if $(TEST),--test $(TEST)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
 
 MUTANTS_FLAGS ?=
