@@ -44,6 +44,10 @@ Units
        adaptation
      - beside
      -
+   * - mrd_fest
+     - fourth-power FFT frequency estimator, interval timer, floor
+     - beside
+     -
    * - mrd_nco
      - phase accumulator, per-symbol phase ramp, derotation
      - 4
@@ -123,7 +127,8 @@ block position. Each takes a block per cycle when fully loaded. Below 64 an
 engine gathers its window over several words and then runs the same pipeline.
 mrd_spread computes the fourth powers of the edge and middle candidates in
 parallel with SBPS, and presents its spread in the same cycle as the SBPS
-angle. The running sum is a delay line of samples and one multi-operand add
+angle. The two running sums (the cosine and sine parts of the fourth-power
+product) share a delay line of samples and take one multi-operand add each
 per cycle, so two blocks per cycle close timing at 128 (an exponential
 average would need two chained carry-propagate adds).
 
@@ -175,7 +180,8 @@ mrd_fest captures N consecutive equalizer outputs per polarization, raises
 them to the fourth power, runs one radix-2 butterfly per cycle per
 polarization from banked single-port RAMs, sums the two power spectra and
 tracks the peak while the last stage streams out. Three-point interpolation
-with a small sequential divider refines the peak. The NCO applies a new
+with a small sequential divider refines the peak. The exact arithmetic is in
+:doc:`frequency`. The NCO applies a new
 frequency at the first block that starts after the word on its input four
 cycles later, which at 128 is always the second block of that word.
 

@@ -33,9 +33,9 @@ First review
      - Averaging \|θ\| is biased by noise (about 0.22 rad in 16QAM and 0.26
        rad in QPSK at zero residual), so the 0.1 rad deadzone never engaged.
      - high
-     - Average cos 4θ and take the arccos of the mean.
-     - ``cr_deadzone_zero_residual_*`` at the operating SNR, which still fails
-       (see T2).
+     - Average cos 4θ and take the arccos of the mean, later replaced by the
+       normalized mean of the complex products (see T2).
+     - ``cr_deadzone_zero_residual_*`` at the operating SNR.
    * - R3
      - Joint-polarization cost enabled while the X and Y phases are
        unrelated: with 0.5 rad between them about 20% of symbols are wrong
@@ -114,7 +114,8 @@ First review
      - Blocks stay aligned to cycles and a block with a missing word gives no
        estimate.
      - ``cr_sbps_*`` and ``cr_chain_random_p16`` (gaps at 16), ``nco_*``
-       (phase across gaps), ``top_*_latency``. No run at 32 yet.
+       (phase across gaps), ``top_*_latency``, ``cr_chain_random_p32`` and
+       ``cr_valid_gap_p32`` (gaps at 32).
    * - R14
      - Single-port FFT banks could not serve a butterfly per cycle, and a
        2^22-symbol run is shorter than the 100 µs estimate interval.
@@ -122,7 +123,10 @@ First review
      - Banked or ping-pong FFT memory, intervals below one estimate refused,
        the slip target measured at a constant residual plus a separate
        drifting-offset run.
-     - No test yet (mrd_fest not built).
+     - ``fest_*`` (one butterfly per cycle by assertion and by the exact
+       cycle count, interval refusal), ``ctl_*``, ``top_qpsk_fest_drift``
+       (drifting offset with a short interval). The slip run with the
+       estimator running is not made yet.
 
 Second review
 -------------
@@ -158,7 +162,7 @@ Second review
      - high
      - The announce word is sent three frames ahead, and the format commits
        at the start of the third frame after it.
-     - ``top_format_change`` at 16. No run at 128 yet.
+     - ``top_format_change`` at 16 and ``top_format_change_p128``.
    * - S4
      - Two noisy pilots agreeing on one wrong quadrant were taken as a slip,
        about 0.13 false events per 2^22 symbols in QPSK.
@@ -215,7 +219,20 @@ compared with the transmitted data.
        about 2.6 times the AWGN figure. The first review's fix (averaging
        the cosine instead of the angle) removes only part of the bias.
      - high
-     - Not fixed yet. The magnitude must come from the angle of the mean of
-       the complex products h⁴·conj(t⁴), which the noise does not bias, for
-       example by shift-and-add vectoring of the two running sums.
-     - Top-level ``ber`` runs in 16QAM (listed as known failures).
+     - Both parts of h⁴·conj(t⁴) are summed, and the mean vector is
+       normalized to unit length (leading-one shift, reciprocal square root
+       table, one multiply) before the arccos table. Noise that is symmetric
+       about the true angle no longer biases the magnitude.
+     - ``cr_deadzone_zero_residual_*`` (every spread zero at zero residual at
+       the operating SNR), ``cr_spread_track_*`` (a real spread still
+       tracked with its sign), ``make ber``.
+   * - T3
+     - The top-level scoreboard sampled the resets of the previous clock edge,
+       so after ``i_rst_n`` it dropped the first word and its block grid ran
+       one word behind the design's. At 16 and 32, where a block spans
+       several words, SBPS and spread estimated different symbols and
+       isolated decisions differed.
+     - medium (testbench)
+     - The scoreboard samples the resets of the edge that takes the word.
+       The text now says exactly which word is symbol 0 after reset.
+     - ``top_bitexact_*`` at 16 and 128.
