@@ -48,13 +48,25 @@ Unit tests
      - Every compensated symbol and quadrant step bit-exact, noise-free wraps
        at ±1e-3, SECTIONS, held state over invalid blocks, restart.
    * - ``tb_mrd_cr``
-     - ``cr_chain_*``
+     - ``cr_chain_*`` and the other ``cr_*`` cases
      - The carrier-recovery units connected as at the top, bit-exact, with
-       the noise-free wrap, deadzone, bound and corner-case checks.
+       the noise-free wrap, deadzone, bound and corner-case checks, a real
+       spread tracked with its sign at ±5e-4 and 1e-3, and valid gaps at
+       every word position.
+   * - ``tb_mrd_fest``
+     - ``fest_*``
+     - The fourth powers rebuilt bit for bit, every spectrum bin against the
+       fixed-point FFT of :doc:`frequency` and against NumPy's FFT within
+       the stated bound, the peak, floor and interpolation rules, the NCO
+       word against the true offset over the whole range and all three
+       sizes, noise in both formats, a gap during capture, a reset anywhere
+       in an estimate and the interval timing.
    * - ``tb_mrd_pilot``
      - ``pilot_*``
      - Decision words, pilot flags, frame marker, slips, pilot errors, lock
        states and the ADC-side projection bit-exact against the pilot model.
+       ``pilot_resume_*`` steers the slot count of a resumed search exactly
+       to its threshold.
    * - ``tb_mrd_ctl``
      - ``ctl_*``
      - Every register, byte strobes, every PSLVERR case, resets and the first
@@ -63,7 +75,7 @@ Unit tests
 Top-level tests
 ---------------
 
-The top-level testbench drives ``mrd_top`` at PARALLEL = 16 through plant
+The top-level testbench drives ``mrd_top`` at every PARALLEL through plant
 models (framed PRBS transmitters, phase noise, frequency offset, Jones
 matrix, ISI, IQ skew, AWGN, ADC) and an APB host. An FEC-side checker aligns
 on the frame marker and compares every data slot with the transmitted bits,
@@ -73,8 +85,21 @@ carrier-recovery input. The tests cover both formats clean and noisy, the
 residual-frequency sweep with 0.5 MHz linewidth, constant latency in every
 setting, forced slips at every pilot position, a format change under traffic,
 polarization swap and offset reporting, each reset alone in traffic with an
-access in the first cycle after it, APB errors and byte strobes, and a valid
-gap while locked.
+access in the first cycle after it, APB errors and byte strobes, a valid
+gap while locked, and a settings sweep that commits random SBPS, SPREAD and
+MODE values under traffic until every value of every field has been used.
+``dv/tests/list`` runs these at 16 and 128. ``make test-long`` runs
+``dv/tests/list_long``, the same tests at 32, 64 and 128 and longer sweeps.
+
+Long runs
+---------
+
+``make ber`` measures, for each format, the SNR at BER 1e-3 of the RTL and
+of a floating-point model of carrier recovery and the pilot logic
+(``dv/model/mrd_float_model.py``) fed the same symbols, over 2^20 symbols
+per point, and prints the gap. ``make slip`` counts cycle slips over 2^22
+symbols per polarization at dfTs = ±1e-3 and 0.5 MHz linewidth at the SNR
+where the model reaches BER 1e-3. Both run outside CI.
 
 Planned cases for parts not built yet
 -------------------------------------
@@ -101,10 +126,8 @@ Planned cases for parts not built yet
        slicer phase error and falls back to per-polarization cost. A loss of
        lock from pilot errors and from a valid gap restarts acquisition.
    * - mrd_fest
-     - The FFT estimate against NumPy's FFT of the captured samples, one
-       butterfly per cycle, INTERVAL_US below one estimate refused, a peak
-       under the floor discarded. A drifting offset with a short interval
-       puts several updates and spread clears inside one run.
+     - The slip run at |dfTs| = 1e-3 with the estimator running at
+       INTERVAL_US = 100 against a drifting offset.
    * - frame loss
      - QPSK at BER 1e-3 over many frames with no loss of frame (six misses
        needed), and a real loss found within six frames.
@@ -112,5 +135,4 @@ Planned cases for parts not built yet
      - No false slip in QPSK at BER 1e-3 over 2^22 symbols (eight agreeing
        pilots needed).
    * - format change at 128
-     - The announce word three frames ahead at PARALLEL = 128, where the
-       decode takes about 62 cycles, with both ends switching on one symbol.
+     - A SPREAD write just before the announced boundary at the top level.
