@@ -70,7 +70,8 @@ Unit tests
    * - ``tb_mrd_ctl``
      - ``ctl_*``
      - Every register, byte strobes, every PSLVERR case, resets and the first
-       access after each, W1C and counter collisions, commit rules.
+       access after each, W1C and counter collisions, commit rules, and commits held for an
+       announced format boundary.
 
 Top-level tests
 ---------------
