@@ -147,20 +147,52 @@ ci: ## check-tables format-check lint elab test mutants, then one 'N passed, N f
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
 # ---------------------------------------------------------------- OpenROAD flow (outside CI)
-# make synth UNIT=mrd_nco PARALLEL=16    synthesis of one unit in $(BUILD)/syn/<unit>
-# make pnr UNIT=mrd_nco PARALLEL=16      the whole flow to PNR_TARGET (default finish)
+# make synth                          every unit of SYN_UNITS at PARALLEL 128, then the summary
+# make synth UNIT=mrd_nco [PARALLEL=16]   one unit in $(BUILD)/syn/<unit>
+# make pnr UNIT=mrd_nco PARALLEL=16   the whole flow to PNR_TARGET (default finish)
 # SYN_PARAMS overrides the top parameters, e.g. SYN_PARAMS="WIDTH 64 DEPTH 256" UNIT=mrd_ram_1p
+# Synthesis keeps the hierarchy and maps each unique module once (syn/dedup.tcl).
+# mrd_eq is run without its mrd_eq_mac, which is run as a one-slot slice
+# (PARALLEL 1) and counted 2*PARALLEL times in the summary.
 FLOW_HOME ?= /opt/orfs/flow
+SYN_UNITS ?= mrd_fe mrd_eq mrd_eq_mac mrd_eqad mrd_nco mrd_sbps mrd_spread mrd_unwrap mrd_pilot mrd_ctl
+SYN_JOBS ?= 2
 SYN_UNIT = $(or $(UNIT),mrd_nco)
-SYN_PARAMS ?= PARALLEL $(or $(PARALLEL),16)
+SYN_P = $(or $(PARALLEL),128)
+SYN_PARAMS ?= PARALLEL $(if $(filter mrd_eq_mac,$(SYN_UNIT)),1,$(SYN_P))
+SYN_BLACKBOXES ?= $(if $(filter mrd_eq,$(SYN_UNIT)),mrd_eq_mac)
 PNR_TARGET ?= finish
 SYN_DIR = $(BUILD)/syn/$(SYN_UNIT)
 FLOW = mkdir -p $(SYN_DIR) && cd $(SYN_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk MRD_ROOT=$(ROOT) MRD_UNIT=$(SYN_UNIT) MRD_PARAMS='$(SYN_PARAMS)' \
-  WORK_HOME=$(abspath $(SYN_DIR)) NUM_CORES=$(NPROC)
-.PHONY: synth pnr
-synth: ## OpenROAD-flow synthesis of UNIT at PARALLEL (default mrd_nco, 16)
-	$(FLOW) synth
+  MRD_BLACKBOXES='$(SYN_BLACKBOXES)' WORK_HOME=$(abspath $(SYN_DIR)) NUM_CORES=$(NPROC)
+SYN_NICK = $(SYN_UNIT)_$(subst $(space),_,$(strip $(SYN_PARAMS)))
+SYN_RESULTS = $(abspath $(SYN_DIR))/results/asap7/$(SYN_NICK)/base
+SYN_REPORTS = $(abspath $(SYN_DIR))/reports/asap7/$(SYN_NICK)/base
+space := $(subst ,, )
+.PHONY: synth synth-one synth-summary pnr
+synth: ## Hierarchical synthesis and slow-corner timing of SYN_UNITS at 128 (UNIT= runs one)
+ifeq ($(UNIT),)
+	@st=0; printf '%s\n' $(SYN_UNITS) | xargs -r -P $(SYN_JOBS) -I{} $(MAKE) -s synth-one UNIT={} NPROC=1 || st=1; \
+	$(MAKE) -s synth-summary || st=1; exit $$st
+else
+	@$(MAKE) -s synth-one
+	@$(MAKE) -s synth-summary SYN_UNITS=$(UNIT)
+endif
+
+synth-one:
+	@rm -rf $(SYN_DIR); mkdir -p $(SYN_DIR); log=$(abspath $(SYN_DIR))/synth.log; start=$$(date +%s); \
+	echo "synth $(SYN_UNIT) ($(SYN_PARAMS)$(if $(SYN_BLACKBOXES), without $(SYN_BLACKBOXES)))"; \
+	if { $(FLOW) do-yosys-canonicalize do-yosys && cd $(ROOT) && \
+	     MRD_LIBS="$$($(FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	     MRD_NETLIST=$(SYN_RESULTS)/1_2_yosys.v MRD_SDC=$(ROOT)/syn/constraint.sdc MRD_UNIT=$(SYN_UNIT) \
+	     MRD_MODULES="$$(tail -n +2 $(SYN_REPORTS)/synth_modules.tsv | cut -f1)" MRD_REPORT=$(SYN_REPORTS) \
+	     /usr/bin/time -f 'sta: %e s, %M KB peak' sta -no_splash -exit $(ROOT)/syn/sta.tcl; } > $$log 2>&1; \
+	then echo "synth $(SYN_UNIT): done in $$(( $$(date +%s) - start )) s"; \
+	else echo "synth $(SYN_UNIT): FAILED, see $$log"; exit 1; fi
+
+synth-summary: ## Table of cells, area and worst slack per unit from $(BUILD)/syn
+	@$(PYTHON) syn/report.py --build $(BUILD)/syn $(SYN_UNITS)
 
 pnr: ## OpenROAD flow of UNIT through PNR_TARGET (default finish)
 	$(FLOW) $(PNR_TARGET)

@@ -32,6 +32,18 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
 
+# Hierarchical synthesis keeps every module, so a module instantiated many
+# times with one parameter set is mapped once.  MRD_BLACKBOXES leaves modules
+# out (mrd_eq is synthesized without its mrd_eq_mac, which is run on its own
+# as a one-slot slice).
+MRD_HIER       ?= 1
+MRD_BLACKBOXES ?=
+export SYNTH_HIERARCHICAL      = $(MRD_HIER)
+export SYNTH_MINIMUM_KEEP_SIZE = 0
+export SYNTH_BLACKBOXES        = $(MRD_BLACKBOXES)
+export SYNTH_CANONICALIZE_TCL  = $(if $(filter 1,$(MRD_HIER)),$(MRD_ROOT)/syn/dedup.tcl)
+export MRD_ROOT
+
 # RAM macros that rtl/common/mrd_ram_1p.sv and mrd_ram_1r1w.sv may instantiate
 MRD_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
              fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 \

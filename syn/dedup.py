@@ -1,0 +1,154 @@
+#!/usr/bin/env python3
+"""Merge identical module copies in an RTLIL file.
+
+read_slang --keep-hierarchy gives every instance its own module, named
+<module>$<instance path>.  Copies whose bodies match after numbering their
+generated names are merged, children before parents, so each unique module is
+synthesized once.  A module left with one variant takes its source name, the
+others get a numbered suffix.
+
+  syn/dedup.py IN.rtlil OUT.rtlil MAP.tsv TOP
+
+MAP.tsv lists every module under TOP with its instance count and the first
+instance it stands for.
+"""
+import re
+import sys
+from collections import defaultdict
+
+AUTO_NAME = re.compile(r"\$[^\s$]*\$[^\s]*")
+
+
+def split_modules(text):
+    """Header lines, then (name, lines) per module including its attributes."""
+    lines = text.split("\n")
+    header, modules, pending, cur = [], [], [], None
+    for line in lines:
+        if cur is None:
+            if line.startswith("module "):
+                cur = (line.split()[1], pending + [line])
+                pending = []
+            elif line.startswith("attribute "):
+                pending.append(line)
+            else:
+                header.extend(pending)
+                pending = []
+                header.append(line)
+        else:
+            cur[1].append(line)
+            if line == "end":
+                modules.append(cur)
+                cur = None
+    assert cur is None and not pending, "unterminated module"
+    return header, modules
+
+
+def cell_types(lines, names):
+    out = []
+    for line in lines:
+        parts = line.split()
+        if len(parts) == 3 and parts[0] == "cell" and parts[1] in names:
+            out.append(parts[1])
+    return out
+
+
+def retype(lines, mapping):
+    out = []
+    for line in lines:
+        parts = line.split()
+        if len(parts) == 3 and parts[0] == "cell" and parts[1] in mapping:
+            indent = line[:len(line) - len(line.lstrip())]
+            line = f"{indent}cell {mapping[parts[1]]} {parts[2]}"
+        out.append(line)
+    return out
+
+
+def body_key(lines):
+    """Module text without its name and with generated names numbered."""
+    numbers = {}
+
+    def number(m):
+        return "$n" + str(numbers.setdefault(m.group(0), len(numbers)))
+
+    body = [ln for ln in lines if not ln.startswith("module ") and "attribute \\src" not in ln]
+    return "\n".join(AUTO_NAME.sub(number, ln) for ln in body)
+
+
+def base_name(name):
+    return name.lstrip("\\").split("$", 1)[0]
+
+
+def main():
+    src, dst, map_path, top = sys.argv[1:5]
+    header, modules = split_modules(open(src).read())
+    by_name = dict(modules)
+    names = set(by_name)
+    children = {n: cell_types(ls, names) for n, ls in modules}
+
+    # Children first
+    order, seen = [], set()
+
+    def visit(n):
+        if n in seen:
+            return
+        seen.add(n)
+        for c in children[n]:
+            visit(c)
+        order.append(n)
+
+    for n, _ in modules:
+        visit(n)
+
+    canon, first_of = {}, {}
+    for n in order:
+        lines = retype(by_name[n], canon)
+        by_name[n] = lines
+        key = (base_name(n), body_key(lines))
+        if key in first_of:
+            canon[n] = first_of[key]
+        else:
+            first_of[key] = n
+
+    kept = [n for n in order if n not in canon]
+
+    # Readable names
+    variants = defaultdict(list)
+    for n in kept:
+        variants[base_name(n)].append(n)
+    rename = {}
+    for base, group in variants.items():
+        for i, n in enumerate(group):
+            rename[n] = "\\" + base if len(group) == 1 else f"\\{base}_v{i + 1}"
+    full = {n: rename[canon.get(n, n)] for n in names}
+
+    # Instance counts under the top
+    count = defaultdict(int)
+
+    def walk(n, k):
+        count[full[n]] += k
+        for c in children[n]:
+            walk(c, k)
+
+    walk("\\" + top, 1)
+
+    out = list(header)
+    for n, _ in modules:
+        if n in canon:
+            continue
+        lines = retype(by_name[n], full)
+        lines = [f"module {rename[n]}" if ln.startswith("module ") else ln for ln in lines]
+        out.extend(lines)
+    open(dst, "w").write("\n".join(out))
+
+    with open(map_path, "w") as f:
+        f.write("module\tinstances\tfirst_instance\n")
+        for n in kept:
+            if count[rename[n]]:
+                f.write(f"{rename[n].lstrip(chr(92))}\t{count[rename[n]]}\t{n.lstrip(chr(92))}\n")
+    merged = len(names) - len(kept)
+    print(f"syn_dedup: {len(names)} modules, {merged} merged, {len(kept)} kept")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
