@@ -25,9 +25,9 @@ def module_stats(stat_text):
     """Local cells, area and sequential area per module from synth_stat.txt."""
     stats, cur = {}, None
     for line in stat_text.splitlines():
-        m = re.match(r"=== (\S+) ===", line)
+        m = re.match(r"=== (.+) ===", line)
         if m:
-            cur = m.group(1) if m.group(1) != "design" else None
+            cur = None if " " in m.group(1) else m.group(1)
             continue
         if cur is None:
             continue
