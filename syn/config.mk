@@ -23,10 +23,11 @@ export VERILOG_FILES      = $(addprefix $(MRD_ROOT)/,$(shell $(mrd_expand_f)))
 export VERILOG_TOP_PARAMS = $(MRD_PARAMS)
 export SDC_FILE           = $(MRD_ROOT)/syn/constraint.sdc
 
-# The generated 1024-entry tables (rtl/gen, 14,336 bits) are read as ROMs, which
-# the flow's memory check counts: allow them.  RAMs over 4,096 bits never reach
-# this check, mrd_ram_1p / mrd_ram_1r1w map them to macros.
-export SYNTH_MEMORY_MAX_BITS = 16384
+# Constant tables are read as ROMs, which the flow's memory check counts.  The
+# largest is the skew filter row lookup of mrd_fe_skew (18,816 bits as Yosys
+# infers it), so allow 32,768.  RAMs over 4,096 bits never reach this check,
+# mrd_ram_1p / mrd_ram_1r1w map them to macros.
+export SYNTH_MEMORY_MAX_BITS = 32768
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc

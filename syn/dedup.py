@@ -111,6 +111,22 @@ def main():
 
     kept = [n for n in order if n not in canon]
 
+    # A left-out module is an empty box, and OpenSTA reads no parameters on
+    # an instance, so its instances lose them
+    boxes = {n for n in names if "attribute \\blackbox 1" in by_name[n]}
+    for n in kept:
+        lines, inside = [], False
+        for ln in by_name[n]:
+            parts = ln.split()
+            if parts[:1] == ["cell"]:
+                inside = parts[1] in boxes
+            elif parts[:1] == ["end"]:
+                inside = False
+            if inside and parts[:1] == ["parameter"]:
+                continue
+            lines.append(ln)
+        by_name[n] = lines
+
     # Readable names
     variants = defaultdict(list)
     for n in kept:
