@@ -170,7 +170,7 @@ SYN_NICK = $(SYN_UNIT)_$(subst $(space),_,$(strip $(SYN_PARAMS)))
 SYN_RESULTS = $(abspath $(SYN_DIR))/results/asap7/$(SYN_NICK)/base
 SYN_REPORTS = $(abspath $(SYN_DIR))/reports/asap7/$(SYN_NICK)/base
 space := $(subst ,, )
-.PHONY: synth synth-one synth-summary pnr
+.PHONY: synth synth-one synth-sta synth-summary pnr
 synth: ## Hierarchical synthesis and slow-corner timing of SYN_UNITS at 128 (UNIT= runs one)
 ifeq ($(UNIT),)
 	@st=0; printf '%s\n' $(SYN_UNITS) | xargs -r -P $(SYN_JOBS) -I{} $(MAKE) -s synth-one UNIT={} NPROC=1 || st=1; \
@@ -183,13 +183,15 @@ endif
 synth-one:
 	@rm -rf $(SYN_DIR); mkdir -p $(SYN_DIR); log=$(abspath $(SYN_DIR))/synth.log; start=$$(date +%s); \
 	echo "synth $(SYN_UNIT) ($(SYN_PARAMS)$(if $(SYN_BLACKBOXES), without $(SYN_BLACKBOXES)))"; \
-	if { $(FLOW) do-yosys-canonicalize do-yosys && cd $(ROOT) && \
-	     MRD_LIBS="$$($(FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	     MRD_NETLIST=$(SYN_RESULTS)/1_2_yosys.v MRD_SDC=$(ROOT)/syn/constraint.sdc MRD_UNIT=$(SYN_UNIT) \
-	     MRD_MODULES="$$(tail -n +2 $(SYN_REPORTS)/synth_modules.tsv | cut -f1)" MRD_REPORT=$(SYN_REPORTS) \
-	     /usr/bin/time -f 'sta: %e s, %M KB peak' sta -no_splash -exit $(ROOT)/syn/sta.tcl; } > $$log 2>&1; \
+	if { $(FLOW) do-yosys-canonicalize do-yosys && cd $(ROOT) && $(MAKE) -s synth-sta; } > $$log 2>&1; \
 	then echo "synth $(SYN_UNIT): done in $$(( $$(date +%s) - start )) s"; \
 	else echo "synth $(SYN_UNIT): FAILED, see $$log"; exit 1; fi
+
+synth-sta: ## Repeat the timing of UNIT on its synthesized netlist
+	@MRD_LIBS="$$($(FLOW) -s print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  MRD_NETLIST=$(SYN_RESULTS)/1_2_yosys.v MRD_SDC=$(ROOT)/syn/constraint.sdc MRD_UNIT=$(SYN_UNIT) \
+	  MRD_MODULES="$$(tail -n +2 $(SYN_REPORTS)/synth_modules.tsv | cut -f1 | grep -v '^fake')" \
+	  MRD_REPORT=$(SYN_REPORTS) /usr/bin/time -f 'sta: %e s, %M KB peak' sta -no_splash -exit $(ROOT)/syn/sta.tcl
 
 synth-summary: ## Table of cells, area and worst slack per unit from $(BUILD)/syn
 	@$(PYTHON) syn/report.py --build $(BUILD)/syn $(SYN_UNITS)

@@ -37,8 +37,11 @@ foreach module $::env(MRD_MODULES) {
   } else {
     puts -nonewline $summary "none\t"
   }
-  set regs [find_timing_paths -path_delay max -group_path_count 1 \
-    -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+  set regs {}
+  if { [llength [all_registers]] } {
+    set regs [find_timing_paths -path_delay max -group_path_count 1 \
+      -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+  }
   if { [llength $regs] } {
     puts $summary [format "%.1f" [get_property [lindex $regs 0] slack]]
   } else {
