@@ -69,8 +69,8 @@ def runtime(log):
         h, mi, s, kb = m.groups()
         secs += int(h or 0) * 3600 + int(mi) * 60 + float(s)
         peak = max(peak, int(kb))
-    m = re.search(r"sta: ([\d.]+) s, (\d+) KB peak", text)
-    sta_secs, sta_kb = (float(m.group(1)), int(m.group(2))) if m else (None, None)
+    runs = re.findall(r"sta: ([\d.]+) s, (\d+) KB peak", text)
+    sta_secs, sta_kb = (float(runs[-1][0]), int(runs[-1][1])) if runs else (None, None)
     return secs, peak, sta_secs, sta_kb
 
 

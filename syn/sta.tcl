@@ -28,7 +28,11 @@ puts $summary "module\tslack_all\tslack_reg2reg"
 foreach module $::env(MRD_MODULES) {
   # Linking consumes the netlist, so it is read for every module
   read_verilog $::env(MRD_NETLIST)
-  link_design $module
+  # A module left out of synthesis (MRD_BLACKBOXES) has no netlist
+  if { [catch { link_design $module }] } {
+    puts $summary "$module\tleft out\tleft out"
+    continue
+  }
   mrd_constrain $module
   puts -nonewline $summary "$module\t"
   set all [find_timing_paths -path_delay max -group_path_count 1]
