@@ -23,14 +23,27 @@ export VERILOG_FILES      = $(addprefix $(MRD_ROOT)/,$(shell $(mrd_expand_f)))
 export VERILOG_TOP_PARAMS = $(MRD_PARAMS)
 export SDC_FILE           = $(MRD_ROOT)/syn/constraint.sdc
 
-# The generated 1024-entry tables (rtl/gen, 14,336 bits) are read as ROMs, which
-# the flow's memory check counts: allow them.  RAMs over 4,096 bits never reach
-# this check, mrd_ram_1p / mrd_ram_1r1w map them to macros.
-export SYNTH_MEMORY_MAX_BITS = 16384
+# Constant tables are read as ROMs, which the flow's memory check counts.  The
+# largest is the skew filter row lookup of mrd_fe_skew (18,816 bits as Yosys
+# infers it), so allow 32,768.  RAMs over 4,096 bits never reach this check,
+# mrd_ram_1p / mrd_ram_1r1w map them to macros.
+export SYNTH_MEMORY_MAX_BITS = 32768
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE    :=
+
+# Hierarchical synthesis keeps every module, so a module instantiated many
+# times with one parameter set is mapped once.  MRD_BLACKBOXES leaves modules
+# out (mrd_eq is synthesized without its mrd_eq_mac, which is run on its own
+# as a one-slot slice).
+MRD_HIER       ?= 1
+MRD_BLACKBOXES ?=
+export SYNTH_HIERARCHICAL      = $(MRD_HIER)
+export SYNTH_MINIMUM_KEEP_SIZE = 0
+export SYNTH_BLACKBOXES        = $(MRD_BLACKBOXES)
+export SYNTH_CANONICALIZE_TCL  = $(if $(filter 1,$(MRD_HIER)),$(MRD_ROOT)/syn/dedup.tcl)
+export MRD_ROOT
 
 # RAM macros that rtl/common/mrd_ram_1p.sv and mrd_ram_1r1w.sv may instantiate
 MRD_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 \
