@@ -263,6 +263,7 @@ module tb_mrd_ctl;
       .i_adc_sof          (adc_sof),
       .i_adc_sof_slot     (adc_sof_slot),
       .i_adc_sof_announced(adc_sof_announced),
+      .i_pol_guard        (1'b0),
       .o_irq              (irq)
   );
 

@@ -1,5 +1,6 @@
 rtl/lint_waivers.vlt
 rtl/common/mrd_pkg.sv
 rtl/common/mrd_reg_pkg.sv
+rtl/gen/mrd_trig_pkg.sv
 -f rtl/eq/eq.f
 dv/eq/tb_mrd_eqad.sv

@@ -32,20 +32,47 @@ module tb_mrd_eqad;
     forever #5 clk = ~clk;
   end
 
+  // No word reaches the adaptation, so only the window and LOAD move the taps
+  mrd_cr_sym_t [PARALLEL-1:0] slc_zero;
+  logic pol_guard;
+  logic update;
+  logic signed [23:0] asym;
+
+  assign slc_zero = '0;
+
   mrd_eqad #(
       .PARALLEL(PARALLEL)
   ) u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_cfg      (cfg),
-      .i_load     (load),
-      .i_tap_req  (tap_req),
-      .i_tap_we   (tap_we),
-      .i_tap_addr (tap_addr),
-      .i_tap_wdata(tap_wdata),
-      .o_tap_ack  (tap_ack),
-      .o_tap_rdata(tap_rdata),
-      .o_taps     (taps)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cfg        (cfg),
+      .i_format     (FMT_QPSK),
+      .i_load       (load),
+      .i_tap_req    (tap_req),
+      .i_tap_we     (tap_we),
+      .i_tap_addr   (tap_addr),
+      .i_tap_wdata  (tap_wdata),
+      .o_tap_ack    (tap_ack),
+      .o_tap_rdata  (tap_rdata),
+      .i_side       ('0),
+      .i_x          ('0),
+      .i_y          ('0),
+      .i_eq_x       ('0),
+      .i_eq_y       ('0),
+      .i_slc_valid  (1'b0),
+      .i_slc_level_x(slc_zero),
+      .i_slc_level_y(slc_zero),
+      .i_slc_err_x  (slc_zero),
+      .i_slc_err_y  (slc_zero),
+      .i_swap_req   (1'b0),
+      .i_shift_req  (1'b0),
+      .i_xy_offset  ('0),
+      .i_rot_req    (1'b0),
+      .i_rot_angle  ('0),
+      .o_taps       (taps),
+      .o_pol_guard  (pol_guard),
+      .o_update     (update),
+      .o_asym       (asym)
   );
 
   // Watchdog
@@ -142,6 +169,8 @@ module tb_mrd_eqad;
              ));
       end
     end
+    if (pol_guard || update) fail("adaptation event without traffic");
+    if ($isunknown(asym)) fail("unknown asymmetry");
     if (taps != taps_previous) begin
       changes_seen++;
       if (!previous_update) fail("o_taps changed without LOAD or reset");

@@ -77,6 +77,8 @@ module mrd_ctl
     input  logic                                              i_adc_sof,
     input  logic         [                  6:0]              i_adc_sof_slot,
     input  logic                                              i_adc_sof_announced,
+    // Polarization guard rebuild of mrd_eqad
+    input  logic                                              i_pol_guard,
     // Interrupt
     output logic                                              o_irq
 );
@@ -218,14 +220,12 @@ module mrd_ctl
       .o_lock_rise      (lock_rise)
   );
 
-  // Interrupt. The polarization guard and the frequency estimator are not
-  // built, so their events are tied off here.
-  logic                 pol_guard_event_unbuilt;
+  // Interrupt. The frequency estimator is not built, so its event is tied
+  // off here.
   logic                 fest_floor_event_unbuilt;
   logic [IRQ_COUNT-1:0] irq_event;
   logic [   WORD_W-1:0] irq_rdata;
 
-  assign pol_guard_event_unbuilt  = 1'b0;
   assign fest_floor_event_unbuilt = 1'b0;
 
   always_comb begin
@@ -234,7 +234,7 @@ module mrd_ctl
     irq_event[IRQ_LOSS]       = i_loss_of_frame;
     irq_event[IRQ_SLIP_X]     = i_slip_x;
     irq_event[IRQ_SLIP_Y]     = i_slip_y;
-    irq_event[IRQ_POL_GUARD]  = pol_guard_event_unbuilt;
+    irq_event[IRQ_POL_GUARD]  = i_pol_guard;
     irq_event[IRQ_FEST_FLOOR] = fest_floor_event_unbuilt;
     irq_event[IRQ_COMMIT]     = commit_done;
     irq_event[IRQ_FORMAT]     = format_change;

@@ -1,25 +1,39 @@
 // Equalizer tap bank: the working taps at TAP_ACC_W precision and the rounded
 // set handed to mrd_eq. Register writes land in the working taps at once and
-// reads return them one cycle after the request. On i_handover every tap is
-// rounded to TAP_W and the whole set is registered on o_taps in one cycle.
+// reads return them one cycle after the request. The adaptation writes a
+// column of four filters at a time, or transforms the rows in one cycle (swap,
+// shift of the Y rows, rebuild of Y from X). A register write wins over the
+// adaptation on the same word. On i_handover every tap is rounded to TAP_W and
+// the whole set is registered on o_taps in one cycle.
 module mrd_eqad_taps
   import mrd_pkg::*;
 #(
     localparam int unsigned TAP_WORDS  = 2 * EQ_TAP_COUNT,
     localparam int unsigned TAP_ADDR_W = $clog2(TAP_WORDS)
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
     // Register window, word 2t is the real part of tap t and 2t+1 the imaginary
-    input  logic                           i_req,
-    input  logic                           i_we,
-    input  logic        [  TAP_ADDR_W-1:0] i_addr,
-    input  logic signed [   TAP_ACC_W-1:0] i_wdata,
-    output logic                           o_ack,
-    output logic signed [   TAP_ACC_W-1:0] o_rdata,
+    input  logic                            i_req,
+    input  logic                            i_we,
+    input  logic         [  TAP_ADDR_W-1:0] i_addr,
+    input  logic signed  [   TAP_ACC_W-1:0] i_wdata,
+    output logic                            o_ack,
+    output logic signed  [   TAP_ACC_W-1:0] o_rdata,
     // Hand-over of the rounded working set
-    input  logic                           i_handover,
-    output mrd_tap_t    [EQ_TAP_COUNT-1:0] o_taps
+    input  logic                            i_handover,
+    output mrd_tap_t     [EQ_TAP_COUNT-1:0] o_taps,
+    // Adaptation access
+    output mrd_tap_acc_t [EQ_TAP_COUNT-1:0] o_work,
+    input  logic                            i_col_we,
+    input  logic         [             3:0] i_col,
+    input  logic         [  EQ_FILTERS-1:0] i_col_mask,
+    input  mrd_tap_acc_t [  EQ_FILTERS-1:0] i_col_data,
+    input  logic                            i_swap,
+    input  logic                            i_shift,
+    input  logic signed  [             7:0] i_shift_by,
+    input  logic                            i_rebuild,
+    input  logic         [             3:0] i_main
 );
 
   localparam int unsigned SHIFT = TAP_ACC_FRAC - TAP_FRAC;
@@ -72,8 +86,68 @@ module mrd_eqad_taps
   mrd_tap_acc_t [EQ_TAP_COUNT-1:0] work_nxt;
   mrd_tap_acc_t [EQ_TAP_COUNT-1:0] work_r;
 
+  localparam logic signed [TAP_ACC_W-1:0] PART_MAX = {1'b0, {(TAP_ACC_W - 1) {1'b1}}};
+  localparam logic signed [TAP_ACC_W-1:0] PART_MIN = {1'b1, {(TAP_ACC_W - 1) {1'b0}}};
+
+  function automatic logic signed [TAP_ACC_W-1:0] negate(logic signed [TAP_ACC_W-1:0] value);
+    return (value == PART_MIN) ? PART_MAX : -value;
+  endfunction
+
+  function automatic int unsigned at(mrd_filt_e filter, int unsigned k);
+    return int'(filter) * EQ_TAPS + k;
+  endfunction
+
+  // Row transforms
+  mrd_tap_acc_t [EQ_TAP_COUNT-1:0] moved;
+
   always_comb begin
-    work_nxt = work_r;
+    moved = work_r;
+    if (i_swap) begin
+      for (int k = 0; k < EQ_TAPS; k++) begin
+        moved[at(FILT_XX, k)] = work_r[at(FILT_YX, k)];
+        moved[at(FILT_XY, k)] = work_r[at(FILT_YY, k)];
+        moved[at(FILT_YX, k)] = work_r[at(FILT_XX, k)];
+        moved[at(FILT_YY, k)] = work_r[at(FILT_XY, k)];
+      end
+    end
+    // Y rows advance by i_shift_by symbols, tap k takes tap k + i_shift_by
+    if (i_shift) begin
+      for (int k = 0; k < EQ_TAPS; k++) begin
+        moved[at(FILT_YX, k)] = '0;
+        moved[at(FILT_YY, k)] = '0;
+        for (int j = 0; j < EQ_TAPS; j++) begin
+          if (32'(signed'(i_shift_by)) == j - k) begin
+            moved[at(FILT_YX, k)] = work_r[at(FILT_YX, j)];
+            moved[at(FILT_YY, k)] = work_r[at(FILT_YY, j)];
+          end
+        end
+      end
+    end
+    // Y rows as the orthogonal of the X rows, reversed about the main tap m:
+    // hyx[k] = -conj(hxy[2m - k]) and hyy[k] = conj(hxx[2m - k])
+    if (i_rebuild) begin
+      for (int k = 0; k < EQ_TAPS; k++) begin
+        moved[at(FILT_YX, k)] = '0;
+        moved[at(FILT_YY, k)] = '0;
+        for (int j = 0; j < EQ_TAPS; j++) begin
+          if (32'(i_main) * 2 == j + k) begin
+            moved[at(FILT_YX, k)].re = negate(work_r[at(FILT_XY, j)].re);
+            moved[at(FILT_YX, k)].im = work_r[at(FILT_XY, j)].im;
+            moved[at(FILT_YY, k)].re = work_r[at(FILT_XX, j)].re;
+            moved[at(FILT_YY, k)].im = negate(work_r[at(FILT_XX, j)].im);
+          end
+        end
+      end
+    end
+    if (i_col_we) begin
+      for (int f = 0; f < EQ_FILTERS; f++) begin
+        if (i_col_mask[f]) moved[f*EQ_TAPS+int'(i_col)] = i_col_data[f];
+      end
+    end
+  end
+
+  always_comb begin
+    work_nxt = moved;
     if (i_req && i_we && addr_valid) begin
       if (imag_part) begin
         work_nxt[tap_index].im = i_wdata;
@@ -130,12 +204,23 @@ module mrd_eqad_taps
   end
 
   assign o_taps = taps_r;
+  assign o_work = work_r;
 
   // Assertions
 
   a_handover_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_handover |=> $stable(o_taps))
   else $error("mrd_eqad_taps: o_taps changed without a hand-over");
+
+  a_one_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_swap, i_shift, i_rebuild, i_col_we}
+  ))
+  else $error("mrd_eqad_taps: more than one adaptation change in a cycle");
+
+  a_col_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_col_we |-> i_col < 4'(EQ_TAPS))
+  else $error("mrd_eqad_taps: column out of range");
 
   a_handover_value :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_handover |=> o_taps == round_set(

@@ -3,11 +3,12 @@
 // ADC words pass the front end, the equalizer, the NCO and carrier recovery,
 // and leave as decision words lat_total(PARALLEL) cycles later. The register
 // file configures every unit and places commits on frame boundaries. The
-// frequency estimator, timing detector and tap adaptation are not built yet,
-// so the NCO and the interpolator code run from their manual registers.
+// frequency estimator and timing detector are not built yet, so the NCO and
+// the interpolator code run from their manual registers.
 module mrd_top
   import mrd_pkg::*;
   import mrd_reg_pkg::*;
+  import mrd_eqad_pkg::ASYM_W;
 #(
     parameter  int unsigned PARALLEL = 128,
     localparam int unsigned SLOT_W   = $clog2(PARALLEL)
@@ -106,20 +107,52 @@ module mrd_top
   mrd_sym_t [PARALLEL-1:0] eq_x;
   mrd_sym_t [PARALLEL-1:0] eq_y;
 
+  // Row swap, shift and rotation requests come from the sequencer, which is
+  // not built, and mrd_ted will take the asymmetry
+  logic pol_guard;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic eq_update;
+  logic signed [ASYM_W-1:0] eq_asym;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mrd_cr_sym_t [PARALLEL-1:0] slc_level_x;
+  mrd_cr_sym_t [PARALLEL-1:0] slc_level_y;
+  mrd_cr_sym_t [PARALLEL-1:0] slc_err_x;
+  mrd_cr_sym_t [PARALLEL-1:0] slc_err_y;
+  logic slc_valid;
+
   mrd_eqad #(
       .PARALLEL(PARALLEL)
   ) u_eqad (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_cfg      (eq_cfg),
-      .i_load     (tap_load),
-      .i_tap_req  (tap_req),
-      .i_tap_we   (tap_we),
-      .i_tap_addr (tap_addr),
-      .i_tap_wdata(tap_wdata),
-      .o_tap_ack  (tap_ack),
-      .o_tap_rdata(tap_rdata),
-      .o_taps     (taps)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (eq_cfg),
+      .i_format     (cr_cfg.format),
+      .i_load       (tap_load),
+      .i_tap_req    (tap_req),
+      .i_tap_we     (tap_we),
+      .i_tap_addr   (tap_addr),
+      .i_tap_wdata  (tap_wdata),
+      .o_tap_ack    (tap_ack),
+      .o_tap_rdata  (tap_rdata),
+      .i_side       (fe_side),
+      .i_x          (fe_x),
+      .i_y          (fe_y),
+      .i_eq_x       (eq_x),
+      .i_eq_y       (eq_y),
+      .i_slc_valid  (slc_valid),
+      .i_slc_level_x(slc_level_x),
+      .i_slc_level_y(slc_level_y),
+      .i_slc_err_x  (slc_err_x),
+      .i_slc_err_y  (slc_err_y),
+      .i_swap_req   (1'b0),
+      .i_shift_req  (1'b0),
+      .i_xy_offset  ('0),
+      .i_rot_req    (1'b0),
+      .i_rot_angle  ('0),
+      .o_taps       (taps),
+      .o_pol_guard  (pol_guard),
+      .o_update     (eq_update),
+      .o_asym       (eq_asym)
   );
 
   mrd_eq #(
@@ -283,16 +316,6 @@ module mrd_top
   );
 
   // Pilot, slicer and decision word
-  //
-  // The slicer levels and errors go to the tap adaptation and the timing
-  // detector, which are not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic slc_valid;
-  mrd_cr_sym_t [PARALLEL-1:0] slc_level_x;
-  mrd_cr_sym_t [PARALLEL-1:0] slc_level_y;
-  mrd_cr_sym_t [PARALLEL-1:0] slc_err_x;
-  mrd_cr_sym_t [PARALLEL-1:0] slc_err_y;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic err_sq_valid;
   logic [31:0] err_sq_x;
   logic [31:0] err_sq_y;
@@ -428,6 +451,7 @@ module mrd_top
       .i_adc_sof          (adc_sof),
       .i_adc_sof_slot     (7'(adc_sof_slot)),
       .i_adc_sof_announced(adc_sof_announced),
+      .i_pol_guard        (pol_guard),
       .o_irq              (o_irq)
   );
 

@@ -1,0 +1,304 @@
+Equalizer adaptation
+====================
+
+mrd_eqad holds the 44 complex taps of mrd_eq at 20 bits (1.0 = 2^18) and
+adapts them with one block update at a time. An update captures four
+positions of one word together with their input windows, waits for the
+errors of those positions, steps every tap once and hands the new set to
+mrd_eq. The next capture is taken only after that hand-over, so every
+gradient is computed with the taps that produced it. This page gives the
+exact rules. Named constants are those of ``rtl/common/mrd_pkg.sv`` and
+``rtl/eq/mrd_eqad_pkg.sv``.
+
+Tap ``k`` of filter ``f`` weighs sample ``n + 5 - k`` of its input, so an
+output is
+
+.. math::
+
+   y_X[n] = \sum_{k=0}^{10} h_{xx}[k]\, x[n+5-k] + h_{xy}[k]\, y[n+5-k]
+
+and likewise for ``y_Y`` with ``h_yx`` and ``h_yy``. mrd_eq uses the taps
+rounded to 12 bits (1.0 = 1,024), and they change only when mrd_eqad hands a
+whole set over in one cycle, so every word is filtered with one set.
+
+Update schedule
+---------------
+
+An update runs through these steps, and only one is ever in flight.
+
+1. *Capture*. On the first valid word entering mrd_eq, the 11-sample
+   windows of both input polarizations are registered at four capture slots
+   ``s_p = 5 + floor((PARALLEL - 11) p / 3)`` for ``p`` = 0 to 3. The window
+   of a slot and its neighbours two either side lie in the same word.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - PARALLEL
+        - Capture slots
+        - Slicer delay ``D``
+      * - 16
+        - 5, 6, 8, 10
+        - 44
+      * - 32
+        - 5, 12, 19, 26
+        - 42
+      * - 64
+        - 5, 22, 39, 56
+        - 41
+      * - 128
+        - 5, 44, 83, 122
+        - 41
+
+2. *Outputs*. ``LAT_EQ`` cycles later the equalizer outputs of the same
+   word are registered at the same slots (and Y at the two slots either side
+   for the guard).
+3. *Errors*. The slicer error of the word arrives ``D = LAT_NCO +
+   lat_cr(PARALLEL) + 1`` cycles after its equalizer output. Every update
+   waits for that cycle, whatever the mode, so the schedule is the same in
+   all modes. The decision-directed error then takes 17 more cycles.
+4. *Step*. The taps are walked column by column (the four filters at one
+   position), four cycles per column, 50 cycles in all with the pipeline.
+5. *Hand-over*. The rounded set goes to mrd_eq in one cycle, and the
+   ``o_update`` pulse marks it.
+
+An update takes about 108 cycles in the constant-modulus modes at 16 (the
+``leak`` test counts 186 updates in 20,183 cycles), which is 0.26 µs at
+415 MHz.
+
+Errors
+------
+
+The mode is EQ_CTRL.MODE, latched at the capture. In mode 0 no capture is
+made, so the taps keep whatever the tap window loaded. The error of an output
+``y`` (equalizer output units, 10 bits) is a complex value of 12 bits,
+saturated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Mode
+     - Error
+   * - 1, CMA
+     - ``e = (y * sat16((|y|^2 - R) >>> 4)) >>> 12`` with ``R`` = 40,898 in
+       QPSK and 54,067 in 16QAM (``E|s|^4 / E|s|^2`` of the constellation).
+   * - 2, radius-directed
+     - The same with ``R`` the squared radius of the nearest ring: 8,192
+       below ``R2_MID_LO``, 40,960 below ``R2_MID_HI``, and 73,728 above.
+       In QPSK mode 2 is CMA.
+   * - 3, decision-directed
+     - The slicer error of mrd_pilot turned back to the equalizer output by
+       the symbol's total NCO and carrier rotation (below).
+
+Near the ring the CMA error is about 1.25 times the radial error in QPSK and
+1.65 times in 16QAM, so all three errors have a similar scale and one
+MU_SHIFT serves every mode.
+
+The slicer works after the NCO and carrier recovery, where a symbol is
+``y e^{-jφ}``. We do not export φ from mrd_nco and mrd_unwrap. Instead
+mrd_eqad takes the slicer input ``c = level + error`` of the captured symbol
+and forms ``z = y conj(c)``, whose angle is exactly φ up to the rounding of
+``c``. A 12-step CORDIC drives ``z`` to the positive real axis (after a half
+turn when ``Re z < 0``) and applies the opposite micro rotations to the
+slicer error, which turns the error by ``arg z``. The error carries three
+fraction bits through the CORDIC, and the CORDIC gain is removed with a
+multiply by 2,487 / 4,096. When ``y`` or ``c`` is zero the turn is
+arbitrary, which only adds a little noise to one gradient term. A capture
+whose slicer word is not valid gives no step in mode 3.
+
+Step and leakage
+----------------
+
+For tap ``k`` of filter ``f`` (output ``o``, input ``i``) the gradient is
+summed over the four positions with the window sample of that tap:
+
+.. math::
+
+   g_f[k] = \sum_{p=0}^{3} e_{o,p}\, \overline{s_{i,p}[10-k]}
+
+where ``s[j]`` is sample ``s_p - 5 + j``. Products are exact and the sum has
+26 bits. Each working tap (real and imaginary part alike) then becomes
+
+.. code-block:: text
+
+   h <- sat20(h - (g >>> MU_SHIFT) - (h >>> LEAK_SHIFT))
+
+Both shifts are arithmetic, so leakage takes one LSB more from a negative
+tap than from the positive tap of the same size. FREEZE stops new steps (a
+capture in flight finishes without a step), and so does a change of MODE
+between the capture and the step. A register write to a tap wins over the
+adaptation in the same cycle. A host should set MODE to 0 or FREEZE before
+loading taps, because a step in flight overwrites the taps it walks.
+
+Stability
+---------
+
+In tap units the update is block LMS with step ``μ = 2^-(18 + MU_SHIFT)``
+over four positions. Because each capture uses the taps of the previous
+update, the loop has no gradient delay at any ``PARALLEL``, and the waiting
+of step 3 only sets the update rate. The mean update is stable for
+``4 μ tr(R) < 2``, where ``R`` is the correlation of the 22 inputs of one
+output. At the nominal input power (|s|^2 of 40,960 per sample) that is
+``μ < 5.5e-7`` or MU_SHIFT ≥ 3, and MU_SHIFT ≥ 4 with the largest CMA gain
+(2.25 on the outer 16QAM ring). The time constant of the slowest mode at the
+nominal power is about ``2^(18 + MU_SHIFT) / 163,840`` updates, 102 updates
+(11,000 cycles) at MU_SHIFT 6 and 1,640 updates (0.43 ms) at the reset value
+10. The tests acquire at 6 and track at 7 to 9.
+
+Polarization guard
+------------------
+
+The guard sums, over 64 captures (256 positions), the powers ``Px``, ``Py``
+of the two outputs and the correlations
+
+.. math::
+
+   C_l = \sum y_X[n]\, \overline{y_Y[n + l]}, \qquad l = -2 \dots 2
+
+one product set per cycle. Each sum is then shifted down by 13 bits and
+saturated to 16 bits, and a lag hits when both powers are non-zero and
+``2 |C_l|^2 >= Px Py``, a normalized correlation of at least 0.707. Two
+outputs on separate polarizations give about ``1/sqrt(256)`` = 0.06, so a
+false hit needs a deviation of more than 10 standard deviations.
+
+On a hit, at the end of the current update, the main tap ``m`` of X is found
+as the column with the largest ``|h_xx[k]|^2 + |h_xy[k]|^2`` of the set in
+use (the first of equal ones), and the Y rows are rebuilt as the orthogonal
+of the X rows reversed about ``m``:
+
+.. math::
+
+   h_{yx}[k] = -\overline{h_{xy}[2m-k]}, \qquad h_{yy}[k] = \overline{h_{xx}[2m-k]}
+
+with zero where ``2m - k`` is outside 0 to 10. Reversing about ``m`` rather
+than the array centre keeps the Y output at the delay of X. The new set is
+handed over, POL_GUARD is pulsed on ``o_pol_guard`` and the guard sums start
+again. The guard runs whenever adaptation runs (MODE not 0, FREEZE clear).
+
+Row requests
+------------
+
+Requests are served between updates, in this order, each ending in a
+hand-over.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Request
+     - Effect on the working taps
+   * - ``i_swap_req``
+     - The X and Y rows trade places (``h_xx`` with ``h_yx``, ``h_xy``
+       with ``h_yy``), so each output takes the other's polarization.
+   * - ``i_shift_req``
+     - The Y rows advance by ``d = i_xy_offset`` symbols: ``h[k] <- h[k +
+       d]``, zero outside the span. With ``d`` the pilot slot of Y minus
+       that of X (STATUS.XY_OFFSET), this aligns Y with X.
+   * - ``i_rot_req``
+     - The Y rows are multiplied by ``e^{-jθ}``, θ = ``i_rot_angle`` in
+       fractions of a turn rounded to 1/1,024 turn, with the NCO's sine
+       table, rounding and clamping. One column per cycle.
+
+The offset and angle are sampled with the request. Until the sequencer
+exists these ports are tied low at the top.
+
+Main-tap asymmetry
+------------------
+
+``o_asym`` is
+
+.. math::
+
+   A = \Big(\sum_f |h_f[6]|^2 - |h_f[4]|^2\Big) \gg 4
+
+over the four filters of the 12-bit set in use, saturated to 24 bits, so a
+tap of 1.0 squared counts 2^16. It follows the set three cycles after each
+hand-over. A positive value means the taps lean toward earlier samples.
+mrd_ted adds it to its detector output so that the taps cannot drift toward
+one end of the span.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_cfg``
+     - mrd_eq_cfg_t
+     - EQ_CTRL: FREEZE, MODE, MU_SHIFT, LEAK_SHIFT.
+   * - ``i_format``
+     - 1
+     - Committed format, for the CMA radius and the rings.
+   * - ``i_side``, ``i_x``, ``i_y``
+     -
+     - The word entering mrd_eq (only ``valid`` is read).
+   * - ``i_eq_x``, ``i_eq_y``
+     - 20 x PARALLEL
+     - The equalizer output.
+   * - ``i_slc_valid``, ``i_slc_level_*``, ``i_slc_err_*``
+     -
+     - Slicer outputs of mrd_pilot, ``D`` cycles after the equalizer output.
+   * - ``i_swap_req``, ``i_shift_req``, ``i_xy_offset``
+     - 1, 1, 8
+     - Row swap and Y shift.
+   * - ``i_rot_req``, ``i_rot_angle``
+     - 1, 16
+     - Y rotation.
+   * - ``o_pol_guard``
+     - 1
+     - One-cycle pulse after a guard rebuild.
+   * - ``o_update``
+     - 1
+     - One-cycle pulse in the cycle of an adaptation hand-over.
+   * - ``o_asym``
+     - 24
+     - Main-tap asymmetry.
+
+Verification
+------------
+
+``dv/eq/tb_mrd_eqad_loop.sv`` runs mrd_eq and mrd_eqad behind a behavioural
+channel: random symbols per polarization, a three-tap complex ISI filter per
+polarization (side taps uniform in ±0.2), a random unitary Jones matrix, a
+frequency offset of 2e-4 cycles per symbol, an IQ skew of 0.05 symbol on Q
+and AWGN at 20 dB (QPSK) or 26 dB (16QAM). An ideal carrier path turns the
+outputs back by the known frequency and a fourth-power phase estimate,
+slices them as mrd_pilot does and presents the levels and errors ``D``
+cycles later. Each output is matched to the transmitted polarization and
+delay with the largest correlation, and its complex gain sets the MSE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Test
+     - Pass criteria
+   * - ``cma``
+     - From the centre spike, CMA at MU_SHIFT 6. Normalized MSE at most
+       -16 dB (QPSK) or -14 dB (16QAM) on each output, no symbol error after
+       the fitted gain, the two outputs on different polarizations, no
+       guard event.
+   * - ``rde``
+     - CMA, then radius-directed at 7 (16QAM). MSE at most -17 dB.
+   * - ``dd``
+     - CMA (and RDE in 16QAM), then decision-directed at 7 and 9. MSE at
+       most -17 dB (QPSK) or -21 dB (16QAM), and no slicer decision error
+       against the transmitted symbols under the best quarter turn.
+   * - ``guard``
+     - Y rows loaded as copies of the X rows. The guard fires, and after more
+       CMA the outputs meet the ``cma`` criteria with no further event.
+   * - ``leak``
+     - Zero input, random taps, LEAK_SHIFT 4. After every update the handed
+       set equals the model ``h - (h >>> 4)`` exactly.
+   * - ``freeze``
+     - FREEZE and then MODE 0 hold the taps and give no update for 5,000
+       cycles, and updates resume when released.
+   * - ``rows``
+     - Swap and shifts by -2 and +1 match the model exactly, rotations by
+       random angles are within ``(|re| + |im|) / 8,192 + 1`` of the exact
+       product, and ``o_asym`` equals the model of the set in use.

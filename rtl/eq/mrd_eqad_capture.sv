@@ -1,0 +1,101 @@
+// Capture of the adaptation positions. On i_take the input windows of the
+// capture slots are registered from the word entering mrd_eq, and LAT_EQ
+// cycles later the equalizer outputs of the same word. Y is kept at the two
+// neighbours on either side for the polarization guard. Everything is held
+// until the next capture.
+module mrd_eqad_capture
+  import mrd_pkg::*;
+  import mrd_eqad_pkg::*;
+#(
+    parameter int unsigned PARALLEL = 128
+) (
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_take,
+    // Word entering mrd_eq and the equalizer output
+    input  mrd_fe_sym_t [ PARALLEL-1:0]                 i_x,
+    input  mrd_fe_sym_t [ PARALLEL-1:0]                 i_y,
+    input  mrd_sym_t    [ PARALLEL-1:0]                 i_eq_x,
+    input  mrd_sym_t    [ PARALLEL-1:0]                 i_eq_y,
+    // Window index j holds sample n - EQ_MAIN + j of position n
+    output mrd_fe_sym_t [POSITIONS-1:0][   EQ_TAPS-1:0] o_win_x,
+    output mrd_fe_sym_t [POSITIONS-1:0][   EQ_TAPS-1:0] o_win_y,
+    // Outputs, o_out_y lag l at position n + l - GUARD_REACH
+    output mrd_sym_t    [POSITIONS-1:0]                 o_out_x,
+    output mrd_sym_t    [POSITIONS-1:0][GUARD_LAGS-1:0] o_out_y,
+    output logic                                        o_out_valid
+);
+
+  for (genvar p = 0; p < POSITIONS; p++) begin : g_slot_check
+    if (capture_slot(
+            PARALLEL, p
+        ) < EQ_MAIN || capture_slot(
+            PARALLEL, p
+        ) + EQ_TAPS - EQ_MAIN > PARALLEL) begin : g_bad
+      $error("mrd_eqad_capture: capture window leaves the word");
+    end
+  end
+
+  // Output strobe
+  logic [LAT_EQ-1:0] take_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_r <= '0;
+    end else begin
+      take_r <= {take_r[LAT_EQ-2:0], i_take};
+    end
+  end
+
+  // Windows
+  mrd_fe_sym_t [POSITIONS-1:0][EQ_TAPS-1:0] win_x_r;
+  mrd_fe_sym_t [POSITIONS-1:0][EQ_TAPS-1:0] win_y_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_take) begin
+      for (int p = 0; p < POSITIONS; p++) begin
+        for (int j = 0; j < EQ_TAPS; j++) begin
+          win_x_r[p][j] <= i_x[capture_slot(PARALLEL, p)-EQ_MAIN+j];
+          win_y_r[p][j] <= i_y[capture_slot(PARALLEL, p)-EQ_MAIN+j];
+        end
+      end
+    end
+  end
+
+  // Outputs of the same word
+  mrd_sym_t [POSITIONS-1:0] out_x_r;
+  mrd_sym_t [POSITIONS-1:0][GUARD_LAGS-1:0] out_y_r;
+  logic out_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (take_r[LAT_EQ-1]) begin
+      for (int p = 0; p < POSITIONS; p++) begin
+        out_x_r[p] <= i_eq_x[capture_slot(PARALLEL, p)];
+        for (int l = 0; l < GUARD_LAGS; l++) begin
+          out_y_r[p][l] <= i_eq_y[capture_slot(PARALLEL, p)+l-GUARD_REACH];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= take_r[LAT_EQ-1];
+    end
+  end
+
+  assign o_win_x     = win_x_r;
+  assign o_win_y     = win_y_r;
+  assign o_out_x     = out_x_r;
+  assign o_out_y     = out_y_r;
+  assign o_out_valid = out_valid_r;
+
+  // Assertions
+
+  a_one_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> take_r == '0)
+  else $error("mrd_eqad_capture: a capture while another is in flight");
+
+endmodule

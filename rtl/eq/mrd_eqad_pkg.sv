@@ -1,0 +1,68 @@
+// Equalizer adaptation constants and types
+package mrd_eqad_pkg;
+  import mrd_pkg::*;
+
+  typedef enum logic [1:0] {
+    EQ_MODE_SEQ = 2'd0,
+    EQ_MODE_CMA = 2'd1,
+    EQ_MODE_RDE = 2'd2,
+    EQ_MODE_DD  = 2'd3
+  } mrd_eq_mode_e;
+
+  // Capture
+  localparam int unsigned POSITIONS = 4;
+  localparam int unsigned GUARD_LAGS = 5;
+  localparam int unsigned GUARD_REACH = (GUARD_LAGS - 1) / 2;
+
+  // Error and gradient widths
+  localparam int unsigned ERR_W = 12;
+  localparam int unsigned GRAD_W = 26;
+  localparam int unsigned R2_FULL_W = 2 * SYM_W;
+
+  // Constant-modulus radii, |y|^2 in equalizer output units
+  localparam int unsigned CMA_R2_QPSK = 40898;
+  localparam int unsigned CMA_R2_16QAM = 54067;
+  localparam int unsigned RING_R2_INNER = 8192;
+  localparam int unsigned RING_R2_MIDDLE = 40960;
+  localparam int unsigned RING_R2_OUTER = 73728;
+
+  // The CMA error is y(|y|^2 - R) / 2^(CMA_PRE_SHIFT + CMA_POST_SHIFT)
+  localparam int unsigned CMA_PRE_SHIFT = 4;
+  localparam int unsigned CMA_POST_SHIFT = 12;
+  localparam int unsigned CMA_DIFF_W = 16;
+
+  // Error rotation
+  localparam int unsigned CORDIC_STEPS = 12;
+  localparam int unsigned CORDIC_FRAC = 3;
+  localparam int unsigned CORDIC_Z_W = 24;
+  localparam int unsigned CORDIC_E_W = ERR_W + CORDIC_FRAC + 3;
+  localparam int unsigned CORDIC_GAIN_FRAC = 12;
+  localparam int unsigned CORDIC_INV_GAIN = 2487;
+
+  // Polarization guard
+  localparam int unsigned GUARD_CAPTURES = 64;
+  localparam int unsigned GUARD_ACC_W = 32;
+  localparam int unsigned GUARD_SHIFT = 13;
+  localparam int unsigned GUARD_W = 16;
+
+  // Main-tap asymmetry
+  localparam int unsigned ASYM_W = 24;
+  localparam int unsigned ASYM_SHIFT = 4;
+
+  // Slot of capture position p. Its input window and its two neighbours on
+  // either side at the output all lie in the same word.
+  function automatic int unsigned capture_slot(int unsigned parallel, int unsigned p);
+    return EQ_MAIN + ((parallel - EQ_TAPS) * p) / (POSITIONS - 1);
+  endfunction
+
+  // Cycles from the equalizer output of a word to its slicer error
+  function automatic int unsigned slicer_delay(int unsigned parallel);
+    return LAT_NCO + lat_cr(parallel) + 1;
+  endfunction
+
+  typedef struct packed {
+    logic signed [ERR_W-1:0] re;
+    logic signed [ERR_W-1:0] im;
+  } mrd_err_t;
+
+endpackage
