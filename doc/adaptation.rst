@@ -62,9 +62,12 @@ An update runs through these steps, and only one is ever in flight.
 5. *Hand-over*. The rounded set goes to mrd_eq in one cycle, and the
    ``o_update`` pulse marks it.
 
-An update takes about 108 cycles in the constant-modulus modes at 16 (the
-``leak`` test counts 186 updates in 20,183 cycles), which is 0.26 µs at
-415 MHz.
+An update takes about 108 cycles in the constant-modulus modes and 124 in
+decision-directed mode at 16 (the ``leak`` test counts 186 updates in 20,183
+cycles, and a 16QAM ``dd`` run 646 in the 80,116 cycles of its
+decision-directed phase), which is
+0.26 to 0.30 µs at 415 MHz. At 128 the slicer is three cycles closer and
+``leak`` counts 192 updates in 20,184 cycles.
 
 Errors
 ------
@@ -144,7 +147,7 @@ output. At the nominal input power (|s|^2 of 40,960 per sample) that is
 (2.25 on the outer 16QAM ring). The time constant of the slowest mode at the
 nominal power is about ``2^(18 + MU_SHIFT) / 163,840`` updates, 102 updates
 (11,000 cycles) at MU_SHIFT 6 and 1,640 updates (0.43 ms) at the reset value
-10. The tests acquire at 6 and track at 7 to 9.
+10. The tests acquire at 6 and end at 7 or 8.
 
 Polarization guard
 ------------------
@@ -286,7 +289,8 @@ delay with the largest correlation, and its complex gain sets the MSE.
    * - ``rde``
      - CMA, then radius-directed at 7 (16QAM). MSE at most -17 dB.
    * - ``dd``
-     - CMA (and RDE in 16QAM), then decision-directed at 7 and 9. MSE at
+     - CMA (and RDE in 16QAM), then decision-directed for 80,000 cycles
+       at 6 and 20,000 at 8. MSE at
        most -17 dB (QPSK) or -21 dB (16QAM), and no slicer decision error
        against the transmitted symbols under the best quarter turn.
    * - ``guard``

@@ -301,7 +301,7 @@ module tb_mrd_eqad_loop;
         lvl[p][k].im = CR_W'(l_im);
         err[p][k].re = CR_W'(c_re - l_re);
         err[p][k].im = CR_W'(c_im - l_im);
-        if (recording && eq_side.valid) begin
+        if (recording && rst_n && eq_side.valid) begin
           out_re[p][out_symbol+longint'(k)] = b_re;
           out_im[p][out_symbol+longint'(k)] = b_im;
           slc_re[p][out_symbol+longint'(k)] = l_re;
@@ -311,8 +311,9 @@ module tb_mrd_eqad_loop;
     end
     lvl_queue.push_back(lvl);
     err_queue.push_back(err);
-    valid_queue.push_back(eq_side.valid);
-    if (eq_side.valid) out_symbol += longint'(PARALLEL);
+    // The sideband holds power-up values until the first edge in reset
+    valid_queue.push_back(rst_n && eq_side.valid);
+    if (rst_n && eq_side.valid) out_symbol += longint'(PARALLEL);
   endtask
 
   // The channel and the equalizer output count the same symbols, because
@@ -644,10 +645,10 @@ module tb_mrd_eqad_loop;
       recording = 1'b0;
     end
     if (with_dd) begin
-      set_mode(3, 7, 15);
-      run(settle);
-      set_mode(3, 9, 15);
-      run(settle);
+      set_mode(3, 6, 15);
+      run(2 * settle);
+      set_mode(3, 8, 15);
+      run(settle / 2);
       start_recording();
       run(64 + SLC_DELAY + 8);
       measure("DD", qam ? -21.0 : -17.0, 1'b1, j);
