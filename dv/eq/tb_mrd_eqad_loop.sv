@@ -252,8 +252,13 @@ module tb_mrd_eqad_loop;
   // error SLC_DELAY cycles after the equalizer output
   real phase_acc_re[2] = '{1.0, 1.0};
   real phase_acc_im[2] = '{0.0, 0.0};
-  mrd_cr_sym_t lvl_queue[$][2][PARALLEL];
-  mrd_cr_sym_t err_queue[$][2][PARALLEL];
+  // Packed words, because Verilator lost the values of wide unpacked
+  // arrays kept in a queue
+  typedef mrd_cr_sym_t [PARALLEL-1:0] slc_word_t;
+  slc_word_t lvl_x_queue[$];
+  slc_word_t lvl_y_queue[$];
+  slc_word_t err_x_queue[$];
+  slc_word_t err_y_queue[$];
   bit valid_queue[$];
   longint unsigned out_symbol = 0;
 
@@ -278,8 +283,8 @@ module tb_mrd_eqad_loop;
   endfunction
 
   task automatic carrier_word();
-    mrd_cr_sym_t lvl[2][PARALLEL];
-    mrd_cr_sym_t err[2][PARALLEL];
+    slc_word_t lvl[2];
+    slc_word_t err[2];
     for (int p = 0; p < 2; p++) begin
       real theta = $atan2(-phase_acc_im[p], -phase_acc_re[p]) / 4.0;
       for (int k = 0; k < int'(PARALLEL); k++) begin
@@ -309,8 +314,10 @@ module tb_mrd_eqad_loop;
         end
       end
     end
-    lvl_queue.push_back(lvl);
-    err_queue.push_back(err);
+    lvl_x_queue.push_back(lvl[0]);
+    lvl_y_queue.push_back(lvl[1]);
+    err_x_queue.push_back(err[0]);
+    err_y_queue.push_back(err[1]);
     // The sideband holds power-up values until the first edge in reset
     valid_queue.push_back(rst_n && eq_side.valid);
     if (rst_n && eq_side.valid) out_symbol += longint'(PARALLEL);
@@ -319,20 +326,17 @@ module tb_mrd_eqad_loop;
   // The channel and the equalizer output count the same symbols, because
   // every word is valid outside the gap test
   task automatic present_slicer();
-    if (lvl_queue.size() > SLC_DELAY - 1) begin
-      mrd_cr_sym_t lvl[2][PARALLEL];
-      mrd_cr_sym_t err[2][PARALLEL];
-      lvl = lvl_queue[0];
-      err = err_queue[0];
-      lvl_queue.delete(0);
-      err_queue.delete(0);
-      slc_valid <= valid_queue.pop_front();
-      for (int k = 0; k < int'(PARALLEL); k++) begin
-        slc_level_x[k] <= lvl[0][k];
-        slc_level_y[k] <= lvl[1][k];
-        slc_err_x[k]   <= err[0][k];
-        slc_err_y[k]   <= err[1][k];
-      end
+    if (lvl_x_queue.size() > SLC_DELAY - 1) begin
+      slc_level_x <= lvl_x_queue[0];
+      slc_level_y <= lvl_y_queue[0];
+      slc_err_x   <= err_x_queue[0];
+      slc_err_y   <= err_y_queue[0];
+      slc_valid   <= valid_queue[0];
+      lvl_x_queue.delete(0);
+      lvl_y_queue.delete(0);
+      err_x_queue.delete(0);
+      err_y_queue.delete(0);
+      valid_queue.delete(0);
     end
   endtask
 
