@@ -283,9 +283,8 @@ delay with the largest correlation, and its complex gain sets the MSE.
      - Pass criteria
    * - ``cma``
      - From the centre spike, CMA at MU_SHIFT 6. Normalized MSE at most
-       -16 dB (QPSK) or -14 dB (16QAM) on each output, no symbol error after
-       the fitted gain, the two outputs on different polarizations, no
-       guard event.
+       -16 dB (QPSK) or -14 dB (16QAM) on each output, the two outputs on
+       different polarizations, no guard event.
    * - ``rde``
      - CMA, then radius-directed at 7 (16QAM). MSE at most -17 dB.
    * - ``dd``

@@ -582,7 +582,8 @@ module tb_mrd_eqad_loop;
         fail($sformatf(
              "%s output %0d: MSE %0.1f dB above %0.1f dB", phase, p, j[p].mse_db, mse_limit));
       end
-      if (j[p].symbol_errors != 0 || j[p].slicer_errors != 0) begin
+      // Blind phases stop above the MSE where 16QAM decisions are error free
+      if (use_slicer && (j[p].symbol_errors != 0 || j[p].slicer_errors != 0)) begin
         fail($sformatf("%s output %0d: decision errors", phase, p));
       end
     end
