@@ -36,6 +36,9 @@ rtl/cr/mrd_cr_cfg.sv
 // Pilot (rtl/pilot)
 -f rtl/pilot/pilot.f
 
+// Timing loop (rtl/ted)
+-f rtl/ted/ted.f
+
 // Control and registers (rtl/ctl)
 -f rtl/ctl/ctl.f
 
