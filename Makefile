@@ -23,7 +23,7 @@ RTL_FILES := $(shell $(call expand_f,$(RTL_F)))
 
 # ---------------------------------------------------------------- lint / elab
 # Unit tops; a top is linted once its file rtl/<dir>/<top>.sv is listed in rtl/mrd.f.
-LINT_TOPS ?= mrd_fe mrd_eq mrd_eqad mrd_nco mrd_fest mrd_sbps mrd_spread mrd_unwrap mrd_pilot mrd_ctl mrd_top
+LINT_TOPS ?= mrd_fe mrd_eq mrd_eqad mrd_nco mrd_fest mrd_sbps mrd_spread mrd_unwrap mrd_pilot mrd_ted mrd_ctl mrd_top
 LINT_PARALLEL ?= 16 128
 # Parameterised leaf blocks, linted and elaborated at fixed sizes: top@NAME=V,NAME=V
 LEAF_CONFIGS ?= mrd_ram_1p@WIDTH=40,DEPTH=300 mrd_ram_1p@WIDTH=64,DEPTH=64 \

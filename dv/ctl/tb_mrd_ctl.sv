@@ -196,6 +196,9 @@ module tb_mrd_ctl;
   logic                      nco_cfg_wr;
   mrd_cr_cfg_t               cr_cfg;
   logic         [ 7:0]       pi_code;
+  logic                      ted_manual;
+  logic         [ 3:0]       ted_kp;
+  logic         [ 3:0]       ted_ki;
   logic                      commit;
   logic         [ 6:0]       commit_slot;
   logic                      restart;
@@ -230,6 +233,9 @@ module tb_mrd_ctl;
       .o_fest_cfg         (fest_cfg),
       .o_cr_cfg           (cr_cfg),
       .o_pi_code          (pi_code),
+      .o_ted_manual       (ted_manual),
+      .o_ted_kp           (ted_kp),
+      .o_ted_ki           (ted_ki),
       .o_commit           (commit),
       .o_commit_slot      (commit_slot),
       .o_restart          (restart),
@@ -788,6 +794,10 @@ module tb_mrd_ctl;
       check(nco_cfg.manual == m_word[R_NCO_CTRL][0] && nco_cfg.freq == m_word[R_NCO_FREQ][23:0],
             "o_nco_cfg");
       check(pi_code == m_word[R_TED_CTRL][15:8], "o_pi_code");
+      check(
+          ted_manual == m_word[R_TED_CTRL][0] && ted_kp == m_word[R_TED_CTRL][19:16] &&
+                ted_ki == m_word[R_TED_CTRL][23:20],
+          "o_ted_*");
     end else begin
       ev_commit_done   = 1'b0;
       ev_format_change = 1'b0;

@@ -35,6 +35,9 @@ module mrd_ctl
     output logic         [       FEST_CFG_W-1:0]              o_fest_cfg,
     output mrd_cr_cfg_t                                       o_cr_cfg,
     output logic         [                  7:0]              o_pi_code,
+    output logic                                              o_ted_manual,
+    output logic         [                  3:0]              o_ted_kp,
+    output logic         [                  3:0]              o_ted_ki,
     // Commit marker for the word entering the ADC lanes
     output logic                                              o_commit,
     output logic         [                  6:0]              o_commit_slot,
@@ -137,6 +140,9 @@ module mrd_ctl
       .o_nco_cfg_wr(o_nco_cfg_wr),
       .o_fest_cfg  (o_fest_cfg),
       .o_pi_code   (o_pi_code),
+      .o_ted_manual(o_ted_manual),
+      .o_ted_kp    (o_ted_kp),
+      .o_ted_ki    (o_ted_ki),
       .o_ctrl      (ctrl),
       .o_evm_log2  (evm_log2),
       .o_irq_enable(irq_enable)

@@ -19,6 +19,9 @@ module mrd_ctl_cfg
     output logic                          o_nco_cfg_wr,
     output mrd_ctl_fest_t                 o_fest_cfg,
     output logic          [          7:0] o_pi_code,
+    output logic                          o_ted_manual,
+    output logic          [          3:0] o_ted_kp,
+    output logic          [          3:0] o_ted_ki,
     output mrd_ctl_ctrl_t                 o_ctrl,
     output logic          [          4:0] o_evm_log2,
     output logic          [IRQ_COUNT-1:0] o_irq_enable
@@ -199,14 +202,16 @@ module mrd_ctl_cfg
     endcase
   end
 
-  // Outputs. The timing detector is not built, so PI_CODE drives o_pi_code
-  // whatever TED_CTRL.MANUAL says.
+  // Outputs
   assign o_fe_cfg     = fe_r;
   assign o_eq_cfg     = eq_r;
   assign o_nco_cfg    = nco_r;
   assign o_nco_cfg_wr = nco_wr_r;
   assign o_fest_cfg   = fest_r;
   assign o_pi_code    = ted_r.pi_code;
+  assign o_ted_manual = ted_r.manual;
+  assign o_ted_kp     = ted_r.kp_shift;
+  assign o_ted_ki     = ted_r.ki_shift;
   assign o_ctrl       = ctrl_v;
   assign o_evm_log2   = evm_log2_r;
   assign o_irq_enable = irq_enable_r;

@@ -398,6 +398,11 @@ module mrd_top
     end
   end
 
+  logic [7:0] manual_code;
+  logic       ted_manual;
+  logic [3:0] ted_kp_shift;
+  logic [3:0] ted_ki_shift;
+
   mrd_ctl #(
       .PARALLEL(PARALLEL)
   ) u_ctl (
@@ -420,7 +425,10 @@ module mrd_top
       .o_nco_cfg_wr       (nco_cfg_wr),
       .o_fest_cfg         (fest_cfg),
       .o_cr_cfg           (cr_cfg),
-      .o_pi_code          (o_pi_code),
+      .o_pi_code          (manual_code),
+      .o_ted_manual       (ted_manual),
+      .o_ted_kp           (ted_kp_shift),
+      .o_ted_ki           (ted_ki_shift),
       .o_commit           (commit),
       .o_commit_slot      (commit_slot),
       .o_restart          (cr_restart),
@@ -459,6 +467,32 @@ module mrd_top
       .i_adc_sof_slot     (7'(adc_sof_slot)),
       .i_adc_sof_announced(adc_sof_announced),
       .o_irq              (o_irq)
+  );
+
+  // Timing loop
+  // The mode follows EQ_CTRL.MODE until the sequencer drives it, so MODE 0
+  // holds the code. The asymmetry waits for the adaptation to provide it.
+  mrd_ted #(
+      .PARALLEL(PARALLEL)
+  ) u_ted (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_eq_valid   (eq_side.valid),
+      .i_eq_x       (eq_x),
+      .i_eq_y       (eq_y),
+      .i_slc_valid  (slc_valid),
+      .i_slc_level_x(slc_level_x),
+      .i_slc_level_y(slc_level_y),
+      .i_slc_err_x  (slc_err_x),
+      .i_slc_err_y  (slc_err_y),
+      .i_mode       (eq_cfg.mode),
+      .i_freeze     (1'b0),
+      .i_asym       ('0),
+      .i_manual     (ted_manual),
+      .i_manual_code(manual_code),
+      .i_kp_shift   (ted_kp_shift),
+      .i_ki_shift   (ted_ki_shift),
+      .o_pi_code    (o_pi_code)
   );
 
   // Assertions
