@@ -51,14 +51,18 @@ First review
      - A start word per polarization, swap and offset reported by mrd_pilot
        and corrected in the tap rows, orthogonal rebuild reversed about the
        X main tap.
-     - ``top_pol_swap`` and ``top_xy_offset*`` (reporting only). The tap-row
-       correction is not built.
+     - ``top_pol_swap`` and ``top_xy_offset*`` (reporting), ``eqad_rows_*``
+       (swap and shift of the tap rows), ``eqad_guard_*`` (orthogonal
+       rebuild). The requests are not driven at the top until the sequencer
+       exists.
    * - R5
      - Mueller-Muller timing behind an adaptive equalizer has no restoring
        force, so phase and tap centroid drift together.
      - medium
      - The main-tap asymmetry is added to the detector output.
-     - No test yet (mrd_ted not built).
+     - ``ted_*`` (asymmetry moves the lock point as the channel model
+       predicts, a 0.25 symbol step pulled back in). The asymmetry from
+       mrd_eqad is not connected at the top yet.
    * - R6
      - The committed configuration had no reset owner, and ``i_rst_n``-domain
        registers answered during their reset.
@@ -95,18 +99,23 @@ First review
        route.
      - high
      - Such units are placed and routed as their repeated slice.
-     - ``make pnr``: not run yet.
+     - ``make synth``: mrd_eq at 128 is 21.6 million cells and mrd_sbps 2.4
+       million. One equalizer output slot alone is 84,284 cells, so the
+       layout slice must be smaller than one slot. ``make pnr``: not run yet.
    * - R11
      - An exponential spread average needs two chained carry-propagate adds
        per cycle at 128 (about 2.6 ns).
      - high
      - A running sum over a delay line with one multi-operand add per cycle.
-     - ``make synth`` timing of mrd_spread: not run yet.
+     - ``make synth UNIT=mrd_spread``: +982 ps worst slack at 128 before
+       placement, measured before the sums became complex. The new
+       normalization stage alone has +726 ps.
    * - R12
      - A flat synthesis of the 128 build does not finish in usable time.
      - medium
      - Hierarchical synthesis, each unique module once.
-     - ``make synth``: not run yet.
+     - ``make synth``: every unit runs alone with a peak under 8 GB, but
+       mrd_sbps alone takes 1 h 45 min, so a full run takes hours.
    * - R13
      - A mid-block gap at 16 or 32 delayed the block's estimate and broke the
        constant latency.
@@ -148,7 +157,10 @@ Second review
      - The timing loop runs from the start of CMA with a decision-free
        detector and hands over to Mueller-Muller. The plant gets a clock
        offset.
-     - No test yet (mrd_ted not built).
+     - ``ted_*`` (acquisition from a random phase in CMA mode with the
+       decision-free detector, 10 and 20 ppm tracked, hand-over to
+       Mueller-Muller). No top-level test yet, and the plant has no clock
+       offset.
    * - S2
      - At a QPSK BER of 1e-3 two consecutive missed start words happen about
        three times a second per polarization on the line.

@@ -16,28 +16,52 @@ Baudrate Sampled Coherent Datacenter Interconnects* (De Busscher et al.).
 ```
 
 The specification is in `doc/`: `interface.rst` (ports, frame, registers,
-resets, errors), `architecture.rst`, `carrier_recovery.rst` and `pilot.rst`
-(the exact arithmetic), `design_review.rst` and `test_plan.rst`. Software
-sees the block through `include/mrd_regs.h`.
+resets, errors), `architecture.rst`, the exact arithmetic of each datapath in
+`carrier_recovery.rst`, `pilot.rst`, `frequency.rst`, `adaptation.rst` and
+`timing.rst`, and `design_review.rst` and `test_plan.rst`. Software sees the
+block through `include/mrd_regs.h`.
+
+## Features
+
+- Front end with DC removal, IQ-skew fractional-delay FIR, Gram-Schmidt
+  orthogonalization and gain balance.
+- 2x2 butterfly equalizer of 11 baud-spaced taps with CMA, radius-directed and
+  decision-directed adaptation, leakage, freeze, a polarization guard and
+  tap-row swap, shift and rotation.
+- Fourth-power FFT frequency estimator (256 to 1,024 points, interpolated
+  peak, floor, programmable interval) driving the NCO.
+- Serialized blind phase search (four to seven stages, window 8 to 32,
+  per-polarization or joint cost), spread and direction estimation with an
+  unbiased normalized average, lead/lag unwrapping and sectioned
+  compensation.
+- Pilot-aided frame alignment, quadrant and slip correction, Gray demapping,
+  format change announced in-band.
+- Timing loop with a decision-free detector and Mueller-Muller, driving the
+  phase-interpolator code.
+- APB4 registers with shadowed settings committed at frame boundaries.
 
 ## Status
 
 The chain from ADC word to decision word runs end to end at every
-`PARALLEL`, with the frequency estimator, timing detector and tap adaptation
-still to come. Until then the NCO runs from `NCO_FREQ`, `o_pi_code` from
-`TED_CTRL.PI_CODE`, and the equalizer taps are loaded through the tap window.
+`PARALLEL`, with top-level tests at 16 and 128 in CI and at 32 and 64 in
+`make test-long`. The frequency estimator drives the NCO at the top level. The
+tap adaptation and the timing loop are built and tested as units and wired in,
+but they run only when `EQ_CTRL.MODE` selects a mode, because the acquisition
+sequencer is not built. The top-level tests therefore load the taps over APB
+and hold the sampling phase.
 
 | Unit | State |
 |---|---|
 | mrd_fe | built; unit test bit-exact on the datapath, statistical on the estimators |
 | mrd_eq | built; unit test bit-exact |
-| mrd_eqad | tap bank, tap window and hand-over built; adaptation not built |
-| mrd_nco | built; unit test bit-exact, manual frequency only (no estimator yet) |
+| mrd_eqad | built; unit tests of convergence, guard, leakage, freeze and tap rows; no top-level test with adaptation yet |
+| mrd_fest | built; unit test against a fixed-point FFT and NumPy; top-level acquisition and drift tests at 16 |
+| mrd_nco | built; unit test bit-exact |
 | mrd_sbps, mrd_spread, mrd_unwrap | built; unit and chain tests bit-exact against the reference model |
 | mrd_pilot | built; unit test against the pilot model and top-level tests |
+| mrd_ted | built; unit tests against a channel model; no top-level test with the loop running yet |
 | mrd_ctl | registers, commit, counters, EVM, interrupt built; sequencer not built |
-| mrd_top | built; top-level tests at `PARALLEL` = 16 |
-| mrd_ted, mrd_fest | not built |
+| mrd_top | built; top-level tests at every `PARALLEL` |
 
 ## Build and test
 
@@ -46,87 +70,109 @@ Python 3 with NumPy and SciPy. CI runs `bash .ci/run`, which installs what it
 needs and calls `make ci`.
 
 ```
-make lint      # Verilator -Wall and slang at PARALLEL 16 and 128
-make elab      # Yosys: no latch, loop, undriven or multiply driven net
-make test      # every self-checking test in dv/tests/list
+make lint       # Verilator -Wall and slang at PARALLEL 16 and 128
+make elab       # Yosys: no latch, loop, undriven or multiply driven net
+make test       # every self-checking test in dv/tests/list
 make test TEST=slip_sweep DFTS=1e-3 LW=0.5e6 SEED=3
-make mutants   # the deliberate one-line faults of dv/tests/mutants.tsv
-make ci        # everything CI runs
+make mutants    # the deliberate one-line faults of dv/tests/mutants.tsv
+make ci         # everything CI runs
+make test-long  # dv/tests/list_long: the top level at 32, 64 and 128, long sweeps
+make ber        # SNR gap to the floating-point model at BER 1e-3
+make slip       # cycle slips over 2^22 symbols at dfTs = +-1e-3
+make synth      # hierarchical synthesis and slow-corner timing at 128
 ```
 
-`make synth UNIT=<unit> PARALLEL=16` and `make pnr` run the OpenROAD flow on
-one unit from `syn/config.mk`. Neither has been run on a unit of the design
-yet. The plan is to place and route the 16 build unit by unit, with mrd_eq
-and mrd_sbps as their repeated slice.
+`make synth` synthesizes each unit at `PARALLEL` = 128 with each unique
+module once (`syn/dedup.py` merges identical copies), and times it with
+OpenSTA at the slow corner before placement. mrd_eq is synthesized as its
+glue plus one output slot (`mrd_eq_mac` at `PARALLEL` = 1), counted 256
+times. `make pnr UNIT=<unit> PARALLEL=16` runs the OpenROAD flow on one unit
+from `syn/config.mk`; it has not been run to completion on any unit.
 
 ## Results
 
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
-| Latency L at 16 | 61 cycles, constant in every tested setting | at most 64 | `make test TEST=top_qpsk_latency` |
-| Forced slips at every pilot position, 2^16 symbols | data restored, no extra slip | within two frames | `make test TEST=slip_sweep DFTS=1e-3 LW=0.5e6 SEED=3` |
+| Latency L at 16, 32, 64, 128 | 61, 59, 58, 58 cycles, constant in every tested setting and sweep step | at most 64 | `make test TEST=top_qpsk_latency_p128`, `make test-long` |
+| BER gap to the floating-point model at BER 1e-3, 2^20 symbols a point, at 16 | QPSK 0.00 dB, 16QAM 0.00 dB | 0.2 dB | `make ber PARALLEL=16` |
+| Cycle slips over 2^22 symbols per polarization, dfTs = ±1e-3, 0.5 MHz, SNR of BER 1e-3, at 16 | none in either format | none | `make slip PARALLEL=16` |
+| Spread at zero residual, AVG_LOG2 = 9, QPSK 9.8 dB and 16QAM 16.5 dB | every spread below the 0.1 rad deadzone at 16, 64 and 128 | deadzone engages | `make test TEST=cr_deadzone_zero_residual_p128` |
+| Forced slips at every pilot position | data restored, no extra slip, at 16 and 128 | within two frames | `make test TEST=slip_sweep_p128` |
 | SBPS noise-free error, about 40,000 blocks per size | within the bound plus the input rounding angle | π/(4·2^M) | `make test TEST=cr_sbps_bound_p16` |
 | Quadrant steps at dfTs = ±1e-3, noise-free | only at true wraps | invariant | `make test TEST=cr_wrap_noise_free_p16` |
-| Mutants | 24 killed, 2 proved equivalent, 2 waived, 2 known survivors | 30 drawn, every survivor caught or proved | `make mutants` |
+| Frequency estimate, 40 offsets per case at 16 | worst 0.0066 bin (clean QPSK), 0.34 (QPSK 10 dB), 0.58 (clean 16QAM), 0.47 (16QAM 17 dB) | same peak as NumPy | `make test TEST=fest_sweep_qpsk_p16 PLUSARGS="+COUNT=40"` |
+| Timing loop after lock, 10 to 20 ppm, at 16 and 128 | mean error at most 0.0054 symbol, peak 0.042 | 0.025 mean, 0.1 peak | `make test FILTER=ted_` |
 
-The slip target (zero slips over 2^22 symbols at |dfTs| up to 1e-3 with
-0.5 MHz linewidth at BER 1e-3) and the BER target (0.2 dB from the
-floating-point model) have not been met or measured; see below.
+Synthesis at 128 before placement, slow corner, 2.409 ns (`make synth
+UNIT=<unit>`):
+
+| Unit | Cells | Area (µm²) | Worst setup slack (ps) |
+|---|---:|---:|---:|
+| mrd_eq (glue and 256 slices) | 21,616,457 | 2,654,320 | +176 |
+| mrd_eq_mac slice | 84,284 | 10,333 | +176 |
+| mrd_eqad (tap bank only, before the adaptation) | 16,700 | 2,331 | +961 |
+| mrd_nco | 1,238,817 | 147,279 | +230 |
+| mrd_sbps | 2,410,324 | 325,101 | +205 |
+| mrd_spread (before the normalized average) | 295,056 | 37,468 | +982 |
+| mrd_ctl | 5,922 | 786 | +77 |
+
+mrd_sbps took 1 h 45 min to synthesize. mrd_fe, mrd_unwrap, mrd_pilot,
+mrd_fest and mrd_ted have no figure yet, and the eqad and spread figures are
+of their earlier versions.
 
 ## Known issues
 
 Each line is a failing test, a missed or unmeasured target, an unbuilt
 feature or a known weakness, with its reason.
 
-- The spread is biased at zero residual frequency. The mean of cos 4θ
-  shrinks with the angle noise of the symbols, so its arccos reads about
-  0.27 rad in 16QAM at 16.5 dB and 0.30 rad in QPSK at 9.8 dB, far above the
-  0.1 rad deadzone (design review T2). Known failing tests:
-  `cr_deadzone_zero_residual_p16/p64/p128`, `top_16qam_ber`,
-  `top_16qam_noisy`, `top_16qam_dfts_0`, `top_16qam_dfts_1e-3` (BER above
-  the AWGN bound).
-- The slip target is not met yet. With the seven-sample vote, QPSK at 9.8 dB
-  and dfTs = 1e-3 showed 29 slips in 2^16 symbols. The vote now holds 127
-  samples (design review T1), but the full 2^22-symbol run at the BER 1e-3
-  operating point has not been repeated.
-- `top_bitexact_qpsk` and `top_bitexact_16qam` fail: the top-level scoreboard
-  reports isolated single-symbol differences (66 in about 283,000 symbols in
-  QPSK) between the decisions and the carrier-recovery and pilot model. The
-  carrier-recovery units match the model bit for bit in their own tests, so
-  the cause is in the slicer and pilot path or in the scoreboard, and it has
-  not been found yet.
-- mrd_ctl does not yet hold other commits back once an announce word has
-  fixed the boundary of a pending format change, as `doc/interface.rst`
-  (Commit) now requires. A SPREAD or SBPS write shortly before an announced
-  boundary can therefore still block the format change at 128, where a
-  commit stays in flight for almost two frames.
-- `top_valid_gap` fails: a gap in `i_adc_valid` while locked is not a loss of
-  lock, because the sequencer is not built.
-- Not built: mrd_ted (the timing loop, including the decision-free detector
-  from the start of CMA), mrd_fest (the frequency estimator), the adaptation
-  of mrd_eqad (CMA, radius-directed and decision-directed LMS, the
-  polarization guard, row swap and shift), and the acquisition sequencer with
-  its loss-of-lock restart and the joint-polarization fallback. Their
-  registers are specified and decoded but have no hardware behind them.
-  `STATUS.LOCK` follows frame lock while `CTRL.ACQUIRE` is set.
-- `make coverage` and `make formal` do not exist yet.
-- `make synth` and `make pnr` have not been run on any unit, so no timing
-  figure exists. The unit designers checked a few paths with Yosys and
-  OpenSTA at the slow corner without placement; those are estimates only.
-- The NCO has 256 copies of the 1,024-entry sine and cosine table at 128.
-  A quarter-wave fold would cut the area a lot.
+- Not built: the acquisition sequencer with its loss-of-lock restart, the
+  joint-polarization fallback and the Y-row rotation request, and the
+  monitors that depend on it. `STATUS.LOCK` follows frame lock while
+  `CTRL.ACQUIRE` is set, the one-shot estimate request and the row swap,
+  shift and rotate requests of mrd_eqad are tied low, and the timing loop's
+  freeze is tied low.
+- `top_valid_gap` fails at every size: a gap in `i_adc_valid` while locked is
+  not a loss of lock, because the sequencer is not built.
+- No top-level test runs the tap adaptation or the timing loop. A trial run
+  at 16 (CMA then decision-directed, Jones matrix and ISI, no taps loaded)
+  reached frame lock with no bit errors after lock, but counted 28 slips
+  before lock. The plant has no transmitter clock offset yet.
+- The main-tap asymmetry of mrd_eqad is not connected to mrd_ted, because
+  the two units state it in different units; the input of mrd_ted is tied to
+  zero.
+- `ted_16qam_50ppm_p128` fails: at 128 with the default gains a 50 ppm clock
+  offset pulls in only after cycle slips, later than the test allows.
+- With the register defaults (MU_SHIFT = 10) the adaptation time constant is
+  about 0.43 ms; acquisition needs MU_SHIFT = 6.
+- The decision-directed unit tests do not check the error rotation sharply
+  (without it `eqad_dd_qpsk_p16` fails by only 0.4 dB), use an ideal carrier
+  path, and the guard is tested only at lag 0.
+- mrd_fest at N = 256 discards about a quarter of 16QAM estimates at 17 dB
+  under the floor; SIZE 1 or 2 is meant for 16QAM. Its interpolation can take
+  the wrong neighbour near a bin centre (worst 0.47 bin measured). Its
+  capture buffer at 128 is 40,960 bits of flops in 64 small arrays.
+  FREQ_EST.FLOOR and FEST_FLOOR have no register-level test.
+- The slip run with the frequency estimator running against a drifting
+  offset (INTERVAL_US = 100) is not made yet.
+- The BER and slip figures at 128 with the current spread estimator are not
+  measured yet. With the earlier spread rule the gap at 128 was 0.32 dB
+  (QPSK) and 1.16 dB (16QAM), and no slip occurred over 2^22 symbols.
+- The direction vote is wrong in about 1% of blocks at dfTs = 5e-4 in QPSK at
+  9.8 dB, in runs of tens of blocks; its length was chosen for 1e-3.
+- 16QAM with WINDOW = 8 can settle on a false SBPS minimum and slip (1/256 of
+  blocks have no inner or outer ring symbol); the sweep checks those steps
+  against the model only.
+- Top-level scoreboard cases not yet explained: `top_16qam_sweep_gaps_p128`
+  (66 words before frame lock differ), and `top_format_change_sb` at 16 and
+  32 around the switch back to QPSK. They were found before the scoreboard's
+  reset sampling was corrected and are listed known until rerun.
+- The Yosys elaboration of mrd_top at 128 does not finish in 30 minutes, so
+  the units keep their own 128 elaboration jobs.
+- `make coverage` and `make formal` do not exist yet. `make pnr` has not been
+  run on a unit; one equalizer output slot is 84,284 cells, so a layout slice
+  must be smaller than one slot.
 - The front-end loops are LMS on products rather than sign-LMS, and their
   speed scales with the signal power.
-- Two mutants of the pilot slot search (M025, M026) survive `pilot_p128`:
-  both shorten or restart a search at 128 in a way that changes the slot
-  counts by a block, and no test sets a slot count at the threshold. They are
-  marked known in `dv/tests/mutants.tsv` until that directed test exists.
-- Two mutants in the carrier recovery are waived as unobservable
-  (a reset value overwritten by the first word, and a restart that clears
-  state the reset already cleared). They are not proved equivalent.
-- 16QAM SBPS windows with no inner-ring or outer-ring symbol can settle on a
-  false minimum (1/256 of blocks at WINDOW = 8). This is a limitation of the
-  two-angle search and is excluded from the bound test.
-- The top-level tests run only at `PARALLEL` = 16, with a static channel and
-  the ADC sampling phase fixed, because adaptation and timing recovery are
-  not built.
+- Two mutants in the carrier recovery are waived as unobservable (a reset
+  value overwritten by the first word, and a restart that clears state the
+  reset already cleared). They are not proved equivalent.
