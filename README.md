@@ -94,7 +94,7 @@ from `syn/config.mk`; it has not been run to completion on any unit.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Latency L at 16, 32, 64, 128 | 61, 59, 58, 58 cycles, constant in every tested setting and sweep step | at most 64 | `make test TEST=top_qpsk_latency_p128`, `make test-long` |
-| BER gap to the floating-point model at BER 1e-3, 2^20 symbols a point, at 16 | QPSK 0.00 dB, 16QAM 0.00 dB | 0.2 dB | `make ber PARALLEL=16` |
+| BER gap to the floating-point model at BER 1e-3, 2^20 symbols a point | QPSK 0.00 dB, 16QAM 0.00 dB, at 16 and at 128 | 0.2 dB | `make ber` |
 | Cycle slips over 2^22 symbols per polarization, dfTs = ±1e-3, 0.5 MHz, SNR of BER 1e-3, at 16 | none in either format | none | `make slip PARALLEL=16` |
 | Spread at zero residual, AVG_LOG2 = 9, QPSK 9.8 dB and 16QAM 16.5 dB | every spread below the 0.1 rad deadzone at 16, 64 and 128 | deadzone engages | `make test TEST=cr_deadzone_zero_residual_p128` |
 | Forced slips at every pilot position | data restored, no extra slip, at 16 and 128 | within two frames | `make test TEST=slip_sweep_p128` |
@@ -154,9 +154,9 @@ feature or a known weakness, with its reason.
   FREQ_EST.FLOOR and FEST_FLOOR have no register-level test.
 - The slip run with the frequency estimator running against a drifting
   offset (INTERVAL_US = 100) is not made yet.
-- The BER and slip figures at 128 with the current spread estimator are not
-  measured yet. With the earlier spread rule the gap at 128 was 0.32 dB
-  (QPSK) and 1.16 dB (16QAM), and no slip occurred over 2^22 symbols.
+- The slip figure at 128 with the current spread estimator is not measured
+  yet. With the earlier spread rule no slip occurred at 128 over 2^22
+  symbols.
 - The direction vote is wrong in about 1% of blocks at dfTs = 5e-4 in QPSK at
   9.8 dB, in runs of tens of blocks; its length was chosen for 1e-3.
 - 16QAM with WINDOW = 8 can settle on a false SBPS minimum and slip (1/256 of
