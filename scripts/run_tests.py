@@ -184,8 +184,9 @@ def main():
     logs.mkdir(parents=True, exist_ok=True)
     extra = shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
 
-    # Build each unique configuration once
-    keys = sorted({t.key() for t in tests})
+    # Build each unique configuration once, the top-level and widest builds first
+    # because they take longest
+    keys = sorted({t.key() for t in tests}, key=lambda k: (k[0] != "tb_mrd_top", -int(k[2]), k))
     workers = max(1, min(len(keys), args.build_workers or args.jobs // 4))
     vjobs = max(1, args.jobs // workers)
     names = {k: f"{k[0]}_p{k[2]}_" + hashlib.sha1(repr(k).encode()).hexdigest()[:8] for k in keys}
