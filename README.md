@@ -95,7 +95,7 @@ from `syn/config.mk`; it has not been run to completion on any unit.
 |---|---|---|---|
 | Latency L at 16, 32, 64, 128 | 61, 59, 58, 58 cycles, constant in every tested setting and sweep step | at most 64 | `make test TEST=top_qpsk_latency_p128`, `make test-long` |
 | BER gap to the floating-point model at BER 1e-3, 2^20 symbols a point | QPSK 0.00 dB, 16QAM 0.00 dB, at 16 and at 128 | 0.2 dB | `make ber` |
-| Cycle slips over 2^22 symbols per polarization, dfTs = ±1e-3, 0.5 MHz, SNR of BER 1e-3, at 16 | none in either format | none | `make slip PARALLEL=16` |
+| Cycle slips over 2^22 symbols per polarization, dfTs = ±1e-3, 0.5 MHz, SNR of BER 1e-3 | none in either format, at 16 and at 128 | none | `make slip` |
 | Spread at zero residual, AVG_LOG2 = 9, QPSK 9.8 dB and 16QAM 16.5 dB | every spread below the 0.1 rad deadzone at 16, 64 and 128 | deadzone engages | `make test TEST=cr_deadzone_zero_residual_p128` |
 | Forced slips at every pilot position | data restored, no extra slip, at 16 and 128 | within two frames | `make test TEST=slip_sweep_p128` |
 | SBPS noise-free error, about 40,000 blocks per size | within the bound plus the input rounding angle | π/(4·2^M) | `make test TEST=cr_sbps_bound_p16` |
@@ -154,9 +154,14 @@ feature or a known weakness, with its reason.
   FREQ_EST.FLOOR and FEST_FLOOR have no register-level test.
 - The slip run with the frequency estimator running against a drifting
   offset (INTERVAL_US = 100) is not made yet.
-- The slip figure at 128 with the current spread estimator is not measured
-  yet. With the earlier spread rule no slip occurred at 128 over 2^22
-  symbols.
+- `top_16qam_noisy` (18 dB, dfTs = 1e-4) and `top_16qam_dfts_1e-3` (19 dB)
+  fail their BER bounds at 16: 1.4e-3 against 1.4e-4 for AWGN, and 3.3e-4
+  against 2.5e-5. The decisions are bit-exact with the model, and the BER
+  target at 1e-3 is met, so this is an error floor of the algorithm above the
+  operating point that is not explained yet.
+- In `dv/tests/list_long` the 16QAM BER tests and `top_bitexact_*` at 32, 64
+  and 128 are still marked known from before the spread and scoreboard
+  fixes; they have not been rerun since.
 - The direction vote is wrong in about 1% of blocks at dfTs = 5e-4 in QPSK at
   9.8 dB, in runs of tens of blocks; its length was chosen for 1e-3.
 - 16QAM with WINDOW = 8 can settle on a false SBPS minimum and slip (1/256 of
@@ -165,7 +170,9 @@ feature or a known weakness, with its reason.
 - Top-level scoreboard cases not yet explained: `top_16qam_sweep_gaps_p128`
   (66 words before frame lock differ), and `top_format_change_sb` at 16 and
   32 around the switch back to QPSK. They were found before the scoreboard's
-  reset sampling was corrected and are listed known until rerun.
+  reset sampling was corrected and are listed known until rerun. The same
+  holds for the startup differences seen at 16 in 16QAM with the scoreboard
+  on (`TEST=clean +FORMAT=1 +SCOREBOARD=1`, seeds 2, 4, 5, 6).
 - The Yosys elaboration of mrd_top at 128 does not finish in 30 minutes, so
   the units keep their own 128 elaboration jobs.
 - `make coverage` and `make formal` do not exist yet. `make pnr` has not been
