@@ -87,9 +87,10 @@ elab: ## Yosys read_slang, hierarchy -check, proc; fails on latches and check -a
 
 elab-one:
 	@log=$(call job_log,elab); start=$$(date +%s); \
-	if timeout $(ELAB_TIMEOUT) yosys -q -l $$log -p '$(ELAB_YS)' > /dev/null 2>&1; \
-	then echo "# RESULT: PASS" >> $$log; echo "PASS elab $(JOB) ($$(( $$(date +%s) - start ))s)"; \
-	else echo "# RESULT: FAIL" >> $$log; echo "FAIL elab $(JOB)  $$log"; fi
+	timeout $(ELAB_TIMEOUT) yosys -q -l $$log -p '$(ELAB_YS)' > /dev/null 2>&1 && rc=0 || rc=$$?; \
+	if [ $$rc -eq 0 ]; then echo "# RESULT: PASS" >> $$log; echo "PASS elab $(JOB) ($$(( $$(date +%s) - start ))s)"; \
+	else why=""; [ $$rc -eq 124 ] && why=" (timed out after $(ELAB_TIMEOUT) s)"; \
+	  echo "# RESULT: FAIL$$why" >> $$log; echo "FAIL elab $(JOB)$$why  $$log"; fi
 
 # ---------------------------------------------------------------- tables
 .PHONY: tables check-tables

@@ -178,6 +178,11 @@ feature or a known weakness, with its reason.
 - `make coverage` and `make formal` do not exist yet. `make pnr` has not been
   run on a unit; one equalizer output slot is 84,284 cells, so a layout slice
   must be smaller than one slot.
+- The datapath registers of mrd_eq still have a reset. Without it, the
+  Yosys elaboration of mrd_eq took six times longer (96 s against 16 s at
+  `PARALLEL` = 16), and at 128 it ran past the 900 s elaboration limit, so
+  the change was taken back until the registers are described in a form that
+  elaborates quickly.
 - The front-end loops are LMS on products rather than sign-LMS, and their
   speed scales with the signal power.
 - Two mutants in the carrier recovery are waived as unobservable (a reset
