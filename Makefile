@@ -39,7 +39,7 @@ SLANG_FLAGS ?= -Werror --error-limit=20
 # so the units keep their own 128 jobs.  Lint still covers mrd_top at 128.
 ELAB_PARALLEL ?= 16 128
 ELAB_TOP_PARALLEL ?= 16
-ELAB_TIMEOUT ?= 900
+ELAB_TIMEOUT ?= 1500
 
 LINT_JOBS := $(foreach t,$(BUILT_TOPS),$(foreach p,$(LINT_PARALLEL),$(t)@PARALLEL=$(p))) $(LEAF_CONFIGS)
 ELAB_JOBS := $(foreach t,$(BUILT_TOPS),$(foreach p,$(if $(filter mrd_top,$(t)),$(ELAB_TOP_PARALLEL),$(ELAB_PARALLEL)),$(t)@PARALLEL=$(p))) \

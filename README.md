@@ -180,7 +180,7 @@ feature or a known weakness, with its reason.
   must be smaller than one slot.
 - The datapath registers of mrd_eq still have a reset. Without it, the
   Yosys elaboration of mrd_eq took six times longer (96 s against 16 s at
-  `PARALLEL` = 16), and at 128 it ran past the 900 s elaboration limit, so
+  `PARALLEL` = 16), and at 128 it ran past the elaboration limit, so
   the change was taken back until the registers are described in a form that
   elaborates quickly.
 - The front-end loops are LMS on products rather than sign-LMS, and their
