@@ -32,7 +32,7 @@ block through `include/mrd_regs.h`.
   peak, floor, programmable interval) driving the NCO.
 - Serialized blind phase search (four to seven stages, window 8 to 32,
   per-polarization or joint cost), spread and direction estimation with an
-  unbiased normalized average, lead/lag unwrapping and sectioned
+  normalized complex average, lead/lag unwrapping and sectioned
   compensation.
 - Pilot-aided frame alignment, quadrant and slip correction, Gray demapping,
   format change announced in-band.
