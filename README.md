@@ -185,6 +185,9 @@ feature or a known weakness, with its reason.
   elaborates quickly.
 - The front-end loops are LMS on products rather than sign-LMS, and their
   speed scales with the signal power.
+- Mutant M039 (the lower clamp of the timing loop's integrator) survives
+  `ted_qpsk_p16`, because no test drives the integrator to that clamp. It is
+  marked known in `dv/tests/mutants.tsv` until a directed test exists.
 - Two mutants in the carrier recovery are waived as unobservable (a reset
   value overwritten by the first word, and a restart that clears state the
   reset already cleared). They are not proved equivalent.
