@@ -173,6 +173,8 @@ feature or a known weakness, with its reason.
   reset sampling was corrected and are listed known until rerun. The same
   holds for the startup differences seen at 16 in 16QAM with the scoreboard
   on (`TEST=clean +FORMAT=1 +SCOREBOARD=1`, seeds 2, 4, 5, 6).
+- `make ci` has grown to 34 test configurations and has not been timed on an
+  idle machine since; it is expected to exceed the 30-minute aim on 8 cores.
 - The Yosys elaboration of mrd_top at 128 does not finish in 30 minutes, so
   the units keep their own 128 elaboration jobs.
 - `make coverage` and `make formal` do not exist yet. `make pnr` has not been
