@@ -188,8 +188,11 @@ feature or a known weakness, with its reason.
 - The front-end loops are LMS on products rather than sign-LMS, and their
   speed scales with the signal power.
 - Mutant M039 (the lower clamp of the timing loop's integrator) survives
-  `ted_qpsk_p16`, because no test drives the integrator to that clamp. It is
-  marked known in `dv/tests/mutants.tsv` until a directed test exists.
+  `ted_qpsk_p16`, because no test drives the integrator to that clamp, and
+  mutant M035 (the end of the main-tap search of mrd_eqad) survives
+  `eqad_dd_qpsk_p16`, because no test puts the X main tap in the last
+  columns. Both are marked known in `dv/tests/mutants.tsv` until directed
+  tests exist.
 - Two mutants in the carrier recovery are waived as unobservable (a reset
   value overwritten by the first word, and a restart that clears state the
   reset already cleared). They are not proved equivalent.
