@@ -192,7 +192,10 @@ feature or a known weakness, with its reason.
   mutant M035 (the end of the main-tap search of mrd_eqad) survives
   `eqad_dd_qpsk_p16`, because no test puts the X main tap in the last
   columns. Both are marked known in `dv/tests/mutants.tsv` until directed
-  tests exist.
+  tests exist. Mutant M006 (a saturation compare in the tap bank) is equal to
+  the original by reading, but its Yosys proof no longer finished in 10
+  minutes once the tap bank took the adaptation paths, so it is marked known
+  rather than proved.
 - Two mutants in the carrier recovery are waived as unobservable (a reset
   value overwritten by the first word, and a restart that clears state the
   reset already cleared). They are not proved equivalent.
