@@ -31,10 +31,9 @@ LEAF_CONFIGS ?= mrd_ram_1p@WIDTH=40,DEPTH=300 mrd_ram_1p@WIDTH=64,DEPTH=64 \
 BUILT_TOPS := $(foreach t,$(LINT_TOPS),$(if $(filter %/$(t).sv,$(RTL_FILES)),$(t)))
 SKIPPED_TOPS := $(filter-out $(BUILT_TOPS),$(LINT_TOPS))
 SLANG_FLAGS ?= -Werror --error-limit=20
-# Elaboration parameters.  Measured on the unit RTL of 2026-12-20 (CPU time, peak
-# memory of one job): PARALLEL=16 0.5-18 s and up to 0.9 GB, PARALLEL=128 1-58 s and
-# up to 3.1 GB (mrd_eq), so all units run at 16 and 128, nproc jobs at a time, about
-# one minute on 8 cores.  mrd_top, roughly the sum of the units, runs at 16 only:
+# Elaboration parameters.  Measured on the unit RTL of 2026-12-20 (wall time of one
+# job on a loaded 8-core machine): PARALLEL=16 up to 4 minutes, PARALLEL=128 up to
+# 640 s (mrd_eq, up to 3.1 GB), so all units run at 16 and 128, nproc jobs at a time.  mrd_top, roughly the sum of the units, runs at 16 only:
 # at 128 it had not finished after 30 minutes (680 s of CPU) and 6.5 GB on a shared machine,
 # so the units keep their own 128 jobs.  Lint still covers mrd_top at 128.
 ELAB_PARALLEL ?= 16 128
