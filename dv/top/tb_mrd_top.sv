@@ -1407,8 +1407,14 @@ module tb_mrd_top;
     return fallback;
   endfunction
 
+  // Test groups kept in files of their own
+  `include "tb_mrd_top_adapt.svh"
+  `include "tb_mrd_top_seq.svh"
+  `include "tb_mrd_top_fest.svh"
+
   initial begin
     real default_snr;
+    bit  handled;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "clean";
     seed = longint'(plusarg_int("SEED", 1));
@@ -1463,7 +1469,10 @@ module tb_mrd_top;
       plant.jones_angle = 0.5;
     end
     plant.jones_rate = plusarg_real("JONES_RATE", 0.0);
-    pattern_rng = new(seed + 99);
+    setup_adapt_test(test_name);
+    setup_seq_test(test_name);
+    setup_fest_test(test_name);
+    pattern_rng   = new(seed + 99);
     scoreboard_on = 1'b0;
 `ifdef MRD_TOP_SCOREBOARD
     if (test_name == "bitexact" || plusarg_int("SCOREBOARD", test_name == "sweep") != 0) begin
@@ -1479,7 +1488,14 @@ module tb_mrd_top;
           ((test_name == "slip_sweep") ? (3 * longint'(jump_count) + 8) * FRAME_WORDS : 0) +
           ((test_name == "latency") ? 20 * FRAME_WORDS : 0) +
           ((test_name == "sweep") ? longint'(sweep_steps) * (4 * COMMIT_CYCLES + 5 * FRAME_WORDS) : 0) +
-          ((test_name == "valid_gap") ? 2 * LOCK_FRAMES * FRAME_WORDS : 0);
+          ((test_name == "valid_gap") ? 2 * LOCK_FRAMES * FRAME_WORDS : 0) +
+          adapt_test_cycles(
+          test_name
+      ) + seq_test_cycles(
+          test_name
+      ) + fest_test_cycles(
+          test_name
+      );
 
     $display(
         "test %s: PARALLEL %0d, L %0d, format %0d, SNR %.2f dB, dfTs %.3e, LW %.3e Hz, seed %0d, frame start %0d",
@@ -1507,7 +1523,12 @@ module tb_mrd_top;
       "valid_gap": test_valid_gap();
       "bitexact": test_bitexact();
       "sweep": test_sweep();
-      default: fail($sformatf("unknown test '%s'", test_name));
+      default: begin
+        run_adapt_test(test_name, handled);
+        if (!handled) run_seq_test(test_name, handled);
+        if (!handled) run_fest_test(test_name, handled);
+        if (!handled) fail($sformatf("unknown test '%s'", test_name));
+      end
     endcase
 
     finish_scoreboard();

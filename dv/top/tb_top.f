@@ -1,5 +1,6 @@
 -f rtl/mrd.f
 dv/top/tb_top.vlt
++incdir+dv/top
 +define+MRD_TOP_SCOREBOARD
 dv/model/mrd_cr_model_pkg.sv
 dv/model/mrd_pilot_model_pkg.sv
