@@ -138,14 +138,19 @@ format-check: ## Fail if a file under rtl/ or dv/ would be reformatted
 # ---------------------------------------------------------------- CI
 # Runs every step even after a failure; the last line printed is 'N passed, N failed',
 # where N counts tests and mutant kills, and every failed step adds to the failures.
-CI_STEPS := check-tables format-check lint elab test mutants
+# Elaboration is mostly one long Yosys job, so it starts first in the background and
+# its log is printed in its place in the order.
+CI_STEPS := check-tables format-check lint test elab mutants
 .PHONY: ci
-ci: ## check-tables format-check lint elab test mutants, then one 'N passed, N failed' line
+ci: ## check-tables format-check lint test elab mutants, then one 'N passed, N failed' line
 	@mkdir -p $(BUILD)/ci; pass=0; fail=0; summary=""; \
+	elab_start=$$(date +%s); $(MAKE) elab > $(BUILD)/ci/elab.log 2>&1 & elab_pid=$$!; \
 	for step in $(CI_STEPS); do \
 	  echo "==== make $$step"; start=$$(date +%s); \
 	  flags=""; [ $$step = mutants ] && flags="MUTANTS_FLAGS=--baseline=$(BUILD)/tests/results.json"; \
-	  if $(MAKE) $$step $$flags 2>&1 | tee $(BUILD)/ci/$$step.log; then st=ok; else st=FAILED; fi; \
+	  if [ $$step = elab ]; then \
+	    start=$$elab_start; if wait $$elab_pid; then st=ok; else st=FAILED; fi; cat $(BUILD)/ci/elab.log; \
+	  elif $(MAKE) $$step $$flags 2>&1 | tee $(BUILD)/ci/$$step.log; then st=ok; else st=FAILED; fi; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/ci/$$step.log | tail -1 || true); \
 	  if [ -n "$$line" ]; then \
 	    p=$${line%% passed*}; f=$${line#*passed, }; f=$${f%% failed*}; \

@@ -454,7 +454,7 @@ def cmd_run(args):
             return "SURVIVED", msg
         return "KILLED", (res["reason"] + ("; " + msg if msg else ""))
 
-    workers = max(1, min(len(rows), args.workers or nproc // 4))
+    workers = max(1, min(len(rows), args.workers or nproc // 2))
     with ThreadPoolExecutor(workers) as pool:
         for row, fut in [(r, pool.submit(one, r)) for r in rows]:
             status, msg = fut.result()

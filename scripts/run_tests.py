@@ -20,7 +20,7 @@ import subprocess
 import sys
 import time
 import zlib
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -149,7 +149,7 @@ def main():
     ap.add_argument("--timeout", type=float, default=float(os.environ.get("TEST_TIMEOUT") or 600),
                     help="wall-clock limit of one test run, seconds")
     ap.add_argument("--build-workers", type=int, default=int(os.environ.get("BUILD_WORKERS") or 0),
-                    help="builds at a time (default jobs/4: large Verilator builds take GBs)")
+                    help="builds at a time (default jobs/2, each with -j jobs/2, or -j jobs alone)")
     ap.add_argument("--build-timeout", type=float, default=1800, help="limit of one build, seconds")
     ap.add_argument("--plusarg", action="append", default=[], help="extra plusarg for every test")
     args = ap.parse_args()
@@ -185,29 +185,32 @@ def main():
     extra = shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
 
     # Build each unique configuration once, the top-level and widest builds first
-    # because they take longest
+    # because they take longest, and start a configuration's tests as soon as its
+    # build is done so that short runs fill the cores while long builds go on
     keys = sorted({t.key() for t in tests}, key=lambda k: (k[0] != "tb_mrd_top", -int(k[2]), k))
-    workers = max(1, min(len(keys), args.build_workers or args.jobs // 4))
-    vjobs = max(1, args.jobs // workers)
+    workers = max(1, min(len(keys), args.build_workers or args.jobs // 2))
+    vjobs = max(1, args.jobs // min(workers, 2))
     names = {k: f"{k[0]}_p{k[2]}_" + hashlib.sha1(repr(k).encode()).hexdigest()[:8] for k in keys}
     if keys:
         print(f"building {len(keys)} configuration(s), {workers} at a time, -j {vjobs}", flush=True)
-    with ThreadPoolExecutor(workers) as pool:
-        futs = {k: pool.submit(build, k, bdir / "obj" / names[k], logs / f"build_{names[k]}.log",
-                               vjobs, args.build_timeout, extra) for k in keys}
-        built = {k: f.result() for k, f in futs.items()}
-    for k in keys:
-        if not built[k]:
-            print(f"BUILD-FAIL {names[k]:32s} {logs / ('build_' + names[k] + '.log')}")
-
-    # Run the tests
     results = {}
     counts = {"PASS": 0, "FAIL": 0, "KNOWN-FAIL": 0, "XPASS": 0}
-    with ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        futs = [(t, pool.submit(run_one, t, bdir / "obj" / names[t.key()] / "sim", built[t.key()],
-                                logs / f"build_{names[t.key()]}.log", logs / f"{t.name}.log",
-                                t.timeout or args.timeout)) for t in tests]
-        for t, fut in futs:
+    built = {}
+    with ThreadPoolExecutor(workers) as build_pool, ThreadPoolExecutor(max(1, args.jobs)) as run_pool:
+        build_futs = {build_pool.submit(build, k, bdir / "obj" / names[k], logs / f"build_{names[k]}.log",
+                                        vjobs, args.build_timeout, extra): k for k in keys}
+        run_futs = []
+        for bf in as_completed(build_futs):
+            k = build_futs[bf]
+            built[k] = bf.result()
+            if not built[k]:
+                print(f"BUILD-FAIL {names[k]:32s} {logs / ('build_' + names[k] + '.log')}", flush=True)
+            for t in tests:
+                if t.key() == k:
+                    run_futs.append((t, run_pool.submit(
+                        run_one, t, bdir / "obj" / names[k] / "sim", built[k],
+                        logs / f"build_{names[k]}.log", logs / f"{t.name}.log", t.timeout or args.timeout)))
+        for t, fut in sorted(run_futs, key=lambda tf: tests.index(tf[0])):
             reason, secs = fut.result()
             if reason == "build failed":
                 reason += f" ({logs / ('build_' + names[t.key()] + '.log')})"
