@@ -109,6 +109,16 @@ test: ## Build and run dv/tests/list (TEST=name runs one test)
 	  $(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
 	  $(if $(TEST),--test $(TEST)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
 
+# Coverage (outside CI): every test of dv/tests/list at COVERAGE_PARALLEL, built with
+# line, branch and cover-point counters, then scripts/coverage.py on rtl/
+COVERAGE_PARALLEL ?= 16 32
+.PHONY: coverage
+coverage: ## Line and branch coverage of rtl/ and the cover points, over the tests at 16 and 32
+	@st=0; $(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/coverage --jobs $(NPROC) \
+	  --timeout $(TEST_LONG_TIMEOUT) --coverage $(foreach p,$(COVERAGE_PARALLEL),--parallel $(p)) || st=1; \
+	$(PYTHON) scripts/coverage.py --dat-dir $(BUILD)/coverage/coverage \
+	  --waivers dv/tests/coverage_waivers.txt --min 90 || st=1; exit $$st
+
 # Long top-level runs outside CI, from dv/tests/list_long; they reuse the builds of make test
 .PHONY: test-long
 test-long: ## Build and run dv/tests/list_long (top level at every PARALLEL and the settings sweeps)

@@ -102,6 +102,41 @@ per point, and prints the gap. ``make slip`` counts cycle slips over 2^22
 symbols per polarization at dfTs = ±1e-3 and 0.5 MHz linewidth at the SNR
 where the model reaches BER 1e-3. Both run outside CI.
 
+Coverage
+--------
+
+``make coverage`` builds every test of ``dv/tests/list`` at PARALLEL 16 and 32
+with Verilator's line, branch and cover-point counters and reads the merged
+counts with ``scripts/coverage.py``. A line counts when a block holding it ran,
+a branch arm when it was taken, and a point of a module counts once when any
+instance hit it. The generated constant tables under ``rtl/gen/`` are left out.
+The run passes when line and branch coverage of ``rtl/`` both reach 90% and
+every cover point below was hit. Waivers go in
+``dv/tests/coverage_waivers.txt``, each with its reason. The run is outside CI
+because the counters make the simulations about three times slower.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Case
+   * - ``mrd_spread_theta.c_deadzone``
+     - A nonzero spread below DEADZONE gives a zero angle.
+   * - ``mrd_spread_theta.c_spread_positive``, ``c_spread_negative``
+     - Spread tracked in both directions.
+   * - ``mrd_unwrap_chain.c_step_up``, ``c_step_down``
+     - The quadrant count steps by +1 and by -1.
+   * - ``mrd_unwrap_chain.c_two_steps``
+     - At 128, both blocks of one word step the count.
+   * - ``mrd_nco.c_new_frequency``
+     - A new frequency reaches a valid block (at 128, always the second
+       block of its word).
+   * - ``mrd_fest.c_estimate``, ``c_floor``
+     - An estimate is delivered, and one is discarded under the floor.
+   * - ``mrd_pilot.c_slip``, ``c_loss_of_frame``, ``c_swap``
+     - A confirmed slip, a loss of frame, and frame lock with swapped outputs.
+
 Planned cases for parts not built yet
 -------------------------------------
 

@@ -115,10 +115,12 @@ def judge(rc, out):
     return None
 
 
-def run_one(test, binary, built, build_log, log_path, timeout):
+def run_one(test, binary, built, build_log, log_path, timeout, coverage_dir=None):
     start = time.time()
     seed = next(p.split("=", 1)[1] for p in test.plusargs if p.startswith("+SEED="))
     cmd = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + test.plusargs
+    if coverage_dir:
+        cmd.append(f"+verilator+coverage+file+{coverage_dir / (test.name + '.dat')}")
     with open(log_path, "w") as log:
         log.write(f"# test {test.name} ({test.where}), parallel {test.parallel}\n")
         log.write("$ " + shlex.join(cmd) + "\n")
@@ -152,6 +154,10 @@ def main():
                     help="builds at a time (default jobs/2, each with -j jobs/2, or -j jobs alone)")
     ap.add_argument("--build-timeout", type=float, default=1800, help="limit of one build, seconds")
     ap.add_argument("--plusarg", action="append", default=[], help="extra plusarg for every test")
+    ap.add_argument("--parallel", type=int, action="append", default=[],
+                    help="run only the tests at this PARALLEL (repeatable)")
+    ap.add_argument("--coverage", action="store_true",
+                    help="build with line, branch and cover-point coverage and write <build-dir>/coverage/<test>.dat")
     args = ap.parse_args()
     os.chdir(ROOT)  # list, filelists and --build-dir are relative to the repository root
 
@@ -171,6 +177,8 @@ def main():
             if os.environ.get("PARALLEL"):
                 t.parallel = int(os.environ["PARALLEL"])
     tests = [t for t in tests if args.filter in t.name]
+    if args.parallel:
+        tests = [t for t in tests if t.parallel in args.parallel]
     for t in tests:
         for p in args.plusarg:
             t.plusargs = set_plusarg(t.plusargs, p[1:].split("=", 1)[0], p.split("=", 1)[1]) \
@@ -183,6 +191,13 @@ def main():
     logs = bdir / "logs"
     logs.mkdir(parents=True, exist_ok=True)
     extra = shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
+    coverage_dir = None
+    if args.coverage:
+        # Coverage counters keep some combinational loops from being split
+        extra += ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
+        coverage_dir = (bdir / "coverage").resolve()
+        shutil.rmtree(coverage_dir, ignore_errors=True)
+        coverage_dir.mkdir(parents=True)
 
     # Build each unique configuration once, the top-level and widest builds first
     # because they take longest, and start a configuration's tests as soon as its
@@ -209,7 +224,8 @@ def main():
                 if t.key() == k:
                     run_futs.append((t, run_pool.submit(
                         run_one, t, bdir / "obj" / names[k] / "sim", built[k],
-                        logs / f"build_{names[k]}.log", logs / f"{t.name}.log", t.timeout or args.timeout)))
+                        logs / f"build_{names[k]}.log", logs / f"{t.name}.log", t.timeout or args.timeout,
+                        coverage_dir)))
         for t, fut in sorted(run_futs, key=lambda tf: tests.index(tf[0])):
             reason, secs = fut.result()
             if reason == "build failed":

@@ -91,4 +91,15 @@ module mrd_spread_theta
   assert property (@(posedge i_clk) ##2 ((theta_r <= THETA_MAX) && (theta_r >= -THETA_MAX)))
   else $error("mrd_spread_theta: spread %0d beyond pi/4", theta_r);
 
+  // Cover points
+  c_deadzone :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      s9_full_r && (magnitude_r != '0) && (magnitude_r < ACOS_W'(s9_deadzone_r)));
+
+  c_spread_positive :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) theta_r > 0);
+
+  c_spread_negative :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) theta_r < 0);
+
 endmodule

@@ -176,4 +176,17 @@ module mrd_unwrap_chain
   else $error("mrd_unwrap_chain: count moved between blocks");
 `endif
 
+  // Cover points
+  c_step_up :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) step_r[0] == 2'sd1);
+
+  c_step_down :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) step_r[0] == -2'sd1);
+
+  if (BPW > 1) begin : g_cover_pair
+    c_two_steps :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n)
+        (step_r[0] != 2'sd0) && (step_r[BPW-1] != 2'sd0));
+  end
+
 endmodule

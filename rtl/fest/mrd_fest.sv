@@ -502,4 +502,11 @@ module mrd_fest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_valid && o_floor_event));
   // verilog_format: on
 
+  // Cover points
+  c_estimate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_valid);
+
+  c_floor :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_floor_event);
+
 endmodule

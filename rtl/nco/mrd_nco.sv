@@ -130,4 +130,8 @@ module mrd_nco
       $past(i_rst_n) && $changed(o_freq) |-> |o_side.freq_new);
   // verilog_format: on
 
+  // Cover points
+  c_new_frequency :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_side.valid && (|o_side.freq_new));
+
 endmodule

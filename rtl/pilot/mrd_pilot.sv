@@ -384,4 +384,14 @@ module mrd_pilot
   else $error("mrd_pilot: start of frame without frame lock");
 `endif
 
+  // Cover points
+  c_slip :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_slip_x || o_slip_y);
+
+  c_loss_of_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_loss_of_frame);
+
+  c_swap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_frame_lock && o_swap);
+
 endmodule
