@@ -8,4 +8,5 @@ rtl/eq/mrd_eqad_step.sv
 rtl/eq/mrd_eqad_rotate.sv
 rtl/eq/mrd_eqad_guard.sv
 rtl/eq/mrd_eqad_asym.sv
+rtl/eq/mrd_eqad_phase.sv
 rtl/eq/mrd_eqad.sv

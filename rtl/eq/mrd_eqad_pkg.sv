@@ -45,6 +45,19 @@ package mrd_eqad_pkg;
   localparam int unsigned GUARD_SHIFT = 13;
   localparam int unsigned GUARD_W = 16;
 
+  // X to Y phase: four positions a word over 2^10 words, and the phase
+  // constant of each level component c with partner d,
+  // round(c 2^(16 + PHASE_COEF_FRAC) / (2 pi (c^2 + d^2)))
+  localparam int unsigned PHASE_POSITIONS = 4;
+  localparam int unsigned PHASE_WORDS_LOG2 = 10;
+  localparam int unsigned PHASE_COEF_FRAC = 6;
+  localparam int unsigned PHASE_COEF_W = 13;
+  localparam int unsigned PHASE_COEF_QPSK = 2334;
+  localparam int unsigned PHASE_COEF_INNER = 5215;
+  localparam int unsigned PHASE_COEF_MIDDLE_IN = 1043;
+  localparam int unsigned PHASE_COEF_MIDDLE_OUT = 3129;
+  localparam int unsigned PHASE_COEF_OUTER = 1738;
+
   // Main-tap asymmetry
   localparam int unsigned ASYM_W = 24;
   localparam int unsigned ASYM_SHIFT = 4;
@@ -53,6 +66,11 @@ package mrd_eqad_pkg;
   // either side at the output all lie in the same word.
   function automatic int unsigned capture_slot(int unsigned parallel, int unsigned p);
     return EQ_MAIN + ((parallel - EQ_TAPS) * p) / (POSITIONS - 1);
+  endfunction
+
+  // Slot of phase position p, spread evenly over the word
+  function automatic int unsigned phase_slot(int unsigned parallel, int unsigned p);
+    return (2 * p + 1) * parallel / (2 * PHASE_POSITIONS);
   endfunction
 
   // Cycles from the equalizer output of a word to its slicer error

@@ -1,0 +1,347 @@
+// X to Y phase testbench: slicer words with a known phase per polarization
+// and noise, checked bit-exact against a behavioural model and against the
+// true offset
+module tb_mrd_eqad_phase;
+  import mrd_pkg::*;
+
+  parameter int unsigned PARALLEL = 16;
+
+  localparam real PI = 3.14159265358979323846;
+  localparam int POSITIONS = 4;
+  localparam int WORDS = 1024;
+  localparam int COEF_FRAC = 6;
+  localparam int SLC_MAX = 1023;
+  localparam real ANGLE_UNIT = 2.0 * PI / 65536.0;
+
+  logic clk;
+  logic rst_n = 1'b0;
+  logic clear = 1'b0;
+  logic slc_valid = 1'b0;
+  mrd_cr_sym_t [PARALLEL-1:0] level_x = '0;
+  mrd_cr_sym_t [PARALLEL-1:0] level_y = '0;
+  mrd_cr_sym_t [PARALLEL-1:0] err_x = '0;
+  mrd_cr_sym_t [PARALLEL-1:0] err_y = '0;
+  logic out_valid;
+  logic signed [ANGLE_W-1:0] phase_x;
+  logic signed [ANGLE_W-1:0] phase_y;
+  logic signed [ANGLE_W-1:0] xy_phase;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  mrd_eqad_phase #(
+      .PARALLEL(PARALLEL)
+  ) u_dut (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_clear      (clear),
+      .i_slc_valid  (slc_valid),
+      .i_slc_level_x(level_x),
+      .i_slc_level_y(level_y),
+      .i_slc_err_x  (err_x),
+      .i_slc_err_y  (err_y),
+      .o_valid      (out_valid),
+      .o_phase_x    (phase_x),
+      .o_phase_y    (phase_y),
+      .o_xy_phase   (xy_phase)
+  );
+
+  int unsigned errors = 0;
+  bit qam = 1'b0;
+  real snr_db;
+  real noise_sigma;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 10) $display("%t: %s", $time, what);
+  endtask
+
+  function automatic real uniform();
+    return (real'($urandom) + 1.0) / 4294967297.0;
+  endfunction
+
+  function automatic real normal();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
+  endfunction
+
+  function automatic int level_of(int unsigned bits);
+    if (!qam) return (bits[0] ? -1 : 1) * QPSK_LEVEL;
+    return (bits[0] ? -1 : 1) * (bits[1] ? QAM_S : QAM_OUTER);
+  endfunction
+
+  function automatic int slice_level(int value);
+    int sign = (value < 0) ? -1 : 1;
+    if (!qam) return sign * QPSK_LEVEL;
+    if (value >= -QAM_THRESH && value < QAM_THRESH) return sign * QAM_S;
+    return sign * QAM_OUTER;
+  endfunction
+
+  function automatic int clamp_slc(real value);
+    int rounded = $rtoi(value + ((value >= 0.0) ? 0.5 : -0.5));
+    if (rounded > SLC_MAX) return SLC_MAX;
+    if (rounded < -SLC_MAX - 1) return -SLC_MAX - 1;
+    return rounded;
+  endfunction
+
+  // Measured slots, (2p + 1) PARALLEL / 8
+  function automatic bit measured(int k);
+    for (int p = 0; p < POSITIONS; p++) begin
+      if (k == (2 * p + 1) * int'(PARALLEL) / (2 * POSITIONS)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Phase constant of level part c with partner d
+  function automatic longint coef(int c, int d);
+    real size = real'((c < 0) ? -c : c);
+    real ratio = size * real'(1 << (16 + COEF_FRAC)) / (2.0 * PI * real'(c * c + d * d));
+    longint rounded = longint'($rtoi(ratio + 0.5));
+    return (c < 0) ? -rounded : rounded;
+  endfunction
+
+  // Model sums per polarization: fixed point, and the phase error in radians
+  longint sum_fixed[2];
+  real sum_real[2];
+  int words_taken;
+  int windows = 0;
+  typedef struct {
+    int  x;
+    int  y;
+    int  xy;
+    real real_x;
+    real real_y;
+  } result_t;
+  result_t expected[$];
+
+  function automatic int model_mean(longint sum);
+    longint value = (sum + (longint'(1) <<< 17)) >>> 18;
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return int'(value);
+  endfunction
+
+  // One slicer symbol of a polarization turned by phi
+  task automatic symbol(real phi, output mrd_cr_sym_t level, output mrd_cr_sym_t err);
+    int  s_re = level_of($urandom_range(3));
+    int  s_im = level_of($urandom_range(3));
+    real r_re = real'(s_re) * $cos(phi) - real'(s_im) * $sin(phi) + noise_sigma * normal();
+    real r_im = real'(s_re) * $sin(phi) + real'(s_im) * $cos(phi) + noise_sigma * normal();
+    int  c_re = clamp_slc(r_re);
+    int  c_im = clamp_slc(r_im);
+    int  l_re = slice_level(c_re);
+    int  l_im = slice_level(c_im);
+    level.re = CR_W'(l_re);
+    level.im = CR_W'(l_im);
+    err.re   = CR_W'(c_re - l_re);
+    err.im   = CR_W'(c_im - l_im);
+  endtask
+
+  function automatic void take(int q, mrd_cr_sym_t level, mrd_cr_sym_t err);
+    int l_re = int'(level.re);
+    int l_im = int'(level.im);
+    int e_re = int'(err.re);
+    int e_im = int'(err.im);
+    sum_fixed[q] += longint'(e_re) * coef(l_im, l_re) - longint'(e_im) * coef(l_re, l_im);
+    sum_real[q] -= real'(e_im * l_re - e_re * l_im) / real'(l_re * l_re + l_im * l_im);
+  endfunction
+
+  // Elsewhere the word holds slicer outputs with large random errors, which
+  // would spoil a measurement that took them
+  task automatic junk(output mrd_cr_sym_t level, output mrd_cr_sym_t err);
+    level.re = CR_W'(level_of($urandom_range(3)));
+    level.im = CR_W'(level_of($urandom_range(3)));
+    err.re   = CR_W'(int'($urandom_range(600)) - 300);
+    err.im   = CR_W'(int'($urandom_range(600)) - 300);
+  endtask
+
+  // One word, with a gap about one word in eight
+  task automatic drive_word(real phi_x, real phi_y);
+    mrd_cr_sym_t [PARALLEL-1:0] lx;
+    mrd_cr_sym_t [PARALLEL-1:0] ly;
+    mrd_cr_sym_t [PARALLEL-1:0] ex;
+    mrd_cr_sym_t [PARALLEL-1:0] ey;
+    bit valid = $urandom_range(7) != 0;
+    for (int k = 0; k < int'(PARALLEL); k++) begin
+      if (valid && measured(k)) begin
+        symbol(phi_x, lx[k], ex[k]);
+        symbol(phi_y, ly[k], ey[k]);
+        take(0, lx[k], ex[k]);
+        take(1, ly[k], ey[k]);
+      end else begin
+        junk(lx[k], ex[k]);
+        junk(ly[k], ey[k]);
+      end
+    end
+    @(negedge clk);
+    slc_valid = valid;
+    level_x   = lx;
+    level_y   = ly;
+    err_x     = ex;
+    err_y     = ey;
+    if (valid) words_taken++;
+    if (words_taken == WORDS) begin
+      result_t r;
+      r.x = model_mean(sum_fixed[0]);
+      r.y = model_mean(sum_fixed[1]);
+      r.xy = model_mean(sum_fixed[0] - sum_fixed[1]);
+      r.real_x = sum_real[0] / real'(WORDS * POSITIONS);
+      r.real_y = sum_real[1] / real'(WORDS * POSITIONS);
+      expected.push_back(r);
+      sum_fixed   = '{0, 0};
+      sum_real    = '{0.0, 0.0};
+      words_taken = 0;
+      windows++;
+    end
+  endtask
+
+  // Results against the model and the true phases
+  int unsigned results = 0;
+  real theta_now;
+  real phi_x_now;
+  real phi_y_now;
+
+  function automatic real magnitude(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
+  function automatic bit near(real value, real want, real low, real high);
+    return value >= want + low && value <= want + high;
+  endfunction
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (rst_n && out_valid) begin
+        result_t r;
+        automatic real got_x = real'(phase_x) * ANGLE_UNIT;
+        automatic real got_y = real'(phase_y) * ANGLE_UNIT;
+        automatic real got_xy = real'(xy_phase) * ANGLE_UNIT;
+        automatic real limit = 0.012;
+        automatic real short_by = 0.0;
+        results++;
+        if (expected.size() == 0) begin
+          fail("a result without a full window");
+        end else begin
+          r = expected.pop_front();
+          if (int'(phase_x) != r.x || int'(phase_y) != r.y || int'(xy_phase) != r.xy) begin
+            fail($sformatf(
+                 "result %0d: got x %0d y %0d xy %0d, model x %0d y %0d xy %0d",
+                 results,
+                 phase_x,
+                 phase_y,
+                 xy_phase,
+                 r.x,
+                 r.y,
+                 r.xy
+                 ));
+          end
+          // Rounding and the phase constants keep the means within 1.5 LSB
+          if (!near(
+                  got_x, r.real_x, -1.5 * ANGLE_UNIT, 1.5 * ANGLE_UNIT
+              ) || !near(
+                  got_y, r.real_y, -1.5 * ANGLE_UNIT, 1.5 * ANGLE_UNIT
+              )) begin
+            fail($sformatf(
+                 "result %0d: means %0d and %0d, exact %f and %f rad",
+                 results,
+                 phase_x,
+                 phase_y,
+                 r.real_x,
+                 r.real_y
+                 ));
+          end
+        end
+        $display("offset %0.3f rad: xy %0d (%0.4f rad), x %0d, y %0d", theta_now, xy_phase, got_xy,
+                 phase_x, phase_y);
+        // In 16QAM the corners leave their decision regions near 0.25 rad
+        // from the carrier, and wrong decisions pull the reading toward zero
+        if (qam && (theta_now > 0.45 || theta_now < -0.45)) short_by = 0.15;
+        if (!near(
+                got_xy,
+                theta_now,
+                -limit - ((theta_now > 0.0) ? short_by * theta_now : 0.0),
+                limit - ((theta_now < 0.0) ? short_by * theta_now : 0.0)
+            )) begin
+          fail($sformatf("offset %0.3f rad measured as %0.4f rad", theta_now, got_xy));
+        end
+        if (!near(
+                got_x,
+                -phi_x_now,
+                -limit - short_by * magnitude(
+                    phi_x_now
+                ),
+                limit + short_by * magnitude(
+                    phi_x_now)
+            ) || !near(
+                got_y,
+                -phi_y_now,
+                -limit - short_by * magnitude(
+                    phi_y_now
+                ),
+                limit + short_by * magnitude(
+                    phi_y_now)
+            )) begin
+          fail($sformatf(
+               "offset %0.3f rad: polarization phases %0.4f and %0.4f, want %0.4f and %0.4f",
+               theta_now,
+               got_x,
+               got_y,
+               -phi_x_now,
+               -phi_y_now
+               ));
+        end
+      end
+    end
+  end
+
+  // Sweep of the Y minus X phase, two windows a step
+  int unsigned seed;
+
+  initial begin
+    automatic int steps = 0;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("FORMAT=%d", qam)) qam = 1'b0;
+    void'($urandom(seed));
+    snr_db = qam ? 26.0 : 20.0;
+    noise_sigma = $sqrt(
+        (qam ? 10.0 * real'(QAM_S * QAM_S) : 2.0 * real'(QPSK_LEVEL * QPSK_LEVEL)) / (2.0 * $pow(
+            10.0, snr_db / 10.0
+        ))
+    );
+    $display("PARALLEL %0d, %s, SNR %0.1f dB, seed %0d", PARALLEL, qam ? "16QAM" : "QPSK", snr_db,
+             seed);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int step = -5; step <= 5; step++) begin
+      automatic real common = 0.04 * (uniform() - 0.5);
+      theta_now = 0.1 * real'(step);
+      phi_x_now = common - theta_now / 2.0;
+      phi_y_now = common + theta_now / 2.0;
+      // Restart with words in flight
+      drive_word(phi_x_now, phi_y_now);
+      @(negedge clk);
+      clear = 1'b1;
+      slc_valid = 1'b0;
+      @(negedge clk);
+      clear = 1'b0;
+      sum_fixed = '{0, 0};
+      sum_real = '{0.0, 0.0};
+      words_taken = 0;
+      windows = 0;
+      while (windows < 2) drive_word(phi_x_now, phi_y_now);
+      @(negedge clk);
+      slc_valid = 1'b0;
+      repeat (12) @(negedge clk);
+      if (expected.size() != 0) fail($sformatf("offset %0.3f rad: result missing", theta_now));
+      expected.delete();
+      steps++;
+    end
+    if (results != 2 * steps) fail($sformatf("%0d results for %0d steps", results, steps));
+    if (errors != 0) $display("TEST FAILED: %0d errors", errors);
+    else $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
