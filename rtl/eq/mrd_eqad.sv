@@ -409,12 +409,16 @@ module mrd_eqad
       .o_hit  (guard_hit)
   );
 
-  // Main tap of X, the column with the most energy in hxx and hxy
-  localparam int unsigned ENERGY_W = 2 * TAP_W + 2;
+  // Main tap of X, the column with the most energy in hxx and hxy: squares,
+  // then their sum, then the compare
+  localparam int unsigned SQUARE_W = 2 * TAP_W;
+  localparam int unsigned ENERGY_W = SQUARE_W + 2;
+  localparam int unsigned PARTS = 4;
 
   logic [3:0] search_col_r;
-  logic [3:0] energy_col_r;
+  logic [1:0][3:0] energy_col_r;
   logic [1:0] search_valid_r;
+  logic [SQUARE_W-1:0] square_r[PARTS];
   logic [ENERGY_W-1:0] energy_r;
   logic [ENERGY_W-1:0] best_r;
 
@@ -437,18 +441,22 @@ module mrd_eqad
     mrd_tap_t xy;
     xx = o_taps[int'(FILT_XX)*EQ_TAPS+int'(search_col_r)];
     xy = o_taps[int'(FILT_XY)*EQ_TAPS+int'(search_col_r)];
-    energy_r <= ENERGY_W'(xx.re) * ENERGY_W'(xx.re) + ENERGY_W'(xx.im) * ENERGY_W'(xx.im) +
-        ENERGY_W'(xy.re) * ENERGY_W'(xy.re) + ENERGY_W'(xy.im) * ENERGY_W'(xy.im);
-    energy_col_r <= search_col_r;
+    square_r[0] <= SQUARE_W'(SQUARE_W'(xx.re) * SQUARE_W'(xx.re));
+    square_r[1] <= SQUARE_W'(SQUARE_W'(xx.im) * SQUARE_W'(xx.im));
+    square_r[2] <= SQUARE_W'(SQUARE_W'(xy.re) * SQUARE_W'(xy.re));
+    square_r[3] <= SQUARE_W'(SQUARE_W'(xy.im) * SQUARE_W'(xy.im));
+    energy_r <= (ENERGY_W'(square_r[0]) + ENERGY_W'(square_r[1])) +
+        (ENERGY_W'(square_r[2]) + ENERGY_W'(square_r[3]));
+    energy_col_r <= {energy_col_r[0], search_col_r};
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || state_r != ST_SEARCH) begin
       best_r <= '0;
       main_r <= 4'(EQ_MAIN);
-    end else if (search_valid_r[0] && energy_r > best_r) begin
+    end else if (search_valid_r[1] && energy_r > best_r) begin
       best_r <= energy_r;
-      main_r <= energy_col_r;
+      main_r <= energy_col_r[1];
     end
   end
 

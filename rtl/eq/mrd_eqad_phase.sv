@@ -1,9 +1,9 @@
 // X to Y phase measurement. We take the slicer level and error of four
-// positions of every valid word per polarization and turn each into a phase
-// error with a per-level constant, -Im(err conj(level)) / |level|^2, which is
-// the sine of the angle. The sums over PHASE_WORDS words give each
-// polarization's mean carrier phase error and their X minus Y difference,
-// which is the angle by which mrd_eqad must turn the Y rows.
+// positions of every valid word per polarization and turn each into a carrier
+// phase error with a constant per level, -Im(err conj(level)) / |level|^2,
+// which is minus the sine of the symbol's angle. Sums over 2^PHASE_WORDS_LOG2
+// valid words give each polarization's mean and the X minus Y difference,
+// which is the angle by which mrd_eqad turns the Y rows.
 module mrd_eqad_phase
   import mrd_pkg::*;
   import mrd_eqad_pkg::*;

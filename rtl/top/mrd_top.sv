@@ -120,6 +120,13 @@ module mrd_top
   mrd_cr_sym_t [PARALLEL-1:0] slc_err_x;
   mrd_cr_sym_t [PARALLEL-1:0] slc_err_y;
   logic slc_valid;
+  // X to Y phase, for the sequencer
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic xy_phase_valid;
+  logic signed [ANGLE_W-1:0] xy_phase;
+  logic signed [ANGLE_W-1:0] pol_phase_x;
+  logic signed [ANGLE_W-1:0] pol_phase_y;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mrd_eqad #(
       .PARALLEL(PARALLEL)
@@ -149,11 +156,28 @@ module mrd_top
       .i_shift_req  (1'b0),
       .i_xy_offset  ('0),
       .i_rot_req    (1'b0),
-      .i_rot_angle  ('0),
+      .i_rot_angle  (xy_phase),
       .o_taps       (taps),
       .o_pol_guard  (pol_guard),
       .o_update     (eq_update),
       .o_asym       (eq_asym)
+  );
+
+  mrd_eqad_phase #(
+      .PARALLEL(PARALLEL)
+  ) u_eqad_phase (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (cr_restart),
+      .i_slc_valid  (slc_valid),
+      .i_slc_level_x(slc_level_x),
+      .i_slc_level_y(slc_level_y),
+      .i_slc_err_x  (slc_err_x),
+      .i_slc_err_y  (slc_err_y),
+      .o_valid      (xy_phase_valid),
+      .o_phase_x    (pol_phase_x),
+      .o_phase_y    (pol_phase_y),
+      .o_xy_phase   (xy_phase)
   );
 
   mrd_eq #(
