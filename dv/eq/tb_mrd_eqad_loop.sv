@@ -466,6 +466,8 @@ module tb_mrd_eqad_loop;
     int symbol_errors;
     int slicer_errors;
     int count;
+    real gain_re;
+    real gain_im;
   } judgement_t;
 
   function automatic judgement_t judge(int out_pol, longint first, longint last);
@@ -534,7 +536,9 @@ module tb_mrd_eqad_loop;
       end
       j.count++;
     end
-    j.mse_db = (power > 0.0 && err_power > 0.0) ? 10.0 * $log10(err_power / power) : 0.0;
+    j.mse_db  = (power > 0.0 && err_power > 0.0) ? 10.0 * $log10(err_power / power) : 0.0;
+    j.gain_re = g_re;
+    j.gain_im = g_im;
     return j;
   endfunction
 
@@ -848,6 +852,214 @@ module tb_mrd_eqad_loop;
     end
   endtask
 
+  // Guard against Y as a copy of X delayed by d symbols, with the X main tap
+  // at m. The guard must fire, and the rebuilt Y rows must be the orthogonal
+  // of the X rows reversed about the X main tap found in the taps.
+  int guard_main[6] = '{5, 5, 5, 5, 10, 0};
+  int guard_delay[6] = '{1, 2, -1, -2, 0, 2};
+  bit freeze_on_guard;
+
+  always @(posedge clk) begin
+    if (freeze_on_guard && pol_guard) cfg.freeze <= 1'b1;
+  end
+
+  function automatic int negate_part(int value);
+    return (value == -ONE * 2) ? ONE * 2 - 1 : -value;
+  endfunction
+
+  task automatic test_guard_lag();
+    int words[WORDS];
+    int got  [WORDS];
+    for (int c = 0; c < 6; c++) begin
+      int m = guard_main[c];
+      int d = guard_delay[c];
+      int found = 0;
+      longint best = -1;
+      int waited = 0;
+      int mismatches = 0;
+      cfg.freeze = 1'b1;
+      set_mode(1, 6, 15);
+      foreach (words[a]) words[a] = 0;
+      for (int k = 0; k < FILTER_LEN; k++) begin
+        for (int part = 0; part < 2; part++) begin
+          words[word_at(0, k, part)] = int'($urandom_range(ONE / 25)) - ONE / 50;
+          words[word_at(1, k, part)] = int'($urandom_range(ONE / 25)) - ONE / 50;
+        end
+      end
+      words[word_at(0, m, 0)] = ONE * 4 / 5;
+      // Y rows are the X rows moved later by d taps, so y_Y[n] = y_X[n - d]
+      for (int k = 0; k < FILTER_LEN; k++) begin
+        for (int part = 0; part < 2; part++) begin
+          bit fits = k - d >= 0 && k - d < FILTER_LEN;
+          words[word_at(2, k, part)] = fits ? words[word_at(0, k-d, part)] : 0;
+          words[word_at(3, k, part)] = fits ? words[word_at(1, k-d, part)] : 0;
+        end
+      end
+      work_write = words;
+      write_work();
+      guards = 0;
+      freeze_on_guard = 1'b1;
+      cfg.freeze = 1'b0;
+      while (guards == 0 && waited < 40000) begin
+        tick();
+        waited++;
+      end
+      run(4);
+      freeze_on_guard = 1'b0;
+      if (guards == 0) begin
+        fail($sformatf("main tap %0d, Y delayed by %0d: the guard did not fire", m, d));
+        continue;
+      end
+      // Main tap from the 12-bit X rows, the first of equal energies
+      read_work();
+      got = work_read;
+      for (int k = 0; k < FILTER_LEN; k++) begin
+        longint energy = 0;
+        for (int f = 0; f < 2; f++) begin
+          for (int part = 0; part < 2; part++) begin
+            longint t = longint'(round_tap(got[word_at(f, k, part)]));
+            energy += t * t;
+          end
+        end
+        if (energy > best) begin
+          best  = energy;
+          found = k;
+        end
+      end
+      if (found != m) fail($sformatf("main tap moved from %0d to %0d before the guard", m, found));
+      for (int k = 0; k < FILTER_LEN; k++) begin
+        int j = 2 * found - k;
+        int want[4];
+        want = '{0, 0, 0, 0};
+        if (j >= 0 && j < FILTER_LEN) begin
+          want[0] = negate_part(got[word_at(1, j, 0)]);
+          want[1] = got[word_at(1, j, 1)];
+          want[2] = got[word_at(0, j, 0)];
+          want[3] = negate_part(got[word_at(0, j, 1)]);
+        end
+        if (got[word_at(
+                2, k, 0
+            )] != want[0] || got[word_at(
+                2, k, 1
+            )] != want[1] || got[word_at(
+                3, k, 0
+            )] != want[2] || got[word_at(
+                3, k, 1
+            )] != want[3]) begin
+          mismatches++;
+        end
+      end
+      $display("main tap %0d, Y delayed by %0d: guard after %0d cycles, rebuilt about %0d", m, d,
+               waited, found);
+      if (mismatches != 0) begin
+        fail($sformatf(
+             "main tap %0d, Y delayed by %0d: %0d rebuilt Y columns differ", m, d, mismatches));
+      end
+      check_taps_against(got, "rebuild");
+    end
+  endtask
+
+  // Y rotation in decision-directed mode. Each rotation is checked tap by tap
+  // against the working taps it started from, turned by the table entries in
+  // the testbench, and the gain of the Y output must turn by the same angle.
+  int rot_angles[3] = '{3129, -5215, 0};
+  mrd_tap_acc_t [EQ_TAP_COUNT-1:0] rot_from;
+  bit rot_seen;
+
+  always @(posedge clk) begin
+    if (u_dut.rot_start) begin
+      rot_from <= u_dut.work;
+      rot_seen <= 1'b1;
+    end
+  end
+
+  function automatic int round_half_away(real value);
+    return (value >= 0.0) ? $rtoi($floor(value + 0.5)) : -$rtoi($floor(-value + 0.5));
+  endfunction
+
+  function automatic int turn_part(longint product);
+    longint value = (product + 2048) >>> 12;
+    if (value > longint'(2 * ONE - 1)) return 2 * ONE - 1;
+    if (value < -longint'(2 * ONE)) return -2 * ONE;
+    return int'(value);
+  endfunction
+
+  task automatic test_rotate();
+    judgement_t was[2];
+    judgement_t now[2];
+    set_mode(1, 6, 15);
+    run(acquire);
+    set_mode(3, 6, 15);
+    run(settle);
+    set_mode(3, 8, 15);
+    run(settle / 4);
+    rot_angles[2] = int'($urandom_range(16383)) - 8192;
+    for (int r = 0; r < 3; r++) begin
+      int angle = rot_angles[r];
+      int index = ((angle + 32) >>> 6) & 1023;
+      real turn = 2.0 * PI * real'(index) / 1024.0;
+      longint c = longint'(round_half_away(4096.0 * $cos(turn)));
+      longint s = longint'(round_half_away(4096.0 * $sin(turn)));
+      int updates_then;
+      int mismatches = 0;
+      real step;
+      start_recording();
+      run(64 + SLC_DELAY + 8);
+      recording = 1'b0;
+      for (int p = 0; p < 2; p++) was[p] = judge(p, out_symbol - 64 * PARALLEL, out_symbol - 1);
+      rot_seen  = 1'b0;
+      rot_angle = ANGLE_W'(angle);
+      pulse(rot_req);
+      while (!rot_seen) tick();
+      updates_then = updates;
+      run(24);
+      if (updates != updates_then) fail("an update landed within the rotation check");
+      for (int t = 0; t < TAPS; t++) begin
+        int want_re = int'(rot_from[t].re);
+        int want_im = int'(rot_from[t].im);
+        if (t >= 2 * FILTER_LEN) begin
+          want_re = turn_part(longint'(rot_from[t].re) * c + longint'(rot_from[t].im) * s);
+          want_im = turn_part(longint'(rot_from[t].im) * c - longint'(rot_from[t].re) * s);
+        end
+        if (int'(u_dut.work[t].re) != want_re || int'(u_dut.work[t].im) != want_im ||
+            int'(taps[t].re) != round_tap(
+                want_re
+            ) || int'(taps[t].im) != round_tap(
+                want_im
+            )) begin
+          mismatches++;
+          if (mismatches <= 3) begin
+            $display("rotation by %0d: tap %0d is (%0d, %0d), want (%0d, %0d)", angle, t,
+                     u_dut.work[t].re, u_dut.work[t].im, want_re, want_im);
+          end
+        end
+      end
+      if (mismatches != 0) fail($sformatf("rotation by %0d: %0d taps differ", angle, mismatches));
+      // Outputs of the rotated taps only
+      run(LAT_EQ + 2);
+      start_recording();
+      run(64 + SLC_DELAY + 8);
+      recording = 1'b0;
+      for (int p = 0; p < 2; p++) now[p] = judge(p, out_symbol - 64 * PARALLEL, out_symbol - 1);
+      for (int p = 0; p < 2; p++) begin
+        real want = (p == 1) ? -turn : 0.0;
+        step = $atan2(
+            now[p].gain_im * was[p].gain_re - now[p].gain_re * was[p].gain_im,
+            now[p].gain_re * was[p].gain_re + now[p].gain_im * was[p].gain_im
+        );
+        step = step - want;
+        while (step > PI) step -= 2.0 * PI;
+        while (step < -PI) step += 2.0 * PI;
+        $display("rotation by %0d (%0.4f rad): output %0d turned %0.4f rad from the expected",
+                 angle, turn, p, step);
+        if (magnitude(step) > 0.02) begin
+          fail($sformatf("rotation by %0d: output %0d gain off by %0.4f rad", angle, p, step));
+        end
+      end
+    end
+    if (guards != 0) fail($sformatf("the guard fired %0d times", guards));
+  endtask
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "cma";
@@ -880,6 +1092,8 @@ module tb_mrd_eqad_loop;
       "leak": test_leak();
       "freeze": test_freeze();
       "rows": test_rows();
+      "guard_lag": test_guard_lag();
+      "rotate": test_rotate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
