@@ -163,7 +163,11 @@ one product set per cycle. Each sum is then shifted down by 13 bits and
 saturated to 16 bits, and a lag hits when both powers are non-zero and
 ``2 |C_l|^2 >= Px Py``, a normalized correlation of at least 0.707. Two
 outputs on separate polarizations give about ``1/sqrt(256)`` = 0.06, so a
-false hit needs a deviation of more than 10 standard deviations.
+false hit needs a deviation of more than 10 standard deviations. The other
+lags are needed because an equalizer can also put both outputs on one
+polarization with one output a symbol or two behind the other. When Y is X
+one symbol late, ``y_Y[n] = y_X[n - 1]``, so ``C_1`` equals ``Px`` and lag 1
+hits while lag 0 sees only the correlation of neighbouring symbols.
 
 On a hit, at the end of the current update, the main tap ``m`` of X is found
 as the column with the largest ``|h_xx[k]|^2 + |h_xy[k]|^2`` of the set in
@@ -203,8 +207,127 @@ hand-over.
        fractions of a turn rounded to 1/1,024 turn, with the NCO's sine
        table, rounding and clamping. One column per cycle.
 
-The offset and angle are sampled with the request. Until the sequencer
-exists these ports are tied low at the top.
+The offset and angle are sampled with the request. At the top the angle is
+the X to Y phase below, and the three requests are tied low until the
+sequencer exists.
+
+X to Y phase
+------------
+
+In joint-polarization mode both SBPS engines take one angle, so an X to Y
+phase offset no longer shows as a difference of SBPS angles. Each output is
+left with part of the offset as a mean slicer phase error instead.
+mrd_eqad_phase measures that error on both outputs, and their difference is
+the angle by which the Y rows must be turned.
+
+For every valid slicer word it takes four slots of each polarization,
+``(2p + 1) PARALLEL / 8`` for ``p`` = 0 to 3 (2, 6, 10 and 14 at 16, and 16,
+48, 80 and 112 at 128). A symbol with level ``l`` and error ``e`` (the soft
+symbol is ``c = l + e``) gives the carrier phase error
+
+.. math::
+
+   u = -\frac{\mathrm{Im}(e\, \overline{l})}{|l|^2}
+     = \frac{e_{re}\, l_{im} - e_{im}\, l_{re}}{|l|^2}
+
+which is ``-sin(arg c - arg l)`` for a symbol decided correctly. Additive
+noise drops out of the mean, because ``Im(w conj(l))`` has zero mean. There is
+no divide, because ``|l|^2`` takes only four values. Each symbol is formed as
+``e_re A - e_im B`` with ``A = sgn(l_im) K(|l_im|, |l_re|)`` and ``B =
+sgn(l_re) K(|l_re|, |l_im|)``, where ``K(a, b) = round(a 2^22 / (2π (a^2 +
+b^2)))``. That gives ``u`` in units of ``2π / 2^16`` with six fraction bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level part
+     - Partner
+     - K
+   * - 143
+     - 143
+     - 2,334
+   * - 64
+     - 64
+     - 5,215
+   * - 64
+     - 192
+     - 1,043
+   * - 192
+     - 64
+     - 3,129
+   * - 192
+     - 192
+     - 1,738
+
+Any other level gives 0. The format is read from the levels themselves, so a
+window that spans a format change is still measured correctly.
+
+The exact sums ``S_x`` and ``S_y`` are taken over 1,024 valid words, which is
+4,096 symbols per polarization, and then
+
+.. code-block:: text
+
+   phase_x  = sat16((S_x + 2^17) >>> 18)
+   phase_y  = sat16((S_y + 2^17) >>> 18)
+   xy_phase = sat16((S_x - S_y + 2^17) >>> 18)
+
+are registered with a one-cycle ``o_valid``, eight cycles after the last
+word of the window, and held until the next result. Windows follow each other
+without a gap, so at full rate a result comes every 1,024 cycles (2.5 µs).
+``i_clear`` drops the sums and the words in flight, and the next window
+starts at the next valid word. At the top it is the carrier-recovery restart.
+
+The carrier phase error of an output is the carrier estimate minus that
+output's own carrier phase. If the Y symbols sit θ ahead of the X symbols and
+both are compensated by one angle, ``phase_x - phase_y`` is therefore θ, the
+phase by which Y leads X. mrd_eqad turns the Y rows by ``e^{-jθ}``, so a
+rotation request with ``i_rot_angle = xy_phase`` moves Y back onto X. For
+example, with Y 0.3 rad ahead, ``xy_phase`` reads about 3,129 and the Y rows
+are turned by -0.3 rad, rounded to 1/1,024 turn.
+
+The error of the reading has these parts.
+
+* The sine. ``u`` is short by about ``x^3 / 6`` at angle ``x``, which is
+  0.0026 rad on each output at 0.25 rad and 0.005 rad on a 0.5 rad offset
+  split evenly between them.
+* The constants are within 0.023% of their exact values, and the final
+  rounding adds half an LSB (0.05 mrad).
+* Noise. At 20 dB in QPSK one reading has a standard deviation of about
+  0.0015 rad.
+* Wrong decisions pull the reading toward zero. In 16QAM the corners leave
+  their decision regions once an output is about 0.25 rad from the common
+  angle.
+
+``dv/eq/tb_mrd_eqad_phase_model.py`` computes the mean reading with NumPy.
+For a 0.5 rad offset split evenly it reads 0.495 rad in QPSK at 20 dB, 0.468
+rad in 16QAM at 26 dB, 0.465 rad in QPSK at 9.8 dB and 0.278 rad in 16QAM at
+16.5 dB. In the mean the reading keeps its sign and does not exceed the
+offset, so the sequencer should repeat measurement and rotation until the
+reading is small. In 16QAM at 16.5 dB a second round starts from about 0.22
+rad and leaves about 0.03 rad.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_clear``
+     - 1
+     - Drop the sums and the words in flight.
+   * - ``i_slc_valid``, ``i_slc_level_*``, ``i_slc_err_*``
+     -
+     - Slicer outputs of mrd_pilot.
+   * - ``o_valid``
+     - 1
+     - One-cycle pulse with a new result.
+   * - ``o_phase_x``, ``o_phase_y``
+     - 16
+     - Mean carrier phase error of each output, ``2π / 2^16`` units.
+   * - ``o_xy_phase``
+     - 16
+     - ``phase_x - phase_y`` from the exact sums, for ``i_rot_angle``.
 
 Main-tap asymmetry
 ------------------
@@ -305,3 +428,40 @@ delay with the largest correlation, and its complex gain sets the MSE.
      - Swap and shifts by -2 and +1 match the model exactly, rotations by
        random angles are within ``(|re| + |im|) / 8,192 + 1`` of the exact
        product, and ``o_asym`` equals the model of the set in use.
+   * - ``guard_lag``
+     - Y rows as the X rows moved by ``d`` taps, so that Y is X delayed by
+       ``d`` symbols: ``d`` = 1, 2, -1 and -2 with the X main tap at 5,
+       ``d`` = 0 with it at 10, and ``d`` = 2 with it at 0. The guard fires
+       within 40,000 cycles, and FREEZE is set on ``o_pol_guard``. The main
+       tap that the testbench finds in the X rows read back must be the one
+       loaded, and the Y rows must equal the reversed orthogonal of the X
+       rows about it exactly.
+   * - ``rotate``
+     - CMA, then decision-directed at MU_SHIFT 6 and 8, then Y rotations by
+       3,129, -5,215 and a random angle while decision-directed adaptation
+       runs. Every working tap equals the testbench's rotation of the taps
+       at the start of the rotation exactly (table entries ``round(4096
+       cos)`` and ``round(4096 sin)``, rounding and clamping), the X rows are
+       unchanged, and the handed set is their rounding. The gain of the Y
+       output against the transmitted symbols turns by minus the rounded
+       angle, and that of X stays, within 0.02 rad.
+
+``dv/eq/tb_mrd_eqad_phase.sv`` drives mrd_eqad_phase with slicer words whose
+measured slots hold random symbols turned by ``c ∓ θ/2`` (X and Y) with AWGN
+at 20 dB (QPSK) or 26 dB (16QAM), where ``c`` is uniform in ±0.02 rad. The
+other slots hold errors up to ±300, and about one word in eight is invalid.
+The offset θ steps from -0.5 to 0.5 rad by 0.1, and each step clears the
+measurement with a word in flight and then checks two windows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Test
+     - Pass criteria
+   * - ``phase``
+     - Every result equals the testbench's model of the fixed-point rule
+       exactly, and ``phase_x`` and ``phase_y`` are within 1.5 LSB of the
+       exact mean of ``u``. ``xy_phase`` is within 0.012 rad of θ and each
+       output within 0.012 rad of minus its angle, except that in 16QAM at
+       ±0.5 rad the reading may fall short of θ by up to 15%.

@@ -42,8 +42,13 @@ First review
        while the pilots keep lock.
      - high
      - The sequencer measures the X to Y offset, mrd_eqad rotates the Y rows
-       by it before joint cost is enabled, with a fallback.
-     - No test yet (sequencer not built).
+       by it before joint cost is enabled, with a fallback. The offset comes
+       from mrd_eqad_phase, whose reading is the ``i_rot_angle`` of mrd_eqad
+       (:doc:`adaptation`).
+     - ``eqad_phase_*`` (offsets over ±0.5 rad in both formats with noise,
+       bit-exact and against the true offset) and ``eqad_rotate_p16`` (the
+       Y rotation tap by tap in decision-directed mode). No acquisition test
+       in joint mode yet (sequencer not built).
    * - R4
      - A polarization swap or a one-symbol X to Y offset after CMA could not
        be seen, because both outputs carried the same start word.
@@ -53,8 +58,9 @@ First review
        X main tap.
      - ``top_pol_swap`` and ``top_xy_offset*`` (reporting), ``eqad_rows_*``
        (swap and shift of the tap rows), ``eqad_guard_*`` (orthogonal
-       rebuild). The requests are not driven at the top until the sequencer
-       exists.
+       rebuild), ``eqad_guard_lag_*`` (Y one or two symbols behind or ahead
+       of X, and the rebuild about an X main tap at 0, 5 and 10). The
+       requests are not driven at the top until the sequencer exists.
    * - R5
      - Mueller-Muller timing behind an adaptive equalizer has no restoring
        force, so phase and tap centroid drift together.
@@ -196,8 +202,10 @@ Second review
        of SBPS angles is always zero and the fallback never triggers.
      - medium
      - The fallback measures the offset from each polarization's mean slicer
-       phase error.
-     - No test yet (sequencer not built).
+       phase error, formed without a divide as ``-Im(e conj(l)) / |l|^2``
+       with one constant per level over 4,096 symbols (mrd_eqad_phase).
+     - ``eqad_phase_*`` (the measurement). The fallback itself has no test
+       yet (sequencer not built).
 
 Found by the top-level tests
 ----------------------------
