@@ -145,8 +145,8 @@ feature or a known weakness, with its reason.
 - With the register defaults (MU_SHIFT = 10) the adaptation time constant is
   about 0.43 ms; acquisition needs MU_SHIFT = 6.
 - The decision-directed unit tests do not check the error rotation sharply
-  (without it `eqad_dd_qpsk_p16` fails by only 0.4 dB), use an ideal carrier
-  path, and the guard is tested only at lag 0.
+  (without it `eqad_dd_qpsk_p16` fails by only 0.4 dB) and use an ideal
+  carrier path.
 - mrd_fest at N = 256 discards about a quarter of 16QAM estimates at 17 dB
   under the floor; SIZE 1 or 2 is meant for 16QAM. Its interpolation can take
   the wrong neighbour near a bin centre (worst 0.47 bin measured). Its
@@ -188,11 +188,9 @@ feature or a known weakness, with its reason.
 - The front-end loops are LMS on products rather than sign-LMS, and their
   speed scales with the signal power.
 - Mutant M039 (the lower clamp of the timing loop's integrator) survives
-  `ted_qpsk_p16`, because no test drives the integrator to that clamp, and
-  mutant M035 (the end of the main-tap search of mrd_eqad) survives
-  `eqad_dd_qpsk_p16`, because no test puts the X main tap in the last
-  columns. Both are marked known in `dv/tests/mutants.tsv` until directed
-  tests exist. Mutant M006 (a saturation compare in the tap bank) is equal to
+  `ted_qpsk_p16`, because no test drives the integrator to that clamp. It is
+  marked known in `dv/tests/mutants.tsv` until a directed test exists.
+  Mutant M006 (a saturation compare in the tap bank) is equal to
   the original by reading, but its Yosys proof no longer finished in 10
   minutes once the tap bank took the adaptation paths, so it is marked known
   rather than proved.
