@@ -300,7 +300,7 @@ The error of the reading has these parts.
 
 ``dv/eq/tb_mrd_eqad_phase_model.py`` computes the mean reading with NumPy.
 For a 0.5 rad offset split evenly it reads 0.495 rad in QPSK at 20 dB, 0.468
-rad in 16QAM at 26 dB, 0.465 rad in QPSK at 9.8 dB and 0.278 rad in 16QAM at
+rad in 16QAM at 26 dB, 0.464 rad in QPSK at 9.8 dB and 0.278 rad in 16QAM at
 16.5 dB. In the mean the reading keeps its sign and does not exceed the
 offset, so the sequencer should repeat measurement and rotation until the
 reading is small. In 16QAM at 16.5 dB a second round starts from about 0.22
