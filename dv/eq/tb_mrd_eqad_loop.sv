@@ -930,6 +930,7 @@ module tb_mrd_eqad_loop;
       for (int k = 0; k < FILTER_LEN; k++) begin
         int j = 2 * found - k;
         int want[4];
+        bit bad = 1'b0;
         want = '{0, 0, 0, 0};
         if (j >= 0 && j < FILTER_LEN) begin
           want[0] = negate_part(got[word_at(1, j, 0)]);
@@ -937,17 +938,11 @@ module tb_mrd_eqad_loop;
           want[2] = got[word_at(0, j, 0)];
           want[3] = negate_part(got[word_at(0, j, 1)]);
         end
-        if (got[word_at(
-                2, k, 0
-            )] != want[0] || got[word_at(
-                2, k, 1
-            )] != want[1] || got[word_at(
-                3, k, 0
-            )] != want[2] || got[word_at(
-                3, k, 1
-            )] != want[3]) begin
-          mismatches++;
+        for (int part = 0; part < 2; part++) begin
+          if (got[word_at(2, k, part)] != want[part] || got[word_at(3, k, part)] != want[2+part])
+            bad = 1'b1;
         end
+        if (bad) mismatches++;
       end
       $display("main tap %0d, Y delayed by %0d: guard after %0d cycles, rebuilt about %0d", m, d,
                waited, found);
