@@ -31,13 +31,14 @@ LEAF_CONFIGS ?= mrd_ram_1p@WIDTH=40,DEPTH=300 mrd_ram_1p@WIDTH=64,DEPTH=64 \
 BUILT_TOPS := $(foreach t,$(LINT_TOPS),$(if $(filter %/$(t).sv,$(RTL_FILES)),$(t)))
 SKIPPED_TOPS := $(filter-out $(BUILT_TOPS),$(LINT_TOPS))
 SLANG_FLAGS ?= -Werror --error-limit=20
-# Elaboration parameters.  Measured on the unit RTL of 2026-12-20 (wall time of one
-# job on a loaded 8-core machine): PARALLEL=16 up to 4 minutes, PARALLEL=128 up to
-# 640 s (mrd_eq, up to 3.1 GB), so all units run at 16 and 128, nproc jobs at a time.  mrd_top, roughly the sum of the units, runs at 16 only:
-# at 128 it had not finished after 30 minutes (680 s of CPU) and 6.5 GB on a shared machine,
-# so the units keep their own 128 jobs.  Lint still covers mrd_top at 128.
-ELAB_PARALLEL ?= 16 128
-ELAB_TOP_PARALLEL ?= 16
+# Elaboration: every unit at 16, and mrd_top at 16 and 128, which covers the units at
+# 128.  mrd_eq_mac at 128 is 128 copies of the slot that it holds at 16, and its
+# elaboration alone took 640 s and 3.1 GB, so the 128 jobs take it as a black box
+# (mrd_top at 128 then takes 229 s and 5 GB on an idle machine).  Lint covers
+# mrd_eq_mac at 128.
+ELAB_PARALLEL ?= 16
+ELAB_TOP_PARALLEL ?= 16 128
+ELAB_BLACKBOX_128 ?= mrd_eq_mac
 ELAB_TIMEOUT ?= 1500
 
 LINT_JOBS := $(foreach t,$(BUILT_TOPS),$(foreach p,$(LINT_PARALLEL),$(t)@PARALLEL=$(p))) $(LEAF_CONFIGS)
@@ -51,7 +52,8 @@ job_log = $(BUILD)/$(1)/$(subst =,,$(subst $(comma),_,$(subst @,_,$(JOB)))).log
 comma := ,
 # bmuxmap only speeds up check, whose model of a wide $$bmux (a table lookup) is slow
 ELAB_YS = read_slang -U SYNTHESIS --ignore-assertions -f $(RTL_F) --top $(job_top) \
-  $(foreach p,$(job_params),-G $(p)); hierarchy -check -top $(job_top); proc; \
+  $(foreach p,$(job_params),-G $(p)) \
+  $(if $(filter PARALLEL=128,$(job_params)),$(addprefix --blackboxed-module ,$(ELAB_BLACKBOX_128))); hierarchy -check -top $(job_top); proc; \
   select -list t:$$dlatch t:$$adlatch t:$$sr t:$$dlatchsr; \
   select -assert-none t:$$dlatch t:$$adlatch t:$$sr t:$$dlatchsr; bmuxmap; check -assert
 
