@@ -176,6 +176,8 @@ X to Y difference from each polarization's mean slicer phase error after
 compensation, and falls back to per-polarization cost when it grows past a
 threshold.
 
+The acquisition sequencer that runs these loops is described in :doc:`sequencer`.
+
 mrd_fest captures N consecutive equalizer outputs per polarization, raises
 them to the fourth power, runs one radix-2 butterfly per cycle per
 polarization from banked single-port RAMs, sums the two power spectra and

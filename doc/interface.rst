@@ -261,7 +261,9 @@ The *class* column says how a write takes effect:
      - direct
      - 0
      -
-     - Run the acquisition sequencer. Clearing it stops the sequencer.
+     - Run the acquisition sequencer (:doc:`sequencer`). Clearing it stops
+       the sequencer in the next cycle, and setting it starts from the
+       beginning.
    * -
      -
      - FORCE_FORMAT [1]
@@ -276,7 +278,8 @@ The *class* column says how a write takes effect:
      - status
      - 0
      -
-     - The sequencer has reached decision-directed tracking.
+     - The sequencer is in TRACK, ROTATE or JOINT, that is in
+       decision-directed tracking.
    * -
      -
      - FRAME_LOCK [1]
@@ -332,7 +335,7 @@ The *class* column says how a write takes effect:
      - status
      - 0
      -
-     - Sequencer state.
+     - Sequencer state, 0 to 11 as in :doc:`sequencer`.
    * -
      -
      - XY_OFFSET [23:16]
@@ -347,6 +350,8 @@ The *class* column says how a write takes effect:
      -
      -
      - Restart acquisition (clears every carrier-recovery and pilot state).
+       With ``CTRL.ACQUIRE`` set the sequence starts again from RESTART. Not
+       counted in LOL_COUNT.
    * -
      -
      - COUNTER_CLEAR [1]
@@ -593,7 +598,8 @@ The *class* column says how a write takes effect:
      - status
      - 0
      -
-     - Losses of lock, saturating.
+     - Restarts made by the sequencer on a loss of lock or an acquisition
+       failure, saturating.
    * - 0x0A0
      - IRQ_STATUS
      - [7:0]
@@ -697,7 +703,10 @@ Errors
    * - Quadrant slip
      - Corrected after eight agreeing reference pilots, counted, SLIP_X or
        SLIP_Y raised.
-   * - Loss of frame or too many pilot errors
+   * - Loss of frame, a gap, more than 16 pilot errors of one output in a
+       frame or a polarization guard event, while locked
+     - Sequencer restart, counted, LOSS_OF_LOCK raised (:doc:`sequencer`).
+   * - Frequency estimate or frame not found during acquisition
      - Sequencer restart, counted, LOSS_OF_LOCK raised.
 
 The carrier-recovery arithmetic is given in :doc:`carrier_recovery`, and the

@@ -1,0 +1,510 @@
+Acquisition sequencer
+=====================
+
+The sequencer in mrd_ctl brings the receiver from a cold start to
+decision-directed tracking and starts it again when lock is lost. It is a
+state machine that steps through the loops in the order in which they can
+converge: the front end settles, the equalizer runs CMA (and radius-directed
+adaptation in 16QAM), the frequency estimator takes one estimate, the spread
+average fills, the frame aligner finds the frame and the equalizer then
+switches to decision-directed adaptation. From there it watches for loss of
+lock and, with ``MODE.JOINT_POL`` set, moves carrier recovery to the
+joint-polarization cost once the Y rows have been turned onto X.
+
+Every phase either ends on a condition or runs for a fixed time. Times are
+counted in cycles of ``i_clk``, valid or not. Where a time depends on
+``PARALLEL`` it is given in frames, and one frame is ``4096 / PARALLEL``
+cycles (256, 128, 64 and 32 cycles at 16, 32, 64 and 128).
+
+States
+------
+
+``STATUS.SEQ_STATE`` reads the state code. ``STATUS.LOCK`` is set in TRACK,
+ROTATE and JOINT and clear in every other state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 6 82
+
+   * - State
+     - Code
+     - Purpose
+   * - IDLE
+     - 0
+     - ``CTRL.ACQUIRE`` is clear. The registers drive every unit as they did
+       without a sequencer.
+   * - RESTART
+     - 1
+     - One cycle. Pulses the restart to the units.
+   * - SETTLE
+     - 2
+     - Waits for the front-end estimators after ``i_rst_n``.
+   * - CMA
+     - 3
+     - Blind adaptation with the constant-modulus error.
+   * - RDE
+     - 4
+     - Radius-directed adaptation, 16QAM only.
+   * - FREQ
+     - 5
+     - One-shot frequency estimate.
+   * - SPREAD
+     - 6
+     - Lets the spread average fill after the estimate.
+   * - FRAME
+     - 7
+     - Waits for frame lock and requests tap-row corrections.
+   * - ROWS
+     - 8
+     - Waits for a row swap or shift to take effect.
+   * - TRACK
+     - 9
+     - Decision-directed tracking with per-polarization cost.
+   * - ROTATE
+     - 10
+     - Waits for the Y-row rotation before joint cost.
+   * - JOINT
+     - 11
+     - Decision-directed tracking with joint-polarization cost.
+
+Codes 12 to 15 are not used.
+
+What each state drives
+----------------------
+
+The equalizer mode goes to mrd_eqad as ``EQ_CTRL.MODE`` would (0 hold, 1 CMA,
+2 radius-directed, 3 decision-directed), and the same value goes to the
+``i_mode`` port of mrd_ted. "Blind" below is 2 when the committed format is
+16QAM and 1 in QPSK. The joint gate is described under Joint polarization.
+Periodic estimates are those of ``FEST.ENABLE``, which reaches mrd_fest only
+where the table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 10 15 14 10 40
+
+   * - State
+     - Mode
+     - mrd_ted freeze
+     - Periodic estimates
+     - Joint gate
+     - Pulses
+   * - IDLE
+     - 0
+     - clear
+     - FEST.ENABLE
+     - open
+     - none
+   * - RESTART
+     - 0
+     - set
+     - held off
+     - closed
+     - ``o_restart``
+   * - SETTLE
+     - 0
+     - set
+     - held off
+     - closed
+     - none
+   * - CMA
+     - 1
+     - clear
+     - held off
+     - closed
+     - none
+   * - RDE
+     - 2
+     - clear
+     - held off
+     - closed
+     - none
+   * - FREQ
+     - blind
+     - clear
+     - held off
+     - closed
+     - ``o_fest_req`` on entry and after each discarded estimate
+   * - SPREAD
+     - blind
+     - clear
+     - FEST.ENABLE
+     - closed
+     - none
+   * - FRAME
+     - blind
+     - clear
+     - FEST.ENABLE
+     - closed
+     - ``o_swap_req`` or ``o_shift_req`` when leaving for ROWS
+   * - ROWS
+     - blind
+     - clear
+     - FEST.ENABLE
+     - closed
+     - ``o_restart`` in the last cycle
+   * - TRACK
+     - 3
+     - clear
+     - FEST.ENABLE
+     - closed
+     - ``o_rot_req`` when leaving for ROTATE
+   * - ROTATE
+     - 3
+     - clear
+     - FEST.ENABLE
+     - closed
+     - none
+   * - JOINT
+     - 3
+     - clear
+     - FEST.ENABLE
+     - open
+     - none
+
+In RESTART and SETTLE the timing loop is frozen rather than held, so that the
+code keeps turning at the clock offset that the integrator has learned. Right
+after ``i_rst_n`` the integrator is zero and a frozen loop does not move.
+
+Transitions
+-----------
+
+The conditions are checked every cycle and a transition takes effect in the
+next cycle. Loss of lock and the ``CTRL.ACQUIRE`` and ``ACTION.RESTART``
+rules below take precedence over this table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 47 24 18
+
+   * - State
+     - Exit condition, next state
+     - Time-out
+     - On time-out
+   * - IDLE
+     - ``CTRL.ACQUIRE`` set: RESTART.
+     - none
+     -
+   * - RESTART
+     - Always: SETTLE.
+     - one cycle
+     -
+   * - SETTLE
+     - At least 4,096 cycles have passed since the release of ``i_rst_n``:
+       CMA. Later in the life of a reset this is the first cycle.
+     - none
+     -
+   * - CMA
+     - 32,768 cycles in the state, or ``EQ_CTRL.FREEZE`` set: RDE when the
+       committed format is 16QAM, else FREQ.
+     - the exit itself
+     -
+   * - RDE
+     - 16,384 cycles in the state, or ``EQ_CTRL.FREEZE`` set: FREQ.
+     - the exit itself
+     -
+   * - FREQ
+     - An accepted estimate (``o_valid`` of mrd_fest), or
+       ``NCO_CTRL.MANUAL`` set: SPREAD.
+     - 16,384 cycles from the last request, or the third discarded estimate
+     - restart, counted
+   * - SPREAD
+     - ``max(1, 2^AVG_LOG2 * 64 / PARALLEL)`` cycles in the state (2,048,
+       1,024, 512 and 256 cycles at the default AVG_LOG2 of 9), with the
+       committed AVG_LOG2: FRAME. The count starts again at every accepted
+       estimate while ``NCO_CTRL.MANUAL`` is clear.
+     - the exit itself
+     -
+   * - FRAME
+     - ``STATUS.FRAME_LOCK``: TRACK. A row request (below): ROWS.
+     - 32 frames in the state (8,192, 4,096, 2,048 and 1,024 cycles)
+     - restart, counted
+   * - ROWS
+     - 512 cycles in the state: SPREAD, with a restart pulse in the last
+       cycle that is not counted.
+     - the exit itself
+     -
+   * - TRACK
+     - ``MODE.JOINT_POL`` set and the first X to Y phase measurement that
+       arrives 4,096 or more cycles after entering TRACK: ROTATE.
+     - none
+     -
+   * - ROTATE
+     - 512 cycles in the state: JOINT. ``MODE.JOINT_POL`` cleared: TRACK.
+     - the exit itself
+     -
+   * - JOINT
+     - Two consecutive counted measurements with a magnitude over 2,048:
+       TRACK. ``MODE.JOINT_POL`` cleared: TRACK.
+     - none
+     -
+
+``MODE.JOINT_POL`` here is the register value that software wrote (the
+shadow), not the committed one.
+
+Frequency estimate
+------------------
+
+FREQ pulses ``o_fest_req`` in its first cycle. A discarded estimate
+(``FEST_FLOOR``) pulses it again in the next cycle, and the third discarded
+estimate in one visit of FREQ is an estimator failure. The first accepted
+estimate ends the state, even one that was already running when FREQ was
+entered. With ``NCO_CTRL.MANUAL`` set the NCO ignores the estimator, so FREQ
+makes no request and ends after its first cycle.
+
+Periodic estimates are held off from RESTART to FREQ so that the one-shot
+estimate is the first one taken on the adapted equalizer output. An estimate
+that was already running goes on to its end.
+
+Tap-row requests
+----------------
+
+In FRAME, when both outputs are framed (``STATUS.FRAMED_X`` and
+``STATUS.FRAMED_Y``) and frame lock is absent, the sequencer corrects the tap
+rows of mrd_eqad. Only one request is made per visit of FRAME, in the cycle
+that leaves for ROWS.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Pilot report
+     - Action
+   * - ``STATUS.SWAP``
+     - ``o_swap_req``, then ROWS.
+   * - ``STATUS.SAME_POL``
+     - None. The polarization guard of mrd_eqad or the FRAME time-out
+       resolves it.
+   * - ``STATUS.XY_OFFSET`` = ``d`` with 1 <= ``|d|`` <= 5
+     - ``o_shift_req`` with ``o_xy_offset`` = ``d``, then ROWS.
+   * - ``|d|`` > 5
+     - Restart, counted.
+   * - Otherwise (for example different frame phases)
+     - None, FRAME waits.
+
+Swap takes precedence over a shift. mrd_eqad serves the request between two
+updates, which takes at most about 130 cycles, and the new taps reach carrier
+recovery a few cycles later, so 512 cycles in ROWS are enough at every
+``PARALLEL``. The restart pulse at the end of ROWS clears the pilot state,
+which still records the old polarization of each output, and the carrier
+state, which followed the old signal. The sequencer then lets the spread
+average fill again. At most three row requests are made between two RESTART
+states, and a fourth one needed is a restart, counted.
+
+Joint polarization
+------------------
+
+Carrier recovery uses the joint cost only when both ``MODE.JOINT_POL`` is set
+and the sequencer's joint gate is open. The gate is open in IDLE and JOINT
+and closed everywhere else, so with ``CTRL.ACQUIRE`` clear the committed
+JOINT_POL is exactly what software wrote, as before.
+
+The gate reaches carrier recovery through the committed settings. The
+committed JOINT_POL is ``MODE.JOINT_POL AND gate``, and a change of this value
+launches a commit exactly like a write of MODE: at the next frame boundary
+with frame lock, at slot 0 of the next word without it, after any commit in
+flight, and held for an announced format boundary like any other commit. The
+change therefore travels with its commit marker, the per-word configuration
+tag stays exact and the reference model follows it as an ordinary commit.
+Such a commit sets ``STATUS.COMMIT_BUSY`` and raises COMMIT_DONE like any
+other. ``MODE`` reads back what software wrote.
+
+The X to Y phase comes from mrd_eqad on ``i_xy_phase`` with the strobe
+``i_xy_phase_valid``. It is the mean X-minus-Y phase difference of the symbols
+at the slicer, signed 16 bits in angle units of 2*pi/2^16, and meaningful
+modulo a quarter turn. The sequencer needs it to show the whole offset in both
+cost modes: with per-polarization cost it is the offset that the Y rows must
+be turned by, and with joint cost (where both polarizations take one SBPS
+angle) it is the difference of the two mean slicer phase errors after
+compensation.
+
+The joint sequence runs as follows.
+
+1. In TRACK the gate is closed. The first measurement that arrives 4,096 or
+   more cycles after entering TRACK is taken, and the sequencer pulses
+   ``o_rot_req`` with ``o_rot_angle = -i_xy_phase`` (saturated to 32,767), so
+   that mrd_eqad multiplies the Y rows by ``e^{+j i_xy_phase}`` and turns Y
+   onto X. It then enters ROTATE.
+2. ROTATE waits 512 cycles for the rotation to be handed over, then opens the
+   gate and enters JOINT. The commit follows as above.
+3. In JOINT, measurements in the first 4,096 cycles are ignored, which covers
+   the wait for the frame boundary, the commit marker and the measurement
+   window. Every later measurement is counted. A magnitude over 2,048 (1/32
+   turn, 0.196 rad) twice in a row closes the gate and returns to TRACK, where
+   the offset is measured again and the Y rows are turned again.
+
+With ``MODE.JOINT_POL`` clear the sequencer stays in TRACK and makes no
+rotation request. Clearing it in ROTATE or JOINT returns to TRACK.
+
+Loss of lock
+------------
+
+In TRACK, ROTATE and JOINT each of the following is a loss of lock. Before
+TRACK only the failures in the second table restart the sequence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cause
+     - Threshold
+   * - Loss of frame
+     - ``STATUS.FRAME_LOCK`` is clear in any cycle. mrd_pilot drops it after
+       six consecutive missed start words on either output.
+   * - Gap
+     - ``i_adc_valid`` is low in any cycle.
+   * - Pilot errors
+     - More than 16 pilot errors on one output within one window. Windows
+       are one frame long (4,096 / ``PARALLEL`` cycles), follow each other
+       from the cycle in which LOCK was set and keep running through ROTATE
+       and JOINT. Errors counted in ``PILOT_ERR`` are the ones counted here.
+   * - Polarization guard
+     - Any POL_GUARD event, because a rebuild of the Y rows loses the Y
+       carrier phase and framing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Failure
+     - Threshold
+   * - Estimator
+     - In FREQ, no accepted estimate within 16,384 cycles of the last request,
+       or a third discarded estimate.
+   * - Frame
+     - In FRAME, no frame lock within 32 frames, a pilot offset
+       ``|XY_OFFSET|`` over 5, or a fourth row request.
+
+Every such restart goes to RESTART in the next cycle. It adds one to
+``LOL_COUNT`` and raises LOSS_OF_LOCK, once even when several causes meet. A
+loss of frame with ``CTRL.ACQUIRE`` clear is not counted, because there is no
+lock to lose.
+
+Restart
+-------
+
+A restart is the ``o_restart`` pulse. It comes from the RESTART state, from
+the end of ROWS, and from ``ACTION.RESTART`` in any state, and it reaches the
+units as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Effect
+   * - mrd_pilot
+     - Every pilot state: both outputs to SEARCH with no correction, slot
+       counts, frame lock, pilot runs and start-word history.
+   * - mrd_spread
+     - The running sum, the sample window and the direction vote.
+   * - mrd_unwrap
+     - The quadrant count and the previous lead angle.
+   * - mrd_eqad
+     - No reset. The taps in use are kept and CMA starts from them.
+   * - mrd_ted
+     - No reset. The loop is frozen in RESTART and SETTLE and keeps its
+       integrator.
+   * - mrd_nco, mrd_fest
+     - No reset. The frequency in force is kept until the estimate of FREQ
+       replaces it.
+   * - mrd_fe
+     - Not touched.
+
+We keep the learned state of the slow loops because a gap or a burst of
+errors does not change the channel, the clock offset or the carrier
+frequency, and starting them again from zero would only lengthen
+re-acquisition. The sequence still runs every phase, so a loop that has gone
+wrong is pulled back by CMA and the new estimate.
+
+CTRL.ACQUIRE and ACTION.RESTART
+-------------------------------
+
+Clearing ``CTRL.ACQUIRE`` moves the sequencer to IDLE in the next cycle from
+any state. This makes no restart pulse and counts nothing. The equalizer and
+the timing loop go back to ``EQ_CTRL.MODE`` (hold at 0) with their taps and
+code as they are, the gate opens and periodic estimates follow
+``FEST.ENABLE``. Carrier recovery and the frame aligner go on undisturbed, so
+frame lock is kept. A request already made (an estimate, a row swap or shift,
+a rotation) is still served by its unit. Setting ``CTRL.ACQUIRE`` again
+starts from RESTART.
+
+``ACTION.RESTART`` pulses ``o_restart`` in the cycle after the write, as it
+did before. With ``CTRL.ACQUIRE`` set the sequencer is in RESTART in that same
+cycle, so the two make one pulse, and the sequence starts from the beginning.
+This restart is not counted.
+
+Overrides
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Register
+     - Effect on what the sequencer drives
+   * - ``EQ_CTRL.MODE`` 1 to 3
+     - Replaces the sequencer's mode on both mrd_eqad and mrd_ted in every
+       state. The states and their times do not change.
+   * - ``EQ_CTRL.FREEZE``
+     - mrd_eqad takes no step in any state. CMA and RDE end after their first
+       cycle, because frozen taps have nothing to converge.
+   * - ``TED_CTRL.MANUAL``
+     - mrd_ted drives ``o_pi_code`` from PI_CODE whatever mode and freeze the
+       sequencer drives. The sequencer does not see it.
+   * - ``NCO_CTRL.MANUAL``
+     - The NCO keeps NCO_FREQ. FREQ makes no request and ends after its
+       first cycle, and accepted estimates do not restart the SPREAD count.
+
+Resets
+------
+
+``i_rst_n`` puts the sequencer in IDLE with every count cleared, and clears
+``LOL_COUNT``. ``CTRL.ACQUIRE`` belongs to the configuration and survives it,
+so when it is set SEQ_STATE reads IDLE in the first cycle after the release
+and RESTART in the second, and SETTLE then waits out the 4,096 cycles from the
+release.
+
+``i_preset_n`` clears ``CTRL.ACQUIRE`` from its first cycle, so the sequencer
+is in IDLE from the next cycle on, as when ACQUIRE is cleared by a write. The
+committed JOINT_POL returns to its default with the rest of the configuration.
+
+Ports
+-----
+
+These are the sequencer's ports on mrd_ctl beyond those it had before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``i_adc_valid``
+     - 1
+     - The ADC valid, for the gap cause.
+   * - ``i_fest_valid``
+     - 1
+     - Accepted estimate strobe of mrd_fest.
+   * - ``i_xy_phase``, ``i_xy_phase_valid``
+     - 16, 1
+     - X to Y phase from mrd_eqad, angle units of 2*pi/2^16, signed.
+   * - ``o_eq_cfg``
+     - mrd_eq_cfg_t
+     - EQ_CTRL with the mode resolved as above.
+   * - ``o_ted_mode``, ``o_ted_freeze``
+     - 2, 1
+     - Mode and freeze of mrd_ted.
+   * - ``o_fest_enable``, ``o_fest_req``
+     - 1, 1
+     - Periodic enable and one-shot request of mrd_fest.
+   * - ``o_swap_req``, ``o_shift_req``, ``o_xy_offset``
+     - 1, 1, 8
+     - Row requests of mrd_eqad, the offset valid with the shift.
+   * - ``o_rot_req``, ``o_rot_angle``
+     - 1, 16
+     - Y-row rotation request of mrd_eqad.
+   * - ``o_restart``
+     - 1
+     - Restart of mrd_spread, mrd_unwrap and mrd_pilot.
