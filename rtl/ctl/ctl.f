@@ -5,4 +5,5 @@ rtl/ctl/mrd_ctl_commit.sv
 rtl/ctl/mrd_ctl_evm.sv
 rtl/ctl/mrd_ctl_mon.sv
 rtl/ctl/mrd_ctl_irq.sv
+rtl/ctl/mrd_ctl_seq.sv
 rtl/ctl/mrd_ctl.sv

@@ -2,7 +2,10 @@
 // once and every register block answers for its own registers: direct
 // configuration, the committed shadows, the status and monitors, and the
 // interrupt status. Read data from the blocks is OR-ed and registered by the
-// completer, and the tap window is passed on to mrd_eqad.
+// completer, and the tap window is passed on to mrd_eqad. The acquisition
+// sequencer takes over the equalizer and timing-loop modes, the estimator
+// request, the tap-row requests and the joint-cost gate while CTRL.ACQUIRE is
+// set.
 module mrd_ctl
   import mrd_pkg::*;
   import mrd_reg_pkg::*;
@@ -36,6 +39,8 @@ module mrd_ctl
     output mrd_cr_cfg_t                                       o_cr_cfg,
     output logic         [                  7:0]              o_pi_code,
     output logic                                              o_ted_manual,
+    output logic         [                  1:0]              o_ted_mode,
+    output logic                                              o_ted_freeze,
     output logic         [                  3:0]              o_ted_kp,
     output logic         [                  3:0]              o_ted_ki,
     // Commit marker for the word entering the ADC lanes
@@ -44,6 +49,13 @@ module mrd_ctl
     // Actions
     output logic                                              o_restart,
     output logic                                              o_tap_load,
+    // Sequencer requests
+    output logic                                              o_fest_req,
+    output logic                                              o_swap_req,
+    output logic                                              o_shift_req,
+    output logic signed  [                  7:0]              o_xy_offset,
+    output logic                                              o_rot_req,
+    output logic signed  [          ANGLE_W-1:0]              o_rot_angle,
     // Tap window
     output logic                                              o_tap_req,
     output logic                                              o_tap_we,
@@ -55,6 +67,8 @@ module mrd_ctl
     input  mrd_fe_est_t                                       i_fe_est_x,
     input  mrd_fe_est_t                                       i_fe_est_y,
     input  logic signed  [            NCO_W-1:0]              i_nco_freq,
+    input  logic                                              i_adc_valid,
+    input  logic                                              i_fest_valid,
     input  logic                                              i_fest_floor,
     input  logic                                              i_fest_floor_event,
     input  logic         [       BLOCKS_MAX-1:0]              i_spread_blk,
@@ -82,6 +96,9 @@ module mrd_ctl
     input  logic                                              i_adc_sof_announced,
     // Polarization guard rebuild of mrd_eqad
     input  logic                                              i_pol_guard,
+    // X to Y phase at the slicer, from mrd_eqad
+    input  logic signed  [          ANGLE_W-1:0]              i_xy_phase,
+    input  logic                                              i_xy_phase_valid,
     // Interrupt
     output logic                                              o_irq
 );
@@ -121,6 +138,9 @@ module mrd_ctl
   logic          [   WORD_W-1:0] cfg_rdata;
   logic                          cfg_illegal;
   mrd_ctl_ctrl_t                 ctrl;
+  mrd_eq_cfg_t                   eq_cfg;
+  mrd_nco_cfg_t                  nco_cfg;
+  mrd_ctl_fest_t                 fest_cfg;
   logic          [          4:0] evm_log2;
   logic          [IRQ_COUNT-1:0] irq_enable;
 
@@ -134,10 +154,10 @@ module mrd_ctl
       .o_illegal   (cfg_illegal),
       .o_rdata     (cfg_rdata),
       .o_fe_cfg    (o_fe_cfg),
-      .o_eq_cfg    (o_eq_cfg),
-      .o_nco_cfg   (o_nco_cfg),
+      .o_eq_cfg    (eq_cfg),
+      .o_nco_cfg   (nco_cfg),
       .o_nco_cfg_wr(o_nco_cfg_wr),
-      .o_fest_cfg  (o_fest_cfg),
+      .o_fest_cfg  (fest_cfg),
       .o_pi_code   (o_pi_code),
       .o_ted_manual(o_ted_manual),
       .o_ted_kp    (o_ted_kp),
@@ -155,6 +175,8 @@ module mrd_ctl
   logic              format;
   logic              commit_done;
   logic              format_change;
+  logic              joint_gate;
+  logic              joint_pol;
 
   mrd_ctl_commit #(
       .PARALLEL(PARALLEL)
@@ -173,6 +195,8 @@ module mrd_ctl
       .i_adc_sof_announced(i_adc_sof_announced),
       .i_announce         (i_announce),
       .i_force_format     (ctrl.force_format),
+      .i_joint_gate       (joint_gate),
+      .o_joint_pol        (joint_pol),
       .o_cr_cfg           (o_cr_cfg),
       .o_commit           (o_commit),
       .o_commit_slot      (o_commit_slot),
@@ -184,8 +208,14 @@ module mrd_ctl
   );
 
   // Status, monitors and actions
-  logic [WORD_W-1:0] mon_rdata;
-  logic              lock_rise;
+  logic           [WORD_W-1:0] mon_rdata;
+  logic                        lock_rise;
+  logic                        action_restart;
+  logic                        restart_req;
+  mrd_seq_state_e              seq_state;
+  logic                        lock;
+  logic                        loss;
+  logic                        seq_restart;
 
   mrd_ctl_mon #(
       .PARALLEL(PARALLEL)
@@ -197,7 +227,9 @@ module mrd_ctl
       .i_wdata          (i_pwdata),
       .i_strb           (i_pstrb),
       .o_rdata          (mon_rdata),
-      .i_acquire        (ctrl.acquire),
+      .i_seq_state      (seq_state),
+      .i_lock           (lock),
+      .i_loss           (loss),
       .i_evm_log2       (evm_log2),
       .i_commit_busy    (commit_busy),
       .i_format_pending (format_pending),
@@ -219,15 +251,80 @@ module mrd_ctl
       .i_slip_y         (i_slip_y),
       .i_pilot_err_inc_x(i_pilot_err_inc_x),
       .i_pilot_err_inc_y(i_pilot_err_inc_y),
-      .i_loss_of_frame  (i_loss_of_frame),
       .i_err_sq_valid   (i_err_sq_valid),
       .i_err_sq_x       (i_err_sq_x),
       .i_err_sq_y       (i_err_sq_y),
       .i_err_count      (i_err_count),
-      .o_restart        (o_restart),
+      .o_restart        (action_restart),
+      .o_restart_req    (restart_req),
       .o_tap_load       (o_tap_load),
       .o_lock_rise      (lock_rise)
   );
+
+  // Acquisition sequencer
+  logic          [1:0] eq_mode;
+  logic                fest_enable;
+  mrd_ctl_fest_t       fest_out;
+
+  mrd_ctl_seq #(
+      .PARALLEL(PARALLEL)
+  ) u_seq (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_acquire         (ctrl.acquire),
+      .i_restart_req     (restart_req),
+      .i_eq_freeze       (eq_cfg.freeze),
+      .i_eq_mode         (eq_cfg.mode),
+      .i_nco_manual      (nco_cfg.manual),
+      .i_fest_enable     (fest_cfg.enable),
+      .i_joint_pol       (joint_pol),
+      .i_format          (o_cr_cfg.format == FMT_16QAM),
+      .i_avg_log2        (o_cr_cfg.avg_log2),
+      .i_adc_valid       (i_adc_valid),
+      .i_fest_valid      (i_fest_valid),
+      .i_fest_floor_event(i_fest_floor_event),
+      .i_framed_x        (i_framed_x),
+      .i_framed_y        (i_framed_y),
+      .i_frame_lock      (i_frame_lock),
+      .i_loss_of_frame   (i_loss_of_frame),
+      .i_swap            (i_swap),
+      .i_same_pol        (i_same_pol),
+      .i_xy_offset       (i_xy_offset),
+      .i_pilot_err_inc_x (i_pilot_err_inc_x),
+      .i_pilot_err_inc_y (i_pilot_err_inc_y),
+      .i_pol_guard       (i_pol_guard),
+      .i_xy_phase        (i_xy_phase),
+      .i_xy_phase_valid  (i_xy_phase_valid),
+      .o_state           (seq_state),
+      .o_lock            (lock),
+      .o_loss            (loss),
+      .o_restart         (seq_restart),
+      .o_eq_mode         (eq_mode),
+      .o_ted_mode        (o_ted_mode),
+      .o_ted_freeze      (o_ted_freeze),
+      .o_fest_enable     (fest_enable),
+      .o_fest_req        (o_fest_req),
+      .o_joint_gate      (joint_gate),
+      .o_swap_req        (o_swap_req),
+      .o_shift_req       (o_shift_req),
+      .o_xy_offset       (o_xy_offset),
+      .o_rot_req         (o_rot_req),
+      .o_rot_angle       (o_rot_angle)
+  );
+
+  // Settings as the units see them
+  always_comb begin
+    o_eq_cfg        = eq_cfg;
+    o_eq_cfg.mode   = eq_mode;
+    o_nco_cfg       = nco_cfg;
+    fest_out        = fest_cfg;
+    fest_out.enable = fest_enable;
+  end
+
+  assign o_fest_cfg = fest_out;
+
+  // An ACTION.RESTART with ACQUIRE set lands in the sequencer's RESTART cycle
+  assign o_restart  = action_restart || seq_restart;
 
   // Interrupt
   logic [IRQ_COUNT-1:0] irq_event;
@@ -236,7 +333,7 @@ module mrd_ctl
   always_comb begin
     irq_event                 = '0;
     irq_event[IRQ_LOCK]       = lock_rise;
-    irq_event[IRQ_LOSS]       = i_loss_of_frame;
+    irq_event[IRQ_LOSS]       = loss;
     irq_event[IRQ_SLIP_X]     = i_slip_x;
     irq_event[IRQ_SLIP_Y]     = i_slip_y;
     irq_event[IRQ_POL_GUARD]  = i_pol_guard;

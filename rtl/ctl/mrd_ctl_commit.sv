@@ -28,6 +28,9 @@ module mrd_ctl_commit
     input  logic                      i_adc_sof_announced,
     input  logic                      i_announce,
     input  logic                      i_force_format,
+    // Joint-cost gate of the sequencer, and the written JOINT_POL
+    input  logic                      i_joint_gate,
+    output logic                      o_joint_pol,
     // Committed settings and marker
     output mrd_cr_cfg_t               o_cr_cfg,
     output logic                      o_commit,
@@ -145,6 +148,15 @@ module mrd_ctl_commit
 
   assign format_pending = (mode_r.format != committed_r.format);
 
+  // The committed JOINT_POL is the written one while the sequencer's gate is
+  // open, and a change of the gate commits like a write of MODE
+  logic joint;
+  logic joint_go;
+
+  assign joint    = mode_r.joint_pol && i_joint_gate;
+  assign joint_go = (joint != committed_r.joint_pol);
+  assign o_joint_pol = mode_r.joint_pol;
+
   // Announced boundary ahead. An announce word found in frame F fixes the
   // start of frame F + 3, and a commit made at an earlier boundary can still
   // be in flight there at 128, so the other commits are held for it.
@@ -172,14 +184,14 @@ module mrd_ctl_commit
       format_go = format_pending;
     end
     launch = i_preset_n && (busy_r == '0) && boundary &&
-        (mode_written_r || sbps_written_r || spread_written_r || format_go) &&
+        (mode_written_r || sbps_written_r || spread_written_r || format_go || joint_go) &&
         (!defer || format_go);
   end
 
   always_comb begin
     cfg_next = committed_r;
     if (format_go) cfg_next.format = mode_r.format;
-    if (mode_written_r) cfg_next.joint_pol = mode_r.joint_pol;
+    cfg_next.joint_pol = joint;
     if (sbps_written_r) begin
       cfg_next.stages = sbps_r.stages;
       cfg_next.window = sbps_r.window;

@@ -8,51 +8,53 @@ module mrd_ctl_mon
 #(
     parameter int unsigned PARALLEL = 128
 ) (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
     // Register access
-    input  mrd_ctl_reg_e                               i_sel,
-    input  logic                                       i_wr,
-    input  logic         [    WORD_W-1:0]              i_wdata,
-    input  logic         [    STRB_W-1:0]              i_strb,
-    output logic         [    WORD_W-1:0]              o_rdata,
+    input  mrd_ctl_reg_e                                 i_sel,
+    input  logic                                         i_wr,
+    input  logic           [    WORD_W-1:0]              i_wdata,
+    input  logic           [    STRB_W-1:0]              i_strb,
+    output logic           [    WORD_W-1:0]              o_rdata,
     // Settings and commit status
-    input  logic                                       i_acquire,
-    input  logic         [           4:0]              i_evm_log2,
-    input  logic                                       i_commit_busy,
-    input  logic                                       i_format_pending,
-    input  logic                                       i_format,
+    input  mrd_seq_state_e                               i_seq_state,
+    input  logic                                         i_lock,
+    input  logic                                         i_loss,
+    input  logic           [           4:0]              i_evm_log2,
+    input  logic                                         i_commit_busy,
+    input  logic                                         i_format_pending,
+    input  logic                                         i_format,
     // Front end, NCO and spread
-    input  mrd_fe_est_t                                i_fe_est_x,
-    input  mrd_fe_est_t                                i_fe_est_y,
-    input  logic signed  [     NCO_W-1:0]              i_nco_freq,
-    input  logic                                       i_fest_floor,
+    input  mrd_fe_est_t                                  i_fe_est_x,
+    input  mrd_fe_est_t                                  i_fe_est_y,
+    input  logic signed    [     NCO_W-1:0]              i_nco_freq,
+    input  logic                                         i_fest_floor,
     // Below 128 symbols per clock only block 0 is used
     // verilator lint_off UNUSEDSIGNAL
-    input  logic         [BLOCKS_MAX-1:0]              i_spread_blk,
-    input  logic signed  [BLOCKS_MAX-1:0][ANGLE_W-1:0] i_theta_x,
-    input  logic signed  [BLOCKS_MAX-1:0][ANGLE_W-1:0] i_theta_y,
+    input  logic           [BLOCKS_MAX-1:0]              i_spread_blk,
+    input  logic signed    [BLOCKS_MAX-1:0][ANGLE_W-1:0] i_theta_x,
+    input  logic signed    [BLOCKS_MAX-1:0][ANGLE_W-1:0] i_theta_y,
     // verilator lint_on UNUSEDSIGNAL
     // Pilot
-    input  logic                                       i_framed_x,
-    input  logic                                       i_framed_y,
-    input  logic                                       i_frame_lock,
-    input  logic                                       i_swap,
-    input  logic                                       i_same_pol,
-    input  logic         [           7:0]              i_xy_offset,
-    input  logic                                       i_slip_x,
-    input  logic                                       i_slip_y,
-    input  logic         [           4:0]              i_pilot_err_inc_x,
-    input  logic         [           4:0]              i_pilot_err_inc_y,
-    input  logic                                       i_loss_of_frame,
-    input  logic                                       i_err_sq_valid,
-    input  logic         [          31:0]              i_err_sq_x,
-    input  logic         [          31:0]              i_err_sq_y,
-    input  logic         [           7:0]              i_err_count,
+    input  logic                                         i_framed_x,
+    input  logic                                         i_framed_y,
+    input  logic                                         i_frame_lock,
+    input  logic                                         i_swap,
+    input  logic                                         i_same_pol,
+    input  logic           [           7:0]              i_xy_offset,
+    input  logic                                         i_slip_x,
+    input  logic                                         i_slip_y,
+    input  logic           [           4:0]              i_pilot_err_inc_x,
+    input  logic           [           4:0]              i_pilot_err_inc_y,
+    input  logic                                         i_err_sq_valid,
+    input  logic           [          31:0]              i_err_sq_x,
+    input  logic           [          31:0]              i_err_sq_y,
+    input  logic           [           7:0]              i_err_count,
     // Actions and events
-    output logic                                       o_restart,
-    output logic                                       o_tap_load,
-    output logic                                       o_lock_rise
+    output logic                                         o_restart,
+    output logic                                         o_restart_req,
+    output logic                                         o_tap_load,
+    output logic                                         o_lock_rise
 );
 
   localparam int unsigned BPW = blocks_per_word(PARALLEL);
@@ -64,21 +66,18 @@ module mrd_ctl_mon
     return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
   endfunction
 
-  // The sequencer is not built, so LOCK follows frame lock while ACQUIRE is set
-  logic lock;
+  // Lock event
   logic lock_r;
-
-  assign lock = i_frame_lock && i_acquire;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lock_r <= 1'b0;
     end else begin
-      lock_r <= lock;
+      lock_r <= i_lock;
     end
   end
 
-  assign o_lock_rise = lock && !lock_r;
+  assign o_lock_rise = i_lock && !lock_r;
 
   // Actions, bits above TAP_LOAD are unlisted
   // verilator lint_off UNUSEDSIGNAL
@@ -103,8 +102,9 @@ module mrd_ctl_mon
     end
   end
 
-  assign o_restart  = restart_r;
-  assign o_tap_load = tap_load_r;
+  assign o_restart     = restart_r;
+  assign o_restart_req = action_wr && action[0];
+  assign o_tap_load    = tap_load_r;
 
   // Counters. An event in the clearing cycle counts after the clear.
   logic [COUNT_W-1:0] slips_x_r;
@@ -125,13 +125,13 @@ module mrd_ctl_mon
       slips_y_r     <= COUNT_W'(i_slip_y);
       pilot_err_x_r <= COUNT_W'(i_pilot_err_inc_x);
       pilot_err_y_r <= COUNT_W'(i_pilot_err_inc_y);
-      lol_r         <= COUNT_W'(i_loss_of_frame);
+      lol_r         <= COUNT_W'(i_loss);
     end else begin
       slips_x_r     <= sat_add(slips_x_r, 5'(i_slip_x));
       slips_y_r     <= sat_add(slips_y_r, 5'(i_slip_y));
       pilot_err_x_r <= sat_add(pilot_err_x_r, i_pilot_err_inc_x);
       pilot_err_y_r <= sat_add(pilot_err_y_r, i_pilot_err_inc_y);
-      lol_r         <= sat_add(lol_r, 5'(i_loss_of_frame));
+      lol_r         <= sat_add(lol_r, 5'(i_loss));
     end
   end
 
@@ -177,12 +177,12 @@ module mrd_ctl_mon
       .o_evm   (evm_y)
   );
 
-  // STATUS. SEQ_STATE reads zero because the sequencer is not built.
+  // STATUS
   logic [ 3:0] seq_state;
   logic [ 7:0] xy_offset;
   logic [31:0] status;
 
-  assign seq_state = 4'd0;
+  assign seq_state = i_seq_state;
   assign xy_offset = (i_framed_x && i_framed_y) ? i_xy_offset : 8'd0;
   assign status = {
     8'd0,
@@ -197,7 +197,7 @@ module mrd_ctl_mon
     i_framed_y,
     i_framed_x,
     i_frame_lock,
-    lock
+    i_lock
   };
 
   // Read back

@@ -78,6 +78,44 @@ package mrd_ctl_pkg;
   localparam logic [3:0] FE_SHIFT_MIN = 4'd4;
   localparam logic [15:0] FEST_INTERVAL_MIN = 16'd8;
 
+  // Sequencer states, as read in STATUS.SEQ_STATE
+  typedef enum logic [3:0] {
+    SEQ_IDLE    = 4'd0,
+    SEQ_RESTART = 4'd1,
+    SEQ_SETTLE  = 4'd2,
+    SEQ_CMA     = 4'd3,
+    SEQ_RDE     = 4'd4,
+    SEQ_FREQ    = 4'd5,
+    SEQ_SPREAD  = 4'd6,
+    SEQ_FRAME   = 4'd7,
+    SEQ_ROWS    = 4'd8,
+    SEQ_TRACK   = 4'd9,
+    SEQ_ROTATE  = 4'd10,
+    SEQ_JOINT   = 4'd11
+  } mrd_seq_state_e;
+
+  // Equalizer and timing-loop modes of EQ_CTRL.MODE
+  localparam logic [1:0] EQ_MODE_HOLD = 2'd0;
+  localparam logic [1:0] EQ_MODE_CMA = 2'd1;
+  localparam logic [1:0] EQ_MODE_RDE = 2'd2;
+  localparam logic [1:0] EQ_MODE_DD = 2'd3;
+
+  // Sequencer times in cycles, limits and thresholds
+  localparam int unsigned SEQ_TIMER_W = 16;
+  localparam int unsigned SEQ_SETTLE_CYCLES = 4096;
+  localparam int unsigned SEQ_CMA_CYCLES = 32768;
+  localparam int unsigned SEQ_RDE_CYCLES = 16384;
+  localparam int unsigned SEQ_FEST_TIMEOUT = 16384;
+  localparam int unsigned SEQ_FEST_DISCARDS = 3;
+  localparam int unsigned SEQ_FRAME_TIMEOUT_FRAMES = 32;
+  localparam int unsigned SEQ_ROWS_CYCLES = 512;
+  localparam int unsigned SEQ_ROW_REQUESTS = 3;
+  localparam int unsigned SEQ_SHIFT_MAX = 5;
+  localparam int unsigned SEQ_XY_SETTLE = 4096;
+  localparam int unsigned SEQ_ROTATE_CYCLES = 512;
+  localparam int unsigned SEQ_XY_LIMIT = 2048;
+  localparam int unsigned SEQ_PILOT_ERR_LIMIT = 16;
+
   // Address decode on the word address
   function automatic mrd_ctl_reg_e reg_decode(logic [APB_ADDR_W-3:0] word);
     logic [APB_ADDR_W-1:0] addr;

@@ -108,9 +108,13 @@ module mrd_top
   mrd_sym_t [PARALLEL-1:0] eq_x;
   mrd_sym_t [PARALLEL-1:0] eq_y;
 
-  // Row swap, shift and rotation requests come from the sequencer, which is
-  // not built, and mrd_ted will take the asymmetry
+  // Row requests come from the sequencer, and mrd_ted will take the asymmetry
   logic pol_guard;
+  logic swap_req;
+  logic shift_req;
+  logic signed [7:0] shift_offset;
+  logic rot_req;
+  logic signed [ANGLE_W-1:0] rot_angle;
   /* verilator lint_off UNUSEDSIGNAL */
   logic eq_update;
   logic signed [ASYM_W-1:0] eq_asym;
@@ -145,11 +149,11 @@ module mrd_top
       .i_slc_level_y(slc_level_y),
       .i_slc_err_x  (slc_err_x),
       .i_slc_err_y  (slc_err_y),
-      .i_swap_req   (1'b0),
-      .i_shift_req  (1'b0),
-      .i_xy_offset  ('0),
-      .i_rot_req    (1'b0),
-      .i_rot_angle  ('0),
+      .i_swap_req   (swap_req),
+      .i_shift_req  (shift_req),
+      .i_xy_offset  (shift_offset),
+      .i_rot_req    (rot_req),
+      .i_rot_angle  (rot_angle),
       .o_taps       (taps),
       .o_pol_guard  (pol_guard),
       .o_update     (eq_update),
@@ -171,9 +175,6 @@ module mrd_top
   );
 
   // Frequency estimator
-  //
-  // The one-shot request belongs to the sequencer, which is not built, so it
-  // is held low and estimates come from FEST.ENABLE alone.
   logic fest_req;
   /* verilator lint_off UNUSEDSIGNAL */
   logic fest_busy;
@@ -182,8 +183,6 @@ module mrd_top
   logic signed [NCO_W-1:0] fest_freq;
   logic fest_floor;
   logic fest_floor_event;
-
-  assign fest_req = 1'b0;
 
   mrd_fest #(
       .PARALLEL(PARALLEL)
@@ -423,6 +422,8 @@ module mrd_top
 
   logic [7:0] manual_code;
   logic       ted_manual;
+  logic [1:0] ted_mode;
+  logic       ted_freeze;
   logic [3:0] ted_kp_shift;
   logic [3:0] ted_ki_shift;
 
@@ -450,12 +451,20 @@ module mrd_top
       .o_cr_cfg           (cr_cfg),
       .o_pi_code          (manual_code),
       .o_ted_manual       (ted_manual),
+      .o_ted_mode         (ted_mode),
+      .o_ted_freeze       (ted_freeze),
       .o_ted_kp           (ted_kp_shift),
       .o_ted_ki           (ted_ki_shift),
       .o_commit           (commit),
       .o_commit_slot      (commit_slot),
       .o_restart          (cr_restart),
       .o_tap_load         (tap_load),
+      .o_fest_req         (fest_req),
+      .o_swap_req         (swap_req),
+      .o_shift_req        (shift_req),
+      .o_xy_offset        (shift_offset),
+      .o_rot_req          (rot_req),
+      .o_rot_angle        (rot_angle),
       .o_tap_req          (tap_req),
       .o_tap_we           (tap_we),
       .o_tap_addr         (tap_addr),
@@ -465,6 +474,8 @@ module mrd_top
       .i_fe_est_x         (fe_est_x),
       .i_fe_est_y         (fe_est_y),
       .i_nco_freq         (nco_freq),
+      .i_adc_valid        (i_adc_valid),
+      .i_fest_valid       (fest_valid),
       .i_fest_floor       (fest_floor),
       .i_fest_floor_event (fest_floor_event),
       .i_spread_blk       (spread_blk_pair),
@@ -490,12 +501,13 @@ module mrd_top
       .i_adc_sof_slot     (7'(adc_sof_slot)),
       .i_adc_sof_announced(adc_sof_announced),
       .i_pol_guard        (pol_guard),
+      .i_xy_phase         ('0),
+      .i_xy_phase_valid   (1'b0),
       .o_irq              (o_irq)
   );
 
   // Timing loop
-  // The mode follows EQ_CTRL.MODE until the sequencer drives it, so MODE 0
-  // holds the code. The asymmetry waits for the adaptation to provide it.
+  // The asymmetry waits for the adaptation to provide it.
   mrd_ted #(
       .PARALLEL(PARALLEL)
   ) u_ted (
@@ -509,8 +521,8 @@ module mrd_top
       .i_slc_level_y(slc_level_y),
       .i_slc_err_x  (slc_err_x),
       .i_slc_err_y  (slc_err_y),
-      .i_mode       (eq_cfg.mode),
-      .i_freeze     (1'b0),
+      .i_mode       (ted_mode),
+      .i_freeze     (ted_freeze),
       .i_asym       ('0),
       .i_manual     (ted_manual),
       .i_manual_code(manual_code),
