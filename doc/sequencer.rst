@@ -73,98 +73,102 @@ What each state drives
 ----------------------
 
 The equalizer mode goes to mrd_eqad as ``EQ_CTRL.MODE`` would (0 hold, 1 CMA,
-2 radius-directed, 3 decision-directed), and the same value goes to the
-``i_mode`` port of mrd_ted. "Blind" below is 2 when the committed format is
-16QAM and 1 in QPSK. The joint gate is described under Joint polarization.
-Periodic estimates are those of ``FEST.ENABLE``, which reaches mrd_fest only
-where the table says so.
+2 radius-directed, 3 decision-directed). mrd_ted gets the same mode on
+``i_mode`` and its freeze on ``i_freeze``, except in RESTART and SETTLE.
+"Blind" below is 2 when the committed format is 16QAM and 1 in QPSK. The
+joint gate is described under Joint polarization. Periodic estimates are those
+of ``FEST.ENABLE``, which reaches mrd_fest only where the table says so.
 
 .. list-table::
    :header-rows: 1
-   :widths: 11 10 15 14 10 40
+   :widths: 11 9 14 14 10 42
 
    * - State
-     - Mode
-     - mrd_ted freeze
+     - mrd_eqad mode
+     - mrd_ted mode, freeze
      - Periodic estimates
      - Joint gate
      - Pulses
    * - IDLE
      - 0
-     - clear
+     - 0, clear
      - FEST.ENABLE
      - open
      - none
    * - RESTART
      - 0
-     - set
+     - 1, set
      - held off
      - closed
      - ``o_restart``
    * - SETTLE
      - 0
-     - set
+     - 1, set
      - held off
      - closed
      - none
    * - CMA
      - 1
-     - clear
+     - 1, clear
      - held off
      - closed
      - none
    * - RDE
      - 2
-     - clear
+     - 2, clear
      - held off
      - closed
      - none
    * - FREQ
      - blind
-     - clear
+     - blind, clear
      - held off
      - closed
-     - ``o_fest_req`` on entry and after each discarded estimate
+     - ``o_fest_req`` in the first cycle and in the cycle after each
+       discarded estimate
    * - SPREAD
      - blind
-     - clear
+     - blind, clear
      - FEST.ENABLE
      - closed
      - none
    * - FRAME
      - blind
-     - clear
-     - FEST.ENABLE
-     - closed
-     - ``o_swap_req`` or ``o_shift_req`` when leaving for ROWS
-   * - ROWS
-     - blind
-     - clear
-     - FEST.ENABLE
-     - closed
-     - ``o_restart`` in the last cycle
-   * - TRACK
-     - 3
-     - clear
-     - FEST.ENABLE
-     - closed
-     - ``o_rot_req`` when leaving for ROTATE
-   * - ROTATE
-     - 3
-     - clear
+     - blind, clear
      - FEST.ENABLE
      - closed
      - none
+   * - ROWS
+     - blind
+     - blind, clear
+     - FEST.ENABLE
+     - closed
+     - ``o_swap_req`` or ``o_shift_req`` in the first cycle, ``o_restart``
+       in the last
+   * - TRACK
+     - 3
+     - 3, clear
+     - FEST.ENABLE
+     - closed
+     - none
+   * - ROTATE
+     - 3
+     - 3, clear
+     - FEST.ENABLE
+     - closed
+     - ``o_rot_req`` in the first cycle
    * - JOINT
      - 3
-     - clear
+     - 3, clear
      - FEST.ENABLE
      - open
      - none
 
 In RESTART and SETTLE the timing loop is frozen rather than held, so that the
-code keeps turning at the clock offset that the integrator has learned. Right
-after ``i_rst_n`` the integrator is zero and a frozen loop does not move.
+code keeps turning at the clock offset that the integrator has learned.
+mrd_ted holds in mode 0 whatever its freeze, so these states give it mode 1
+with the freeze set. Right after ``i_rst_n`` the integrator is zero and a
+frozen loop does not move.
 
 Transitions
 -----------
@@ -261,8 +265,8 @@ Tap-row requests
 
 In FRAME, when both outputs are framed (``STATUS.FRAMED_X`` and
 ``STATUS.FRAMED_Y``) and frame lock is absent, the sequencer corrects the tap
-rows of mrd_eqad. Only one request is made per visit of FRAME, in the cycle
-that leaves for ROWS.
+rows of mrd_eqad. At most one request is made per visit of FRAME, and the
+sequencer leaves for ROWS when it makes one.
 
 .. list-table::
    :header-rows: 1
@@ -282,7 +286,9 @@ that leaves for ROWS.
    * - Otherwise (for example different frame phases)
      - None, FRAME waits.
 
-Swap takes precedence over a shift. mrd_eqad serves the request between two
+The request is made in the first cycle of ROWS, with the offset sampled
+from ``STATUS.XY_OFFSET`` in the cycle before. Swap takes precedence over a
+shift. mrd_eqad serves the request between two
 updates, which takes at most about 130 cycles, and the new taps reach carrier
 recovery a few cycles later, so 512 cycles in ROWS are enough at every
 ``PARALLEL``. The restart pulse at the end of ROWS clears the pilot state,
@@ -322,9 +328,9 @@ The joint sequence runs as follows.
 
 1. In TRACK the gate is closed. The first measurement that arrives 4,096 or
    more cycles after entering TRACK is taken, and the sequencer pulses
-   ``o_rot_req`` with ``o_rot_angle = -i_xy_phase`` (saturated to 32,767), so
-   that mrd_eqad multiplies the Y rows by ``e^{+j i_xy_phase}`` and turns Y
-   onto X. It then enters ROTATE.
+   ``o_rot_req`` in the first cycle of ROTATE with ``o_rot_angle =
+   -i_xy_phase`` (saturated to 32,767), so that mrd_eqad multiplies the Y
+   rows by ``e^{+j i_xy_phase}`` and turns Y onto X.
 2. ROTATE waits 512 cycles for the rotation to be handed over, then opens the
    gate and enters JOINT. The commit follows as above.
 3. In JOINT, measurements in the first 4,096 cycles are ignored, which covers
@@ -349,8 +355,9 @@ TRACK only the failures in the second table restart the sequence.
    * - Cause
      - Threshold
    * - Loss of frame
-     - ``STATUS.FRAME_LOCK`` is clear in any cycle. mrd_pilot drops it after
-       six consecutive missed start words on either output.
+     - ``STATUS.FRAME_LOCK`` is clear, or mrd_pilot reports a loss of frame,
+       in any cycle. mrd_pilot loses the frame after six consecutive missed
+       start words on either output.
    * - Gap
      - ``i_adc_valid`` is low in any cycle.
    * - Pilot errors
@@ -376,9 +383,10 @@ TRACK only the failures in the second table restart the sequence.
        ``|XY_OFFSET|`` over 5, or a fourth row request.
 
 Every such restart goes to RESTART in the next cycle. It adds one to
-``LOL_COUNT`` and raises LOSS_OF_LOCK, once even when several causes meet. A
-loss of frame with ``CTRL.ACQUIRE`` clear is not counted, because there is no
-lock to lose.
+``LOL_COUNT`` and raises LOSS_OF_LOCK in the RESTART cycle, once even when
+several causes meet, and also when an ``ACTION.RESTART`` write comes in the
+same cycle. A loss of frame with ``CTRL.ACQUIRE`` clear is not counted,
+because there is no lock to lose.
 
 Restart
 -------
@@ -473,6 +481,8 @@ Ports
 -----
 
 These are the sequencer's ports on mrd_ctl beyond those it had before.
+``o_eq_cfg`` carries the resolved equalizer mode, and ``o_fest_cfg`` carries
+FEST.ENABLE gated as above.
 
 .. list-table::
    :header-rows: 1
@@ -490,21 +500,20 @@ These are the sequencer's ports on mrd_ctl beyond those it had before.
    * - ``i_xy_phase``, ``i_xy_phase_valid``
      - 16, 1
      - X to Y phase from mrd_eqad, angle units of 2*pi/2^16, signed.
-   * - ``o_eq_cfg``
-     - mrd_eq_cfg_t
-     - EQ_CTRL with the mode resolved as above.
    * - ``o_ted_mode``, ``o_ted_freeze``
      - 2, 1
      - Mode and freeze of mrd_ted.
-   * - ``o_fest_enable``, ``o_fest_req``
-     - 1, 1
-     - Periodic enable and one-shot request of mrd_fest.
+   * - ``o_fest_req``
+     - 1
+     - One-shot request of mrd_fest.
    * - ``o_swap_req``, ``o_shift_req``, ``o_xy_offset``
      - 1, 1, 8
-     - Row requests of mrd_eqad, the offset valid with the shift.
+     - Row requests of mrd_eqad, the offset held from the shift request on.
    * - ``o_rot_req``, ``o_rot_angle``
      - 1, 16
-     - Y-row rotation request of mrd_eqad.
+     - Y-row rotation request of mrd_eqad, the angle held from the request
+       on.
    * - ``o_restart``
      - 1
-     - Restart of mrd_spread, mrd_unwrap and mrd_pilot.
+     - Restart of mrd_spread, mrd_unwrap and mrd_pilot (as before, now also
+       from the sequencer).
