@@ -428,8 +428,10 @@ wrong is pulled back by CMA and the new estimate.
 CTRL.ACQUIRE and ACTION.RESTART
 -------------------------------
 
-Clearing ``CTRL.ACQUIRE`` moves the sequencer to IDLE in the next cycle from
-any state. This makes no restart pulse and counts nothing. The equalizer and
+Clearing ``CTRL.ACQUIRE`` moves the sequencer to IDLE from any state, in the
+cycle after the one in which CTRL first reads the new value. Every register
+write acts on the sequencer in this way, one cycle after the register
+changes. This makes no restart pulse and counts nothing. The equalizer and
 the timing loop go back to ``EQ_CTRL.MODE`` (hold at 0) with their taps and
 code as they are, the gate opens and periodic estimates follow
 ``FEST.ENABLE``. Carrier recovery and the frame aligner go on undisturbed, so
@@ -469,9 +471,10 @@ Resets
 
 ``i_rst_n`` puts the sequencer in IDLE with every count cleared, and clears
 ``LOL_COUNT``. ``CTRL.ACQUIRE`` belongs to the configuration and survives it,
-so when it is set SEQ_STATE reads IDLE in the first cycle after the release
-and RESTART in the second, and SETTLE then waits out the 4,096 cycles from the
-release.
+so when it is set the sequencer leaves IDLE at the release (the first rising
+edge of ``i_clk`` at which ``i_rst_n`` is high) and SEQ_STATE reads RESTART in
+the first cycle after it. SETTLE then waits out the 4,096 cycles from the
+release, so CMA starts 4,096 cycles after that first cycle.
 
 ``i_preset_n`` clears ``CTRL.ACQUIRE`` from its first cycle, so the sequencer
 is in IDLE from the next cycle on, as when ACQUIRE is cleared by a write. The

@@ -14,7 +14,7 @@ module tb_mrd_ctl;
   localparam int BLOCKS = (PARALLEL >= 128) ? 2 : 1;
   localparam int TAP_WORDS = 88;
   localparam int RANDOM_CYCLES = 60000;
-  localparam int WATCHDOG_CYCLES = 600000;
+  localparam int WATCHDOG_CYCLES = 2000000;
   localparam int MAX_REPORTS = 20;
 
   // Register table
@@ -186,6 +186,12 @@ module tb_mrd_ctl;
   logic                      adc_sof;
   logic         [ 6:0]       adc_sof_slot;
   logic                      adc_sof_announced;
+  logic                      adc_valid;
+  logic                      fest_valid;
+  logic                      fest_floor_event;
+  logic                      pol_guard;
+  logic signed  [15:0]       xy_phase;
+  logic                      xy_phase_valid;
 
   logic         [31:0]       prdata;
   logic                      pready;
@@ -209,6 +215,14 @@ module tb_mrd_ctl;
   logic signed  [19:0]       tap_wdata;
   logic                      irq;
   logic         [18:0]       fest_cfg;
+  logic         [ 1:0]       ted_mode;
+  logic                      ted_freeze;
+  logic                      fest_req;
+  logic                      swap_req;
+  logic                      shift_req;
+  logic signed  [ 7:0]       shift_offset;
+  logic                      rot_req;
+  logic signed  [15:0]       rot_angle;
 
   mrd_ctl #(
       .PARALLEL(PARALLEL)
@@ -234,12 +248,20 @@ module tb_mrd_ctl;
       .o_cr_cfg           (cr_cfg),
       .o_pi_code          (pi_code),
       .o_ted_manual       (ted_manual),
+      .o_ted_mode         (ted_mode),
+      .o_ted_freeze       (ted_freeze),
       .o_ted_kp           (ted_kp),
       .o_ted_ki           (ted_ki),
       .o_commit           (commit),
       .o_commit_slot      (commit_slot),
       .o_restart          (restart),
       .o_tap_load         (tap_load),
+      .o_fest_req         (fest_req),
+      .o_swap_req         (swap_req),
+      .o_shift_req        (shift_req),
+      .o_xy_offset        (shift_offset),
+      .o_rot_req          (rot_req),
+      .o_rot_angle        (rot_angle),
       .o_tap_req          (tap_req),
       .o_tap_we           (tap_we),
       .o_tap_addr         (tap_addr),
@@ -249,8 +271,10 @@ module tb_mrd_ctl;
       .i_fe_est_x         (fe_est_x),
       .i_fe_est_y         (fe_est_y),
       .i_nco_freq         (nco_freq),
+      .i_adc_valid        (adc_valid),
+      .i_fest_valid       (fest_valid),
       .i_fest_floor       (1'b0),
-      .i_fest_floor_event (1'b0),
+      .i_fest_floor_event (fest_floor_event),
       .i_spread_blk       (spread_blk),
       .i_theta_x          (theta_x),
       .i_theta_y          (theta_y),
@@ -273,7 +297,9 @@ module tb_mrd_ctl;
       .i_adc_sof          (adc_sof),
       .i_adc_sof_slot     (adc_sof_slot),
       .i_adc_sof_announced(adc_sof_announced),
-      .i_pol_guard        (1'b0),
+      .i_pol_guard        (pol_guard),
+      .i_xy_phase         (xy_phase),
+      .i_xy_phase_valid   (xy_phase_valid),
       .o_irq              (irq)
   );
 
@@ -337,6 +363,41 @@ module tb_mrd_ctl;
     C_RESTART,
     C_TAP_LOAD,
     C_NCO_WR,
+    C_SEQ_START,
+    C_SEQ_SETTLE_WAIT,
+    C_SEQ_CMA_TIME,
+    C_SEQ_CMA_FROZEN,
+    C_SEQ_RDE_TIME,
+    C_SEQ_FREQ_VALID,
+    C_SEQ_FREQ_MANUAL,
+    C_SEQ_FREQ_RETRY,
+    C_SEQ_FREQ_DISCARDS,
+    C_SEQ_FREQ_TIMEOUT,
+    C_SEQ_SPREAD_AGAIN,
+    C_SEQ_SPREAD_DONE,
+    C_SEQ_FRAME_LOCK,
+    C_SEQ_SWAP,
+    C_SEQ_SHIFT,
+    C_SEQ_SHIFT_FAR,
+    C_SEQ_ROW_LIMIT,
+    C_SEQ_FRAME_TIMEOUT,
+    C_SEQ_ROWS_DONE,
+    C_SEQ_ROTATE,
+    C_SEQ_JOINT,
+    C_SEQ_ROTATE_CLEARED,
+    C_SEQ_JOINT_CLEARED,
+    C_SEQ_FALLBACK,
+    C_SEQ_LOSS_FRAME,
+    C_SEQ_LOSS_FRAME_LOCK,
+    C_SEQ_LOSS_GAP,
+    C_SEQ_LOSS_PERR,
+    C_SEQ_LOSS_GUARD,
+    C_SEQ_ACQUIRE_CLEAR,
+    C_SEQ_ACTION_RESTART,
+    C_SEQ_RST_MID,
+    C_SEQ_PRESET_MID,
+    C_SEQ_GATE_COMMIT,
+    C_SEQ_LOL_SATURATE,
     C_COUNT
   } cover_e;
 
@@ -462,6 +523,7 @@ module tb_mrd_ctl;
 
   function automatic void commit_step();
     bit pending, force_format, free, boundary, format_go, any_written, launch, defer;
+    bit joint, joint_go;
     bit [6:0] slot;
     mrd_cr_cfg_t expected;
 
@@ -472,6 +534,9 @@ module tb_mrd_ctl;
     force_format     = m_word[R_CTRL][1];
     free             = cycle > m_busy_until;
     any_written      = m_written[R_MODE] || m_written[R_SBPS] || m_written[R_SPREAD];
+    // The committed JOINT_POL is the written one while the sequencer's gate is open
+    joint            = m_word[R_MODE][4] && seq_gate(q_state);
+    joint_go         = joint != m_com_mode[4];
     if (frame_lock) begin
       boundary  = adc_sof;
       format_go = pending && (adc_sof_announced || force_format);
@@ -482,7 +547,7 @@ module tb_mrd_ctl;
     // An announce word fixes the boundary of a pending format change, and
     // every other commit waits for it
     defer = (m_announced || (frame_lock && announce)) && pending && frame_lock && !force_format;
-    launch = free && boundary && (any_written || format_go) && (!defer || format_go);
+    launch = free && boundary && (any_written || format_go || joint_go) && (!defer || format_go);
     m_launch_now = launch;
     m_announced = frame_lock && (announce || (m_announced && !adc_sof_announced));
     slot = (launch && frame_lock) ? adc_sof_slot : 7'd0;
@@ -504,7 +569,8 @@ module tb_mrd_ctl;
       if (format_go && (m_written[R_SBPS] || m_written[R_SPREAD]) && frame_lock)
         reached[C_FORMAT_TOGETHER]++;
       if (format_go) m_com_mode[0] = m_word[R_MODE][0];
-      if (m_written[R_MODE]) m_com_mode[4] = m_word[R_MODE][4];
+      if (joint_go && !m_written[R_MODE]) reached[C_SEQ_GATE_COMMIT]++;
+      m_com_mode[4] = joint;
       if (m_written[R_SBPS]) m_com_sbps = m_word[R_SBPS];
       if (m_written[R_SPREAD]) m_com_spread = m_word[R_SPREAD];
       m_written[R_MODE]   = 1'b0;
@@ -521,6 +587,250 @@ module tb_mrd_ctl;
     check(cr_cfg == expected, $sformatf("o_cr_cfg %h, expected %h", cr_cfg, expected));
   endfunction
 
+
+  // Sequencer model, from the state, transition and loss tables of the
+  // sequencer document
+  localparam int S_IDLE = 0;
+  localparam int S_RESTART = 1;
+  localparam int S_SETTLE = 2;
+  localparam int S_CMA = 3;
+  localparam int S_RDE = 4;
+  localparam int S_FREQ = 5;
+  localparam int S_SPREAD = 6;
+  localparam int S_FRAME = 7;
+  localparam int S_ROWS = 8;
+  localparam int S_TRACK = 9;
+  localparam int S_ROTATE = 10;
+  localparam int S_JOINT = 11;
+  localparam int FRAME_CYCLES = 4096 / PARALLEL;
+
+  int        q_state;
+  int        q_timer;
+  int        q_settle;
+  int        q_window;
+  int        q_err_x;
+  int        q_err_y;
+  int        q_discards;
+  int        q_rows;
+  bit        q_over;
+  bit        q_loss;
+  bit        q_fest_req;
+  bit        q_swap_req;
+  bit        q_shift_req;
+  bit        q_rot_req;
+  bit [ 7:0] q_offset;
+  bit [15:0] q_angle;
+  bit        w_restart_req;
+
+  function automatic void seq_reset();
+    q_state     = S_IDLE;
+    q_timer     = 0;
+    q_settle    = 0;
+    q_window    = 0;
+    q_err_x     = 0;
+    q_err_y     = 0;
+    q_discards  = 0;
+    q_rows      = 0;
+    q_over      = 1'b0;
+    q_loss      = 1'b0;
+    q_fest_req  = 1'b0;
+    q_swap_req  = 1'b0;
+    q_shift_req = 1'b0;
+    q_rot_req   = 1'b0;
+  endfunction
+
+  function automatic bit seq_locked(int st);
+    return st == S_TRACK || st == S_ROTATE || st == S_JOINT;
+  endfunction
+
+  function automatic bit seq_gate(int st);
+    return st == S_IDLE || st == S_JOINT;
+  endfunction
+
+  function automatic bit seq_restart(int st, int timer);
+    return st == S_RESTART || (st == S_ROWS && timer == 511);
+  endfunction
+
+  // Mode of mrd_eqad before the EQ_CTRL.MODE override
+  function automatic bit [1:0] seq_mode(int st, bit qam);
+    case (st)
+      S_CMA: return 2'd1;
+      S_RDE: return 2'd2;
+      S_FREQ, S_SPREAD, S_FRAME, S_ROWS: return qam ? 2'd2 : 2'd1;
+      S_TRACK, S_ROTATE, S_JOINT: return 2'd3;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  function automatic int spread_cycles(int avg_log2);
+    int cycles = (1 << avg_log2) * 64 / PARALLEL;
+    return (cycles < 1) ? 1 : cycles;
+  endfunction
+
+  function automatic int abs_int(int v);
+    return (v < 0) ? -v : v;
+  endfunction
+
+  // Outputs of this cycle against the DUT
+  function automatic void seq_check(bit [31:0] eq_word, bit fest_enable_bit);
+    bit qam;
+    bit [1:0] mode, ted;
+    qam = cr_cfg.format == FMT_16QAM;
+    mode = (eq_word[5:4] != 0) ? eq_word[5:4] : seq_mode(q_state, qam);
+    ted = (eq_word[5:4] != 0) ? eq_word[5:4] : (q_state == S_RESTART || q_state == S_SETTLE) ?
+        2'd1 : seq_mode(q_state, qam);
+    check(eq_cfg.mode == mode, $sformatf(
+          "o_eq_cfg.mode %0d, expected %0d in state %0d", eq_cfg.mode, mode, q_state));
+    check(ted_mode == ted, $sformatf(
+          "o_ted_mode %0d, expected %0d in state %0d", ted_mode, ted, q_state));
+    check(ted_freeze == (q_state == S_RESTART || q_state == S_SETTLE), $sformatf(
+          "o_ted_freeze %0b in state %0d", ted_freeze, q_state));
+    check(fest_cfg[2] == (fest_enable_bit && !(q_state inside {[S_RESTART : S_FREQ]})), $sformatf(
+          "FEST.ENABLE to mrd_fest %0b in state %0d", fest_cfg[2], q_state));
+    check(fest_req == q_fest_req, $sformatf("o_fest_req %0b in state %0d", fest_req, q_state));
+    check(swap_req == q_swap_req, $sformatf("o_swap_req %0b", swap_req));
+    check(shift_req == q_shift_req, $sformatf("o_shift_req %0b", shift_req));
+    if (shift_req) check(shift_offset == q_offset, $sformatf("o_xy_offset %0d", shift_offset));
+    check(rot_req == q_rot_req, $sformatf("o_rot_req %0b", rot_req));
+    if (rot_req)
+      check(rot_angle == q_angle, $sformatf(
+            "o_rot_angle %0d, expected %0d", rot_angle, $signed(q_angle)));
+  endfunction
+
+  // Next state from this cycle's inputs
+  function automatic void seq_step(bit acquire, bit eq_freeze, bit nco_manual, bit joint_pol,
+                                   bit qam, int avg_log2);
+    int next, spread_len;
+    bit give_up, locked, counted, over, retry, again, rows_wanted, fits, swap_go, shift_go;
+    bit rows_fail, rotate_go, frame_loss, err_over;
+    int sum_x, sum_y, offset;
+
+    next = q_state;
+    give_up = 1'b0;
+    locked = seq_locked(q_state);
+
+    // Pilot errors within the current window
+    sum_x = ((q_window == 0) ? 0 : q_err_x) + int'(perr_x);
+    sum_y = ((q_window == 0) ? 0 : q_err_y) + int'(perr_y);
+    err_over = sum_x > 16 || sum_y > 16;
+    frame_loss = loss || !frame_lock;
+
+    retry = q_state == S_FREQ && fest_floor_event && q_discards < 2;
+    again = q_state == S_SPREAD && fest_valid && !nco_manual;
+    spread_len = spread_cycles(avg_log2);
+
+    offset = int'($signed(xy_offset));
+    fits = abs_int(offset) <= 5;
+    rows_wanted = q_state == S_FRAME && framed_x && framed_y && !frame_lock;
+    swap_go = rows_wanted && swap && q_rows < 3;
+    shift_go = rows_wanted && !swap && !same_pol && offset != 0 && fits && q_rows < 3;
+    rows_fail = rows_wanted && (swap || (!same_pol && offset != 0)) && (q_rows == 3 || (!swap && !fits));
+
+    counted = xy_phase_valid && q_timer >= 4096;
+    over = int'(xy_phase) > 2048 || int'(xy_phase) < -2048;
+    rotate_go = q_state == S_TRACK && joint_pol && counted;
+
+    case (q_state)
+      S_IDLE: next = S_RESTART;
+      S_RESTART: next = S_SETTLE;
+      S_SETTLE: if (q_settle == 4096) next = S_CMA;
+      S_CMA: if (eq_freeze || q_timer == 32767) next = qam ? S_RDE : S_FREQ;
+      S_RDE: if (eq_freeze || q_timer == 16383) next = S_FREQ;
+      S_FREQ: begin
+        if (nco_manual || fest_valid) next = S_SPREAD;
+        else if (fest_floor_event) give_up = !retry;
+        else if (q_timer == 16383) give_up = 1'b1;
+      end
+      S_SPREAD: if (q_timer == spread_len - 1 && !again) next = S_FRAME;
+      S_FRAME: begin
+        if (frame_lock) next = S_TRACK;
+        else if (swap_go || shift_go) next = S_ROWS;
+        else if (rows_fail || q_timer == 32 * FRAME_CYCLES - 1) give_up = 1'b1;
+      end
+      S_ROWS: if (q_timer == 511) next = S_SPREAD;
+      S_TRACK: if (rotate_go) next = S_ROTATE;
+      S_ROTATE: begin
+        if (!joint_pol) next = S_TRACK;
+        else if (q_timer == 511) next = S_JOINT;
+      end
+      S_JOINT: if (!joint_pol || (counted && over && q_over)) next = S_TRACK;
+      default: ;
+    endcase
+    if (locked && (frame_loss || !adc_valid || err_over || pol_guard)) give_up = 1'b1;
+    if (give_up || w_restart_req) next = S_RESTART;
+    if (!acquire) next = S_IDLE;
+
+    // Coverage of what this cycle does
+    if (acquire) begin
+      if (q_state == S_IDLE) reached[C_SEQ_START]++;
+      if (q_state == S_SETTLE && next == S_SETTLE) reached[C_SEQ_SETTLE_WAIT]++;
+      if (q_state == S_CMA && next != S_CMA && !give_up && !w_restart_req)
+        reached[eq_freeze?C_SEQ_CMA_FROZEN : C_SEQ_CMA_TIME]++;
+      if (q_state == S_RDE && next == S_FREQ && !eq_freeze) reached[C_SEQ_RDE_TIME]++;
+      if (q_state == S_FREQ && next == S_SPREAD)
+        reached[nco_manual?C_SEQ_FREQ_MANUAL : C_SEQ_FREQ_VALID]++;
+      if (retry) reached[C_SEQ_FREQ_RETRY]++;
+      if (q_state == S_FREQ && fest_floor_event && !retry && !fest_valid && !nco_manual)
+        reached[C_SEQ_FREQ_DISCARDS]++;
+      if (q_state == S_FREQ && !fest_floor_event && !fest_valid && !nco_manual && q_timer == 16383)
+        reached[C_SEQ_FREQ_TIMEOUT]++;
+      if (again) reached[C_SEQ_SPREAD_AGAIN]++;
+      if (q_state == S_SPREAD && next == S_FRAME) reached[C_SEQ_SPREAD_DONE]++;
+      if (q_state == S_FRAME && next == S_TRACK) reached[C_SEQ_FRAME_LOCK]++;
+      if (swap_go && next == S_ROWS) reached[C_SEQ_SWAP]++;
+      if (shift_go && next == S_ROWS) reached[C_SEQ_SHIFT]++;
+      if (rows_fail && !swap && !fits && q_rows < 3) reached[C_SEQ_SHIFT_FAR]++;
+      if (rows_fail && q_rows == 3) reached[C_SEQ_ROW_LIMIT]++;
+      if (q_state == S_FRAME && !frame_lock && !rows_fail && !swap_go && !shift_go &&
+          q_timer == 32 * FRAME_CYCLES - 1)
+        reached[C_SEQ_FRAME_TIMEOUT]++;
+      if (q_state == S_ROWS && next == S_SPREAD) reached[C_SEQ_ROWS_DONE]++;
+      if (rotate_go && next == S_ROTATE) reached[C_SEQ_ROTATE]++;
+      if (q_state == S_ROTATE && next == S_JOINT) reached[C_SEQ_JOINT]++;
+      if (q_state == S_ROTATE && next == S_TRACK) reached[C_SEQ_ROTATE_CLEARED]++;
+      if (q_state == S_JOINT && next == S_TRACK && !joint_pol) reached[C_SEQ_JOINT_CLEARED]++;
+      if (q_state == S_JOINT && next == S_TRACK && joint_pol) reached[C_SEQ_FALLBACK]++;
+      if (locked && loss) reached[C_SEQ_LOSS_FRAME]++;
+      if (locked && !frame_lock) reached[C_SEQ_LOSS_FRAME_LOCK]++;
+      if (locked && !adc_valid) reached[C_SEQ_LOSS_GAP]++;
+      if (locked && err_over) reached[C_SEQ_LOSS_PERR]++;
+      if (locked && pol_guard) reached[C_SEQ_LOSS_GUARD]++;
+      if (w_restart_req && q_state != S_IDLE) reached[C_SEQ_ACTION_RESTART]++;
+    end else if (q_state != S_IDLE) begin
+      reached[C_SEQ_ACQUIRE_CLEAR]++;
+    end
+
+    // Registered pulses
+    q_loss      = give_up && acquire;
+    q_fest_req  = next == S_FREQ && !nco_manual && (q_state != S_FREQ || retry);
+    q_swap_req  = next == S_ROWS && swap_go;
+    q_shift_req = next == S_ROWS && shift_go;
+    q_rot_req   = next == S_ROTATE && rotate_go;
+    if (shift_go) q_offset = xy_offset;
+    if (rotate_go) q_angle = (xy_phase == 16'sh8000) ? 16'h7FFF : 16'(-int'(xy_phase));
+
+    // Counts
+    if (q_state != S_FREQ) q_discards = 0;
+    else if (retry) q_discards++;
+    if (q_state == S_RESTART) q_rows = 0;
+    else if (q_state == S_FRAME && next == S_ROWS) q_rows++;
+    if (q_state != S_JOINT) q_over = 1'b0;
+    else if (counted) q_over = over;
+    if (locked) begin
+      q_window = (q_window == FRAME_CYCLES - 1) ? 0 : q_window + 1;
+      q_err_x  = (sum_x > 63) ? 63 : sum_x;
+      q_err_y  = (sum_y > 63) ? 63 : sum_y;
+    end else begin
+      q_window = 0;
+      q_err_x  = 0;
+      q_err_y  = 0;
+    end
+    if (q_settle < 4096) q_settle++;
+    if (next != q_state || again || retry) q_timer = 0;
+    else if (q_timer < 65535) q_timer++;
+    q_state = next;
+  endfunction
+
   // Register view of this cycle
   function automatic bit [31:0] view(reg_e r);
     bit lock, busy, pending;
@@ -528,13 +838,13 @@ module tb_mrd_ctl;
       R_ID: return reg_reset[R_ID];
       R_BUILD: return reg_reset[R_BUILD];
       R_STATUS: begin
-        lock    = frame_lock && m_word[R_CTRL][0];
+        lock    = seq_locked(q_state);
         busy    = cycle <= m_busy_until;
         pending = m_word[R_MODE][0] != m_com_mode[0];
         return {
           8'd0,
           (framed_x && framed_y) ? xy_offset : 8'd0,
-          4'd0,
+          4'(q_state),
           3'd0,
           m_com_mode[0],
           pending,
@@ -585,6 +895,7 @@ module tb_mrd_ctl;
       K_ACTION: begin
         action          = wdata & mask;
         m_restart_next  = action[0];
+        w_restart_req   = action[0];
         w_counter_clear = action[1];
         m_tap_load_next = action[2];
       end
@@ -601,6 +912,7 @@ module tb_mrd_ctl;
 
     w_irq_clear     = '0;
     w_counter_clear = 1'b0;
+    w_restart_req   = 1'b0;
 
     if (!psel) begin
       check(!pready, "PREADY without PSEL");
@@ -704,19 +1016,20 @@ module tb_mrd_ctl;
 
     // Counters, an increment in the clearing cycle counts after the clear
     if (w_counter_clear) begin
-      if (slip_x || slip_y || perr_x != 0 || perr_y != 0 || loss) reached[C_CLEAR_COLLIDE]++;
+      if (slip_x || slip_y || perr_x != 0 || perr_y != 0 || q_loss) reached[C_CLEAR_COLLIDE]++;
       m_slips_x = 16'(slip_x);
       m_slips_y = 16'(slip_y);
       m_perr_x  = 16'(perr_x);
       m_perr_y  = 16'(perr_y);
-      m_lol     = 16'(loss);
+      m_lol     = 16'(q_loss);
     end else begin
       if (m_slips_x == 16'hFFFF && slip_x) reached[C_SATURATE]++;
       m_slips_x = sat16(longint'(m_slips_x) + longint'(slip_x));
       m_slips_y = sat16(longint'(m_slips_y) + longint'(slip_y));
       m_perr_x  = sat16(longint'(m_perr_x) + longint'(perr_x));
       m_perr_y  = sat16(longint'(m_perr_y) + longint'(perr_y));
-      m_lol     = sat16(longint'(m_lol) + longint'(loss));
+      if (m_lol == 16'hFFFF && q_loss) reached[C_SEQ_LOL_SATURATE]++;
+      m_lol = sat16(longint'(m_lol) + longint'(q_loss));
     end
 
     // Newest spread, block 1 is the newer one
@@ -753,7 +1066,9 @@ module tb_mrd_ctl;
     if (lock_rise) reached[C_LOCK_RISE]++;
     events    = '0;
     events[0] = lock_rise;
-    events[1] = loss;
+    events[1] = q_loss;
+    events[4] = pol_guard;
+    events[5] = fest_floor_event;
     events[2] = slip_x;
     events[3] = slip_y;
     events[6] = ev_commit_done;
@@ -770,11 +1085,17 @@ module tb_mrd_ctl;
     bit        view_exact   [R_COUNT];
     bit        lock_now;
     bit [ 4:0] evm_log2_now;
+    bit [31:0] ctrl_now;
+    bit [31:0] eq_now;
+    bit [31:0] nco_now;
+    bit [31:0] mode_now;
+    bit [31:0] fest_now;
 
     cycle++;
 
     // Pulses from writes of the cycle before
-    check(restart == m_restart_next, $sformatf("o_restart %0b", restart));
+    check(restart == (m_restart_next || seq_restart(q_state, q_timer)), $sformatf(
+          "o_restart %0b in state %0d", restart, q_state));
     check(tap_load == m_tap_load_next, $sformatf("o_tap_load %0b", tap_load));
     check(nco_cfg_wr == m_nco_wr_next, $sformatf("o_nco_cfg_wr %0b", nco_cfg_wr));
     if (restart) reached[C_RESTART]++;
@@ -798,8 +1119,7 @@ module tb_mrd_ctl;
                 fe_cfg.skew_x == m_word[R_FE_SKEW][5:0] && fe_cfg.skew_y == m_word[R_FE_SKEW][13:8],
           "o_fe_cfg");
       check(
-          eq_cfg.freeze == m_word[R_EQ_CTRL][0] && eq_cfg.mode == m_word[R_EQ_CTRL][5:4] &&
-                eq_cfg.mu_shift == m_word[R_EQ_CTRL][11:8] &&
+          eq_cfg.freeze == m_word[R_EQ_CTRL][0] && eq_cfg.mu_shift == m_word[R_EQ_CTRL][11:8] &&
                 eq_cfg.leak_shift == m_word[R_EQ_CTRL][15:12],
           "o_eq_cfg");
       check(nco_cfg.manual == m_word[R_NCO_CTRL][0] && nco_cfg.freq == m_word[R_NCO_FREQ][23:0],
@@ -814,6 +1134,14 @@ module tb_mrd_ctl;
       ev_format_change = 1'b0;
       check(!commit, "o_commit during i_preset_n");
     end
+
+    // Register values that the sequencer sees in this cycle
+    ctrl_now = m_word[R_CTRL];
+    eq_now   = m_word[R_EQ_CTRL];
+    nco_now  = m_word[R_NCO_CTRL];
+    mode_now = m_word[R_MODE];
+    fest_now = m_word[R_FEST];
+    if (preset_n && rst_n) seq_check(eq_now, fest_now[4]);
 
     if (preset_n && rst_n) begin
       check(irq == ((m_irq & m_word[R_IRQ_ENABLE][7:0]) != 0), $sformatf(
@@ -830,11 +1158,14 @@ module tb_mrd_ctl;
     view_exact[R_EVM_X] = m_evm_quiet >= 3;
     view_exact[R_EVM_Y] = m_evm_quiet >= 3;
 
-    lock_now            = frame_lock && m_word[R_CTRL][0];
+    lock_now            = seq_locked(q_state);
     evm_log2_now        = m_word[R_EVM_LEN][4:0];
     apb_step();
 
     if (rst_n) event_step(lock_now, evm_log2_now);
+    seq_step(ctrl_now[0], eq_now[0], nco_now[0], mode_now[4], m_com_mode[0],
+             int'(m_com_spread[3:0]));
+    if (!rst_n) seq_reset();
     if (err_valid) m_evm_quiet = 0;
     else m_evm_quiet++;
 
@@ -961,7 +1292,13 @@ module tb_mrd_ctl;
         slip_y = chance(5);
         perr_x = chance(10) ? 5'($urandom) : 5'd0;
         perr_y = chance(10) ? 5'($urandom) : 5'd0;
-        loss   = chance(2);
+        loss = chance(2);
+        adc_valid = !chance(1);
+        fest_valid = chance(1);
+        fest_floor_event = !fest_valid && chance(1);
+        pol_guard = chance(1);
+        xy_phase_valid = chance(3);
+        xy_phase = chance(50) ? 16'($urandom_range(4096) - 2048) : 16'($urandom);
       end
       if (bg_evm) begin
         err_valid = chance(60);
@@ -992,33 +1329,39 @@ module tb_mrd_ctl;
     end
 
   task automatic quiet_inputs();
-    bg_monitors = 1'b0;
-    bg_events   = 1'b0;
-    bg_evm      = 1'b0;
-    sof_run     = 1'b0;
-    sof_random  = 1'b0;
-    fe_est_x    = '{dc_i: 16'sd0, dc_q: 16'sd0, gain: 16'sd16384, ortho: 16'sd0};
-    fe_est_y    = '{dc_i: 16'sd0, dc_q: 16'sd0, gain: 16'sd16384, ortho: 16'sd0};
-    nco_freq    = '0;
-    spread_blk  = '0;
-    theta_x     = '0;
-    theta_y     = '0;
-    framed_x    = 1'b0;
-    framed_y    = 1'b0;
-    frame_lock  = 1'b0;
-    swap        = 1'b0;
-    same_pol    = 1'b0;
-    xy_offset   = '0;
-    slip_x      = 1'b0;
-    slip_y      = 1'b0;
-    perr_x      = '0;
-    perr_y      = '0;
-    loss        = 1'b0;
-    announce    = 1'b0;
-    err_valid   = 1'b0;
-    err_x       = '0;
-    err_y       = '0;
-    err_count   = '0;
+    bg_monitors      = 1'b0;
+    bg_events        = 1'b0;
+    bg_evm           = 1'b0;
+    sof_run          = 1'b0;
+    sof_random       = 1'b0;
+    fe_est_x         = '{dc_i: 16'sd0, dc_q: 16'sd0, gain: 16'sd16384, ortho: 16'sd0};
+    fe_est_y         = '{dc_i: 16'sd0, dc_q: 16'sd0, gain: 16'sd16384, ortho: 16'sd0};
+    nco_freq         = '0;
+    spread_blk       = '0;
+    theta_x          = '0;
+    theta_y          = '0;
+    framed_x         = 1'b0;
+    framed_y         = 1'b0;
+    frame_lock       = 1'b0;
+    swap             = 1'b0;
+    same_pol         = 1'b0;
+    xy_offset        = '0;
+    slip_x           = 1'b0;
+    slip_y           = 1'b0;
+    perr_x           = '0;
+    perr_y           = '0;
+    loss             = 1'b0;
+    announce         = 1'b0;
+    err_valid        = 1'b0;
+    err_x            = '0;
+    err_y            = '0;
+    err_count        = '0;
+    adc_valid        = 1'b1;
+    fest_valid       = 1'b0;
+    fest_floor_event = 1'b0;
+    pol_guard        = 1'b0;
+    xy_phase         = '0;
+    xy_phase_valid   = 1'b0;
   endtask
 
   // Wait until no commit is in flight and nothing is waiting to commit
@@ -1246,6 +1589,8 @@ module tb_mrd_ctl;
   endtask
 
   task automatic t_irq_counters();
+    wr(12'h010, 32'h0);
+    wr(12'h018, 32'h2);
     wr(12'h0A4, 32'h0000_00FF);
     slip_x = 1'b1;
     idle(1);
@@ -1254,7 +1599,7 @@ module tb_mrd_ctl;
     rd(12'h0A0);
     check(irq, "o_irq after SLIP_X with all events enabled");
     collide(12'h0A0, 32'hFF, 5'd3);
-    expect_read(12'h0A0, 32'h0000_000E, "IRQ_STATUS event against its clear");
+    expect_read(12'h0A0, 32'h0000_000C, "IRQ_STATUS event against its clear");
     wr(12'h0A0, 32'h0000_000E, 4'b0010);
     rd(12'h0A0);
     wr(12'h0A0, 32'h0000_000E);
@@ -1263,7 +1608,7 @@ module tb_mrd_ctl;
     collide(12'h018, 32'h2, 5'd7);
     expect_read(12'h090, 32'h0001_0001, "SLIPS after clear with an increment");
     expect_read(12'h094, 32'h001F_0007, "PILOT_ERR after clear with an increment");
-    expect_read(12'h098, 32'h0000_0001, "LOL_COUNT after clear with an increment");
+    expect_read(12'h098, 32'h0000_0000, "LOL_COUNT ignores a loss of frame without CTRL.ACQUIRE");
     // Saturation
     slip_x = 1'b1;
     slip_y = 1'b1;
@@ -1274,7 +1619,7 @@ module tb_mrd_ctl;
     rd(12'h090);
     rd(12'h094);
     rd(12'h098);
-    check(last_rdata == 32'h0000_FFFF, "LOL_COUNT saturates");
+    check(last_rdata == 32'h0000_0000, "LOL_COUNT counts no loss of frame without CTRL.ACQUIRE");
     slip_x = 1'b0;
     slip_y = 1'b0;
     loss   = 1'b0;
@@ -1681,6 +2026,499 @@ module tb_mrd_ctl;
     idle(2);
   endtask
 
+
+  // Sequencer directed tests. Numbers are those of the sequencer document.
+  logic [3:0] seq_state_now;
+  assign seq_state_now = dut.seq_state;
+
+  bit seq_trace;
+  initial seq_trace = $test$plusargs("SEQ_TRACE");
+  always @(posedge clk) begin
+    if (seq_trace && (dut.u_seq.state_nxt != dut.u_seq.state_r || dut.loss))
+      $display(
+          "cycle %0d: state %0d -> %0d loss %0b lol %0d",
+          cycle,
+          dut.u_seq.state_r,
+          dut.u_seq.state_nxt,
+          dut.loss,
+          dut.u_mon.lol_r
+      );
+  end
+
+  task automatic seq_setup(bit qam, bit freeze, bit nco_manual, int avg_log2);
+    wr(12'h010, 32'h0);
+    quiet_inputs();
+    idle(2);
+    wr(12'h020, 32'(qam));
+    wr(12'h028, 32'h0413_0230 | 32'(avg_log2));
+    wr(12'h060, 32'h0000_FA00 | 32'(freeze));
+    wr(12'h034, 32'(nco_manual));
+    wr(12'h030, 32'h0064_0012);
+    settle_commits();
+    wr(12'h018, 32'h2);
+    wr(12'h0A0, 32'hFF);
+  endtask
+
+  // Cycles until the state is reached, at a falling edge
+  task automatic wait_state(int st, int limit, string what, output int waited);
+    waited = 0;
+    while (seq_state_now != 4'(st) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(seq_state_now == 4'(st), $sformatf(
+          "%s: state %0d after %0d cycles, expected %0d", what, seq_state_now, waited, st));
+  endtask
+
+  // Cycles spent in the state from now on
+  task automatic time_state(int st, int limit, output int spent);
+    spent = 0;
+    while (seq_state_now == 4'(st) && spent < limit) begin
+      @(negedge clk);
+      spent++;
+    end
+  endtask
+
+  task automatic expect_lol(int value, string what);
+    idle(2);
+    rd(12'h098);
+    check(!last_err && last_rdata == 32'(value), $sformatf(
+          "%s: LOL_COUNT %0d, expected %0d", what, last_rdata, value));
+  endtask
+
+  task automatic expect_seq_state(int st, string what);
+    rd(12'h014);
+    check(last_rdata[15:12] == 4'(st), $sformatf(
+          "%s: STATUS.SEQ_STATE %0d, expected %0d", what, last_rdata[15:12], st));
+  endtask
+
+  task automatic pulse(ref logic sig);
+    sig = 1'b1;
+    @(negedge clk);
+    sig = 1'b0;
+  endtask
+
+  // Into TRACK with every wait skipped (frozen taps, manual NCO, frame lock)
+  task automatic seq_to_track(string what);
+    int waited;
+    frame_lock = 1'b1;
+    wr(12'h010, 32'h1);
+    wait_state(S_TRACK, 64 + 2 * spread_cycles(0) + 4096, what, waited);
+  endtask
+
+  task automatic t_seq_walk();
+    int waited, spent, release_cycle, lock_cycle, mark;
+    seq_setup(1'b1, 1'b0, 1'b0, 4);
+
+    // Settle counted from the release of i_rst_n
+    rst_n = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    release_cycle = int'(cycle) + 1;
+    wr(12'h010, 32'h1);
+    wait_state(S_RESTART, 8, "start", waited);
+    check(restart && eq_cfg.mode == 2'd0 && ted_freeze, "RESTART pulses o_restart and freezes");
+    @(negedge clk);
+    check(seq_state_now == 4'(S_SETTLE), "RESTART lasts one cycle");
+    check(ted_mode == 2'd1 && ted_freeze && eq_cfg.mode == 2'd0 && !fest_cfg[2],
+          "SETTLE holds the taps and freezes the timing loop");
+    wait_state(S_CMA, 5000, "settle", waited);
+    check(int'(cycle) + 1 - release_cycle == 4097, $sformatf(
+          "CMA entered %0d cycles after the release, expected 4097", int'(cycle) + 1 - release_cycle
+          ));
+
+    // CMA and RDE times, periodic estimates held off
+    check(eq_cfg.mode == 2'd1 && ted_mode == 2'd1 && !ted_freeze && !fest_cfg[2], "CMA drives");
+    time_state(S_CMA, 40000, spent);
+    check(spent == 32768, $sformatf("CMA lasted %0d cycles", spent));
+    check(seq_state_now == 4'(S_RDE) && eq_cfg.mode == 2'd2, "RDE after CMA in 16QAM");
+    time_state(S_RDE, 20000, spent);
+    check(spent == 16384, $sformatf("RDE lasted %0d cycles", spent));
+
+    // FREQ: request, a discard and a new request, then an accepted estimate
+    check(seq_state_now == 4'(S_FREQ) && fest_req && eq_cfg.mode == 2'd2, "FREQ requests");
+    idle(100);
+    pulse(fest_floor_event);
+    check(fest_req, "request again after a discarded estimate");
+    idle(50);
+    pulse(fest_valid);
+    check(seq_state_now == 4'(S_SPREAD) && fest_cfg[2], "SPREAD after the estimate");
+
+    // SPREAD: 2^4 blocks, counted again from an estimate
+    idle(3);
+    pulse(fest_valid);
+    time_state(S_SPREAD, 5000, spent);
+    check(spent == spread_cycles(4), $sformatf(
+          "SPREAD lasted %0d cycles after the new estimate, expected %0d", spent, spread_cycles(4)
+          ));
+    check(seq_state_now == 4'(S_FRAME), "FRAME after SPREAD");
+    expect_seq_state(S_FRAME, "STATUS in FRAME");
+
+    // Swap, then a shift, each followed by ROWS and a restart
+    framed_x = 1'b1;
+    framed_y = 1'b1;
+    swap     = 1'b1;
+    @(negedge clk);
+    swap = 1'b0;
+    check(seq_state_now == 4'(S_ROWS) && swap_req && !shift_req, "swap request in ROWS");
+    framed_x = 1'b0;
+    framed_y = 1'b0;
+    spent = 0;
+    mark = 0;
+    while (seq_state_now == 4'(S_ROWS) && spent < 600) begin
+      if (restart) mark = spent;
+      @(negedge clk);
+      spent++;
+    end
+    check(spent == 512 && mark == 511, $sformatf(
+          "ROWS lasted %0d cycles with the restart in cycle %0d", spent, mark));
+    wait_state(S_FRAME, 5000, "back to FRAME", waited);
+    framed_x  = 1'b1;
+    framed_y  = 1'b1;
+    xy_offset = -8'sd3;
+    @(negedge clk);
+    check(seq_state_now == 4'(S_ROWS) && shift_req && $signed(shift_offset) == -3,
+          "shift request of -3 in ROWS");
+    xy_offset = 8'd0;
+    framed_x  = 1'b0;
+    framed_y  = 1'b0;
+    wait_state(S_FRAME, 5000, "FRAME after the shift", waited);
+    idle(7);
+
+    // Frame lock: TRACK, LOCK and its event
+    frame_lock = 1'b1;
+    @(negedge clk);
+    lock_cycle = int'(cycle);
+    check(seq_state_now == 4'(S_TRACK) && eq_cfg.mode == 2'd3 && ted_mode == 2'd3, "TRACK");
+    rd(12'h014);
+    check(last_rdata[0] && last_rdata[15:12] == 4'(S_TRACK), "STATUS.LOCK in TRACK");
+    rd(12'h0A0);
+    check(last_rdata[0] && !last_rdata[1], "LOCK event without LOSS_OF_LOCK");
+
+    // Joint cost: measured in TRACK, rotated, committed through the gate
+    sof_period = FRAME_WORDS;
+    sof_count  = 0;
+    sof_slot   = $urandom_range(PARALLEL - 1);
+    sof_run    = 1'b1;
+    wr(12'h020, 32'h11);
+    idle(100);
+    xy_phase = 16'sd900;
+    pulse(xy_phase_valid);
+    check(seq_state_now == 4'(S_TRACK), "a measurement inside 4,096 cycles of TRACK is ignored");
+    idle(4096);
+    check(!cr_cfg.joint_pol, "joint cost stays off in TRACK");
+    xy_phase = 16'sd1000;
+    pulse(xy_phase_valid);
+    check(seq_state_now == 4'(S_ROTATE) && rot_req && $signed(rot_angle) == -1000,
+          "rotation by minus the measured phase");
+    time_state(S_ROTATE, 1000, spent);
+    check(spent == 512 && seq_state_now == 4'(S_JOINT), $sformatf("ROTATE lasted %0d", spent));
+    idle(FRAME_WORDS + L_SPEC + 4);
+    check(cr_cfg.joint_pol, "joint cost committed in JOINT");
+
+    // Fallback after two consecutive offsets over 2,048
+    xy_phase = 16'sd5000;
+    pulse(xy_phase_valid);
+    idle(4100);
+    xy_phase = -16'sd3000;
+    pulse(xy_phase_valid);
+    xy_phase = 16'sd100;
+    pulse(xy_phase_valid);
+    xy_phase = 16'sd2049;
+    pulse(xy_phase_valid);
+    check(seq_state_now == 4'(S_JOINT), "JOINT kept after a single offset over the limit");
+    xy_phase = -16'sd2049;
+    pulse(xy_phase_valid);
+    check(seq_state_now == 4'(S_TRACK), "fallback to TRACK after two offsets over the limit");
+    idle(FRAME_WORDS + L_SPEC + 4);
+    check(!cr_cfg.joint_pol, "joint cost withdrawn after the fallback");
+    rd(12'h020);
+    check(last_rdata == 32'h11, "MODE reads what was written");
+    expect_lol(0, "no loss in the walk");
+    check(int'(cycle) > lock_cycle, "TB: lock cycle");
+    sof_run = 1'b0;
+    wr(12'h010, 32'h0);
+    frame_lock = 1'b0;
+    idle(2);
+  endtask
+
+  task automatic t_seq_failures();
+    int waited, spent, lol;
+    seq_setup(1'b0, 1'b1, 1'b0, 0);
+    lol = 0;
+
+    // No estimate: FREQ times out 16,384 cycles after the request
+    wr(12'h010, 32'h1);
+    wait_state(S_FREQ, 64, "FREQ with frozen taps", waited);
+    time_state(S_FREQ, 20000, spent);
+    check(spent == 16384 && seq_state_now == 4'(S_RESTART), $sformatf(
+          "FREQ time-out after %0d cycles", spent));
+    lol++;
+    idle(2);
+    expect_lol(lol, "estimator time-out");
+    rd(12'h0A0);
+    check(last_rdata[1], "LOSS_OF_LOCK on the estimator time-out");
+
+    // Three discarded estimates, the last in the time-out cycle of the second request
+    wait_state(S_FREQ, 64, "FREQ again", waited);
+    idle(10);
+    pulse(fest_floor_event);
+    idle(16382);
+    check(seq_state_now == 4'(S_FREQ), "FREQ waits 16,384 cycles from the second request");
+    pulse(fest_floor_event);
+    check(seq_state_now == 4'(S_FREQ) && fest_req, "a discard in the last cycle requests again");
+    idle(5);
+    pulse(fest_floor_event);
+    check(seq_state_now == 4'(S_RESTART), "third discard restarts");
+    lol++;
+    expect_lol(lol, "three discards");
+
+    // Frame not found within 32 frames
+    wr(12'h034, 32'h1);
+    wait_state(S_FRAME, 64, "FRAME", waited);
+    time_state(S_FRAME, 40 * FRAME_WORDS, spent);
+    check(spent == 32 * FRAME_WORDS && seq_state_now == 4'(S_RESTART), $sformatf(
+          "FRAME time-out after %0d cycles", spent));
+    lol++;
+
+    // An offset beyond the tap span
+    framed_x  = 1'b1;
+    framed_y  = 1'b1;
+    xy_offset = 8'sd6;
+    wait_state(S_FRAME, 64, "FRAME with an offset of 6", waited);
+    @(negedge clk);
+    check(seq_state_now == 4'(S_RESTART) && !shift_req, "an offset of 6 restarts");
+    lol++;
+    expect_lol(lol, "FRAME failures");
+
+    // Three row requests, then a restart for the fourth
+    xy_offset = 8'sd2;
+    for (int n = 0; n < 3; n++) begin
+      wait_state(S_ROWS, 700, $sformatf("row request %0d", n + 1), waited);
+      check(shift_req && $signed(shift_offset) == 2, "shift of 2");
+      time_state(S_ROWS, 600, spent);
+    end
+    wait_state(S_FRAME, 700, "FRAME after three requests", waited);
+    @(negedge clk);
+    check(seq_state_now == 4'(S_RESTART), "the fourth row request restarts");
+    lol++;
+    framed_x  = 1'b0;
+    framed_y  = 1'b0;
+    xy_offset = 8'd0;
+    wr(12'h010, 32'h0);
+    expect_lol(lol, "row limit");
+    idle(2);
+  endtask
+
+  task automatic t_seq_losses();
+    int lol;
+    seq_setup(1'b0, 1'b1, 1'b1, 0);
+    lol = 0;
+
+    seq_to_track("loss of frame");
+    pulse(loss);
+    check(seq_state_now == 4'(S_RESTART), "mrd_pilot loss of frame restarts");
+    lol++;
+    seq_to_track("frame lock lost");
+    frame_lock = 1'b0;
+    @(negedge clk);
+    frame_lock = 1'b1;
+    check(seq_state_now == 4'(S_RESTART), "frame lock lost restarts");
+    lol++;
+    seq_to_track("gap");
+    adc_valid = 1'b0;
+    pol_guard = 1'b1;
+    @(negedge clk);
+    adc_valid = 1'b1;
+    pol_guard = 1'b0;
+    check(seq_state_now == 4'(S_RESTART), "gap and guard restart");
+    lol++;
+    expect_lol(lol, "two causes in one cycle count once");
+    seq_to_track("guard");
+    pulse(pol_guard);
+    check(seq_state_now == 4'(S_RESTART), "polarization guard restarts");
+    lol++;
+    rd(12'h0A0);
+    check(last_rdata[1] && last_rdata[4], "LOSS_OF_LOCK and POL_GUARD events");
+
+    // Pilot errors: 16 in a window are allowed, 17 are not
+    seq_to_track("pilot errors");
+    idle(FRAME_WORDS - 1);
+    perr_x = 5'd16;
+    @(negedge clk);
+    @(negedge clk);
+    perr_x = 5'd0;
+    check(seq_state_now == 4'(S_TRACK), "16 errors in each of two windows keep lock");
+    perr_y = 5'd16;
+    @(negedge clk);
+    check(seq_state_now == 4'(S_TRACK), "16 errors of Y keep lock");
+    perr_y = 5'd1;
+    @(negedge clk);
+    perr_y = 5'd0;
+    check(seq_state_now == 4'(S_RESTART), "17 errors of Y in one window restart");
+    lol++;
+    seq_to_track("pilot errors of X");
+    perr_x = 5'd9;
+    @(negedge clk);
+    perr_x = 5'd8;
+    @(negedge clk);
+    perr_x = 5'd0;
+    check(seq_state_now == 4'(S_RESTART), "17 errors of X in one window restart");
+    lol++;
+    expect_lol(lol, "losses");
+
+    // ACTION.RESTART alone is not counted, with a loss in its cycle it is
+    seq_to_track("action");
+    wr(12'h018, 32'h1);
+    check(seq_state_now == 4'(S_RESTART) && restart, "ACTION.RESTART restarts the sequence");
+    @(negedge clk);
+    check(!restart, "one restart pulse");
+    seq_to_track("action with a loss");
+    fork
+      wr(12'h018, 32'h1);
+      begin
+        @(negedge clk);
+        adc_valid = 1'b0;
+        @(negedge clk);
+        adc_valid = 1'b1;
+      end
+    join
+    lol++;
+    expect_lol(lol, "ACTION.RESTART with a gap in its cycle");
+    wr(12'h010, 32'h0);
+    frame_lock = 1'b0;
+    idle(2);
+  endtask
+
+  task automatic t_seq_acquire();
+    int waited;
+    seq_setup(1'b0, 1'b0, 1'b1, 0);
+    wr(12'h010, 32'h1);
+    wait_state(S_CMA, 64, "CMA", waited);
+    idle(100);
+    wr(12'h010, 32'h0);
+    @(negedge clk);
+    check(seq_state_now == 4'(S_IDLE) && !restart && eq_cfg.mode == 2'd0 && ted_mode == 2'd0,
+          "ACQUIRE cleared in CMA: IDLE at once, no restart, modes back to EQ_CTRL");
+    idle(5);
+    wr(12'h010, 32'h1);
+    @(negedge clk);
+    check(seq_state_now == 4'(S_RESTART) && restart, "ACQUIRE set again: RESTART");
+
+    // Cleared in JOINT: the gate opens, lock goes, nothing is counted
+    wr(12'h060, 32'h0000_FA01);
+    wr(12'h020, 32'h10);
+    sof_period = FRAME_WORDS;
+    sof_count  = 0;
+    sof_run    = 1'b1;
+    seq_to_track("JOINT");
+    idle(4096);
+    xy_phase = -16'sd32768;
+    pulse(xy_phase_valid);
+    check(rot_req && rot_angle == 16'sd32767, "rotation of a half turn saturates");
+    wait_state(S_JOINT, 600, "JOINT", waited);
+    wr(12'h020, 32'h00);
+    @(negedge clk);
+    check(seq_state_now == 4'(S_TRACK), "JOINT_POL cleared in JOINT: TRACK");
+    wr(12'h020, 32'h10);
+    idle(4100);
+    pulse(xy_phase_valid);
+    wait_state(S_ROTATE, 4, "ROTATE", waited);
+    wr(12'h020, 32'h00);
+    @(negedge clk);
+    check(seq_state_now == 4'(S_TRACK), "JOINT_POL cleared in ROTATE: TRACK");
+    wr(12'h020, 32'h10);
+    idle(4100);
+    pulse(xy_phase_valid);
+    wait_state(S_JOINT, 600, "JOINT again", waited);
+    idle(FRAME_WORDS + L_SPEC + 4);
+    wr(12'h010, 32'h0);
+    @(negedge clk);
+    check(seq_state_now == 4'(S_IDLE) && !restart, "ACQUIRE cleared in JOINT");
+    idle(FRAME_WORDS + L_SPEC + 4);
+    check(cr_cfg.joint_pol, "joint cost follows MODE.JOINT_POL in IDLE");
+    rd(12'h014);
+    check(!last_rdata[0] && last_rdata[1], "LOCK clear and frame lock kept");
+    expect_lol(0, "ACQUIRE cleared");
+    sof_run = 1'b0;
+    wr(12'h020, 32'h00);
+    settle_commits();
+    frame_lock = 1'b0;
+    idle(2);
+  endtask
+
+  task automatic t_seq_overrides();
+    int waited, spent;
+    seq_setup(1'b0, 1'b0, 1'b1, 0);
+    wr(12'h060, 32'h0000_FA30);
+    wr(12'h010, 32'h1);
+    wait_state(S_SETTLE, 8, "SETTLE", waited);
+    check(eq_cfg.mode == 2'd3 && ted_mode == 2'd3 && ted_freeze, "MODE 3 over SETTLE");
+    wait_state(S_CMA, 5000, "CMA", waited);
+    wr(12'h060, 32'h0000_FA20);
+    check(eq_cfg.mode == 2'd2 && ted_mode == 2'd2 && !ted_freeze, "MODE 2 over CMA");
+    wr(12'h060, 32'h0000_FA01);
+    time_state(S_CMA, 4, spent);
+    check(spent == 1 && seq_state_now == 4'(S_FREQ),
+          "FREEZE ends CMA in the cycle after it is set");
+    time_state(S_FREQ, 4, spent);
+    check(spent == 1 && seq_state_now == 4'(S_SPREAD) && !fest_req,
+          "NCO_CTRL.MANUAL ends FREQ after one cycle with no request");
+    wr(12'h010, 32'h0);
+    wr(12'h060, 32'h0000_FA00);
+    idle(2);
+  endtask
+
+  task automatic t_seq_resets();
+    int waited, release_cycle;
+    seq_setup(1'b0, 1'b0, 1'b1, 0);
+    wr(12'h010, 32'h1);
+    wait_state(S_CMA, 5000, "CMA before i_rst_n", waited);
+    reached[C_SEQ_RST_MID]++;
+    rst_n = 1'b0;
+    idle(3);
+    check(seq_state_now == 4'(S_IDLE) && !restart, "IDLE during i_rst_n");
+    rst_n = 1'b1;
+    release_cycle = int'(cycle) + 1;
+    check(seq_state_now == 4'(S_IDLE), "IDLE in the cycle of the release");
+    @(negedge clk);
+    check(seq_state_now == 4'(S_RESTART), "RESTART in the first cycle after the release");
+    wait_state(S_CMA, 5000, "settle after i_rst_n", waited);
+    check(int'(cycle) + 1 - release_cycle == 4097, "SETTLE counts from the release");
+
+    // i_preset_n clears ACQUIRE: IDLE from the next cycle
+    frame_lock = 1'b1;
+    wr(12'h060, 32'h0000_FA01);
+    wait_state(S_TRACK, 64, "TRACK before i_preset_n", waited);
+    reached[C_SEQ_PRESET_MID]++;
+    preset_n = 1'b0;
+    @(negedge clk);
+    check(seq_state_now == 4'(S_IDLE), "IDLE after the first cycle of i_preset_n");
+    idle(2);
+    preset_n = 1'b1;
+    preset_model();
+    expect_read(12'h010, 32'h0, "CTRL after i_preset_n");
+    expect_lol(0, "i_preset_n counts no loss");
+    frame_lock = 1'b0;
+    idle(2);
+  endtask
+
+  // LOL_COUNT saturates: an offset of 7 fails FRAME on every pass
+  task automatic t_seq_saturate();
+    seq_setup(1'b0, 1'b1, 1'b1, 0);
+    framed_x  = 1'b1;
+    framed_y  = 1'b1;
+    xy_offset = 8'sd7;
+    wr(12'h010, 32'h1);
+    while (m_lol != 16'hFFFF) @(negedge clk);
+    idle(40);
+    expect_lol(65535, "LOL_COUNT saturates");
+    wr(12'h010, 32'h0);
+    quiet_inputs();
+    wr(12'h018, 32'h2);
+    wr(12'h0A0, 32'hFF);
+  endtask
+
   task automatic t_random(int cycles);
     longint stop;
     bit evm_segment;
@@ -1760,6 +2598,7 @@ module tb_mrd_ctl;
     quiet_inputs();
     preset_model();
     rst_model();
+    seq_reset();
     @(negedge clk);
     idle(4);
     rst_n    = 1'b1;
@@ -1790,6 +2629,20 @@ module tb_mrd_ctl;
     t_commit_locked();
     $display("tb_mrd_ctl: commit_deferred at cycle %0d", cycle);
     t_commit_deferred();
+    $display("tb_mrd_ctl: seq_walk at cycle %0d", cycle);
+    t_seq_walk();
+    $display("tb_mrd_ctl: seq_failures at cycle %0d", cycle);
+    t_seq_failures();
+    $display("tb_mrd_ctl: seq_losses at cycle %0d", cycle);
+    t_seq_losses();
+    $display("tb_mrd_ctl: seq_acquire at cycle %0d", cycle);
+    t_seq_acquire();
+    $display("tb_mrd_ctl: seq_overrides at cycle %0d", cycle);
+    t_seq_overrides();
+    $display("tb_mrd_ctl: seq_resets at cycle %0d", cycle);
+    t_seq_resets();
+    $display("tb_mrd_ctl: seq_saturate at cycle %0d", cycle);
+    t_seq_saturate();
     $display("tb_mrd_ctl: random at cycle %0d", cycle);
     t_random(RANDOM_CYCLES);
 

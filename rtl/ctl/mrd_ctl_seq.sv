@@ -142,8 +142,8 @@ module mrd_ctl_seq
 
   assign fest_retry = (state_r == SEQ_FREQ) && i_fest_floor_event &&
       (discards_r != DISCARD_W'(SEQ_FEST_DISCARDS - 1));
-  assign fest_fail = (state_r == SEQ_FREQ) && !i_fest_valid && ((i_fest_floor_event && !fest_retry) ||
-      (timer_r == timer_t'(SEQ_FEST_TIMEOUT - 1)));
+  assign fest_fail = (state_r == SEQ_FREQ) && !i_fest_valid &&
+      (i_fest_floor_event ? !fest_retry : (timer_r == timer_t'(SEQ_FEST_TIMEOUT - 1)));
 
   // Row requests in FRAME
   logic        [ROWS_W-1:0] rows_r;
@@ -178,6 +178,11 @@ module mrd_ctl_seq
   assign rot_angle = (i_xy_phase == {1'b1, {(ANGLE_W - 1) {1'b0}}}) ?
       {1'b0, {(ANGLE_W - 1) {1'b1}}} : -i_xy_phase;
 
+  // A new estimate empties the spread average again
+  logic spread_again;
+
+  assign spread_again = (state_r == SEQ_SPREAD) && i_fest_valid && !i_nco_manual;
+
   // Next state
   logic fail;
 
@@ -203,7 +208,7 @@ module mrd_ctl_seq
         else if (fest_fail) fail = 1'b1;
       end
       SEQ_SPREAD: begin
-        if (timer_r == spread_len - 1'b1) state_nxt = SEQ_FRAME;
+        if (timer_r == spread_len - 1'b1 && !spread_again) state_nxt = SEQ_FRAME;
       end
       SEQ_FRAME: begin
         if (i_frame_lock) state_nxt = SEQ_TRACK;
@@ -233,8 +238,7 @@ module mrd_ctl_seq
 
   // The SPREAD count starts again at a new estimate, and FREQ times from the
   // last request
-  assign timer_clear = (state_nxt != state_r) ||
-      ((state_r == SEQ_SPREAD) && i_fest_valid && !i_nco_manual) || fest_retry;
+  assign timer_clear = (state_nxt != state_r) || spread_again || fest_retry;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -371,12 +375,18 @@ module mrd_ctl_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_swap_req && o_shift_req))
   else $error("mrd_ctl_seq: swap and shift requested together");
 
-  a_requests_in_state :
+  a_rows_request_in_rows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_swap_req || o_shift_req |-> state_r == SEQ_ROWS) and
-      (o_rot_req |-> state_r == SEQ_ROTATE) and
-      (o_fest_req |-> state_r == SEQ_FREQ))
-  else $error("mrd_ctl_seq: request outside its state");
+      o_swap_req || o_shift_req |-> state_r == SEQ_ROWS)
+  else $error("mrd_ctl_seq: row request outside ROWS");
+
+  a_rotate_request_in_rotate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rot_req |-> state_r == SEQ_ROTATE)
+  else $error("mrd_ctl_seq: rotation request outside ROTATE");
+
+  a_fest_request_in_freq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fest_req |-> state_r == SEQ_FREQ)
+  else $error("mrd_ctl_seq: estimate request outside FREQ");
 
   a_shift_in_span :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
