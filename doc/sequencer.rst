@@ -520,3 +520,14 @@ FEST.ENABLE gated as above.
      - 1
      - Restart of mrd_spread, mrd_unwrap and mrd_pilot (as before, now also
        from the sequencer).
+
+Verification
+------------
+
+``dv/ctl/tb_mrd_ctl.sv`` runs mrd_ctl against a cycle model of the register
+file and of the sequencer, written from the tables above, and compares every
+sequencer output and register read in every cycle. Directed cases measure
+each state time and time-out in cycles, raise each loss-of-lock cause and each
+acquisition failure, clear and set ``CTRL.ACQUIRE`` in mid-sequence, assert
+each reset in mid-sequence, walk the joint sequence with its fallback and
+saturate ``LOL_COUNT``. A random phase then drives every input.
