@@ -1169,10 +1169,13 @@ module tb_mrd_top;
       fail($sformatf("%0d bit errors around gaps while framed", fec.bit_errors));
     expect_quiet_counters(1'b0);
 
-    // With the sequencer running a gap is a loss of lock
+    // With the sequencer running a gap is a loss of lock. Setting ACQUIRE
+    // restarts acquisition, so decisions are checked again from lock.
+    fec.disarm();
     apb.write(ADDR_CTRL, 32'h1);
     wait_status(32'h1, 32'h1, longint'(LOCK_FRAMES) * FRAME_WORDS, "sequencer lock", ok);
     if (!ok) return;
+    fec.arm(1'b1, 1'b0);
     apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
     apb.write(ADDR_IRQ_STATUS, 32'hFF);
     run_symbols(FRAME_LEN, 1'b1);
