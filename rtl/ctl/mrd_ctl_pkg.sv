@@ -110,7 +110,7 @@ package mrd_ctl_pkg;
   localparam int unsigned SEQ_FRAME_TIMEOUT_FRAMES = 32;
   localparam int unsigned SEQ_ROWS_CYCLES = 512;
   localparam int unsigned SEQ_ROW_REQUESTS = 3;
-  localparam int unsigned SEQ_SHIFT_MAX = 5;
+  localparam logic signed [7:0] SEQ_SHIFT_MAX = 8'sd5;
   localparam int unsigned SEQ_XY_SETTLE = 4096;
   localparam int unsigned SEQ_ROTATE_CYCLES = 512;
   localparam int unsigned SEQ_XY_LIMIT = 2048;

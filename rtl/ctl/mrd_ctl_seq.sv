@@ -155,7 +155,7 @@ module mrd_ctl_seq
   logic signed [       7:0] offset_abs;
 
   assign offset_abs = (i_xy_offset < 0) ? -i_xy_offset : i_xy_offset;
-  assign offset_fits = (offset_abs <= 8'sd5) && (i_xy_offset != 8'sh80);
+  assign offset_fits = (offset_abs <= SEQ_SHIFT_MAX) && (i_xy_offset != 8'sh80);
   assign rows_wanted = (state_r == SEQ_FRAME) && i_framed_x && i_framed_y && !i_frame_lock;
   assign swap_go = rows_wanted && i_swap && (rows_r != ROWS_W'(SEQ_ROW_REQUESTS));
   assign shift_go = rows_wanted && !i_swap && !i_same_pol && (i_xy_offset != '0) && offset_fits &&
@@ -390,7 +390,8 @@ module mrd_ctl_seq
 
   a_shift_in_span :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_shift_req |-> (o_xy_offset != 0) && (o_xy_offset <= 8'sd5) && (o_xy_offset >= -8'sd5))
+      o_shift_req |-> (o_xy_offset != 0) && (o_xy_offset <= SEQ_SHIFT_MAX) &&
+      (o_xy_offset >= -SEQ_SHIFT_MAX))
   else $error("mrd_ctl_seq: shift request beyond the tap span");
 
   a_rows_counted :
