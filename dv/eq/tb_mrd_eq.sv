@@ -101,7 +101,11 @@ module tb_mrd_eq;
   endfunction
 
   function automatic longint sample_at(int pol, bit imag, longint n);
-    if (n < 0) return 0;
+    if (n < 0) begin
+      errors++;
+      $display("testbench needs sample %0d before the first word", n);
+      return 0;
+    end
     if (pol == 0) return imag ? x_im[n] : x_re[n];
     return imag ? y_im[n] : y_re[n];
   endfunction
@@ -183,6 +187,7 @@ module tb_mrd_eq;
     if (out_side !== want_side) begin
       mismatch("side", 0, int'(out_side), int'(want_side));
     end
+    if (!live) return;
     for (int k = 0; k < int'(PARALLEL); k++) begin
       if (int'(out_x[k].re) != want_x_re[k]) mismatch("x.re", k, int'(out_x[k].re), want_x_re[k]);
       if (int'(out_x[k].im) != want_x_im[k]) mismatch("x.im", k, int'(out_x[k].im), want_x_im[k]);
@@ -200,26 +205,22 @@ module tb_mrd_eq;
   // Record what the DUT samples at this edge
   task automatic capture_inputs();
     edge_record_t record;
+    // The datapath has no reset, so words taken during a reset still fill
+    // the window of the words after it
+    for (int k = 0; k < int'(PARALLEL); k++) begin
+      x_re.push_back(longint'(in_x[k].re));
+      x_im.push_back(longint'(in_x[k].im));
+      y_re.push_back(longint'(in_y[k].re));
+      y_im.push_back(longint'(in_y[k].im));
+    end
+    tap_history.push_back(in_taps);
     if (!rst_n) begin
       epoch++;
-      word_count = 0;
-      x_re.delete();
-      x_im.delete();
-      y_re.delete();
-      y_im.delete();
-      tap_history.delete();
-      record = '{live: 1'b0, epoch: epoch, word: 0, side: '0};
+      record = '{live: 1'b0, epoch: epoch, word: word_count, side: '0};
     end else begin
-      for (int k = 0; k < int'(PARALLEL); k++) begin
-        x_re.push_back(longint'(in_x[k].re));
-        x_im.push_back(longint'(in_x[k].im));
-        y_re.push_back(longint'(in_y[k].re));
-        y_im.push_back(longint'(in_y[k].im));
-      end
-      tap_history.push_back(in_taps);
       record = '{live: 1'b1, epoch: epoch, word: word_count, side: in_side};
-      word_count++;
     end
+    word_count++;
     records.push_back(record);
     if (records.size() > LAT_EQ) void'(records.pop_front());
   endtask

@@ -3,6 +3,7 @@
 // look-ahead and assemble a window of the current word with its neighbours'
 // edges before the multipliers. The tap set travels with its input word, and
 // one mrd_eq_mac per output polarization does the arithmetic for all slots.
+// Samples, taps and sums have no reset; only the sideband is cleared.
 module mrd_eq
   import mrd_pkg::*;
 #(
@@ -42,59 +43,41 @@ module mrd_eq
   mrd_tap_t    taps_win_r[  EQ_FILTERS] [EQ_TAPS];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      x_in_r  <= '{default: '0};
-      y_in_r  <= '{default: '0};
-      x_mid_r <= '{default: '0};
-      y_mid_r <= '{default: '0};
-    end else begin
-      for (int k = 0; k < PARALLEL; k++) begin
-        x_in_r[k] <= i_x[k];
-        y_in_r[k] <= i_y[k];
-      end
-      x_mid_r <= x_in_r;
-      y_mid_r <= y_in_r;
+    for (int k = 0; k < PARALLEL; k++) begin
+      x_in_r[k] <= i_x[k];
+      y_in_r[k] <= i_y[k];
     end
+    x_mid_r <= x_in_r;
+    y_mid_r <= y_in_r;
   end
 
   // The window stage re-registers samples and taps although they are already
   // flops. The taps fan out to every slot and each sample to 44 multipliers,
   // so synthesis gets a whole cycle to buffer and replicate them.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      x_win_r <= '{default: '0};
-      y_win_r <= '{default: '0};
-    end else begin
-      for (int i = 0; i < BEHIND; i++) begin
-        x_win_r[i] <= x_win_r[PARALLEL+i];
-        y_win_r[i] <= y_win_r[PARALLEL+i];
-      end
-      for (int k = 0; k < PARALLEL; k++) begin
-        x_win_r[BEHIND+k] <= x_mid_r[k];
-        y_win_r[BEHIND+k] <= y_mid_r[k];
-      end
-      for (int i = 0; i < AHEAD; i++) begin
-        x_win_r[BEHIND+PARALLEL+i] <= x_in_r[i];
-        y_win_r[BEHIND+PARALLEL+i] <= y_in_r[i];
-      end
+    for (int i = 0; i < BEHIND; i++) begin
+      x_win_r[i] <= x_win_r[PARALLEL+i];
+      y_win_r[i] <= y_win_r[PARALLEL+i];
+    end
+    for (int k = 0; k < PARALLEL; k++) begin
+      x_win_r[BEHIND+k] <= x_mid_r[k];
+      y_win_r[BEHIND+k] <= y_mid_r[k];
+    end
+    for (int i = 0; i < AHEAD; i++) begin
+      x_win_r[BEHIND+PARALLEL+i] <= x_in_r[i];
+      y_win_r[BEHIND+PARALLEL+i] <= y_in_r[i];
     end
   end
 
   // Taps follow their word
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      taps_in_r  <= '{default: '0};
-      taps_mid_r <= '{default: '0};
-      taps_win_r <= '{default: '0};
-    end else begin
-      for (int t = 0; t < EQ_TAP_COUNT; t++) begin
-        taps_in_r[t] <= i_taps[t];
-      end
-      taps_mid_r <= taps_in_r;
-      for (int f = 0; f < EQ_FILTERS; f++) begin
-        for (int k = 0; k < EQ_TAPS; k++) begin
-          taps_win_r[f][k] <= taps_mid_r[f*EQ_TAPS+k];
-        end
+    for (int t = 0; t < EQ_TAP_COUNT; t++) begin
+      taps_in_r[t] <= i_taps[t];
+    end
+    taps_mid_r <= taps_in_r;
+    for (int f = 0; f < EQ_FILTERS; f++) begin
+      for (int k = 0; k < EQ_TAPS; k++) begin
+        taps_win_r[f][k] <= taps_mid_r[f*EQ_TAPS+k];
       end
     end
   end

@@ -3,6 +3,7 @@
 // then a registered adder tree folds the 44 products per component and the
 // rounding offset into one sum, of which we keep only the bits above the
 // rounding point. The last stage saturates, for a latency of five cycles.
+// None of these registers is reset, and i_rst_n only gates the assertions.
 module mrd_eq_mac
   import mrd_pkg::*;
 #(
@@ -55,23 +56,16 @@ module mrd_eq_mac
   logic signed [PROD_W-1:0] prod_ir_r[PARALLEL][TERMS];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prod_rr_r <= '{default: '0};
-      prod_ii_r <= '{default: '0};
-      prod_ri_r <= '{default: '0};
-      prod_ir_r <= '{default: '0};
-    end else begin
-      for (int s = 0; s < PARALLEL; s++) begin
-        for (int k = 0; k < EQ_TAPS; k++) begin
-          prod_rr_r[s][k] <= product(i_taps_a[k].re, i_win_a[s+EQ_TAPS-1-k].re);
-          prod_ii_r[s][k] <= product(i_taps_a[k].im, i_win_a[s+EQ_TAPS-1-k].im);
-          prod_ri_r[s][k] <= product(i_taps_a[k].re, i_win_a[s+EQ_TAPS-1-k].im);
-          prod_ir_r[s][k] <= product(i_taps_a[k].im, i_win_a[s+EQ_TAPS-1-k].re);
-          prod_rr_r[s][EQ_TAPS+k] <= product(i_taps_b[k].re, i_win_b[s+EQ_TAPS-1-k].re);
-          prod_ii_r[s][EQ_TAPS+k] <= product(i_taps_b[k].im, i_win_b[s+EQ_TAPS-1-k].im);
-          prod_ri_r[s][EQ_TAPS+k] <= product(i_taps_b[k].re, i_win_b[s+EQ_TAPS-1-k].im);
-          prod_ir_r[s][EQ_TAPS+k] <= product(i_taps_b[k].im, i_win_b[s+EQ_TAPS-1-k].re);
-        end
+    for (int s = 0; s < PARALLEL; s++) begin
+      for (int k = 0; k < EQ_TAPS; k++) begin
+        prod_rr_r[s][k] <= product(i_taps_a[k].re, i_win_a[s+EQ_TAPS-1-k].re);
+        prod_ii_r[s][k] <= product(i_taps_a[k].im, i_win_a[s+EQ_TAPS-1-k].im);
+        prod_ri_r[s][k] <= product(i_taps_a[k].re, i_win_a[s+EQ_TAPS-1-k].im);
+        prod_ir_r[s][k] <= product(i_taps_a[k].im, i_win_a[s+EQ_TAPS-1-k].re);
+        prod_rr_r[s][EQ_TAPS+k] <= product(i_taps_b[k].re, i_win_b[s+EQ_TAPS-1-k].re);
+        prod_ii_r[s][EQ_TAPS+k] <= product(i_taps_b[k].im, i_win_b[s+EQ_TAPS-1-k].im);
+        prod_ri_r[s][EQ_TAPS+k] <= product(i_taps_b[k].re, i_win_b[s+EQ_TAPS-1-k].im);
+        prod_ir_r[s][EQ_TAPS+k] <= product(i_taps_b[k].im, i_win_b[s+EQ_TAPS-1-k].re);
       end
     end
   end
@@ -81,20 +75,15 @@ module mrd_eq_mac
   logic signed [PART_W-1:0] part_im_r[PARALLEL][PARTS+1];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      part_re_r <= '{default: '0};
-      part_im_r <= '{default: '0};
-    end else begin
-      for (int s = 0; s < PARALLEL; s++) begin
-        for (int g = 0; g < PARTS; g++) begin
-          part_re_r[s][g] <= (PART_W'(prod_rr_r[s][2*g]) - PART_W'(prod_ii_r[s][2*g]))
-              + (PART_W'(prod_rr_r[s][2*g+1]) - PART_W'(prod_ii_r[s][2*g+1]));
-          part_im_r[s][g] <= (PART_W'(prod_ri_r[s][2*g]) + PART_W'(prod_ir_r[s][2*g]))
-              + (PART_W'(prod_ri_r[s][2*g+1]) + PART_W'(prod_ir_r[s][2*g+1]));
-        end
-        part_re_r[s][PARTS] <= ROUND_HALF;
-        part_im_r[s][PARTS] <= ROUND_HALF;
+    for (int s = 0; s < PARALLEL; s++) begin
+      for (int g = 0; g < PARTS; g++) begin
+        part_re_r[s][g] <= (PART_W'(prod_rr_r[s][2*g]) - PART_W'(prod_ii_r[s][2*g]))
+            + (PART_W'(prod_rr_r[s][2*g+1]) - PART_W'(prod_ii_r[s][2*g+1]));
+        part_im_r[s][g] <= (PART_W'(prod_ri_r[s][2*g]) + PART_W'(prod_ir_r[s][2*g]))
+            + (PART_W'(prod_ri_r[s][2*g+1]) + PART_W'(prod_ir_r[s][2*g+1]));
       end
+      part_re_r[s][PARTS] <= ROUND_HALF;
+      part_im_r[s][PARTS] <= ROUND_HALF;
     end
   end
 
@@ -103,17 +92,12 @@ module mrd_eq_mac
   logic signed [GROUP_W-1:0] group_im_r[PARALLEL][GROUPS];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      group_re_r <= '{default: '0};
-      group_im_r <= '{default: '0};
-    end else begin
-      for (int s = 0; s < PARALLEL; s++) begin
-        for (int q = 0; q < GROUPS; q++) begin
-          group_re_r[s][q] <= (GROUP_W'(part_re_r[s][4*q]) + GROUP_W'(part_re_r[s][4*q+1]))
-              + (GROUP_W'(part_re_r[s][4*q+2]) + GROUP_W'(part_re_r[s][4*q+3]));
-          group_im_r[s][q] <= (GROUP_W'(part_im_r[s][4*q]) + GROUP_W'(part_im_r[s][4*q+1]))
-              + (GROUP_W'(part_im_r[s][4*q+2]) + GROUP_W'(part_im_r[s][4*q+3]));
-        end
+    for (int s = 0; s < PARALLEL; s++) begin
+      for (int q = 0; q < GROUPS; q++) begin
+        group_re_r[s][q] <= (GROUP_W'(part_re_r[s][4*q]) + GROUP_W'(part_re_r[s][4*q+1]))
+            + (GROUP_W'(part_re_r[s][4*q+2]) + GROUP_W'(part_re_r[s][4*q+3]));
+        group_im_r[s][q] <= (GROUP_W'(part_im_r[s][4*q]) + GROUP_W'(part_im_r[s][4*q+1]))
+            + (GROUP_W'(part_im_r[s][4*q+2]) + GROUP_W'(part_im_r[s][4*q+3]));
       end
     end
   end
@@ -123,19 +107,13 @@ module mrd_eq_mac
   logic [PARALLEL-1:0][ROUND_W-1:0] round_im_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      round_re_r <= '0;
-      round_im_r <= '0;
-      o_sym <= '0;
-    end else begin
-      for (int s = 0; s < PARALLEL; s++) begin
-        round_re_r[s] <= ROUND_W'(((SUM_W'(group_re_r[s][0]) + SUM_W'(group_re_r[s][1]))
-            + SUM_W'(group_re_r[s][2])) >>> TAP_FRAC);
-        round_im_r[s] <= ROUND_W'(((SUM_W'(group_im_r[s][0]) + SUM_W'(group_im_r[s][1]))
-            + SUM_W'(group_im_r[s][2])) >>> TAP_FRAC);
-        o_sym[s].re <= saturate(round_re_r[s]);
-        o_sym[s].im <= saturate(round_im_r[s]);
-      end
+    for (int s = 0; s < PARALLEL; s++) begin
+      round_re_r[s] <= ROUND_W'(((SUM_W'(group_re_r[s][0]) + SUM_W'(group_re_r[s][1]))
+          + SUM_W'(group_re_r[s][2])) >>> TAP_FRAC);
+      round_im_r[s] <= ROUND_W'(((SUM_W'(group_im_r[s][0]) + SUM_W'(group_im_r[s][1]))
+          + SUM_W'(group_im_r[s][2])) >>> TAP_FRAC);
+      o_sym[s].re <= saturate(round_re_r[s]);
+      o_sym[s].im <= saturate(round_im_r[s]);
     end
   end
 

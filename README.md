@@ -175,16 +175,9 @@ feature or a known weakness, with its reason.
   on (`TEST=clean +FORMAT=1 +SCOREBOARD=1`, seeds 2, 4, 5, 6).
 - `make ci` has grown to 34 test configurations and has not been timed on an
   idle machine since; it is expected to exceed the 30-minute aim on 8 cores.
-- The Yosys elaboration of mrd_top at 128 does not finish in 30 minutes, so
-  the units keep their own 128 elaboration jobs.
 - `make coverage` and `make formal` do not exist yet. `make pnr` has not been
   run on a unit; one equalizer output slot is 84,284 cells, so a layout slice
   must be smaller than one slot.
-- The datapath registers of mrd_eq still have a reset. Without it, the
-  Yosys elaboration of mrd_eq took six times longer (96 s against 16 s at
-  `PARALLEL` = 16), and at 128 it ran past the elaboration limit, so
-  the change was taken back until the registers are described in a form that
-  elaborates quickly.
 - The front-end loops are LMS on products rather than sign-LMS, and their
   speed scales with the signal power.
 - Mutant M039 (the lower clamp of the timing loop's integrator) survives
