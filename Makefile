@@ -210,6 +210,28 @@ synth-summary: ## Table of cells, area and worst slack per unit from $(BUILD)/sy
 pnr: ## OpenROAD flow of UNIT through PNR_TARGET (default finish)
 	$(FLOW) $(PNR_TARGET)
 
+# ---------------------------------------------------------------- formal (outside CI)
+# make formal [FORMAL=mrd_ctl_apb]   SymbiYosys proofs of formal/*.sby, one job at a time
+# A job is <sby file>[:<task>]; anything but PASS (a counterexample, an unknown,
+# a time-out or a missing tool) fails.
+FORMAL_JOBS ?= mrd_ctl_apb mrd_ctl_irq mrd_ctl_commit mrd_ram_1p:w4_d5 mrd_ram_1p:w4_d8 \
+               mrd_ram_1r1w:w4_d6 mrd_ram_1r1w:w4_d8
+FORMAL_TIMEOUT ?= 1800
+.PHONY: formal
+formal: ## SymbiYosys proofs of formal/ (FORMAL=prefix runs the matching jobs)
+	@mkdir -p $(BUILD)/formal; pass=0; fail=0; \
+	for job in $(if $(FORMAL),$(filter $(FORMAL)%,$(FORMAL_JOBS)),$(FORMAL_JOBS)); do \
+	  sby=$${job%%:*}; task=$${job#$$sby}; task=$${task#:}; \
+	  dir=$(abspath $(BUILD))/formal/$${job/:/_}; rm -rf $$dir; start=$$(date +%s); \
+	  if (cd formal && timeout $(FORMAL_TIMEOUT) sby -f $$sby.sby $$task -d $$dir > /dev/null 2>&1) \
+	     && [ "$$(head -c 4 $$dir/status 2>/dev/null)" = PASS ]; then \
+	    pass=$$((pass + 1)); echo "PASS formal $$job ($$(( $$(date +%s) - start ))s)"; \
+	  else \
+	    fail=$$((fail + 1)); echo "FAIL formal $$job ($$(( $$(date +%s) - start ))s)  $$dir/logfile.txt"; \
+	    grep -h 'failed assertion\|ERROR\|DONE' $$dir/logfile.txt 2>/dev/null | head -5 || true; \
+	  fi; \
+	done; echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ] && [ $$pass -gt 0 ]
+
 # ---------------------------------------------------------------- misc
 .PHONY: help clean
 help: ## This list

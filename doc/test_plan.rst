@@ -102,6 +102,71 @@ per point, and prints the gap. ``make slip`` counts cycle slips over 2^22
 symbols per polarization at dfTs = ±1e-3 and 0.5 MHz linewidth at the SNR
 where the model reaches BER 1e-3. Both run outside CI.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``formal/``, one job at a
+time, outside CI. Each harness instantiates one module, constrains its inputs
+to what its neighbours can send, and checks it against a small reference
+written from :doc:`interface`. Every job uses the PDR engine, so a pass holds
+in every reachable state and has no depth bound. A counterexample, an
+undecided result or a time-out fails the job. Yosys takes only
+single-expression properties, so the harness reads the module with its own
+assertions ignored, and the same rules are also written as concurrent
+assertions at the end of each module, where Verilator checks them in every
+test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Module
+     - Size
+     - Proved
+   * - ``mrd_ctl_apb``
+     - as built
+     - No transfer completes, writes a register or requests a tap while
+       ``i_preset_n`` is asserted. ``PSLVERR`` is given exactly for an
+       unmapped address, a write to a read-only register, an illegal write,
+       and an ``i_rst_n``-domain register with ``i_rst_n`` asserted in any
+       cycle from the setup phase to completion, and comes with read data
+       zero. A register answers in its first access cycle after
+       ``i_preset_n``, the tap window after at most three wait states. A
+       successful register write gives one write strobe, at completion. A
+       tap transfer makes at most one tap read and one tap write, and a
+       write with some strobes clear merges the word it read.
+   * - ``mrd_ctl_irq``
+     - as built
+     - The status matches a bit-level model: an event sets its bit, a
+       written one clears it, and an event with a clear in the same cycle
+       leaves it set. ``o_irq`` is the OR of the enabled bits.
+   * - ``mrd_ctl_commit``
+     - PARALLEL 16
+     - No commit is made while one is in flight, and a commit stays in
+       flight for exactly ``lat_total`` cycles. The committed settings
+       change only with a commit marker, and every marker carries a change.
+       Every register written since the last commit goes out with its
+       shadow value and the others keep theirs, and the format changes only
+       without frame lock, when forced or at an announced boundary. A
+       waiting commit is made at its first opportunity: at once without
+       frame lock, at the next frame boundary with it, later only when held
+       for an announced format boundary. Reads return the shadows.
+   * - ``mrd_ram_1p``
+     - WIDTH 4, DEPTH 5 and 8
+     - A read returns the last write to its address in the next cycle and
+       holds until the next read.
+   * - ``mrd_ram_1r1w``
+     - WIDTH 4, DEPTH 6 and 8
+     - The same, given that no address is read and written in one cycle.
+
+The harnesses assume an APB4 requester whose address, data and strobes stay
+stable through a transfer, a tap window that acknowledges in the next cycle,
+and only legal writes into the commit controller, because the completer
+refuses the others. A transfer that waits through ``i_preset_n`` starts over,
+so only the reset cycles from the last ``i_preset_n`` cycle on count for it.
+The RAM proofs cover the behavioural arrays that simulation runs, not the
+macro tiling that replaces them in synthesis. The whole run takes about 30 s.
+
 Planned cases for parts not built yet
 -------------------------------------
 

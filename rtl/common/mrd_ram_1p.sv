@@ -276,6 +276,24 @@ module mrd_ram_1p #(
     assert (DEPTH >= 2)
     else $fatal(1, "mrd_ram_1p: DEPTH must be 2 or more");
   end
+
+  // Read returns the last write, and the read word holds until the next read
+  logic sva_live;
+  initial sva_live = 1'b0;
+  always @(posedge i_clk) sva_live <= 1'b1;
+
+  a_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!sva_live)
+      (i_en && i_we) ##1 (i_en && !i_we && i_addr == $past(
+      i_addr
+  )) |=> o_rdata == $past(
+      i_wdata, 2
+  ))
+  else $error("mrd_ram_1p: read of address %0d missed the write before it", $past(i_addr));
+
+  a_read_holds :
+  assert property (@(posedge i_clk) disable iff (!sva_live) !(i_en && !i_we) |=> $stable(o_rdata))
+  else $error("mrd_ram_1p: read data changed without a read");
 `endif
 
 endmodule

@@ -178,6 +178,19 @@ module mrd_ram_1r1w #(
     assert (DEPTH >= 2)
     else $fatal(1, "mrd_ram_1r1w: DEPTH must be 2 or more");
   end
+
+  // Read returns the last write, and the read word holds until the next read
+  a_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!sva_armed) i_we ##1 (i_re && i_raddr == $past(
+      i_waddr
+  ) && !(i_we && i_waddr == i_raddr)) |=> o_rdata == $past(
+      i_wdata, 2
+  ))
+  else $error("mrd_ram_1r1w: read of address %0d missed the write before it", $past(i_raddr));
+
+  a_read_holds :
+  assert property (@(posedge i_clk) disable iff (!sva_armed) !i_re |=> $stable(o_rdata))
+  else $error("mrd_ram_1r1w: read data changed without a read");
 `endif
 
 endmodule

@@ -203,6 +203,44 @@ module mrd_ctl_apb
       i_psel && !i_penable && tap_sel |=> !o_pready)
   else $error("mrd_ctl_apb: tap access without a wait state");
 
+  a_nothing_in_preset :
+  assert property (@(posedge i_clk) !i_preset_n |-> !o_wr && !o_tap_req)
+  else $error("mrd_ctl_apb: register or tap written during i_preset_n");
+
+  a_register_no_wait :
+  assert property (@(posedge i_clk) access && i_preset_n && !tap_sel |-> o_pready)
+  else $error("mrd_ctl_apb: register access held in a wait state");
+
+  a_one_answer :
+  assert property (@(posedge i_clk) o_pready |=> !o_pready)
+  else $error("mrd_ctl_apb: two answers to one transfer");
+
+  a_error_reads_zero :
+  assert property (@(posedge i_clk) o_pslverr |-> o_prdata == '0)
+  else $error("mrd_ctl_apb: read data with PSLVERR");
+
+  a_write_without_error :
+  assert property (@(posedge i_clk) o_wr |-> o_pready && !o_pslverr && i_pwrite)
+  else $error("mrd_ctl_apb: register write outside a successful write");
+
+  a_decode_errors :
+  assert property (@(posedge i_clk) o_pready && (sel == REG_NONE || (i_pwrite && reg_read_only(
+      sel
+  ))) |-> o_pslverr)
+  else $error("mrd_ctl_apb: unmapped or read-only access without PSLVERR");
+
+  a_reset_error :
+  assert property (@(posedge i_clk) o_pready && reg_rst_domain(sel) && !i_rst_n |-> o_pslverr)
+  else $error("mrd_ctl_apb: access to an i_rst_n register during the reset without PSLVERR");
+
+  a_tap_one_write :
+  assert property (@(posedge i_clk) o_tap_req && o_tap_we |=> !o_tap_req)
+  else $error("mrd_ctl_apb: tap written twice in one transfer");
+
+  a_tap_merge_after_read :
+  assert property (@(posedge i_clk) o_tap_req && o_tap_we && !tap_full |-> tap_state_r == TAP_READ)
+  else $error("mrd_ctl_apb: partial tap write without a read");
+
   a_strobes_known :
   assert property (@(posedge i_clk) i_psel |-> !$isunknown({i_penable, i_pwrite, i_paddr}))
   else $error("mrd_ctl_apb: unknown APB controls");

@@ -318,6 +318,36 @@ module mrd_ctl_commit
   assert property (@(posedge i_clk) disable iff (!i_preset_n) announced_r |-> $past(i_frame_lock))
   else $error("mrd_ctl_commit: announced boundary held without frame lock");
 
+  a_no_empty_commit :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      o_commit |-> mode_written_r || sbps_written_r || spread_written_r || format_pending)
+  else $error("mrd_ctl_commit: commit without a written register or a format change");
+
+  a_written_committed :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      o_commit |-> (!mode_written_r || o_cr_cfg.joint_pol == mode_r.joint_pol) &&
+      (!sbps_written_r || (o_cr_cfg.stages == sbps_r.stages && o_cr_cfg.window == sbps_r.window)) &&
+      (!spread_written_r || (o_cr_cfg.avg_log2 == spread_r.avg_log2 &&
+      o_cr_cfg.ring_l == spread_r.ring_l && o_cr_cfg.sections == spread_r.sections &&
+      o_cr_cfg.deadzone == spread_r.deadzone)))
+  else $error("mrd_ctl_commit: written shadow not committed");
+
+  a_unwritten_kept :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      o_commit |-> (mode_written_r || o_cr_cfg.joint_pol == committed_r.joint_pol) &&
+      (sbps_written_r || (o_cr_cfg.stages == committed_r.stages &&
+      o_cr_cfg.window == committed_r.window)) &&
+      (spread_written_r || (o_cr_cfg.avg_log2 == committed_r.avg_log2 &&
+      o_cr_cfg.ring_l == committed_r.ring_l && o_cr_cfg.sections == committed_r.sections &&
+      o_cr_cfg.deadzone == committed_r.deadzone)))
+  else $error("mrd_ctl_commit: unwritten shadow committed");
+
+  a_unlocked_at_once :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      busy_r == '0 && !i_frame_lock && (mode_written_r || sbps_written_r || spread_written_r ||
+      format_pending) |-> o_commit)
+  else $error("mrd_ctl_commit: commit without frame lock not made at once");
+
   a_legal_shadows :
   assert property (@(posedge i_clk) disable iff (!i_preset_n)
       (sbps_r.stages >= 3'(SBPS_STAGES_MIN)) && (sbps_r.window <= 2'd2) &&

@@ -50,4 +50,14 @@ module mrd_ctl_irq
   ))
   else $error("mrd_ctl_irq: status changed without an event or a clear");
 
+  a_w1c :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |(clear & ~i_event) |=> (status_r & $past(
+      clear & ~i_event
+  )) == '0)
+  else $error("mrd_ctl_irq: written one did not clear");
+
+  a_irq_enabled :
+  assert property (@(posedge i_clk) o_irq == |(status_r & i_enable))
+  else $error("mrd_ctl_irq: o_irq differs from the enabled status bits");
+
 endmodule

@@ -1,0 +1,18 @@
+# Interrupt status against a bit-level reference, unbounded (PDR)
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --ignore-assertions mrd_pkg.sv mrd_reg_pkg.sv mrd_ctl_pkg.sv mrd_ctl_irq.sv --top mrd_ctl_irq
+read_slang -D FORMAL mrd_pkg.sv mrd_reg_pkg.sv mrd_ctl_pkg.sv fv_mrd_ctl_irq.sv --top fv_mrd_ctl_irq
+prep -top fv_mrd_ctl_irq
+
+[files]
+../rtl/common/mrd_pkg.sv
+../rtl/common/mrd_reg_pkg.sv
+../rtl/ctl/mrd_ctl_pkg.sv
+../rtl/ctl/mrd_ctl_irq.sv
+fv_mrd_ctl_irq.sv
