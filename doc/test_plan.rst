@@ -108,9 +108,9 @@ Formal proofs
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/``, one job at a
 time, outside CI. Each harness instantiates one module, constrains its inputs
 to what its neighbours can send, and checks it against a small reference
-written from :doc:`interface`. Every job uses the PDR engine, so a pass holds
-in every reachable state and has no depth bound. A counterexample, an
-undecided result or a time-out fails the job. Yosys takes only
+written from :doc:`interface`. Every job but the macro one uses the PDR
+engine, so a pass holds in every reachable state and has no depth bound. A
+counterexample, an undecided result or a time-out fails the job. Yosys takes only
 single-expression properties, so the harness reads the module with its own
 assertions ignored, and the same rules are also written as concurrent
 assertions at the end of each module, where Verilator checks them in every
@@ -158,14 +158,21 @@ test.
    * - ``mrd_ram_1r1w``
      - WIDTH 4, DEPTH 6 and 8
      - The same, given that no address is read and written in one cycle.
+   * - both, macro branch
+     - ``mrd_ram_1p`` WIDTH 20, DEPTH 512 (two fakeram7_256x32 in depth),
+       ``mrd_ram_1r1w`` WIDTH 80, DEPTH 64 (two fakeregfile_64x64 in width)
+     - The same rules with ``SYNTHESIS`` defined, on macro models whose read
+       word is valid only in the cycle after a read. Bounded at 12 cycles
+       from an arbitrary state of the wrapper.
 
 The harnesses assume an APB4 requester whose address, data and strobes stay
 stable through a transfer, a tap window that acknowledges in the next cycle,
 and only legal writes into the commit controller, because the completer
 refuses the others. A transfer that waits through ``i_preset_n`` starts over,
 so only the reset cycles from the last ``i_preset_n`` cycle on count for it.
-The RAM proofs cover the behavioural arrays that simulation runs, not the
-macro tiling that replaces them in synthesis. The whole run takes about 30 s.
+The macro models are written for the proofs, because the platform's own
+models are not part of the repository. The whole run takes about 90 s on
+one core.
 
 Planned cases for parts not built yet
 -------------------------------------
