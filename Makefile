@@ -152,9 +152,9 @@ format-check: ## Fail if a file under rtl/ or dv/ would be reformatted
 # where N counts tests and mutant kills, and every failed step adds to the failures.
 # Elaboration is mostly one long Yosys job, so it starts first in the background and
 # its log is printed in its place in the order.
-CI_STEPS := check-tables format-check lint test elab mutants
+CI_STEPS := check-tables format-check formal lint test elab mutants
 .PHONY: ci
-ci: ## check-tables format-check lint test elab mutants, then one 'N passed, N failed' line
+ci: ## check-tables format-check formal lint test elab mutants, then one 'N passed, N failed' line
 	@mkdir -p $(BUILD)/ci; pass=0; fail=0; summary=""; \
 	elab_start=$$(date +%s); $(MAKE) elab > $(BUILD)/ci/elab.log 2>&1 & elab_pid=$$!; \
 	for step in $(CI_STEPS); do \

@@ -176,7 +176,7 @@ test.
        written one clears it, and an event with a clear in the same cycle
        leaves it set. ``o_irq`` is the OR of the enabled bits.
    * - ``mrd_ctl_commit``
-     - PARALLEL 16
+     - PARALLEL 16, joint gate open
      - No commit is made while one is in flight, and a commit stays in
        flight for exactly ``lat_total`` cycles. The committed settings
        change only with a commit marker, and every marker carries a change.

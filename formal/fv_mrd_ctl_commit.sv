@@ -49,6 +49,8 @@ module fv_mrd_ctl_commit
       .i_adc_sof_announced(i_adc_sof_announced),
       .i_announce         (i_announce),
       .i_force_format     (i_force_format),
+      .i_joint_gate       (1'b1),
+      .o_joint_pol        (),
       .o_cr_cfg           (cfg),
       .o_commit           (commit),
       .o_commit_slot      (commit_slot),
