@@ -298,3 +298,57 @@ Its SBPS angles and its spread values are available in cycle
 unwrap unit in cycle ``u + lat_cr(PARALLEL)``, which is
 ``words_per_block - 1 + LAT_SBPS + LAT_UNWRAP``: 36 at 64 and 128, 37 at 32
 and 39 at 16.
+
+Error rate at the test points
+-----------------------------
+
+The carrier recovery costs some SNR against coherent detection, and the
+16QAM test points with impairments show it. The table gives 16QAM error
+rates at the register defaults (six stages, a window of 32, four sections).
+The model columns come from the floating-point model on a NumPy plant
+(``dv/model/mrd_float_plant.py``, eight seeds of 2^19 symbols per
+polarization, the first 2^16 left out), and the RTL column from the
+top-level testbench at 16 over 2^20 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plant
+     - AWGN
+     - Model, true phase removed
+     - Model
+     - RTL
+   * - 18 dB, dfTs = 1e-4, 0.5 MHz, ISI 0.05, skew 0.02
+     - 1.43e-4
+     - 1.00e-3
+     - 1.47e-3
+     - 1.43e-3
+   * - The same without ISI and skew
+     - 1.43e-4
+     - 1.46e-4
+     - 2.7e-4
+     - 2.8e-4
+   * - 19 dB, dfTs = 1e-3, 0.5 MHz
+     - 2.52e-5
+     - 2.8e-5
+     - 1.15e-4
+     - 1.30e-4 (2^22 symbols)
+
+The first row is dominated by the ISI, which the centre-spike taps leave in
+the signal. With the true phase removed the model already has seven times
+the AWGN rate, and the carrier recovery adds about 0.35 dB on top, 1.8 dB
+in all. Seven stages, one or sixteen sections, no ADC rounding or the
+front-end estimators turned off change the rate by less than the counting
+noise. The noisy
+test therefore takes its upper bound from the model at 0.2 dB less SNR
+(1.7e-3 at 17.8 dB) instead of from an AWGN penalty.
+
+At dfTs = 1e-3 the steady-state cost is 0.86 dB, most of it from
+compensating each quarter block with one angle. Sixteen sections bring the
+model to 7.3e-5. Note that the spread is zero until its average holds
+2^AVG_LOG2 samples, which takes about 670 blocks in 16QAM because a block
+without a qualifying head or tail gives no sample. Until then each block is
+turned by one angle and its edges are up to 0.2 rad off. Frame lock comes
+well before that (about 25,000 symbols at 16), so a count started at lock
+reads 3.3e-4 over 2^18 symbols. The traffic tests start counting after
+twice the average length.

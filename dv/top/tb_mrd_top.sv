@@ -161,6 +161,7 @@ module tb_mrd_top;
   longint watchdog_limit;
   int unsigned sweep_steps;
   bit sweep_gaps;
+  real model_ber;
 
   typedef struct packed {
     logic [31:0] sbps;
@@ -386,18 +387,26 @@ module tb_mrd_top;
     return awgn_ber(format == FMT_16QAM, snr_db - 1.0) * real'(fec.compared_bits) < 0.01;
   endfunction
 
-  // Measured BER against the AWGN formula, with a penalty allowance and 4 sigma of counting noise
+  // Measured BER against the AWGN formula, with a penalty allowance and 4 sigma of counting noise.
+  // With +MODEL_BER the upper bound is instead the floating-point model's BER at 0.2 dB less SNR
+  // on the same plant, for plants whose impairments cost more than the penalty allowance.
   function automatic void check_ber(real penalty_db, bit check_lower);
     real measured, theory, upper, lower, bits;
+    string source;
     bits = real'(fec.compared_bits);
     if (bits == 0.0) return;
     measured = real'(fec.bit_errors) / bits;
     theory = awgn_ber(format == FMT_16QAM, snr_db);
     upper = awgn_ber(format == FMT_16QAM, snr_db - penalty_db);
     upper += 4.0 * $sqrt(upper / bits);
-    lower = 0.9 * theory - 4.0 * $sqrt(theory / bits);
-    $display("BER %.3e over %0d bits, AWGN %.3e at %.2f dB, bounds [%.3e, %.3e]", measured,
-             fec.compared_bits, theory, snr_db, check_lower ? lower : 0.0, upper);
+    lower  = 0.9 * theory - 4.0 * $sqrt(theory / bits);
+    source = "";
+    if (model_ber > 0.0) begin
+      upper  = model_ber + 4.0 * $sqrt(model_ber / bits);
+      source = ", upper from the model";
+    end
+    $display("BER %.3e over %0d bits, AWGN %.3e at %.2f dB, bounds [%.3e, %.3e]%s", measured,
+             fec.compared_bits, theory, snr_db, check_lower ? lower : 0.0, upper, source);
     if (snr_db >= 150.0 || error_free_expected()) begin
       if (fec.bit_errors != 0) fail($sformatf("%0d bit errors, expected none", fec.bit_errors));
     end else begin
@@ -451,9 +460,17 @@ module tb_mrd_top;
   // Framed traffic with a BER check: clean, noisy, ber, dfts
   task automatic test_traffic(real penalty_db, bit check_lower);
     bit ok;
+    longint spread_full;
     configure(format);
-    start_and_lock(ok);
+    traffic = 1'b1;
+    spread_full = cycle * PARALLEL + (longint'(2) << spread_setting[3:0]) * BLOCK_LEN;
+    wait_frame_lock(ok);
     if (!ok) return;
+
+    // The spread stays zero until its average is full, and only about three 16QAM blocks in four
+    // carry a spread sample, so counting waits twice the average length from the start of traffic.
+    run_past(spread_full, 1'b1);
+    fec.arm(1'b1, 1'b0);
     run_symbols(symbols / 2, 1'b1);
     report_spread();
     run_symbols(symbols - symbols / 2, 1'b1);
@@ -1447,6 +1464,7 @@ module tb_mrd_top;
     if (jump_count == 0) jump_count = 1;
     sweep_steps = int'(plusarg_int("STEPS", 12));
     sweep_gaps = plusarg_int("GAPS", 0) != 0;
+    model_ber = plusarg_real("MODEL_BER", 0.0);
 
     // Pilot slot 20 of X keeps an X to Y offset inside one block
     start_pos = int'(plusarg_int(
