@@ -308,7 +308,7 @@ rates at the register defaults (six stages, a window of 32, four sections).
 The model columns come from the floating-point model on a NumPy plant
 (``dv/model/mrd_float_plant.py``, eight seeds of 2^19 symbols per
 polarization, the first 2^16 left out), and the RTL column from the
-top-level testbench at 16 over 2^20 symbols.
+top-level testbench at 16 over 2^20 symbols (2^18 in the last row).
 
 .. list-table::
    :header-rows: 1
@@ -332,23 +332,23 @@ top-level testbench at 16 over 2^20 symbols.
      - 2.52e-5
      - 2.8e-5
      - 1.15e-4
-     - 1.30e-4 (2^22 symbols)
+     - 1.27e-4
 
-The first row is dominated by the ISI, which the centre-spike taps leave in
-the signal. With the true phase removed the model already has seven times
-the AWGN rate, and the carrier recovery adds about 0.35 dB on top, 1.8 dB
-in all. Seven stages, one or sixteen sections, no ADC rounding or the
-front-end estimators turned off change the rate by less than the counting
-noise. The noisy
-test therefore takes its upper bound from the model at 0.2 dB less SNR
-(1.7e-3 at 17.8 dB) instead of from an AWGN penalty.
+The first row is dominated by the ISI, which the test leaves in the signal
+because it keeps the centre-spike taps. With the true phase removed the
+model already has seven times the AWGN rate, and the carrier recovery adds
+about 0.35 dB on top, 1.8 dB in all. Seven stages, one or sixteen sections,
+no ADC rounding, or the front-end estimators turned off change the rate by
+less than the counting noise. The noisy test therefore takes its upper
+bound from the model at 0.2 dB less SNR (1.7e-3 at 17.8 dB) instead of
+from an AWGN penalty.
 
-At dfTs = 1e-3 the steady-state cost is 0.86 dB, most of it from
-compensating each quarter block with one angle. Sixteen sections bring the
+At dfTs = 1e-3 the steady-state cost is 0.86 dB. About a third of it comes
+from turning each quarter block by one angle, and sixteen sections bring the
 model to 7.3e-5. Note that the spread is zero until its average holds
 2^AVG_LOG2 samples, which takes about 670 blocks in 16QAM because a block
 without a qualifying head or tail gives no sample. Until then each block is
 turned by one angle and its edges are up to 0.2 rad off. Frame lock comes
-well before that (about 25,000 symbols at 16), so a count started at lock
+well before that (about 24,000 symbols at 16), so a count started at lock
 reads 3.3e-4 over 2^18 symbols. The traffic tests start counting after
 twice the average length.
