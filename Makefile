@@ -221,12 +221,17 @@ clean: ## Remove $(BUILD)/
 # ---------------------------------------------------------------- long runs (outside CI)
 # make ber [PARALLEL="16 128"] [SEED=1]   RTL against the floating-point model, 2^20 symbols a point
 # make slip [PARALLEL="16 128"] [SEED=1]  2^22 symbols at dfTs = +-1e-3, at the model's SNR for BER 1e-3
+# make slip-fest [PARALLEL="16 128"]       the same with the estimator every 100 us and a drifting offset
 LONG_PARALLEL = $(or $(PARALLEL),16 128)
-.PHONY: ber slip
+.PHONY: ber slip slip-fest
 ber: ## SNR gap of the RTL to the floating-point model at BER 1e-3, both formats
 	$(PYTHON) dv/ber/ber.py ber --parallel $(LONG_PARALLEL) --seed $(or $(SEED),1) --jobs $(NPROC) \
 	  --build-dir $(BUILD)/ber
 
 slip: ## Cycle slips over 2^22 symbols at dfTs = +-1e-3 and 0.5 MHz linewidth (after make ber)
 	$(PYTHON) dv/ber/ber.py slip --parallel $(LONG_PARALLEL) --seed $(or $(SEED),1) --jobs $(NPROC) \
+	  --build-dir $(BUILD)/ber
+
+slip-fest: ## Slips over 2^22 symbols with the estimator at INTERVAL_US = 100 and a drifting offset (after make ber)
+	$(PYTHON) dv/ber/ber.py slip-fest --parallel $(LONG_PARALLEL) --seed $(or $(SEED),1) --jobs $(NPROC) \
 	  --build-dir $(BUILD)/ber

@@ -26,6 +26,10 @@ FORMATS = {0: "QPSK", 1: "16QAM"}
 SNR_STEP = 0.4
 MAX_EXTRA_POINTS = 6
 BUILD_FREE_GB = 8
+# Estimator during the drifting slip run: 1,024 points every 100 us, enabled as the run starts
+FEST_SLIP = 0x0064_0012
+# Offset drift per symbol, away from zero (0.28 MHz per us at 53.125 GBd)
+DRIFT_SLIP = 1e-10
 
 
 def q_function(x):
@@ -251,6 +255,10 @@ def slip_run(sim, run_dir, parallel, fmt, snr, dfts, seed, args):
     name = f"slip_p{parallel}_f{fmt}_dfts{dfts:+.1e}"
     plusargs = ["+MODE=slip", f"+FORMAT={fmt}", f"+SNR={snr:.3f}", f"+SEED={seed}",
                 f"+SYMBOLS={args.symbols}", f"+DFTS={dfts}", f"+LW={args.lw}"]
+    if args.what == "slip-fest":
+        name = f"slipfest_p{parallel}_f{fmt}_dfts{dfts:+.1e}"
+        drift = math.copysign(args.drift, dfts)
+        plusargs += [f"+DRIFT={drift}", f"+FEST={args.fest:08x}"]
     return simulate(sim, run_dir / f"{name}.log", plusargs)
 
 
@@ -266,12 +274,16 @@ def model_snr_from(results_path, fmt):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("what", choices=("ber", "slip"))
+    parser.add_argument("what", choices=("ber", "slip", "slip-fest"))
     parser.add_argument("--parallel", type=int, nargs="+", default=[16])
     parser.add_argument("--formats", type=int, nargs="+", default=[0, 1])
     parser.add_argument("--symbols", type=int)
     parser.add_argument("--dfts", type=float)
     parser.add_argument("--lw", type=float, default=0.5e6)
+    parser.add_argument("--drift", type=float, default=DRIFT_SLIP,
+                        help="offset change per symbol in slip-fest, signed like dfTs")
+    parser.add_argument("--fest", type=lambda text: int(text, 0), default=FEST_SLIP,
+                        help="FEST register value for slip-fest")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--build-dir", default="build/ber")
@@ -318,9 +330,11 @@ def main():
                         seed = args.seed + 10 * fmt + i
                         jobs.append((fmt, snr, dfts, pool.submit(slip_run, sim, run_dir, parallel, fmt, snr,
                                                                  dfts, seed, args)))
-                print(f"\nslips at PARALLEL {parallel}, LW {args.lw:g} Hz")
+                fest = args.what == "slip-fest"
+                print(f"\nslips at PARALLEL {parallel}, LW {args.lw:g} Hz"
+                      + (f", estimator FEST 0x{args.fest:08x}, drift {args.drift:g} per symbol" if fest else ""))
                 print(f"{'format':>6} {'SNR dB':>7} {'dfTs':>9} {'symbols':>9} {'BER':>10} {'data':>5} "
-                      f"{'SLIPS':>7} {'s':>5}")
+                      f"{'SLIPS':>7} {'s':>5}" + (f" {'end dfTs':>9} {'updates':>7} {'worst':>9}" if fest else ""))
                 for fmt, snr, dfts, job in jobs:
                     r = job.result()
                     if "bits" not in r:
@@ -329,7 +343,8 @@ def main():
                         continue
                     ber = r["errors"] / r["bits"] if r["bits"] else float("nan")
                     print(f"{FORMATS[fmt]:>6} {snr:7.2f} {dfts:9.1e} {r['symbols']:9d} {ber:10.3e} "
-                          f"{r['onsets']:5d} {r['slips_x']:3d}/{r['slips_y']:<3d} {r['seconds']:5.0f}")
+                          f"{r['onsets']:5d} {r['slips_x']:3d}/{r['slips_y']:<3d} {r['seconds']:5.0f}"
+                          + (f" {r['dfts_end']:9.2e} {r['fest_updates']:7d} {r['fest_worst']:9.2e}" if fest else ""))
                     if not r["passed"]:
                         failures.append(f"slips {FORMATS[fmt]} at {parallel}, dfTs {dfts:g}: {r['failure']}")
     print(f"\n{args.what}: {time.time() - start:.0f} s")

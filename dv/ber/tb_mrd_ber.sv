@@ -104,7 +104,7 @@ module tb_mrd_ber;
   string run_mode;
   string dump_path;
   longint unsigned seed;
-  real dfts, linewidth, snr_db, isi;
+  real dfts, drift, linewidth, snr_db, isi;
   mrd_format_e format;
   bit joint_pol;
   longint symbols;
@@ -112,6 +112,7 @@ module tb_mrd_ber;
   longint lock_frames;
   logic [31:0] sbps_setting;
   logic [31:0] spread_setting;
+  logic [31:0] fest_setting;
 
   typedef mrd_fec_checker#(PARALLEL) checker_t;
   mrd_plant plant;
@@ -126,6 +127,12 @@ module tb_mrd_ber;
   longint dump_first;
   longint count_first;
   longint count_last;
+  // Estimates seen in FREQ_EST during the counted run
+  logic [31:0] fest_last;
+  int unsigned fest_updates;
+  int unsigned fest_floors;
+  real fest_worst;
+
   int unsigned failures = 0;
   string first_failure = "";
 
@@ -287,7 +294,9 @@ module tb_mrd_ber;
   task automatic configure(output bit ok);
     logic [31:0] mode;
     mode = 32'(format) | (joint_pol ? 32'h10 : 32'h0);
-    apb.write(ADDR_NCO_CTRL, 32'h1);
+    // The estimator is enabled when the run starts, so the first estimate lands inside it
+    apb.write(ADDR_NCO_CTRL, (fest_setting != 0) ? 32'h0 : 32'h1);
+    if (fest_setting != 0) apb.write(ADDR_FEST, fest_setting & ~32'h10);
     apb.write(ADDR_NCO_FREQ, 32'h0);
     apb.write(ADDR_FE_CTRL, FE_CTRL_OFF);
     apb.write(ADDR_EQ_CTRL, EQ_CTRL_FROZEN);
@@ -298,6 +307,27 @@ module tb_mrd_ber;
     apb.write(ADDR_MODE, mode);
     wait_status(32'h1 << STATUS_FORMAT | 32'h1 << STATUS_COMMIT_BUSY, 32'(format) << STATUS_FORMAT,
                 commit_wait, "settings committed", ok);
+  endtask
+
+  // A new FREQ_EST against the plant offset now
+  task automatic fest_poll();
+    logic [31:0] value;
+    real estimate, error;
+    apb.read(ADDR_FREQ_EST, value);
+    if (value === fest_last) return;
+    fest_last = value;
+    if (value[31]) begin
+      fest_floors++;
+      $display("cycle %0d: FREQ_EST 0x%08h, FLOOR set", cycle, value);
+      return;
+    end
+    fest_updates++;
+    estimate = real'($signed(value[23:0])) / 16777216.0;
+    error = estimate - plant.dfts;
+    if (error < 0.0) error = -error;
+    if (error > fest_worst) fest_worst = error;
+    $display("cycle %0d: FREQ_EST 0x%08h, %.6e turns per symbol, plant dfTs %.6e", cycle, value,
+             estimate, plant.dfts);
   endtask
 
   // Traffic for a number of symbols per polarization, with frame lock polled throughout
@@ -315,6 +345,7 @@ module tb_mrd_ber;
         if (lost == 0) fail($sformatf("frame lock lost (STATUS 0x%08h)", status));
         lost++;
       end
+      if (fest_setting != 0) fest_poll();
       if (cycle >= next_report) begin
         $display("cycle %0d: %0d symbols, %0d bit errors, %0d onsets", cycle,
                  fec.compared_symbols / 2, fec.bit_errors, fec.onsets);
@@ -350,6 +381,12 @@ module tb_mrd_ber;
     joint_pol = plusarg_int("JOINT_POL", 0) != 0;
     snr_db = plusarg_real("SNR", (format == FMT_16QAM) ? 16.5 : 9.8);
     dfts = plusarg_real("DFTS", 0.0);
+    drift = plusarg_real("DRIFT", 0.0);
+    if (!$value$plusargs("FEST=%h", fest_setting)) fest_setting = '0;
+    fest_last = '0;
+    fest_updates = 0;
+    fest_floors = 0;
+    fest_worst = 0.0;
     linewidth = plusarg_real("LW", 0.5e6);
     isi = plusarg_real("ISI", 0.0);
     symbols = plusarg_int("SYMBOLS", 1048576);
@@ -361,6 +398,7 @@ module tb_mrd_ber;
     plant = new(seed, int'((seed * 1237 + 517) % FRAME_LEN), int'((seed * 1237 + 517) % FRAME_LEN),
                 format);
     plant.dfts = dfts;
+    plant.drift = drift;
     plant.linewidth = linewidth;
     plant.snr_db = snr_db;
     plant.isi = isi;
@@ -371,8 +409,9 @@ module tb_mrd_ber;
     end
 
     $display(
-        "run %s: PARALLEL %0d, format %0d, joint %0d, SNR %.3f dB, dfTs %.3e, LW %.3e Hz, ISI %.3f, seed %0d, %0d symbols",
-        run_mode, PARALLEL, format, joint_pol, snr_db, dfts, linewidth, isi, seed, symbols);
+        "run %s: PARALLEL %0d, format %0d, joint %0d, SNR %.3f dB, dfTs %.3e, drift %.3e, LW %.3e Hz, ISI %.3f, FEST 0x%08h, seed %0d, %0d symbols",
+        run_mode, PARALLEL, format, joint_pol, snr_db, dfts, drift, linewidth, isi, fest_setting,
+        seed, symbols);
 
     rst_hold = 8;
     do @(tick); while (!rst_n);
@@ -385,6 +424,10 @@ module tb_mrd_ber;
     if (ok) begin
       apb.write(ADDR_ACTION, 32'h2);
       fec.arm(1'b1, 1'b0);
+      if (fest_setting != 0) begin
+        apb.read(ADDR_FREQ_EST, fest_last);
+        apb.write(ADDR_FEST, fest_setting);
+      end
       run_symbols(symbols);
       fec.disarm();
       apb.read(ADDR_SLIPS, value);
@@ -401,10 +444,11 @@ module tb_mrd_ber;
                fec.bit_errors, awgn);
       // One line for the scripts
       $display(
-          "RESULT parallel=%0d format=%0d snr=%.4f dfts=%.4e lw=%.4e symbols=%0d bits=%0d errors=%0d onsets=%0d unforced=%0d restores=%0d slips_x=%0d slips_y=%0d pilot_err=%0d lol=%0d count_first=%0d count_last=%0d dump_lines=%0d",
-          PARALLEL, format, snr_db, dfts, linewidth, fec.compared_symbols / 2, fec.compared_bits,
-          fec.bit_errors, fec.onsets, fec.unforced_onsets, fec.restores, slips_x, slips_y,
-          pilot_err, lol, count_first - longint'(DECISION_DELAY) - dump_first,
+          "RESULT parallel=%0d format=%0d snr=%.4f dfts=%.4e dfts_end=%.4e fest_updates=%0d fest_floors=%0d fest_worst=%.4e lw=%.4e symbols=%0d bits=%0d errors=%0d onsets=%0d unforced=%0d restores=%0d slips_x=%0d slips_y=%0d pilot_err=%0d lol=%0d count_first=%0d count_last=%0d dump_lines=%0d",
+          PARALLEL, format, snr_db, dfts, plant.dfts, fest_updates, fest_floors, fest_worst,
+          linewidth, fec.compared_symbols / 2, fec.compared_bits, fec.bit_errors, fec.onsets,
+          fec.unforced_onsets, fec.restores, slips_x, slips_y, pilot_err, lol,
+          count_first - longint'(DECISION_DELAY) - dump_first,
           count_last - longint'(DECISION_DELAY) - dump_first, dump_lines);
 
       if (fec.valid_errors != 0) fail($sformatf("%0d o_dec_valid errors", fec.valid_errors));
@@ -420,6 +464,8 @@ module tb_mrd_ber;
           fail($sformatf(
                "%0d quadrant slips in the data, SLIPS %0d/%0d", fec.onsets, slips_x, slips_y));
         if (lol != 0) fail($sformatf("LOL_COUNT %0d", lol));
+        if (fest_setting != 0 && fest_updates == 0)
+          fail("no frequency estimate landed inside the run");
       end
     end
     if (dump_fd != 0) $fclose(dump_fd);
