@@ -328,6 +328,15 @@ function automatic void fest_check_flags();
   end
 endfunction
 
+// Counts from before lock are logged and cleared; only the tracking that follows is checked
+task automatic fest_clear_counters();
+  int unsigned slips_x, slips_y, pilot_err, lol;
+  read_counters(slips_x, slips_y, pilot_err, lol);
+  $display("cycle %0d: at lock SLIPS %0d/%0d, PILOT_ERR %0d, LOL_COUNT %0d, cleared", cycle,
+           slips_x, slips_y, pilot_err, lol);
+  apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
+endtask
+
 // ---------------------------------------------------------------- tests
 
 // Acquisition from a large offset, then traffic with estimates landing
@@ -358,6 +367,7 @@ task automatic test_fest_acquire();
 
   wait_frame_lock(ok);
   if (!ok) return;
+  fest_clear_counters();
   fec.arm(1'b1, 1'b0);
   fest_check_changes = 1'b1;
   fest_run(symbols, 1'b1);
@@ -372,17 +382,27 @@ endtask
 
 // A drifting offset followed by periodic estimates
 task automatic test_fest_drift();
-  logic [31:0] value;
+  logic [31:0] value, enabled;
   int unsigned changes;
-  bit ok;
+  longint expected;
+  bit ok, at_arm;
 
+  // FEST_AT_ARM=1 starts the estimator with the counted run instead of before lock
+  at_arm  = plusarg_int("FEST_AT_ARM", 0) != 0;
+  enabled = fest_setting;
+  if (at_arm) fest_setting = fest_setting & ~32'h10;
   configure(format);
   traffic = 1'b1;
   wait_frame_lock(ok);
   if (!ok) return;
+  fest_clear_counters();
   fec.arm(1'b1, 1'b0);
   fest_check_changes = 1'b1;
   changes = fest_change_cycle.size();
+  if (at_arm) begin
+    apb.write(ADDR_FEST, enabled);
+    fest_setting = enabled;
+  end
   fest_run(symbols, 1'b1);
   changes = fest_change_cycle.size() - changes;
   fec.disarm();
@@ -392,7 +412,13 @@ task automatic test_fest_drift();
   fest_read(value);
   $display("%0d estimate changes during %0d symbols, offset %.6e to %.6e", changes, symbols,
            fest_step_value[0], plant.dfts);
-  if (changes < 3) fail($sformatf("only %0d new estimates landed during the run", changes));
+  // Estimates start every interval, since the timer restarts as one starts
+  expected = symbols / PARALLEL / fest_interval_cycles(fest_setting);
+  if (at_arm) expected++;
+  if (expected < 2) expected = 2;
+  if (changes < expected - 1)
+    fail($sformatf("only %0d new estimates landed during the run, expected %0d", changes, expected
+         ));
 endtask
 
 // Frame lock with FREQ_EST polled, so every change is seen within a poll
@@ -428,6 +454,7 @@ task automatic test_fest_split();
   traffic = 1'b1;
   fest_wait_lock(ok);
   if (!ok) return;
+  fest_clear_counters();
   fec.arm(1'b1, 1'b0);
   fest_check_changes = 1'b1;
   limit = 3 * (fest_interval_cycles(fest_setting) + fest_estimate_cycles(fest_setting));
@@ -489,6 +516,7 @@ task automatic test_fest_floor();
   traffic = 1'b1;
   wait_frame_lock(ok);
   if (!ok) return;
+  fest_clear_counters();
   fec.arm(1'b1, 1'b0);
   fest_check_changes = 1'b1;
   fest_run(4 * FRAME_LEN, 1'b1);
@@ -504,8 +532,9 @@ task automatic test_fest_floor();
   // Noise only, FEST_FLOOR enabled
   limit = 3 * (fest_interval_cycles(fest_setting) + fest_estimate_cycles(fest_setting));
   fest_check_changes = 1'b0;
-  plant.snr_db = -30.0;
-  $display("cycle %0d: plant SNR -30 dB", cycle);
+  // Clipped noise has a fourth-power mean, so the noise stays inside the ADC range
+  plant.snr_db = 0.0;
+  $display("cycle %0d: plant SNR 0 dB", cycle);
   fest_wait_floor(limit, raised, prior, irq_polls);
   fest_read(value);
   if (!raised) fail("FEST_FLOOR not raised on noise");
@@ -552,6 +581,7 @@ task automatic test_fest_interval();
   traffic = 1'b1;
   wait_frame_lock(ok);
   if (!ok) return;
+  fest_clear_counters();
   fec.arm(1'b1, 1'b0);
   fest_check_changes = 1'b1;
   for (int unsigned size = 0; size < 3; size++) begin
