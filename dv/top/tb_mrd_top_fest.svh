@@ -365,6 +365,9 @@ task automatic test_fest_acquire();
       fail($sformatf("first estimate seen at cycle %0d, expected from %0d", seen, expected_at));
   end
 
+  // Frame lock can come before the new frequency reaches the pilot logic, and the quadrant
+  // jump it brings is then a counted slip, so the counts start two frames later
+  wait_cycles(LATENCY + 2 * FRAME_WORDS);
   wait_frame_lock(ok);
   if (!ok) return;
   fest_clear_counters();
