@@ -12,6 +12,11 @@ package mrd_plant_pkg;
   localparam int unsigned ISI_DELAY = 1;
   localparam int unsigned SKEW_MAX = 16;
   localparam int unsigned PI_CODES = 256;
+  localparam int unsigned LINE_RING = 64;
+  localparam int unsigned PULSE_HALF = 8;
+  localparam int unsigned PULSE_STEPS = 1024;
+  localparam real ROLL_OFF = 0.2;
+  localparam int unsigned NOISE_KEEP = 4096;
 
   // What the line carried at one symbol position of one polarization
   typedef struct packed {
@@ -223,8 +228,14 @@ package mrd_plant_pkg;
     real isi;
     real skew;
     int unsigned pol_delay[2];
+    real launch_gain[2];
 
-    // Channel state
+    // Transmitter clock above the receiver's in ppm, and the sampling
+    // instant of ADC symbol 0 in transmitter symbols
+    real clock_ppm;
+    real sample_phase;
+
+    // Channel state, index counts line symbols
     longint index;
     real phase;
     longint jump_at[$];
@@ -236,8 +247,19 @@ package mrd_plant_pkg;
     local real isi_im[2][3];
     local mrd_tx_tag_t isi_tag[2][2];
     local real skew_q[2][SKEW_MAX];
-    local real last_re[2];
-    local real last_im[2];
+
+    // Line symbols waiting for the interpolator
+    local real line_re[2][LINE_RING];
+    local real line_im[2][LINE_RING];
+    local mrd_tx_tag_t line_tag[2][LINE_RING];
+    local real noise_q[$];
+
+    // Sampling state
+    longint adc_count;
+    longint code_turns;
+    real sample_time;
+    local int last_code;
+    local real pulse[PULSE_STEPS][2*PULSE_HALF];
 
     function new(longint unsigned seed, int unsigned start_x, int unsigned start_y,
                  mrd_format_e format);
@@ -256,6 +278,9 @@ package mrd_plant_pkg;
       isi = 0.0;
       skew = 0.0;
       pol_delay = '{0, 0};
+      launch_gain = '{1.0, 1.0};
+      clock_ppm = 0.0;
+      sample_phase = 0.0;
       index = 0;
       phase = 2.0 * PI * rng.uniform();
       foreach (isi_re[p, i]) begin
@@ -264,11 +289,35 @@ package mrd_plant_pkg;
       end
       foreach (isi_tag[p, i]) isi_tag[p][i] = '0;
       foreach (skew_q[p, i]) skew_q[p][i] = 0.0;
-      last_re = '{0.0, 0.0};
-      last_im = '{0.0, 0.0};
+      foreach (line_re[p, i]) begin
+        line_re[p][i]  = 0.0;
+        line_im[p][i]  = 0.0;
+        line_tag[p][i] = '0;
+      end
+      adc_count   = 0;
+      code_turns  = 0;
+      sample_time = 0.0;
+      last_code   = 0;
+      foreach (pulse[s, j])
+        pulse[s][j] = pulse_at(real'(s) / real'(PULSE_STEPS) - real'(j) + real'(PULSE_HALF - 1));
     endfunction
 
-    // ADC symbol index that carries position pos of a frame of one polarization
+    // Raised cosine under a cosine-squared window, zero at every nonzero integer
+    static function real pulse_at(real t);
+      real x, shape, window;
+      x = (t < 0.0) ? -t : t;
+      if (x >= real'(PULSE_HALF)) return 0.0;
+      if (x < 1.0e-9) return 1.0;
+      shape = $sin(PI * x) / (PI * x);
+      if (2.0 * ROLL_OFF * x - 1.0 < 1.0e-9 && 1.0 - 2.0 * ROLL_OFF * x < 1.0e-9)
+        shape = shape * PI / 4.0;
+      else shape = shape * $cos(PI * ROLL_OFF * x) / (1.0 - 4.0 * ROLL_OFF * ROLL_OFF * x * x);
+      window = $cos(PI * x / (2.0 * real'(PULSE_HALF)));
+      return shape * window * window;
+    endfunction
+
+    // ADC symbol index that carries position pos of a frame of one polarization,
+    // counted in line symbols (the same at zero clock offset and code)
     function longint adc_index(bit pol, longint frame, int unsigned pos);
       return frame * longint'(FRAME_LEN) + longint'(pos) - longint'(start_pos[pol]) +
           longint'(pol_delay[pol]) + longint'(ISI_DELAY);
@@ -300,20 +349,20 @@ package mrd_plant_pkg;
       return code[7:0];
     endfunction
 
-    // One symbol of both polarizations at the ADC
-    function void next(int unsigned pi_code, output logic signed [7:0] xi,
-                       output logic signed [7:0] xq, output logic signed [7:0] yi,
-                       output logic signed [7:0] yq, output mrd_tx_tag_t tag_x,
-                       output mrd_tx_tag_t tag_y);
-      real sr[2], si[2], jr[2], ji[2], c, s, rot_c, rot_s, pn_sigma, sigma, frac, q_now;
-      real out_re[2], out_im[2];
+    // One line symbol of both polarizations on the transmitter clock
+    local function void next_line();
+      real sr[2], si[2], jr[2], ji[2], c, s, rot_c, rot_s, pn_sigma, out_re[2], out_im[2];
       mrd_tx_tag_t tag[2];
-      int unsigned skew_int;
+      int unsigned skew_int, slot;
       real skew_frac;
 
       // Transmitters and polarization delay
       for (int p = 0; p < 2; p++) begin
         tx[p].next(sr[p], si[p], tag[p]);
+        if (launch_gain[p] != 1.0) begin
+          sr[p] *= launch_gain[p];
+          si[p] *= launch_gain[p];
+        end
         delay_re[p].push_back(sr[p]);
         delay_im[p].push_back(si[p]);
         delay_tag[p].push_back(tag[p]);
@@ -370,8 +419,6 @@ package mrd_plant_pkg;
         out_re[p] = isi_re[p][1] + isi * (isi_re[p][0] + isi_re[p][2]);
         out_im[p] = isi_im[p][1] + isi * (isi_im[p][0] + isi_im[p][2]);
       end
-      tag_x = isi_tag[0][1];
-      tag_y = isi_tag[1][1];
 
       // Laser phase: offset, drift, Wiener noise and forced jumps
       while (jump_at.size() > 0 && jump_at[0] <= index) begin
@@ -401,29 +448,102 @@ package mrd_plant_pkg;
         si[p] = (1.0 - skew_frac) * skew_q[p][skew_int] + skew_frac * skew_q[p][skew_int+1];
       end
 
-      // Sampling phase, a late sample interpolated toward the previous symbol
-      frac = real'(pi_code % PI_CODES) / real'(PI_CODES);
+      slot = int'(index % longint'(LINE_RING));
       for (int p = 0; p < 2; p++) begin
-        q_now = si[p];
-        out_re[p] = (1.0 - frac) * sr[p] + frac * last_re[p];
-        out_im[p] = (1.0 - frac) * q_now + frac * last_im[p];
-        last_re[p] = sr[p];
-        last_im[p] = q_now;
+        line_re[p][slot]  = sr[p];
+        line_im[p][slot]  = si[p];
+        line_tag[p][slot] = isi_tag[p][1];
+      end
+
+      // Draw the noise here to keep the random sequence of a fixed sampling
+      // phase the same as one draw per ADC symbol
+      if (noise_sigma() > 0.0) begin
+        repeat (4) noise_q.push_back(rng.normal());
+        while (noise_q.size() > NOISE_KEEP) void'(noise_q.pop_front());
+      end
+      index++;
+    endfunction
+
+    local function bit line_held(longint at);
+      return at >= 0 && at < index && index - at <= longint'(LINE_RING);
+    endfunction
+
+    // One symbol of both polarizations at the ADC, sampled at the phase of
+    // pi_code, where a larger code samples later
+    function void next(int unsigned pi_code, output logic signed [7:0] xi,
+                       output logic signed [7:0] xq, output logic signed [7:0] yi,
+                       output logic signed [7:0] yq, output mrd_tx_tag_t tag_x,
+                       output mrd_tx_tag_t tag_y);
+      real out_re[2], out_im[2], sigma, weight;
+      int step, fraction, slot;
+      longint base, at;
+
+      // Unwrapped code, a wrap is one whole symbol
+      step = (int'(pi_code % PI_CODES) - last_code) & (PI_CODES - 1);
+      if (step >= PI_CODES / 2) step -= PI_CODES;
+      code_turns += longint'(step);
+      last_code = int'(pi_code % PI_CODES);
+
+      sample_time = real'(adc_count) * (1.0 + clock_ppm * 1.0e-6) + sample_phase +
+          real'(code_turns) / real'(PI_CODES);
+      base = longint'($floor(sample_time));
+      fraction = int'($floor((sample_time - real'(base)) * real'(PULSE_STEPS) + 0.5));
+      if (fraction >= PULSE_STEPS) begin
+        base++;
+        fraction = 0;
+      end
+      while (index <= base + longint'(PULSE_HALF)) next_line();
+
+      // Band-limited interpolation of the line symbols
+      for (int p = 0; p < 2; p++) begin
+        out_re[p] = 0.0;
+        out_im[p] = 0.0;
+        if (fraction == 0) begin
+          if (line_held(base)) begin
+            slot = int'(base % longint'(LINE_RING));
+            out_re[p] = line_re[p][slot];
+            out_im[p] = line_im[p][slot];
+          end
+        end else begin
+          for (int j = 0; j < 2 * PULSE_HALF; j++) begin
+            at = base + longint'(j) - longint'(PULSE_HALF) + 1;
+            if (!line_held(at)) continue;
+            slot   = int'(at % longint'(LINE_RING));
+            weight = pulse[fraction][j];
+            out_re[p] += weight * line_re[p][slot];
+            out_im[p] += weight * line_im[p][slot];
+          end
+        end
+      end
+      at = (fraction < PULSE_STEPS / 2) ? base : base + 1;
+      if (line_held(at)) begin
+        tag_x = line_tag[0][int'(at%longint'(LINE_RING))];
+        tag_y = line_tag[1][int'(at%longint'(LINE_RING))];
+      end else begin
+        tag_x = '0;
+        tag_y = '0;
       end
 
       // Noise and ADC
       sigma = noise_sigma();
       if (sigma > 0.0) begin
         for (int p = 0; p < 2; p++) begin
-          out_re[p] += sigma * rng.normal();
-          out_im[p] += sigma * rng.normal();
+          out_re[p] += sigma * ((noise_q.size() > 0) ? noise_q.pop_front() : rng.normal());
+          out_im[p] += sigma * ((noise_q.size() > 0) ? noise_q.pop_front() : rng.normal());
         end
+      end else begin
+        noise_q.delete();
       end
       xi = adc_sample(out_re[0]);
       xq = adc_sample(out_im[0]);
       yi = adc_sample(out_re[1]);
       yq = adc_sample(out_im[1]);
-      index++;
+      adc_count++;
+    endfunction
+
+    // Sampling instant of the last ADC symbol against the line symbol it carries
+    function real timing_error();
+      return sample_time - $floor(sample_time + 0.5);
     endfunction
   endclass
 

@@ -1469,6 +1469,8 @@ module tb_mrd_top;
       plant.jones_angle = 0.5;
     end
     plant.jones_rate = plusarg_real("JONES_RATE", 0.0);
+    plant.clock_ppm = plusarg_real("PPM", 0.0);
+    plant.sample_phase = plusarg_real("SAMPLE_PHASE", 0.0);
     setup_adapt_test(test_name);
     setup_seq_test(test_name);
     setup_fest_test(test_name);
