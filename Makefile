@@ -222,7 +222,7 @@ clean: ## Remove $(BUILD)/
 # make ber [PARALLEL="16 128"] [SEED=1]   RTL against the floating-point model, 2^20 symbols a point
 # make slip [PARALLEL="16 128"] [SEED=1]  2^22 symbols at dfTs = +-1e-3, at the model's SNR for BER 1e-3
 LONG_PARALLEL = $(or $(PARALLEL),16 128)
-.PHONY: ber slip
+.PHONY: ber slip false-lock
 ber: ## SNR gap of the RTL to the floating-point model at BER 1e-3, both formats
 	$(PYTHON) dv/ber/ber.py ber --parallel $(LONG_PARALLEL) --seed $(or $(SEED),1) --jobs $(NPROC) \
 	  --build-dir $(BUILD)/ber
@@ -230,3 +230,6 @@ ber: ## SNR gap of the RTL to the floating-point model at BER 1e-3, both formats
 slip: ## Cycle slips over 2^22 symbols at dfTs = +-1e-3 and 0.5 MHz linewidth (after make ber)
 	$(PYTHON) dv/ber/ber.py slip --parallel $(LONG_PARALLEL) --seed $(or $(SEED),1) --jobs $(NPROC) \
 	  --build-dir $(BUILD)/ber
+
+false-lock: ## False losses of lock and false slips over 2^22 symbols at BER 1e-3 (dv/tests/list_long)
+	@$(MAKE) test-long FILTER=top_seq_false_lock

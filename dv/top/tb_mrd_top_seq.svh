@@ -1,21 +1,1116 @@
 // Sequencer, loss-of-lock and monitor tests, included in tb_mrd_top
 
+// Committed settings watched at the carrier-recovery input
+bit seq_cfg_watch;
+mrd_cr_cfg_t seq_cfg_old;
+mrd_cr_cfg_t seq_cfg_new;
+longint seq_cfg_new_cycle;
+int unsigned seq_cfg_mixed;
+
+initial begin
+  seq_cfg_watch = 1'b0;
+  forever begin
+    @(posedge clk);
+    if (!seq_cfg_watch) continue;
+    if (dut.cr_cfg != seq_cfg_old && dut.cr_cfg != seq_cfg_new) begin
+      if (seq_cfg_mixed == 0)
+        $display(
+            "cycle %0d: committed settings %h, neither %h nor %h",
+            cycle,
+            dut.cr_cfg,
+            seq_cfg_old,
+            seq_cfg_new
+        );
+      seq_cfg_mixed++;
+    end
+    if (dut.cr_cfg == seq_cfg_new && seq_cfg_new_cycle < 0) seq_cfg_new_cycle = cycle;
+  end
+end
+
+// Y lanes at the ADC: a phase turned in steps, or a copy of the X lanes
+real seq_y_phase;
+real seq_y_step;
+real seq_y_target;
+bit seq_y_copy;
+bit seq_mute;
+
+function automatic logic [7:0] seq_sample(real value);
+  int code;
+  code = int'($floor(value + 0.5));
+  if (code > 127) code = 127;
+  if (code < -128) code = -128;
+  return code[7:0];
+endfunction
+
+initial begin
+  seq_y_phase = 0.0;
+  seq_y_step = 0.0;
+  seq_y_target = 0.0;
+  seq_y_copy = 1'b0;
+  seq_mute = 1'b0;
+  forever begin
+    @(tick);
+    seq_lanes();
+  end
+end
+
+task automatic seq_lanes();
+  real c, s, re, im;
+  if (seq_mute) begin
+    adc_xi = '0;
+    adc_xq = '0;
+    adc_yi = '0;
+    adc_yq = '0;
+  end else if (seq_y_copy) begin
+    adc_yi = adc_xi;
+    adc_yq = adc_xq;
+  end else if (seq_y_phase != 0.0 || seq_y_step != 0.0) begin
+    c = $cos(seq_y_phase);
+    s = $sin(seq_y_phase);
+    for (int k = 0; k < PARALLEL; k++) begin
+      re = real'($signed(adc_yi[8*k+:8]));
+      im = real'($signed(adc_yq[8*k+:8]));
+      adc_yi[8*k+:8] = seq_sample(re * c - im * s);
+      adc_yq[8*k+:8] = seq_sample(re * s + im * c);
+    end
+    if (seq_y_step != 0.0) begin
+      seq_y_phase += seq_y_step;
+      if ((seq_y_step > 0.0) == (seq_y_phase >= seq_y_target)) begin
+        seq_y_phase = seq_y_target;
+        seq_y_step  = 0.0;
+      end
+    end
+  end
+endtask
+
+// Sequencer states
+localparam int unsigned SEQ_IDLE = 0;
+localparam int unsigned SEQ_RESTART = 1;
+localparam int unsigned SEQ_SETTLE = 2;
+localparam int unsigned SEQ_CMA = 3;
+localparam int unsigned SEQ_FREQ = 5;
+localparam int unsigned SEQ_SPREAD = 6;
+localparam int unsigned SEQ_FRAME = 7;
+localparam int unsigned SEQ_ROWS = 8;
+localparam int unsigned SEQ_TRACK = 9;
+localparam int unsigned SEQ_ROTATE = 10;
+localparam int unsigned SEQ_JOINT = 11;
+
+localparam int unsigned SEQ_SETTLE_CYCLES = 4096;
+localparam int unsigned SEQ_CMA_CYCLES = 32768;
+localparam int unsigned SEQ_RDE_CYCLES = 16384;
+localparam int unsigned SEQ_PILOT_LIMIT = 16;
+localparam int unsigned SEQ_MISS_LIMIT = 6;
+// One acquisition: settle, CMA, RDE, three estimates, the spread fill and 32 frames
+localparam longint SEQ_ACQUIRE_CYCLES = SEQ_SETTLE_CYCLES + SEQ_CMA_CYCLES + SEQ_RDE_CYCLES +
+    3 * 16384 + 4096 + 40 * FRAME_WORDS;
+
+localparam logic [31:0] SEQ_SBPS = 32'h0000_0026;
+localparam logic [31:0] SEQ_SPREAD_VALUE = 32'h0413_0239;
+localparam logic [31:0] SEQ_FEST = 32'h0064_0012;
+
+int unsigned seq_acquisitions;
+longint seq_lock_cycle;
+bit seq_joint;
+
 // Plant and default changes of this group's tests, after the plant is made
 function automatic void setup_seq_test(string name);
-  case (name)
-    default: ;
-  endcase
+  seq_joint = plusarg_int("JOINT_POL", (name == "bringup" || name == "seq_joint") ? 1 : 0) != 0;
+  if (name == "bringup") begin
+    // Every impairment at once, the Jones matrix turning slowly
+    plant.dfts = plusarg_real("DFTS", 5.0e-4);
+    plant.linewidth = plusarg_real("LW", 0.5e6);
+    plant.isi = plusarg_real("ISI", 0.05);
+    plant.skew = plusarg_real("SKEW", 0.02);
+    plant.jones = JONES_ROTATE;
+    plant.jones_angle = plusarg_real("JONES_ANGLE", 0.3);
+    plant.jones_rate = plusarg_real("JONES_RATE", 1.0e-7);
+    plant.clock_ppm = plusarg_real("PPM", 10.0);
+    plant.sample_phase = plusarg_real("SAMPLE_PHASE", 0.3);
+    snr_db = plusarg_real("SNR", (format == FMT_16QAM) ? 19.0 : 12.0);
+  end else if (name == "seq_false_lock") begin
+    symbols = plusarg_int("SYMBOLS", longint'(1) << 22);
+    snr_db = plusarg_real("SNR", (format == FMT_16QAM) ? 16.5 : 9.8);
+    plant.dfts = plusarg_real("DFTS", 1.0e-3);
+    plant.linewidth = plusarg_real("LW", 0.5e6);
+  end else if (name.substr(0, 3) == "seq_") begin
+    snr_db = plusarg_real("SNR", (format == FMT_16QAM) ? 26.0 : 20.0);
+    plant.dfts = plusarg_real("DFTS", 2.0e-4);
+    plant.linewidth = plusarg_real("LW", 0.5e6);
+  end
+  plant.snr_db = snr_db;
+  dfts = plant.dfts;
+  linewidth = plant.linewidth;
 endfunction
 
 // Extra cycles for the watchdog
 function automatic longint seq_test_cycles(string name);
   case (name)
-    default: return 0;
+    "seq_format_spread": return 16 * FRAME_WORDS + 4 * COMMIT_CYCLES;
+    "bringup": return 3 * SEQ_ACQUIRE_CYCLES + 64 * FRAME_WORDS;
+    "seq_false_lock": return 2 * SEQ_ACQUIRE_CYCLES + (longint'(1) << 22) / PARALLEL;
+    "valid_gap", "seq_lol_gap": return 2 * SEQ_ACQUIRE_CYCLES;
+    default:
+    if (name.substr(0, 3) == "seq_") return 4 * SEQ_ACQUIRE_CYCLES + 64 * FRAME_WORDS;
+    else return 0;
   endcase
 endfunction
 
+// ---------------------------------------------------------------- helpers
+
+// First cycle whose ADC word holds a given ADC symbol
+function automatic longint seq_cycle_of(longint symbol);
+  return symbol / PARALLEL;
+endfunction
+
+task automatic seq_wait_until(longint target);
+  while (cycle < target) @(tick);
+endtask
+
+// Slicer MSE of X at the plant's SNR for an ideal receiver, by Monte Carlo on
+// the slicer of the pilot page, in squared output LSBs per symbol
+function automatic real seq_ideal_mse(mrd_format_e fmt, real snr);
+  localparam int unsigned DRAWS = 200000;
+  real sigma, sum, value, level, error_value;
+  int index;
+  mrd_rng rng;
+  if (snr >= 150.0) return 0.0;
+  rng   = new(seed + 7);
+  sigma = $sqrt(10.0 / (2.0 * (10.0 ** (snr / 10.0)))) * real'(QAM_S);
+  sum   = 0.0;
+  for (int i = 0; i < DRAWS; i++) begin
+    for (int axis = 0; axis < 2; axis++) begin
+      index = int'(rng.next() % 4);
+      if (fmt == FMT_16QAM) value = real'(QAM_S) * real'(2 * index - 3);
+      else value = (index < 2) ? -SQRT5 * real'(QAM_S) : SQRT5 * real'(QAM_S);
+      value = $floor(value + sigma * rng.normal() + 0.5);
+      if (fmt == FMT_16QAM)
+        level = (value >= 128.0) ? 192.0 : (value >= 0.0) ? 64.0 : (value >= -128.0) ? -64.0 : -192.0;
+      else level = (value >= 0.0) ? 143.0 : -143.0;
+      error_value = value - level;
+      sum += error_value * error_value;
+    end
+  end
+  return sum / real'(DRAWS);
+endfunction
+
+// A quarter turn of the laser phase over a run of pilots of one frame, on both
+// polarizations, which rotates those pilots and the data between them
+function automatic void seq_rotate_pilots(longint frame, int unsigned first_pilot,
+                                          int unsigned pilots);
+  longint from, to;
+  from = plant.adc_index(0, frame, first_pilot * BLOCK_LEN);
+  to   = plant.adc_index(0, frame, (first_pilot + pilots) * BLOCK_LEN);
+  plant.add_jump(from, 1);
+  plant.add_jump(to, -1);
+  fec.add_window(from - BLOCK_LEN, to + 2 * BLOCK_LEN);
+endfunction
+
+
+function automatic real seq_abs(real value);
+  return (value < 0.0) ? -value : value;
+endfunction
+
+function automatic int unsigned seq_state_of(logic [15:12] state_field);
+  return int'(state_field);
+endfunction
+
+// Poll STATUS until SEQ_STATE is one of a set, reporting each state seen
+task automatic seq_wait_states(int unsigned states[$], longint limit, string what, output bit ok,
+                               input int unsigned poll = 4);
+  logic [31:0] status;
+  int unsigned state, last;
+  longint start;
+  start = cycle;
+  last = 99;
+  ok = 1'b0;
+  while (cycle - start < limit) begin
+    read_status(status);
+    state = seq_state_of(status[15:12]);
+    if (state != last) $display("cycle %0d: SEQ_STATE %0d (STATUS 0x%08h)", cycle, state, status);
+    last = state;
+    foreach (states[i]) if (state == states[i]) ok = 1'b1;
+    if (ok) return;
+    wait_cycles(poll);
+  end
+  fail($sformatf("%s not reached within %0d cycles (STATUS 0x%08h)", what, limit, status));
+endtask
+
+// Poll until STATUS.LOCK, finely once frame lock is near, and keep the cycles
+// between which LOCK was set
+longint seq_lock_lo;
+task automatic seq_wait_lock(longint limit, output bit ok);
+  logic [31:0] status;
+  int unsigned state, last;
+  longint start, previous;
+  start = cycle;
+  last = 99;
+  ok = 1'b0;
+  previous = cycle;
+  while (cycle - start < limit) begin
+    read_status(status);
+    state = seq_state_of(status[15:12]);
+    if (state != last) $display("cycle %0d: SEQ_STATE %0d (STATUS 0x%08h)", cycle, state, status);
+    last = state;
+    if (status[STATUS_LOCK]) begin
+      ok = 1'b1;
+      seq_lock_lo = previous;
+      seq_lock_cycle = cycle;
+      seq_acquisitions++;
+      $display("cycle %0d: LOCK (set after cycle %0d)", cycle, previous);
+      return;
+    end
+    previous = cycle;
+    if (state < SEQ_FRAME) wait_cycles(POLL_CYCLES);
+  end
+  fail($sformatf("LOCK not reached within %0d cycles (STATUS 0x%08h)", limit, status));
+endtask
+
+// The bring-up writes of the firmware, in their order
+task automatic seq_bringup_writes(mrd_format_e fmt, bit joint);
+  apb.write(ADDR_MODE, 32'(fmt) | 32'(joint) << 4);
+  apb.write(ADDR_SBPS, SEQ_SBPS);
+  apb.write(ADDR_SPREAD, SEQ_SPREAD_VALUE);
+  apb.write(ADDR_FEST, SEQ_FEST);
+  apb.write(ADDR_CTRL, 32'h1);
+endtask
+
+task automatic seq_acquire(output bit ok);
+  traffic = 1'b1;
+  wait_cycles(16);
+  seq_bringup_writes(format, seq_joint);
+  seq_wait_lock(3 * SEQ_ACQUIRE_CYCLES, ok);
+endtask
+
+function automatic int unsigned seq_field(logic [31:0] value, bit high);
+  return high ? int'(value[31:16]) : int'(value[15:0]);
+endfunction
+
+task automatic seq_expect_counters(int unsigned slips, int unsigned pilot_errors,
+                                   int unsigned losses, string when);
+  logic [31:0] slips_value, pilot_value, lol_value;
+  apb.read(ADDR_SLIPS, slips_value);
+  apb.read(ADDR_PILOT_ERR, pilot_value);
+  apb.read(ADDR_LOL_COUNT, lol_value);
+  if (slips_value != {16'(slips), 16'(slips)} || pilot_value != {16'(pilot_errors), 16'(pilot_errors)}
+      || lol_value != 32'(losses))
+    fail($sformatf(
+         "%s: SLIPS 0x%08h PILOT_ERR 0x%08h LOL_COUNT 0x%08h, expected %0d, %0d and %0d on each output",
+         when,
+         slips_value,
+         pilot_value,
+         lol_value,
+         slips,
+         pilot_errors,
+         losses
+         ));
+endtask
+
+// An event already raised by its source: status bit, enable, o_irq and W1C
+task automatic seq_check_event(int unsigned event_bit, string name);
+  logic [31:0] irq_status;
+  apb.write(ADDR_IRQ_ENABLE, 32'h0);
+  wait_cycles(2);
+  apb.read(ADDR_IRQ_STATUS, irq_status);
+  if (!irq_status[event_bit]) begin
+    fail($sformatf("%s not raised (IRQ_STATUS 0x%02h)", name, irq_status));
+    return;
+  end
+  if (irq) fail($sformatf("o_irq set with IRQ_ENABLE clear (%s)", name));
+  apb.write(ADDR_IRQ_ENABLE, 32'h1 << event_bit);
+  wait_cycles(2);
+  if (!irq) fail($sformatf("o_irq clear with %s pending and enabled", name));
+  apb.write(ADDR_IRQ_STATUS, ~(32'h1 << event_bit) & 32'hFF);
+  apb.read(ADDR_IRQ_STATUS, irq_status);
+  if (!irq_status[event_bit]) fail($sformatf("%s cleared by a write of the other bits", name));
+  apb.write(ADDR_IRQ_STATUS, 32'h1 << event_bit);
+  apb.read(ADDR_IRQ_STATUS, irq_status);
+  wait_cycles(2);
+  if (irq_status[event_bit] || irq)
+    fail($sformatf(
+         "%s after write-one-to-clear: IRQ_STATUS 0x%02h, o_irq %0b", name, irq_status, irq));
+  apb.write(ADDR_IRQ_ENABLE, 32'h0);
+  $display("cycle %0d: %s raised, enabled, cleared", cycle, name);
+endtask
+
+// Cycle at which mrd_pilot has counted a pilot of a frame
+function automatic longint seq_pilot_cycle(longint frame, int unsigned pilot);
+  return seq_cycle_of(plant.adc_index(0, frame, pilot * BLOCK_LEN)) +
+      longint'(lat_to_pilot(PARALLEL)) + 2;
+endfunction
+
+// Poll STATUS until LOCK clears, finely, and give the cycle
+task automatic seq_wait_loss(longint limit, output longint at);
+  logic [31:0] status;
+  longint start;
+  start = cycle;
+  at = -1;
+  while (cycle - start < limit) begin
+    read_status(status);
+    if (!status[STATUS_LOCK]) begin
+      at = cycle;
+      $display("cycle %0d: LOCK clear (STATUS 0x%08h)", cycle, status);
+      return;
+    end
+  end
+endtask
+
+// ---------------------------------------------------------------- format change
+
+// QPSK to 16QAM and back under traffic, with a SPREAD write once the announce
+// word has fixed the boundary: the SPREAD commit must wait for the boundary and
+// land together with the format.  Step 0 writes in the last frame before the
+// boundary, step 1 as soon as the announce word can have been decoded.
+task automatic test_seq_format_spread();
+  mrd_format_e target;
+  longint announce, switch_at, switch_cycle, write_cycle, decoded_cycle;
+  logic [31:0] status, irq_status, spread_value;
+  bit ok;
+
+  format = FMT_QPSK;
+  configure(FMT_QPSK);
+  start_and_lock(ok);
+  if (!ok) return;
+  run_symbols(2 * FRAME_LEN, 1'b1);
+
+  for (int step = 0; step < 2; step++) begin
+    target = (step == 0) ? FMT_16QAM : FMT_QPSK;
+    spread_value = (step == 0) ? 32'h0413_0236 : SPREAD_DEFAULT;
+    wait_commit();
+    apb.write(ADDR_IRQ_STATUS, 32'hFF);
+
+    apb.write(ADDR_MODE, 32'(target));
+    announce = longint'(plant.tx[0].request_format(target));
+    if (longint'(plant.tx[1].request_format(target)) != announce)
+      fail("polarizations announce in different frames");
+    switch_at = plant.adc_index(0, announce + ANNOUNCE_LEAD, 0);
+    switch_cycle = seq_cycle_of(switch_at);
+    fec.add_window(switch_at - BLOCK_LEN, switch_at + BLOCK_LEN);
+
+    // The announce word is whole at the pilot input after pilot 15 of its frame
+    decoded_cycle = seq_cycle_of(plant.adc_index(0, announce, (WORD_LEN - 1) * BLOCK_LEN)) +
+        longint'(lat_to_pilot(PARALLEL)) + 8;
+    write_cycle = (step == 0) ? switch_cycle - 8 : decoded_cycle;
+    if (write_cycle + 4 >= switch_cycle) begin
+      fail($sformatf(
+           "step %0d: no room for the write before the boundary at cycle %0d", step, switch_cycle));
+      return;
+    end
+    $display(
+        "cycle %0d: format %0d announced in frame %0d, boundary at cycle %0d, SPREAD 0x%08h at cycle %0d",
+        cycle, target, announce, switch_cycle, spread_value, write_cycle);
+
+    seq_cfg_old = dut.cr_cfg;
+    seq_cfg_new = seq_cfg_old;
+    seq_cfg_new.format = target;
+    seq_cfg_new.avg_log2 = spread_value[3:0];
+    seq_cfg_new_cycle = -1;
+    seq_cfg_mixed = 0;
+    seq_cfg_watch = 1'b1;
+
+    seq_wait_until(write_cycle);
+    apb.write(ADDR_SPREAD, spread_value);
+    apb.expect_read(ADDR_SPREAD, spread_value, "SPREAD shadow");
+    apb.read(ADDR_IRQ_STATUS, irq_status);
+    if (irq_status[IRQ_COMMIT])
+      fail($sformatf("step %0d: COMMIT_DONE at cycle %0d, before the boundary", step, cycle));
+
+    run_past(switch_at + 2 * FRAME_LEN, 1'b1);
+    seq_cfg_watch = 1'b0;
+
+    // Both settings together, at the boundary
+    if (seq_cfg_mixed != 0)
+      fail($sformatf("step %0d: %0d cycles with only part of the commit", step, seq_cfg_mixed));
+    if (seq_cfg_new_cycle < 0)
+      fail($sformatf("step %0d: committed settings %h, expected %h", step, dut.cr_cfg, seq_cfg_new
+           ));
+    else if (seq_cfg_new_cycle < switch_cycle ||
+             seq_cfg_new_cycle > switch_cycle + longint'(LATENCY))
+      fail($sformatf(
+           "step %0d: new settings at the carrier recovery in cycle %0d, boundary at cycle %0d",
+           step,
+           seq_cfg_new_cycle,
+           switch_cycle
+           ));
+    else
+      $display(
+          "step %0d: format and SPREAD reach carrier recovery together in cycle %0d",
+          step,
+          seq_cfg_new_cycle
+      );
+
+    read_status(status);
+    if (status[STATUS_FORMAT] != target || status[STATUS_FORMAT_PENDING] ||
+        status[STATUS_COMMIT_BUSY])
+      fail($sformatf("step %0d: STATUS 0x%08h after the boundary", step, status));
+    apb.read(ADDR_IRQ_STATUS, irq_status);
+    if (!irq_status[IRQ_FORMAT] || !irq_status[IRQ_COMMIT])
+      fail($sformatf("step %0d: IRQ_STATUS 0x%02h after the boundary", step, irq_status));
+    if (irq_status[IRQ_LOSS]) fail($sformatf("step %0d: LOSS_OF_LOCK raised", step));
+    run_symbols(FRAME_LEN, 1'b1);
+  end
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0 || fec.onsets != 0)
+    fail($sformatf(
+         "%0d bit errors, %0d rotations across the format changes", fec.bit_errors, fec.onsets));
+  expect_quiet_counters(1'b0);
+endtask
+
+// ---------------------------------------------------------------- bring-up
+
+// RESID_FREQ, EVM_X, EVM_Y and SLIPS against the plant
+task automatic seq_check_monitors();
+  logic [31:0] value, freq_before, freq_after;
+  real estimate, residual, expected, tolerance, ideal, upper, lower, measured[2];
+  int reading  [2];
+  int deadzone;
+
+  // Residual frequency from the estimate in force, and the spread it gives
+  // from head to tail of a block (63 symbols apart)
+  deadzone = int'(SEQ_SPREAD_VALUE[28:16]);
+  for (int attempt = 0; attempt < 2; attempt++) begin
+    apb.read(ADDR_FREQ_EST, freq_before);
+    estimate  = real'($signed(freq_before[23:0])) / 16777216.0;
+    residual  = plant.dfts - estimate;
+    expected  = residual * 65536.0 * 63.0;
+    tolerance = 250.0 + 0.1 * seq_abs(expected);
+    $display("FREQ_EST %.4e, dfTs %.4e, residual %.3e, spread expected %.0f (deadzone %0d)",
+             estimate, plant.dfts, residual, expected, deadzone);
+    if (freq_before[31]) fail("FREQ_EST.FLOOR set while locked");
+    if (estimate - plant.dfts > 1.0 / 4096.0 || plant.dfts - estimate > 1.0 / 4096.0)
+      fail($sformatf("FREQ_EST %.4e more than one bin from dfTs %.4e", estimate, plant.dfts));
+    for (int i = 0; i < 8; i++) begin
+      apb.read(ADDR_RESID_FREQ, value);
+      reading[0] = signed_half(value[15:0]);
+      reading[1] = signed_half(value[31:16]);
+      apb.read(ADDR_FREQ_EST, freq_after);
+      if (freq_after != freq_before) break;
+      for (int p = 0; p < 2; p++) begin
+        real got;
+        got = real'(reading[p]);
+        if (seq_abs(expected) < real'(deadzone) - tolerance) begin
+          if (reading[p] != 0)
+            fail($sformatf(
+                 "RESID_FREQ %s %0d, expected 0 under the deadzone (%.0f)",
+                 (p == 1) ? "Y" : "X",
+                 reading[p],
+                 expected
+                 ));
+        end else if (seq_abs(expected) > real'(deadzone) + tolerance) begin
+          if (got - expected > tolerance || expected - got > tolerance)
+            fail($sformatf(
+                 "RESID_FREQ %s %0d, expected %.0f within %.0f",
+                 (p == 1) ? "Y" : "X",
+                 reading[p],
+                 expected,
+                 tolerance
+                 ));
+        end else if (reading[p] != 0 && (got - expected > tolerance || expected - got > tolerance))
+          fail($sformatf(
+               "RESID_FREQ %s %0d, expected 0 or %.0f", (p == 1) ? "Y" : "X", reading[p], expected
+               ));
+      end
+      wait_cycles(FRAME_WORDS / 2);
+    end
+    if (freq_after == freq_before) break;
+    $display("cycle %0d: a periodic estimate came during the reads, reading again", cycle);
+    wait_cycles(2 * (longint'(1) << SEQ_SPREAD_VALUE[3:0]) * BLOCK_LEN / PARALLEL + 2 * LATENCY);
+  end
+
+  // Mean squared slicer error over 2^EVM_LEN symbols, in squared LSBs of the
+  // 11-bit slicer input: the ideal receiver at the plant's SNR, 1.5 dB of
+  // implementation penalty allowed above it
+  ideal = seq_ideal_mse(format, snr_db);
+  upper = ideal * (10.0 ** (1.5 / 10.0)) + 4.0;
+  lower = 0.9 * ideal - 4.0;
+  apb.read(ADDR_EVM_X, value);
+  measured[0] = real'(value[23:0]);
+  if (value[31:24] != 0) fail($sformatf("EVM_X unlisted bits set: 0x%08h", value));
+  apb.read(ADDR_EVM_Y, value);
+  measured[1] = real'(value[23:0]);
+  if (value[31:24] != 0) fail($sformatf("EVM_Y unlisted bits set: 0x%08h", value));
+  $display("EVM_X %.0f, EVM_Y %.0f, ideal %.1f at %.2f dB, bounds [%.1f, %.1f]", measured[0],
+           measured[1], ideal, snr_db, lower, upper);
+  for (int p = 0; p < 2; p++)
+    if (measured[p] < lower || measured[p] > upper)
+      fail($sformatf(
+           "EVM_%s %.0f outside [%.1f, %.1f]", (p == 1) ? "Y" : "X", measured[p], lower, upper));
+
+  apb.read(ADDR_SLIPS, value);
+  if (value != 0) fail($sformatf("SLIPS 0x%08h after lock, expected none", value));
+endtask
+
+// The firmware bring-up with every impairment of the plant on, no taps loaded
+task automatic test_bringup();
+  logic [31:0] status, irq_status, value;
+  bit ok;
+
+  traffic = 1'b1;
+  wait_cycles(64);
+  seq_bringup_writes(format, 1'b1);
+  seq_wait_lock(3 * SEQ_ACQUIRE_CYCLES, ok);
+  if (!ok) return;
+  apb.read(ADDR_IRQ_STATUS, irq_status);
+  if (!irq_status[IRQ_LOCK]) fail($sformatf("IRQ_STATUS 0x%02h without LOCK", irq_status));
+  seq_wait_states('{SEQ_JOINT}, 8192 + 64 * FRAME_WORDS, "JOINT", ok);
+  if (!ok) return;
+
+  // Two EVM windows in joint tracking
+  wait_cycles(2 * (longint'(1) << 16) / PARALLEL + 2 * LATENCY);
+  seq_check_monitors();
+  apb.read(ADDR_LOL_COUNT, value);
+  if (value != 0) fail($sformatf("LOL_COUNT %0d after bring-up", value));
+
+  fec.arm(1'b1, 1'b0);
+  run_symbols(symbols, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  check_ber(1.5, 1'b0);
+  read_status(status);
+  if (!status[STATUS_LOCK] || seq_state_of(status[15:12]) != SEQ_JOINT || status[STATUS_SWAP])
+    fail($sformatf("STATUS 0x%08h at the end, expected LOCK in JOINT", status));
+  seq_check_monitors();
+  apb.read(ADDR_LOL_COUNT, value);
+  if (value != 0) fail($sformatf("LOL_COUNT %0d at the end", value));
+  $display("sampling error at the end %.3f symbol, o_pi_code %0d", plant.timing_error(), pi_code);
+endtask
+
+// ---------------------------------------------------------------- loss of lock
+
+// Seven pilots of a start word turned by a quarter: a missed start word
+function automatic void seq_spoil_start_word(longint frame);
+  seq_rotate_pilots(frame, 3, 7);
+endfunction
+
+// Six missed start words in a row lose the frame, five do not
+task automatic test_seq_lol_frame();
+  longint first, loss_at, sixth;
+  logic [31:0] status;
+  bit ok;
+
+  seq_acquire(ok);
+  if (!ok) return;
+  apb.write(ADDR_IRQ_STATUS, 32'hFF);
+  apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
+  fec.arm(1'b1, 1'b0);
+  run_symbols(FRAME_LEN, 1'b1);
+
+  first = plant.frame_after(0, (cycle + 8) * PARALLEL) + 1;
+  for (int i = 0; i < int'(SEQ_MISS_LIMIT) - 1; i++) seq_spoil_start_word(first + i);
+  run_past(plant.adc_index(0, first + SEQ_MISS_LIMIT, 0), 1'b1);
+  read_status(status);
+  if (!status[STATUS_LOCK] || !status[STATUS_FRAME_LOCK])
+    fail($sformatf("STATUS 0x%08h after five missed start words", status));
+  seq_expect_counters(0, 0, 0, "after five missed start words");
+
+  first = first + SEQ_MISS_LIMIT + 1;
+  for (int i = 0; i < int'(SEQ_MISS_LIMIT); i++) seq_spoil_start_word(first + i);
+  sixth = seq_pilot_cycle(first + SEQ_MISS_LIMIT - 1, WORD_LEN - 1);
+  run_past(plant.adc_index(0, first + SEQ_MISS_LIMIT - 2, FRAME_LEN - BLOCK_LEN), 1'b1);
+  fec.disarm();
+  seq_wait_loss(sixth - cycle + 4 * FRAME_WORDS, loss_at);
+  if (loss_at < 0) fail("no loss of lock after six missed start words");
+  else if (loss_at < sixth - 4 || loss_at > sixth + 32)
+    fail($sformatf(
+         "loss of lock at cycle %0d, the sixth start word is decided at cycle %0d", loss_at, sixth
+         ));
+  seq_expect_counters(0, 0, 1, "after six missed start words");
+  seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
+
+  seq_wait_states('{SEQ_CMA}, 64, "CMA after the restart", ok);
+  seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
+  if (!ok) return;
+  fec.arm(1'b1, 1'b0);
+  run_symbols(2 * FRAME_LEN, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0)
+    fail($sformatf("%0d bit errors outside the spoiled frames", fec.bit_errors));
+  seq_expect_counters(0, 0, 1, "after the new lock");
+endtask
+
+// Runs of turned reference pilots in one pilot-error window of the sequencer:
+// 7, 7 and extra pilots.  Windows are one frame long from the LOCK cycle.
+task automatic seq_pilot_runs(int unsigned extra, output longint last_count);
+  longint frame, lo, hi, first_count, window;
+  int unsigned start;
+  bit found;
+  lo = seq_lock_lo - 8;
+  hi = seq_lock_cycle + 8;
+  found = 1'b0;
+  frame = plant.frame_after(0, (cycle + 8) * PARALLEL) + 1;
+  for (int f = 0; f < 4 && !found; f++) begin
+    for (start = WORD_LEN; start + 16 + extra < FRAME_BLOCKS && !found; start++) begin
+      first_count = seq_pilot_cycle(frame + f, start + 7) - 4;
+      last_count = seq_pilot_cycle(frame + f, start + 16 + extra) + 4;
+      window = (first_count - hi) / longint'(FRAME_WORDS);
+      if (first_count >= hi + window * FRAME_WORDS &&
+          last_count < lo + (window + 1) * FRAME_WORDS) begin
+        found = 1'b1;
+        frame = frame + f;
+        break;
+      end
+    end
+  end
+  if (!found) begin
+    fail("no frame position fits one pilot-error window");
+    return;
+  end
+  $display("cycle %0d: %0d turned pilots from pilot %0d of frame %0d, counted by cycle %0d", cycle,
+           14 + extra, start, frame, last_count);
+  seq_rotate_pilots(frame, start, 7);
+  seq_rotate_pilots(frame, start + 8, 7);
+  seq_rotate_pilots(frame, start + 16, extra);
+endtask
+
+// Sixteen pilot errors of one output in a window keep lock, seventeen lose it
+task automatic test_seq_lol_pilot();
+  longint counted, loss_at;
+  logic [31:0] status;
+  bit ok;
+
+  seq_acquire(ok);
+  if (!ok) return;
+  apb.write(ADDR_IRQ_STATUS, 32'hFF);
+  apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
+  fec.arm(1'b1, 1'b0);
+
+  seq_pilot_runs(SEQ_PILOT_LIMIT - 14, counted);
+  seq_wait_until(counted + 2 * FRAME_WORDS);
+  read_status(status);
+  if (!status[STATUS_LOCK])
+    fail($sformatf("STATUS 0x%08h after 16 pilot errors in a window", status));
+  seq_expect_counters(0, SEQ_PILOT_LIMIT, 0, "after 16 pilot errors");
+
+  seq_pilot_runs(SEQ_PILOT_LIMIT + 1 - 14, counted);
+  seq_wait_until(counted - 24);
+  fec.disarm();
+  seq_wait_loss(64, loss_at);
+  if (loss_at < 0) fail("no loss of lock after 17 pilot errors in a window");
+  else if (loss_at < counted - 8)
+    fail($sformatf("loss of lock at cycle %0d, before the 17th error at cycle %0d", loss_at, counted
+         ));
+  seq_expect_counters(0, 2 * SEQ_PILOT_LIMIT + 1, 1, "after 17 pilot errors");
+  seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
+
+  // A slip after the new lock, then the counters cleared
+  seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
+  if (!ok) return;
+  fec.arm(1'b1, 1'b0);
+  run_symbols(FRAME_LEN, 1'b1);
+  force_slip();
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0)
+    fail($sformatf("%0d bit errors outside the turned pilots", fec.bit_errors));
+  seq_expect_counters(1, 2 * SEQ_PILOT_LIMIT + 1, 1, "after a slip");
+  seq_check_event(IRQ_SLIP_X, "SLIP_X");
+  seq_check_event(IRQ_SLIP_Y, "SLIP_Y");
+  apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
+  seq_expect_counters(0, 0, 0, "after COUNTER_CLEAR");
+  read_status(status);
+  if (!status[STATUS_LOCK]) fail($sformatf("STATUS 0x%08h after COUNTER_CLEAR", status));
+endtask
+
+// Both ADC polarizations carry X: the guard rebuilds Y and lock is lost
+task automatic test_seq_lol_guard();
+  logic [31:0] irq_status;
+  longint start, loss_at;
+  bit ok;
+
+  seq_acquire(ok);
+  if (!ok) return;
+  apb.write(ADDR_IRQ_STATUS, 32'hFF);
+  apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
+  run_symbols(FRAME_LEN, 1'b1);
+
+  seq_y_copy = 1'b1;
+  start = cycle;
+  irq_status = '0;
+  while (!irq_status[IRQ_POL_GUARD] && cycle - start < 16384) begin
+    apb.read(ADDR_IRQ_STATUS, irq_status);
+    wait_cycles(8);
+  end
+  seq_y_copy = 1'b0;
+  $display("cycle %0d: IRQ_STATUS 0x%02h, %0d cycles after Y took the X lanes", cycle, irq_status,
+           cycle - start);
+  if (!irq_status[IRQ_POL_GUARD]) begin
+    fail("no POL_GUARD with both polarizations carrying X");
+    return;
+  end
+  seq_wait_loss(64, loss_at);
+  if (loss_at < 0) fail("LOCK kept after POL_GUARD");
+  seq_expect_counters(0, 0, 1, "after the guard");
+  seq_check_event(IRQ_POL_GUARD, "POL_GUARD");
+  seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
+
+  seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
+  if (!ok) return;
+  fec.arm(1'b1, 1'b0);
+  run_symbols(2 * FRAME_LEN, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0) fail($sformatf("%0d bit errors after the new lock", fec.bit_errors));
+  seq_expect_counters(0, 0, 1, "after the new lock");
+endtask
+
+// No signal in FREQ: three discarded estimates are an estimator failure
+task automatic test_seq_fest_fail();
+  logic [31:0] status, value;
+  bit ok;
+
+  seq_mute = 1'b1;
+  traffic  = 1'b1;
+  wait_cycles(16);
+  seq_bringup_writes(format, 1'b0);
+  seq_wait_states('{SEQ_FREQ}, SEQ_ACQUIRE_CYCLES, "FREQ", ok, POLL_CYCLES);
+  if (!ok) return;
+  seq_wait_states('{SEQ_RESTART, SEQ_SETTLE, SEQ_CMA}, 3 * 16384 + 4096, "restart after FREQ", ok,
+                  2);
+  seq_mute = 1'b0;
+  if (!ok) return;
+  apb.read(ADDR_FREQ_EST, value);
+  if (!value[31]) fail($sformatf("FREQ_EST 0x%08h without FLOOR after the failure", value));
+  seq_expect_counters(0, 0, 1, "after the estimator failure");
+  seq_check_event(IRQ_FEST_FLOOR, "FEST_FLOOR");
+  seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
+  read_status(status);
+  if (status[STATUS_LOCK]) fail($sformatf("STATUS 0x%08h", status));
+
+  seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
+  if (!ok) return;
+  fec.arm(1'b1, 1'b0);
+  run_symbols(2 * FRAME_LEN, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0) fail($sformatf("%0d bit errors after lock", fec.bit_errors));
+  seq_expect_counters(0, 0, 1, "after lock");
+endtask
+
+// Y delayed by more than five symbols: a frame failure on each visit of FRAME
+task automatic test_seq_frame_fail();
+  logic [31:0] status, value;
+  longint start;
+  bit ok, seen;
+
+  seq_acquire_start();
+  seq_wait_states('{SEQ_FRAME}, SEQ_ACQUIRE_CYCLES, "FRAME", ok, POLL_CYCLES);
+  if (!ok) return;
+  seen = 1'b0;
+  ok = 1'b0;
+  start = cycle;
+  while (cycle - start < 40 * FRAME_WORDS && !ok) begin
+    read_status(status);
+    if (status[23:16] == 8'(xy_offset) && status[STATUS_FRAMED_X] && status[STATUS_FRAMED_Y])
+      seen = 1'b1;
+    ok = seq_state_of(status[15:12]) < SEQ_FRAME;
+    if (status[STATUS_LOCK]) fail($sformatf("LOCK with Y %0d symbols late", xy_offset));
+  end
+  if (!seen) fail($sformatf("STATUS.XY_OFFSET %0d never reported", xy_offset));
+  if (!ok) begin
+    fail("FRAME kept with an offset over five");
+    return;
+  end
+  $display("cycle %0d: FRAME left (STATUS 0x%08h)", cycle, status);
+  apb.read(ADDR_LOL_COUNT, value);
+  if (value != 1) fail($sformatf("LOL_COUNT %0d after the frame failure", value));
+  seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
+endtask
+
+task automatic seq_acquire_start();
+  traffic = 1'b1;
+  wait_cycles(16);
+  seq_bringup_writes(format, seq_joint);
+endtask
+
+// Y delayed by one or two symbols: a row shift, then lock with no offset
+task automatic test_seq_rows();
+  logic [31:0] status, value;
+  bit ok;
+  seq_acquire_start();
+  seq_wait_states('{SEQ_ROWS}, SEQ_ACQUIRE_CYCLES, "ROWS", ok, 2);
+  if (!ok) return;
+  seq_wait_lock(SEQ_ACQUIRE_CYCLES, ok);
+  if (!ok) return;
+  run_symbols(2 * FRAME_LEN, 1'b1);
+  read_status(status);
+  if (!status[STATUS_LOCK] || status[23:16] != 0 || status[STATUS_SWAP])
+    fail($sformatf("STATUS 0x%08h after the row shift", status));
+  apb.read(ADDR_LOL_COUNT, value);
+  if (value != 0) fail($sformatf("LOL_COUNT %0d", value));
+endtask
+
+// ---------------------------------------------------------------- joint polarization
+
+// A Y phase that grows by 0.4 rad in joint mode: back to TRACK, turned again, JOINT
+task automatic test_seq_joint();
+  logic [31:0] status, value;
+  longint start;
+  bit ok;
+
+  seq_acquire(ok);
+  if (!ok) return;
+  seq_wait_states('{SEQ_JOINT}, 8192 + 64 * FRAME_WORDS, "JOINT", ok);
+  if (!ok) return;
+  wait_cycles(8192);
+  apb.write(ADDR_IRQ_STATUS, 32'hFF);
+  fec.arm(1'b1, 1'b0);
+  run_symbols(2 * FRAME_LEN, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0)
+    fail($sformatf("%0d bit errors in JOINT before the offset", fec.bit_errors));
+
+  seq_y_target = plusarg_real("Y_PHASE", 0.4);
+  seq_y_step = seq_y_target / 2048.0;
+  start = cycle;
+  $display("cycle %0d: Y phase moving to %.2f rad over 2048 cycles", cycle, seq_y_target);
+  seq_wait_states('{SEQ_TRACK, SEQ_ROTATE}, 2048 + 65536, "fallback to TRACK", ok);
+  if (!ok) return;
+  $display("fallback %0d cycles after the offset started", cycle - start);
+  read_status(status);
+  if (!status[STATUS_LOCK]) fail($sformatf("STATUS 0x%08h at the fallback", status));
+  seq_wait_states('{SEQ_JOINT}, 65536, "JOINT again", ok);
+  if (!ok) return;
+  wait_cycles(8192);
+  fec.clear_results();
+  fec.arm(1'b1, 1'b0);
+  run_symbols(4 * FRAME_LEN, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0)
+    fail($sformatf("%0d bit errors in JOINT after the Y rows were turned again", fec.bit_errors));
+  read_status(status);
+  if (!status[STATUS_LOCK] || seq_state_of(status[15:12]) != SEQ_JOINT)
+    fail($sformatf("STATUS 0x%08h at the end", status));
+  apb.read(ADDR_LOL_COUNT, value);
+  if (value != 0) fail($sformatf("LOL_COUNT %0d after the fallback", value));
+  apb.read(ADDR_SLIPS, value);
+  if (value != 0) fail($sformatf("SLIPS 0x%08h after the fallback", value));
+endtask
+
+// ---------------------------------------------------------------- control
+
+// CTRL.ACQUIRE cleared in CMA and in TRACK, set again; ACTION.RESTART in TRACK
+task automatic test_seq_acquire();
+  logic [31:0] status, irq_status, value;
+  bit ok;
+
+  seq_acquire_start();
+  seq_wait_states('{SEQ_CMA}, 8192, "CMA", ok);
+  if (!ok) return;
+  wait_cycles(1000);
+  apb.write(ADDR_CTRL, 32'h0);
+  read_status(status);
+  if (seq_state_of(status[15:12]) != SEQ_IDLE || status[STATUS_LOCK])
+    fail($sformatf("STATUS 0x%08h after clearing ACQUIRE in CMA", status));
+  wait_cycles(4096);
+  read_status(status);
+  if (seq_state_of(status[15:12]) != SEQ_IDLE) fail($sformatf("STATUS 0x%08h while IDLE", status));
+  apb.write(ADDR_CTRL, 32'h1);
+  seq_wait_states('{SEQ_CMA}, 64, "CMA after setting ACQUIRE", ok, 1);
+  seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
+  if (!ok) return;
+
+  // Cleared while locked: frame lock and the data go on
+  apb.write(ADDR_IRQ_STATUS, 32'hFF);
+  fec.arm(1'b1, 1'b0);
+  run_symbols(FRAME_LEN, 1'b1);
+  apb.write(ADDR_CTRL, 32'h0);
+  read_status(status);
+  if (seq_state_of(status[15:12]) != SEQ_IDLE || status[STATUS_LOCK] || !status[STATUS_FRAME_LOCK])
+    fail($sformatf("STATUS 0x%08h after clearing ACQUIRE in TRACK", status));
+  run_symbols(4 * FRAME_LEN, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0) fail($sformatf("%0d bit errors after clearing ACQUIRE", fec.bit_errors));
+
+  // Set again: a full sequence, not counted
+  apb.write(ADDR_CTRL, 32'h1);
+  seq_wait_states('{SEQ_CMA}, 64, "CMA after setting ACQUIRE in TRACK", ok, 1);
+  seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
+  if (!ok) return;
+
+  // ACTION.RESTART: the sequence again, not counted
+  apb.write(ADDR_ACTION, 32'h1);
+  seq_wait_states('{SEQ_SETTLE, SEQ_CMA}, 8, "restart by ACTION.RESTART", ok, 1);
+  seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
+  if (!ok) return;
+  apb.read(ADDR_LOL_COUNT, value);
+  if (value != 0) fail($sformatf("LOL_COUNT %0d after ACQUIRE and RESTART changes", value));
+  apb.read(ADDR_IRQ_STATUS, irq_status);
+  if (irq_status[IRQ_LOSS]) fail($sformatf("IRQ_STATUS 0x%02h with LOSS_OF_LOCK", irq_status));
+  seq_check_event(IRQ_LOCK, "LOCK");
+endtask
+
+// i_rst_n in CMA, an access in the first cycle after it, SETTLE timed from the release
+task automatic test_seq_reset_rst();
+  logic [31:0] status;
+  longint release_cycle, cma_at;
+  bit ok, slverr;
+
+  seq_acquire_start();
+  seq_wait_states('{SEQ_CMA}, 8192, "CMA", ok);
+  if (!ok) return;
+  wait_cycles(2000);
+  rst_hold = 64;
+  @(tick);
+  while (rst_hold != 0) @(tick);
+  @(tick);
+  release_cycle = cycle;
+  apb.transfer(1'b0, ADDR_STATUS, '0, 4'h0, status, slverr);
+  if (slverr || apb.last_waits != 0 || seq_state_of(
+          status[15:12]
+      ) > SEQ_RESTART || status[STATUS_LOCK])
+    fail($sformatf(
+         "STATUS read in the first cycle after i_rst_n: 0x%08h, PSLVERR %0d, %0d waits",
+         status,
+         slverr,
+         apb.last_waits
+         ));
+  apb.expect_read(ADDR_CTRL, 32'h1, "CTRL after i_rst_n");
+  apb.expect_read(ADDR_LOL_COUNT, 32'h0, "LOL_COUNT after i_rst_n");
+  apb.expect_read(ADDR_IRQ_STATUS, 32'h0, "IRQ_STATUS after i_rst_n");
+  read_status(status);
+  if (seq_state_of(status[15:12]) != SEQ_SETTLE)
+    fail($sformatf("STATUS 0x%08h after i_rst_n, expected SETTLE", status));
+  wait_cycles(SEQ_SETTLE_CYCLES - 64);
+  seq_wait_states('{SEQ_CMA}, 128, "CMA after SETTLE", ok, 1);
+  cma_at = cycle;
+  if (ok && (cma_at - release_cycle < SEQ_SETTLE_CYCLES || cma_at - release_cycle > SEQ_SETTLE_CYCLES + 8))
+    fail($sformatf(
+         "CMA seen %0d cycles after the release of i_rst_n, expected %0d",
+         cma_at - release_cycle,
+         SEQ_SETTLE_CYCLES
+         ));
+  seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
+  if (!ok) return;
+  fec.arm(1'b1, 1'b0);
+  run_symbols(2 * FRAME_LEN, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0) fail($sformatf("%0d bit errors after lock", fec.bit_errors));
+  apb.expect_read(ADDR_LOL_COUNT, 32'h0, "LOL_COUNT at the end");
+endtask
+
+// i_preset_n in FREQ: ACQUIRE cleared, IDLE, an access in the first cycle after it
+task automatic test_seq_reset_preset();
+  logic [31:0] status;
+  bit ok, slverr;
+
+  seq_acquire_start();
+  seq_wait_states('{SEQ_FREQ, SEQ_SPREAD}, SEQ_ACQUIRE_CYCLES, "FREQ", ok, 2);
+  if (!ok) return;
+  preset_hold = 40;
+  @(tick);
+  while (preset_hold != 0) @(tick);
+  @(tick);
+  apb.transfer(1'b0, ADDR_STATUS, '0, 4'h0, status, slverr);
+  if (slverr || apb.last_waits != 0 || seq_state_of(
+          status[15:12]
+      ) != SEQ_IDLE || status[STATUS_LOCK])
+    fail($sformatf(
+         "STATUS read in the first cycle after i_preset_n: 0x%08h, PSLVERR %0d, %0d waits",
+         status,
+         slverr,
+         apb.last_waits
+         ));
+  apb.expect_read(ADDR_CTRL, 32'h0, "CTRL after i_preset_n");
+  apb.expect_read(ADDR_MODE, 32'h0, "MODE after i_preset_n");
+  wait_cycles(SEQ_CMA_CYCLES);
+  read_status(status);
+  if (seq_state_of(status[15:12]) != SEQ_IDLE) fail($sformatf("STATUS 0x%08h while IDLE", status));
+
+  seq_bringup_writes(format, seq_joint);
+  seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
+  if (!ok) return;
+  fec.arm(1'b1, 1'b0);
+  run_symbols(2 * FRAME_LEN, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0) fail($sformatf("%0d bit errors after lock", fec.bit_errors));
+  apb.expect_read(ADDR_LOL_COUNT, 32'h0, "LOL_COUNT at the end");
+endtask
+
+// LOCK, COMMIT_DONE and FORMAT_CHANGE raised by their sources
+task automatic test_seq_irq();
+  longint announce, switch_at;
+  bit ok;
+
+  apb.write(ADDR_IRQ_ENABLE, 32'h1 << IRQ_LOCK);
+  seq_acquire(ok);
+  if (!ok) return;
+  wait_cycles(2);
+  if (!irq) fail("o_irq clear after LOCK with LOCK enabled");
+  seq_check_event(IRQ_LOCK, "LOCK");
+
+  apb.write(ADDR_SBPS, 32'h0000_0025);
+  wait_commit();
+  seq_check_event(IRQ_COMMIT, "COMMIT_DONE");
+
+  apb.write(ADDR_MODE, 32'(FMT_16QAM));
+  announce = longint'(plant.tx[0].request_format(FMT_16QAM));
+  void'(plant.tx[1].request_format(FMT_16QAM));
+  switch_at = plant.adc_index(0, announce + ANNOUNCE_LEAD, 0);
+  run_past(switch_at + FRAME_LEN, 1'b1);
+  seq_check_event(IRQ_FORMAT, "FORMAT_CHANGE");
+  format = FMT_16QAM;
+  apb.expect_read(ADDR_LOL_COUNT, 32'h0, "LOL_COUNT after the format change");
+endtask
+
+// Long run at the SNR of BER 1e-3 with the full residual: false losses and slips
+task automatic test_seq_false_lock();
+  logic [31:0] slips_value, pilot_value, lol_value, status;
+  bit ok;
+
+  traffic = 1'b1;
+  wait_cycles(16);
+  apb.write(ADDR_NCO_CTRL, 32'h1);
+  apb.write(ADDR_NCO_FREQ, 32'h0);
+  seq_bringup_writes(format, 1'b0);
+  seq_wait_lock(3 * SEQ_ACQUIRE_CYCLES, ok);
+  if (!ok) return;
+  wait_cycles(2 * FRAME_WORDS);
+  apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
+  apb.write(ADDR_IRQ_STATUS, 32'hFF);
+  fec.arm(1'b1, 1'b0);
+  run_symbols(symbols, 1'b1);
+  fec.disarm();
+  apb.read(ADDR_SLIPS, slips_value);
+  apb.read(ADDR_PILOT_ERR, pilot_value);
+  apb.read(ADDR_LOL_COUNT, lol_value);
+  read_status(status);
+  $display(
+      "false losses %0d, false slips X %0d Y %0d, pilot errors X %0d Y %0d, unforced rotations %0d, over %0d symbols per polarization",
+      lol_value, slips_value[15:0], slips_value[31:16], pilot_value[15:0], pilot_value[31:16],
+      fec.unforced_onsets, symbols);
+  check_ber(1.0, 1'b0);
+  if (lol_value != 0 || !status[STATUS_LOCK])
+    fail($sformatf("%0d false losses of lock (STATUS 0x%08h)", lol_value, status));
+  if (slips_value != 0) fail($sformatf("false slips: SLIPS 0x%08h", slips_value));
+  if (fec.unforced_onsets != 0) fail($sformatf("%0d unforced rotations", fec.unforced_onsets));
+endtask
+
+// ---------------------------------------------------------------- dispatch
+
 task automatic run_seq_test(string name, output bit handled);
+  handled = 1'b1;
   case (name)
+    "seq_format_spread": test_seq_format_spread();
+    "bringup": test_bringup();
+    "seq_lol_frame": test_seq_lol_frame();
+    "seq_lol_pilot": test_seq_lol_pilot();
+    "seq_lol_guard": test_seq_lol_guard();
+    "seq_fest_fail": test_seq_fest_fail();
+    "seq_frame_fail": test_seq_frame_fail();
+    "seq_rows": test_seq_rows();
+    "seq_joint": test_seq_joint();
+    "seq_acquire": test_seq_acquire();
+    "seq_reset_rst": test_seq_reset_rst();
+    "seq_reset_preset": test_seq_reset_preset();
+    "seq_irq": test_seq_irq();
+    "seq_false_lock": test_seq_false_lock();
     default: handled = 1'b0;
   endcase
 endtask
