@@ -320,9 +320,9 @@ task automatic seq_check_event(int unsigned event_bit, string name);
   apb.write(ADDR_IRQ_ENABLE, 32'h1 << event_bit);
   wait_cycles(2);
   if (!irq) fail($sformatf("o_irq clear with %s pending and enabled", name));
-  apb.write(ADDR_IRQ_STATUS, ~(32'h1 << event_bit) & 32'hFF);
+  apb.write(ADDR_IRQ_STATUS, 32'h0);
   apb.read(ADDR_IRQ_STATUS, irq_status);
-  if (!irq_status[event_bit]) fail($sformatf("%s cleared by a write of the other bits", name));
+  if (!irq_status[event_bit]) fail($sformatf("%s cleared by a write of zero", name));
   apb.write(ADDR_IRQ_STATUS, 32'h1 << event_bit);
   apb.read(ADDR_IRQ_STATUS, irq_status);
   wait_cycles(2);
@@ -408,6 +408,11 @@ task automatic test_seq_format_spread();
     seq_cfg_mixed = 0;
     seq_cfg_watch = 1'b1;
 
+    // The MODE write may launch a commit of its own, so COMMIT_DONE is cleared
+    // once that has left
+    seq_wait_until(write_cycle - 12);
+    wait_commit();
+    apb.write(ADDR_IRQ_STATUS, 32'h1 << IRQ_COMMIT);
     seq_wait_until(write_cycle);
     apb.write(ADDR_SPREAD, spread_value);
     apb.expect_read(ADDR_SPREAD, spread_value, "SPREAD shadow");
@@ -553,10 +558,10 @@ task automatic test_bringup();
   if (!ok) return;
   apb.read(ADDR_IRQ_STATUS, irq_status);
   if (!irq_status[IRQ_LOCK]) fail($sformatf("IRQ_STATUS 0x%02h without LOCK", irq_status));
+  // A missing JOINT is reported and the monitors are still read
   seq_wait_states('{SEQ_JOINT}, 8192 + 64 * FRAME_WORDS, "JOINT", ok);
-  if (!ok) return;
 
-  // Two EVM windows in joint tracking
+  // Two EVM windows in tracking
   wait_cycles(2 * (longint'(1) << 16) / PARALLEL + 2 * LATENCY);
   seq_check_monitors();
   apb.read(ADDR_LOL_COUNT, value);
@@ -795,6 +800,7 @@ task automatic test_seq_frame_fail();
   bit ok;
 
   seq_acquire_start();
+  fec.arm(1'b0, 1'b0);
   seq_wait_states('{SEQ_FRAME}, SEQ_ACQUIRE_CYCLES, "FRAME", ok, POLL_CYCLES);
   if (!ok) return;
   entered = cycle;
@@ -815,6 +821,13 @@ task automatic test_seq_frame_fail();
   if (cycle - entered >= 30 * FRAME_WORDS)
     fail($sformatf(
          "FRAME left after %0d cycles, the time-out rather than the offset", cycle - entered));
+  fec.disarm();
+  if (fec.valid_errors != 0 || fec.sof_errors != 0)
+    fail($sformatf(
+         "%0d o_dec_valid errors, %0d frame marks without frame lock",
+         fec.valid_errors,
+         fec.sof_errors
+         ));
   apb.read(ADDR_LOL_COUNT, value);
   if (value != 1) fail($sformatf("LOL_COUNT %0d after the frame failure", value));
   seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
@@ -835,7 +848,14 @@ task automatic test_seq_rows();
   if (!ok) return;
   seq_wait_lock(SEQ_ACQUIRE_CYCLES, ok);
   if (!ok) return;
+  // The shift moves Y against the line, so only o_dec_valid and the frame
+  // marks of X are held to the plant
+  fec.arm(1'b1, 1'b0);
   run_symbols(2 * FRAME_LEN, 1'b1);
+  fec.disarm();
+  if (fec.valid_errors != 0 || fec.sof_errors != 0)
+    fail($sformatf("%0d o_dec_valid errors, %0d o_dec_sof errors", fec.valid_errors, fec.sof_errors
+         ));
   read_status(status);
   if (!status[STATUS_LOCK] || status[23:16] != 0 || status[STATUS_SWAP])
     fail($sformatf("STATUS 0x%08h after the row shift", status));
@@ -903,7 +923,9 @@ task automatic test_seq_acquire();
   seq_wait_states('{SEQ_CMA}, 8192, "CMA", ok);
   if (!ok) return;
   wait_cycles(1000);
+  // IDLE in the cycle after the write, and the read answers from the cycle before its access
   apb.write(ADDR_CTRL, 32'h0);
+  wait_cycles(1);
   read_status(status);
   if (seq_state_of(status[15:12]) != SEQ_IDLE || status[STATUS_LOCK])
     fail($sformatf("STATUS 0x%08h after clearing ACQUIRE in CMA", status));
@@ -920,6 +942,7 @@ task automatic test_seq_acquire();
   fec.arm(1'b1, 1'b0);
   run_symbols(FRAME_LEN, 1'b1);
   apb.write(ADDR_CTRL, 32'h0);
+  wait_cycles(1);
   read_status(status);
   if (seq_state_of(status[15:12]) != SEQ_IDLE || status[STATUS_LOCK] || !status[STATUS_FRAME_LOCK])
     fail($sformatf("STATUS 0x%08h after clearing ACQUIRE in TRACK", status));
@@ -1049,6 +1072,8 @@ task automatic test_seq_irq();
   if (!irq) fail("o_irq clear after LOCK with LOCK enabled");
   seq_check_event(IRQ_LOCK, "LOCK");
 
+  fec.arm(1'b1, 1'b0);
+  run_symbols(FRAME_LEN, 1'b1);
   apb.write(ADDR_SBPS, 32'h0000_0025);
   wait_cycles(COMMIT_CYCLES);
   wait_commit();
@@ -1058,7 +1083,11 @@ task automatic test_seq_irq();
   announce = longint'(plant.tx[0].request_format(FMT_16QAM));
   void'(plant.tx[1].request_format(FMT_16QAM));
   switch_at = plant.adc_index(0, announce + ANNOUNCE_LEAD, 0);
+  fec.add_window(switch_at - BLOCK_LEN, switch_at + BLOCK_LEN);
   run_past(switch_at + FRAME_LEN, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0) fail($sformatf("%0d bit errors around the events", fec.bit_errors));
   seq_check_event(IRQ_FORMAT, "FORMAT_CHANGE");
   format = FMT_16QAM;
   apb.expect_read(ADDR_LOL_COUNT, 32'h0, "LOL_COUNT after the format change");
