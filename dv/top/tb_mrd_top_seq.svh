@@ -720,7 +720,7 @@ endtask
 
 // Both ADC polarizations carry X: the guard rebuilds Y and lock is lost
 task automatic test_seq_lol_guard();
-  logic [31:0] irq_status;
+  logic [31:0] irq_status, status;
   longint start, loss_at;
   bit ok;
 
@@ -733,8 +733,11 @@ task automatic test_seq_lol_guard();
   seq_y_copy = 1'b1;
   start = cycle;
   irq_status = '0;
+  loss_at = -1;
   while (!irq_status[IRQ_POL_GUARD] && cycle - start < 16384) begin
     apb.read(ADDR_IRQ_STATUS, irq_status);
+    read_status(status);
+    if (loss_at < 0 && !status[STATUS_LOCK]) loss_at = cycle;
     wait_cycles(8);
   end
   seq_y_copy = 1'b0;
@@ -744,6 +747,11 @@ task automatic test_seq_lol_guard();
     fail("no POL_GUARD with both polarizations carrying X");
     return;
   end
+  // The Y start word is missed as well, so a loss of frame can come first
+  if (loss_at >= 0)
+    $display(
+        "LOCK cleared at cycle %0d, before POL_GUARD, after %0d cycles", loss_at, loss_at - start
+    );
   seq_wait_loss(64, loss_at);
   if (loss_at < 0) fail("LOCK kept after POL_GUARD");
   seq_expect_counters(0, 0, 1, "after the guard");
