@@ -263,7 +263,7 @@ clean: ## Remove $(BUILD)/
 # make slip [PARALLEL="16 128"] [SEED=1]  2^22 symbols at dfTs = +-1e-3, at the model's SNR for BER 1e-3
 # make slip-fest [PARALLEL="16 128"]       the same with the estimator every 100 us and a drifting offset
 LONG_PARALLEL = $(or $(PARALLEL),16 128)
-.PHONY: ber slip slip-fest
+.PHONY: ber slip slip-fest false-lock
 ber: ## SNR gap of the RTL to the floating-point model at BER 1e-3, both formats
 	$(PYTHON) dv/ber/ber.py ber --parallel $(LONG_PARALLEL) --seed $(or $(SEED),1) --jobs $(NPROC) \
 	  --build-dir $(BUILD)/ber
@@ -275,3 +275,6 @@ slip: ## Cycle slips over 2^22 symbols at dfTs = +-1e-3 and 0.5 MHz linewidth (a
 slip-fest: ## Slips over 2^22 symbols with the estimator at INTERVAL_US = 100 and a drifting offset (after make ber)
 	$(PYTHON) dv/ber/ber.py slip-fest --parallel $(LONG_PARALLEL) --seed $(or $(SEED),1) --jobs $(NPROC) \
 	  --build-dir $(BUILD)/ber
+
+false-lock: ## False losses of lock and false slips over 2^22 symbols at BER 1e-3 (dv/tests/list_long)
+	@$(MAKE) test-long FILTER=top_seq_false_lock
