@@ -79,8 +79,6 @@ endfunction
 task automatic code_monitor();
   int step;
   real x, error;
-  code_unwrapped = 0;
-  code_last = 0;
   forever begin
     @(tick);
     step = (int'(pi_code) - code_last) & 255;
@@ -177,12 +175,23 @@ task automatic check_main_taps();
   end
 endtask
 
+// STATUS and slicer EVM, for the log
+task automatic report_adapt_state();
+  logic [31:0] status, evm_x, evm_y;
+  read_status(status);
+  apb.read(ADDR_EVM_X, evm_x);
+  apb.read(ADDR_EVM_Y, evm_y);
+  $display("cycle %0d: STATUS 0x%08h, EVM X %0d, Y %0d", cycle, status, evm_x & 32'hFF_FFFF,
+           evm_y & 32'hFF_FFFF);
+endtask
+
 // Acquisition from the centre spike with the adaptation and timing loops,
 // driven through EQ_CTRL and TED_CTRL
 task automatic test_adapt(bit guard_case);
   logic [31:0] status, irq_status;
-  bit ok, swapped, guard_seen;
+  bit ok, swapped, guard_seen, framed;
   int xy;
+  longint held_code;
 
   apb.write(ADDR_NCO_CTRL, (fest_setting != 0) ? 32'h0 : 32'h1);
   apb.write(ADDR_NCO_FREQ, 32'h0);
@@ -196,6 +205,9 @@ task automatic test_adapt(bit guard_case);
   if (!ok) return;
   apb.write(ADDR_IRQ_STATUS, 32'hFF);
 
+  code_unwrapped = 0;
+  code_last = int'(pi_code);
+  code_window = 1'b0;
   fork
     code_monitor();
   join_none
@@ -203,8 +215,11 @@ task automatic test_adapt(bit guard_case);
   // In the guard case the Y launch is dark at first, so both outputs
   // converge on X
   if (guard_case) plant.launch_gain[1] = 0.0;
-  traffic = 1'b1;
+  traffic   = 1'b1;
+  held_code = code_unwrapped;
   wait_cycles(256);
+  if (code_unwrapped != held_code)
+    fail($sformatf("o_pi_code moved by %0d in MODE 0", code_unwrapped - held_code));
 
   $display("cycle %0d: CMA, MU_SHIFT %0d", cycle, adapt_mu_cma);
   apb.write(ADDR_EQ_CTRL, eq_ctrl_value(1, adapt_mu_cma));
@@ -218,44 +233,61 @@ task automatic test_adapt(bit guard_case);
   end
   wait_cycles(adapt_cma_cycles);
   if (format == FMT_16QAM) begin
+    report_adapt_state();
     $display("cycle %0d: radius-directed, MU_SHIFT %0d", cycle, adapt_mu_rde);
     apb.write(ADDR_EQ_CTRL, eq_ctrl_value(2, adapt_mu_rde));
     wait_cycles(adapt_rde_cycles);
   end
+  report_adapt_state();
   $display("cycle %0d: decision-directed, MU_SHIFT %0d", cycle, adapt_mu_dd);
   apb.write(ADDR_EQ_CTRL, eq_ctrl_value(3, adapt_mu_dd));
   wait_cycles(adapt_dd_cycles);
+  report_adapt_state();
   $display("cycle %0d: decision-directed, MU_SHIFT %0d", cycle, adapt_mu_track);
   apb.write(ADDR_EQ_CTRL, eq_ctrl_value(3, adapt_mu_track));
 
-  // Frame lock on two distinct polarizations
-  wait_frame_lock(ok);
-  if (!ok) return;
+  // Both outputs framed on two distinct polarizations.  Without the sequencer
+  // a swap stays in the taps, and the pilot logic then reports it and holds
+  // FRAME_LOCK low, so a swapped run is judged unframed.
+  wait_status(32'h1 << STATUS_FRAMED_X | 32'h1 << STATUS_FRAMED_Y,
+              32'h1 << STATUS_FRAMED_X | 32'h1 << STATUS_FRAMED_Y,
+              longint'(LOCK_FRAMES) * FRAME_WORDS, "both outputs framed", ok);
+  if (!ok) begin
+    report_adapt_state();
+    return;
+  end
+  wait_cycles(FRAME_WORDS);
   read_status(status);
   swapped = status[STATUS_SWAP];
   xy = int'(signed'(status[23:16]));
   $display("cycle %0d: STATUS 0x%08h, swap %0b, X to Y offset %0d", cycle, status, swapped, xy);
-  if (!status[STATUS_FRAMED_X] || !status[STATUS_FRAMED_Y] || status[STATUS_SAME_POL]) begin
-    fail($sformatf("outputs not framed on two polarizations (STATUS 0x%08h)", status));
+  if (status[STATUS_SAME_POL]) begin
+    fail($sformatf("both outputs on one polarization (STATUS 0x%08h)", status));
     return;
   end
   if (xy != 0) begin
     fail($sformatf("X to Y offset %0d after acquisition", xy));
     return;
   end
+  framed = !swapped;
+  if (framed) begin
+    wait_frame_lock(ok);
+    if (!ok) return;
+  end
 
   // Decisions, counters and the loops in tracking
   apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
   if (guard_case) apb.write(ADDR_IRQ_STATUS, 32'hFF);
-  fec.arm(1'b1, swapped);
+  fec.arm(framed, swapped);
   open_code_window();
-  run_symbols(symbols, 1'b1);
+  run_symbols(symbols, framed);
   fec.disarm();
+  report_adapt_state();
   check_code_rate();
   check_main_taps();
-  check_checker(1'b1);
+  check_checker(framed);
   check_ber(1.5, 1'b0);
-  expect_quiet_counters(!error_free_expected());
+  if (framed) expect_quiet_counters(!error_free_expected());
   if (guard_case) begin
     apb.read(ADDR_IRQ_STATUS, irq_status);
     if (irq_status[IRQ_POL_GUARD_BIT]) fail("POL_GUARD event on separate outputs in tracking");
