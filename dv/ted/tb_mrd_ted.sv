@@ -21,16 +21,24 @@ module tb_mrd_ted;
   localparam int MM_DELAY = lat_total(PARALLEL);
   localparam real PI = 3.141592653589793;
 
+  // Equalizer model: a fractional delay of CENTROID symbols, 1.0 = 2^10
+  localparam int TAP_ONE = 1024;
+  localparam real CENTROID_FIXED = 0.75;
+  localparam real CENTROID_PUSH = 0.6;
+  localparam real CENTROID_BACK = 0.3;
+  localparam real EQ_TRACK_GAIN = 1.0 / 512.0;
+
   // Checks
   localparam real TOL_MEAN = 0.025;
   localparam real TOL_PEAK = 0.1;
   localparam real TOL_SLOPE = 0.1;
-  localparam int ASYM = 800;
+  localparam real TOL_STAY = 0.1;
 
   // Phases in cycles
   localparam int ACQ_CYCLES = (PARALLEL >= 64) ? 8000 : 6000;
   localparam int RUN_CYCLES = 4000;
   localparam int HOLD_CYCLES = 1000;
+  localparam int CENTROID_CYCLES = 10000;
 
   logic clk;
   logic rst_n;
@@ -150,6 +158,38 @@ module tb_mrd_ted;
     return 0.5 * (lo + hi);
   endfunction
 
+  // Main-tap asymmetry of the equalizer model, as doc/adaptation.rst defines
+  // it: the xx and yy filters are the same fractional delay, xy and yx are zero
+  real centroid;
+  bit  asym_on;
+
+  function automatic real sinc(real t);
+    if (t == 0.0) return 1.0;
+    return $sin(PI * t) / (PI * t);
+  endfunction
+
+  function automatic int tap_value(int k, real c);
+    return int'($floor(real'(TAP_ONE) * sinc(real'(k - EQ_MAIN) - c) + 0.5));
+  endfunction
+
+  function automatic longint taps_asym(real c);
+    longint early;
+    longint late;
+    longint total;
+    late  = longint'(tap_value(EQ_MAIN + 1, c)) ** 2;
+    early = longint'(tap_value(EQ_MAIN - 1, c)) ** 2;
+    total = 2 * (late - early);
+    total = total >>> 4;
+    if (total > 64'sd8388607) total = 64'sd8388607;
+    if (total < -64'sd8388608) total = -64'sd8388608;
+    return total;
+  endfunction
+
+  // Word error the asymmetry adds, from doc/timing.rst: floor(-A / 2^7)
+  function automatic real asym_word(longint a);
+    return $floor(-real'(a) / 128.0);
+  endfunction
+
   // Symbols
   int format;
   int ppm;
@@ -202,7 +242,12 @@ module tb_mrd_ted;
     return -QAM_OUTER;
   endfunction
 
-  // Sampling instant u of sample n, in transmitter symbols
+  // Lock points
+  real lock_df;
+  real lock_mm;
+  real lock_asym;
+
+  // Instant u of equalizer output n, in transmitter symbols
   longint sample_n;
   real code_turns;
   logic [7:0] code_prev;
@@ -226,7 +271,7 @@ module tb_mrd_ted;
     ring_valid[w] = gaps ? ($urandom_range(15) != 0) : 1'b1;
     if (!ring_valid[w]) return;
     for (int k = 0; k < PARALLEL; k++) begin
-      u = real'(sample_n) * (1.0 - delta) + phase0 + code_turns;
+      u = real'(sample_n) * (1.0 - delta) + phase0 + code_turns - centroid;
       if (k == 0) sample_u = u;
       m0 = longint'($floor(u));
       make_symbols(m0 + PULSE_SPAN);
@@ -286,11 +331,17 @@ module tb_mrd_ted;
     return e - $floor(e + 0.5);
   endfunction
 
-  // One cycle of the channel: follow the code, sample, delay
+  // One cycle of the channel: follow the code, sample, adapt, delay
+  bit eq_track;
+
   task automatic step_channel();
     code_turns += real'($signed(pi_code - code_prev)) / 256.0;
     code_prev = pi_code;
     make_word(int'(cycle % DELAY_RING));
+    if (eq_track && ring_valid[int'(cycle%DELAY_RING)]) begin
+      centroid += EQ_TRACK_GAIN * phase_error(sample_u, lock_mm);
+    end
+    asym <= asym_on ? TED_ASYM_W'(taps_asym(centroid)) : '0;
     drive(int'((cycle + DELAY_RING - DF_DELAY) % DELAY_RING),
           int'((cycle + DELAY_RING - MM_DELAY) % DELAY_RING));
     cycle++;
@@ -305,11 +356,16 @@ module tb_mrd_ted;
     real peak;
     int  count;
     real e;
-    sum   = 0.0;
-    peak  = 0.0;
-    count = 0;
+    int  settled;
+    sum     = 0.0;
+    peak    = 0.0;
+    count   = 0;
+    settled = 0;
     for (int c = 0; c < cycles; c++) begin
       step_channel();
+      if (phase_error(sample_u, lock) > TOL_PEAK || phase_error(sample_u, lock) < -TOL_PEAK) begin
+        settled = c + 1;
+      end
       if (c >= 2 * cycles / 3) begin
         e = phase_error(sample_u, lock);
         sum += e;
@@ -319,7 +375,9 @@ module tb_mrd_ted;
       end
     end
     sum = sum / real'(count);
-    $display("%s: lock %0.4f, mean error %0.4f, peak error %0.4f symbol", name, lock, sum, peak);
+    $display(
+        "%s: lock %0.4f, mean error %0.4f, peak error %0.4f symbol, within %0.2f after %0d cycles",
+        name, lock, sum, peak, TOL_PEAK, settled);
     if (sum > TOL_MEAN || sum < -TOL_MEAN || peak > TOL_PEAK) begin
       $display("ERROR: %s: error outside %0.3f mean, %0.3f peak", name, TOL_MEAN, TOL_PEAK);
       errors++;
@@ -350,15 +408,13 @@ module tb_mrd_ted;
     slope = (n * sxy - sx * sy) / (n * sxx - sx * sx);
     expected = delta;
     $display("%s: code moves %0.3e turns per sample, clock offset %0.3e", name, slope, expected);
-    if (slope < expected * (1.0 - TOL_SLOPE) || slope > expected * (1.0 + TOL_SLOPE)) begin
+    if ((slope - expected) > TOL_SLOPE * ((expected < 0.0) ? -expected : expected) ||
+        (expected - slope) > TOL_SLOPE * ((expected < 0.0) ? -expected : expected)) begin
       $display("ERROR: %s: code rate off by more than %0.0f%%", name, 100.0 * TOL_SLOPE);
       errors++;
     end
   endtask
 
-  real lock_df;
-  real lock_mm;
-  real lock_asym;
   real step_peak;
   logic [7:0] held_code;
   int seed;
@@ -378,15 +434,24 @@ module tb_mrd_ted;
     end
 
     // Expected lock points from the channel
-    lock_df   = bisect(1, -0.25, 0.35, 0.0);
-    lock_mm   = bisect(0, -0.25, 0.35, 0.0);
+    lock_df = bisect(1, -0.25, 0.35, 0.0);
+    lock_mm = bisect(0, -0.25, 0.35, 0.0);
     // Word error of the Mueller-Muller detector: 8 pairs, 2 axes, E[index * level]
-    lock_asym = bisect(0, -0.25, 0.45, real'(ASYM) / (16.0 * ((format == 0) ? 286.0 : 320.0)));
-    $display(
-        "format %0d, %0d ppm, lock points: decision-free %0.6f, Mueller-Muller %0.6f, with asymmetry %0.6f",
-        format, ppm, lock_df, lock_mm, lock_asym);
+    // With the equalizer model held CENTROID_FIXED late. The word error is
+    // 8 pairs, 2 axes, E[index * level] times the Mueller-Muller curve.
+    lock_asym = bisect(
+        0,
+        -0.45,
+        0.35,
+        asym_word(
+            taps_asym(CENTROID_FIXED)) / (16.0 * ((format == 0) ? 286.0 : 320.0))
+    );
+    $display("format %0d, %0d ppm, lock points: decision-free %0.6f, Mueller-Muller %0.6f", format,
+             ppm, lock_df, lock_mm);
+    $display("centroid %0.2f: A = %0d, word error %0.0f, lock point %0.6f", CENTROID_FIXED,
+             taps_asym(CENTROID_FIXED), asym_word(taps_asym(CENTROID_FIXED)), lock_asym);
 
-    delta = real'(ppm) * 1e-6 * (($urandom_range(1) != 0) ? 1.0 : -1.0);
+    delta = real'(ppm) * 1e-6;
     phase0 = real'($urandom_range(999)) / 1000.0;
     next_sym = -2 * PULSE_SPAN;
     sample_n = 0;
@@ -394,6 +459,9 @@ module tb_mrd_ted;
     code_prev = 8'd0;
     cycle = 0;
     gaps = 1'b1;
+    centroid = 0.0;
+    asym_on = 1'b1;
+    eq_track = 1'b0;
     for (int i = 0; i < DELAY_RING; i++) ring_valid[i] = 1'b0;
 
     rst_n = 1'b0;
@@ -431,11 +499,39 @@ module tb_mrd_ted;
     end
     run_check("step", RUN_CYCLES, lock_mm);
 
-    // Main-tap asymmetry moves the lock point
-    asym <= TED_ASYM_W'(ASYM);
+    // Main-tap asymmetry of a held equalizer moves the lock point. The plant
+    // and the equalizer move together, so the output does not step.
+    phase0 += CENTROID_FIXED;
+    centroid = CENTROID_FIXED;
     run_check("asymmetry", RUN_CYCLES, lock_asym);
-    asym <= '0;
+    phase0 -= CENTROID_FIXED;
+    centroid = 0.0;
     run_check("asymmetry removed", RUN_CYCLES, lock_mm);
+
+    // A tracking equalizer pushed off-centre stays there without the
+    // asymmetry, and is pulled back with it
+    eq_track = 1'b1;
+    asym_on  = 1'b0;
+    phase0 += CENTROID_PUSH;
+    centroid = CENTROID_PUSH;
+    run_check("centroid without asymmetry", CENTROID_CYCLES, lock_mm);
+    $display("centroid without asymmetry: %0.3f symbol", centroid);
+    if (centroid < CENTROID_PUSH - TOL_STAY || centroid > CENTROID_PUSH + TOL_STAY) begin
+      $display("ERROR: centroid moved from %0.2f to %0.3f with no asymmetry", CENTROID_PUSH,
+               centroid);
+      errors++;
+    end
+    asym_on = 1'b1;
+    run_check("centroid with asymmetry", CENTROID_CYCLES, lock_mm);
+    $display("centroid with asymmetry: %0.3f symbol", centroid);
+    if (centroid > CENTROID_BACK || centroid < -CENTROID_BACK) begin
+      $display("ERROR: centroid %0.3f not pulled back within %0.2f", centroid, CENTROID_BACK);
+      errors++;
+    end
+    eq_track = 1'b0;
+    phase0 -= centroid;
+    centroid = 0.0;
+    run_check("centroid reset", RUN_CYCLES, lock_mm);
 
     // Freeze turns the code at the integrator's rate
     freeze <= 1'b1;

@@ -63,7 +63,19 @@ module mrd_ted
       .o_err    (mm_err)
   );
 
-  // Hand-over and asymmetry
+  // Asymmetry in word-error units
+  // Energy on the taps of earlier samples means late sampling, so the sign is
+  // turned over. Negating first keeps the floor of -A / 128 symmetric.
+  logic signed [TED_ASYM_W:0] asym_neg;
+  err_t                       asym_err_r;
+
+  assign asym_neg = -(TED_ASYM_W + 1)'(i_asym);
+
+  always_ff @(posedge i_clk) begin
+    asym_err_r <= err_t'(asym_neg >>> ASYM_ERR_SHIFT);
+  end
+
+  // Hand-over
   localparam err_t ERR_MAX = {1'b0, {(TED_ERR_W - 1) {1'b1}}};
   localparam err_t ERR_MIN = {1'b1, {(TED_ERR_W - 1) {1'b0}}};
 
@@ -71,12 +83,13 @@ module mrd_ted
   logic                      word_valid;
   logic signed [TED_ERR_W:0] word_sum;
   logic                      word_valid_r;
+  logic                      acquire_r;
   err_t                      word_err_r;
 
   assign decided = (i_mode == TED_MODE_DD);
   assign word_valid = decided ? mm_valid : df_valid;
   assign word_sum = (decided ? (TED_ERR_W + 1)'(mm_err) : (TED_ERR_W + 1)'(df_err)) +
-      (TED_ERR_W + 1)'(i_asym);
+      (TED_ERR_W + 1)'(asym_err_r);
 
   always_ff @(posedge i_clk) begin
     if (word_sum > (TED_ERR_W + 1)'(ERR_MAX)) begin
@@ -91,8 +104,10 @@ module mrd_ted
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       word_valid_r <= 1'b0;
+      acquire_r    <= 1'b0;
     end else begin
       word_valid_r <= word_valid;
+      acquire_r    <= !decided;
     end
   end
 
@@ -102,6 +117,7 @@ module mrd_ted
       .i_rst_n      (i_rst_n),
       .i_valid      (word_valid_r),
       .i_err        (word_err_r),
+      .i_acquire    (acquire_r),
       .i_hold       (i_mode == TED_MODE_HOLD),
       .i_freeze     (i_freeze),
       .i_manual     (i_manual),

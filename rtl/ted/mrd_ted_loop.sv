@@ -11,6 +11,7 @@ module mrd_ted_loop
     input  logic                         i_rst_n,
     input  logic                         i_valid,
     input  logic signed [ TED_ERR_W-1:0] i_err,
+    input  logic                         i_acquire,
     input  logic                         i_hold,
     input  logic                         i_freeze,
     input  logic                         i_manual,
@@ -22,27 +23,36 @@ module mrd_ted_loop
 
   typedef logic signed [SHIFT_W-1:0] shift_t;
   typedef logic signed [INTEG_W-1:0] integ_t;
+  typedef logic signed [INTEG_W:0] inc_t;
   typedef logic signed [PHASE_W-1:0] step_t;
 
   localparam integ_t INTEG_MAX = {1'b0, {(INTEG_W - 1) {1'b1}}};
   localparam integ_t INTEG_MIN = {1'b1, {(INTEG_W - 1) {1'b0}}};
+  localparam inc_t INC_MAX = {1'b0, {INTEG_W{1'b1}}};
+  localparam inc_t INC_MIN = {1'b1, {INTEG_W{1'b0}}};
   localparam step_t STEP_MAX = {1'b0, {(PHASE_W - 1) {1'b1}}};
   localparam step_t STEP_MIN = {1'b1, {(PHASE_W - 1) {1'b0}}};
 
   // Stage 1: gains
   shift_t prop_shift_r;
   shift_t integ_shift_r;
-  logic   valid_s1_r;
+  logic valid_s1_r;
+
+  logic [4:0] prop_amount;
+  logic [4:0] integ_amount;
+
+  assign prop_amount  = 5'(GAIN_BASE) + (i_acquire ? 5'(ACQ_KP_BOOST) : 5'd0) - 5'(i_kp_shift);
+  assign integ_amount = 5'(GAIN_BASE) + (i_acquire ? 5'(ACQ_KI_BOOST) : 5'd0) - 5'(i_ki_shift);
 
   always_ff @(posedge i_clk) begin
-    prop_shift_r  <= shift_t'(i_err) <<< (5'(GAIN_BASE) - 5'(i_kp_shift));
-    integ_shift_r <= shift_t'(i_err) <<< (5'(GAIN_BASE) - 5'(i_ki_shift));
+    prop_shift_r  <= shift_t'(i_err) <<< prop_amount;
+    integ_shift_r <= shift_t'(i_err) <<< integ_amount;
   end
 
   // Stage 2: clamp
-  step_t  prop_r;
-  integ_t integ_inc_r;
-  logic   valid_s2_r;
+  step_t prop_r;
+  inc_t  integ_inc_r;
+  logic  valid_s2_r;
 
   always_ff @(posedge i_clk) begin
     if (prop_shift_r > shift_t'(STEP_MAX)) begin
@@ -53,12 +63,14 @@ module mrd_ted_loop
       prop_r <= step_t'(prop_shift_r);
     end
 
-    if (integ_shift_r > shift_t'(INTEG_MAX)) begin
-      integ_inc_r <= INTEG_MAX;
-    end else if (integ_shift_r < shift_t'(INTEG_MIN)) begin
-      integ_inc_r <= INTEG_MIN;
+    // The increment is clamped at twice the integrator range, so the sum below
+    // saturates exactly as the unclamped one would.
+    if (integ_shift_r > shift_t'(INC_MAX)) begin
+      integ_inc_r <= INC_MAX;
+    end else if (integ_shift_r < shift_t'(INC_MIN)) begin
+      integ_inc_r <= INC_MIN;
     end else begin
-      integ_inc_r <= integ_t'(integ_shift_r);
+      integ_inc_r <= inc_t'(integ_shift_r);
     end
   end
 
@@ -67,7 +79,7 @@ module mrd_ted_loop
   // moves the phase unless hold or manual is set.
   logic                      use_err;
   logic                      step;
-  logic signed [  INTEG_W:0] integ_sum;
+  logic signed [INTEG_W+1:0] integ_sum;
   integ_t                    integ_nxt;
   integ_t                    integ_r;
   logic        [PHASE_W-1:0] phase_nxt;
@@ -75,14 +87,14 @@ module mrd_ted_loop
 
   assign use_err = valid_s2_r && !i_hold && !i_freeze && !i_manual;
   assign step = valid_s2_r && !i_hold && !i_manual;
-  assign integ_sum = (INTEG_W + 1)'(integ_r) + (INTEG_W + 1)'(integ_inc_r);
+  assign integ_sum = (INTEG_W + 2)'(integ_r) + (INTEG_W + 2)'(integ_inc_r);
 
   always_comb begin
     integ_nxt = integ_r;
     if (use_err) begin
-      if (integ_sum > (INTEG_W + 1)'(INTEG_MAX)) begin
+      if (integ_sum > (INTEG_W + 2)'(INTEG_MAX)) begin
         integ_nxt = INTEG_MAX;
-      end else if (integ_sum < (INTEG_W + 1)'(INTEG_MIN)) begin
+      end else if (integ_sum < (INTEG_W + 2)'(INTEG_MIN)) begin
         integ_nxt = INTEG_MIN;
       end else begin
         integ_nxt = integ_t'(integ_sum);

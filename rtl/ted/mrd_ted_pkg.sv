@@ -14,16 +14,19 @@ package mrd_ted_pkg;
   localparam int unsigned MM_LEVEL_SHIFT = 6;
   localparam int unsigned MM_INDEX_W = 3;
 
-  // Word error and asymmetry
+  // Word error, and main-tap asymmetry as mrd_eqad states it
   localparam int unsigned TED_ERR_W = 22;
-  localparam int unsigned TED_ASYM_W = 16;
+  localparam int unsigned TED_ASYM_W = 24;
+  localparam int unsigned ASYM_ERR_SHIFT = 7;
 
   // Phase accumulator: 8 code bits over PHASE_FRAC fraction bits
   localparam int unsigned TED_CODE_W = 8;
   localparam int unsigned PHASE_FRAC = 22;
   localparam int unsigned PHASE_W = TED_CODE_W + PHASE_FRAC;
   localparam int unsigned GAIN_BASE = 16;
-  localparam int unsigned SHIFT_W = TED_ERR_W + GAIN_BASE;
+  localparam int unsigned ACQ_KP_BOOST = 1;
+  localparam int unsigned ACQ_KI_BOOST = 3;
+  localparam int unsigned SHIFT_W = TED_ERR_W + GAIN_BASE + ACQ_KI_BOOST;
   localparam int unsigned INTEG_EXTRA = 4;
   localparam int unsigned INTEG_W = PHASE_FRAC + INTEG_EXTRA + 5;
 

@@ -495,7 +495,7 @@ module mrd_top
 
   // Timing loop
   // The mode follows EQ_CTRL.MODE until the sequencer drives it, so MODE 0
-  // holds the code. The asymmetry waits for the adaptation to provide it.
+  // holds the code.
   mrd_ted #(
       .PARALLEL(PARALLEL)
   ) u_ted (
@@ -511,7 +511,7 @@ module mrd_top
       .i_slc_err_y  (slc_err_y),
       .i_mode       (eq_cfg.mode),
       .i_freeze     (1'b0),
-      .i_asym       ('0),
+      .i_asym       (eq_asym),
       .i_manual     (ted_manual),
       .i_manual_code(manual_code),
       .i_kp_shift   (ted_kp_shift),
