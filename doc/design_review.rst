@@ -59,10 +59,13 @@ First review
      - Mueller-Muller timing behind an adaptive equalizer has no restoring
        force, so phase and tap centroid drift together.
      - medium
-     - The main-tap asymmetry is added to the detector output.
-     - ``ted_*`` (asymmetry moves the lock point as the channel model
-       predicts, a 0.25 symbol step pulled back in). The asymmetry from
-       mrd_eqad is not connected at the top yet.
+     - The main-tap asymmetry ``A`` of mrd_eqad is connected at the top and
+       added to every word error as ``(-A) >>> 7`` (:doc:`timing`).
+     - ``ted_*`` (the testbench computes ``A`` from the taps of an equalizer
+       model; a held centroid moves the lock point as the channel model
+       predicts, a centroid pushed 0.6 symbol off stays there without the
+       asymmetry and comes back within 0.3 with it, a 0.25 symbol step
+       pulled back in). No top-level test runs the loop yet.
    * - R6
      - The committed configuration had no reset owner, and ``i_rst_n``-domain
        registers answered during their reset.
@@ -155,12 +158,12 @@ Second review
        estimate, past the equalizer span, and acquisition never completes.
      - high
      - The timing loop runs from the start of CMA with a decision-free
-       detector and hands over to Mueller-Muller. The plant gets a clock
-       offset.
+       detector, at twice the proportional and eight times the integral gain,
+       and hands over to Mueller-Muller. The plant gets a clock offset.
      - ``ted_*`` (acquisition from a random phase in CMA mode with the
-       decision-free detector, 10 and 20 ppm tracked, hand-over to
-       Mueller-Muller). No top-level test yet, and the plant has no clock
-       offset.
+       decision-free detector, 10 to 20 ppm at 16 and ±50 ppm at 128
+       acquired and tracked, hand-over to Mueller-Muller). No top-level test
+       yet, and the plant has no clock offset.
    * - S2
      - At a QPSK BER of 1e-3 two consecutive missed start words happen about
        three times a second per polarization on the line.

@@ -10,11 +10,11 @@ takes over. Both feed the same proportional-integral filter, and the main-tap
 asymmetry from mrd_eqad is added to every word error so that the phase and the
 tap centroid cannot drift together toward the end of the equalizer span.
 
-The loop must follow a transmitter clock that is off by 10 ppm or more. At 10
-ppm the sampling point moves by about 13 symbols during one 1,024-point
-frequency estimate, so the loop cannot wait for frame lock. In steady state the
-integrator holds the clock offset and the code turns at that rate, wrapping
-modulo 256.
+The loop must acquire and follow a transmitter clock that is off by up to
+±50 ppm, at every ``PARALLEL``. At 10 ppm the sampling point already moves by
+about 13 symbols during one 1,024-point frequency estimate, so the loop cannot
+wait for frame lock. In steady state the integrator holds the clock offset and
+the code turns at that rate, wrapping modulo 256.
 
 Detector positions
 ------------------
@@ -89,8 +89,8 @@ products are a 3-bit index times an 11-bit error. The word error is
 and the detector takes five cycles from ``i_slc_valid``. Both detectors are
 positive when the sampling is early, that is when a larger code is needed.
 
-Hand-over and asymmetry
------------------------
+Hand-over
+---------
 
 ``i_mode`` carries EQ_CTRL.MODE, and later the mode set by the sequencer.
 
@@ -114,14 +114,65 @@ The mode is sampled at the detector outputs, so the first word of the new
 detector follows the mode change by the detector latency and no word is
 counted twice. The integrator is kept across the hand-over.
 
-``i_asym`` (16 bits, signed) is added to the word error of every word, with
-saturation to 22 bits. It is in word-error units and is positive when the
-equalizer's energy sits on the taps that see later samples than the main tap,
-which asks for a later sampling phase. In the reference channel with QPSK the
-Mueller-Muller word error changes by about 39 per code near lock, so an
-asymmetry of 800 moves the lock point by about 0.08 symbol (the testbench
-derives the exact value from the channel). Until mrd_eqad provides it the port
-is tied to zero at the top.
+Main-tap asymmetry
+------------------
+
+``i_asym`` is ``o_asym`` of mrd_eqad as it stands, the 24-bit value ``A`` of
+:doc:`adaptation` (a tap of 1.0 squared counts 2^16, positive when the taps
+lean toward earlier samples). mrd_ted registers
+
+.. code-block:: text
+
+   e_asym = (-A) >>> 7
+
+and adds it to the word error of every word, with saturation to 22 bits. The
+conversion lives in mrd_ted, so the output of mrd_eqad keeps its definition.
+
+The sign follows from what the equalizer does with a sampling error. If the
+ADC samples late by ``c`` symbols, an adaptive equalizer can restore the
+output by interpolating toward the earlier sample, which puts energy on tap 6
+(sample ``n - 1``) and makes ``A`` positive. A late sampling point needs a
+smaller code, and both detectors are positive when a larger code is needed,
+so the asymmetry enters with a minus sign.
+
+For the scale we take the equalizer as a pure fractional delay ``c`` with
+unit co-polar taps, so ``h[k] = sinc(k - 5 - c)`` on xx and yy and nothing on
+xy and yx. Then ``A = 2^17 (sinc(1 - c)^2 - sinc(1 + c)^2)``, which is 2^17
+when the energy has moved by a whole tap. In the reference channel of the
+testbench the Mueller-Muller word error of 16QAM peaks at about 950 on the
+late side and 1,300 on the early side, about 0.1 symbol off its zero, and
+further out the decisions fail and the detector gives less. Scaling by 2^-7
+maps the whole-tap asymmetry to 1,024, about that peak, so for a centroid of
+up to about one tap the detector can balance the asymmetry and the loop is
+not pushed into slipping. QPSK peaks at about 2,500 and has more room.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Centroid ``c`` (symbol)
+     - ``A``
+     - ``e_asym``
+   * - 0.25
+     - 7,549
+     - -59
+   * - 0.5
+     - 47,251
+     - -370
+   * - 0.75
+     - 106,260
+     - -831
+   * - 1
+     - 131,072
+     - -1,024
+
+Near the centre ``A`` grows as the cube of ``c``, so the asymmetry hardly
+moves the lock point of a centred equalizer and acts only once the taps have
+drifted by a fair part of a symbol. The equalizer then re-centres at the rate
+its own adaptation allows, while the loop follows the sampling point it
+needs. When the equalizer is held off-centre, the lock point is where the
+detector's word error cancels ``e_asym``. For example, with the centroid
+held at 0.75 symbol the Mueller-Muller word error of QPSK must be +831, and
+the lock point moves from 0.081 to -0.005 symbol.
 
 Loop filter
 -----------
@@ -133,15 +184,39 @@ minus 16 codes per word. With ``e`` the word error:
 
 .. code-block:: text
 
-   integ <= sat(integ + e * 2^(16 - KI_SHIFT))
-   phase <= phase + (integ >>> 4) + sat(e * 2^(16 - KP_SHIFT))
+   integ <= sat31(integ + e * 2^(16 + BI - KI_SHIFT))
+   phase <= phase + (integ >>> 4) + sat30(e * 2^(16 + BP - KP_SHIFT))
    o_pi_code = phase[29:22]
 
-In codes per word, the proportional step is ``e / 2^(KP_SHIFT+6)`` and the
-integrator grows by ``e / 2^(KI_SHIFT+10)``. The extra four bits of the
-integrator keep the default gains (KP_SHIFT 6, KI_SHIFT 12) well damped with a
-loop delay of about 70 words from code to slicer. With the reference channel
-the proportional gain is about 0.009 per word and the damping factor about 1.5.
+``sat31`` saturates to the 31-bit signed range of ``integ`` and ``sat30`` to
+plus or minus half a turn. ``BP`` and ``BI`` are 0 for a Mueller-Muller word.
+For a decision-free word ``BP`` is 1 and ``BI`` is 3 (see below). In codes per
+word, the proportional step of a Mueller-Muller word is ``e / 2^(KP_SHIFT+6)``
+and the integrator grows by ``e / 2^(KI_SHIFT+10)``. The extra four bits of
+the integrator keep the default gains (KP_SHIFT 6, KI_SHIFT 12) well damped
+with a loop delay of about 70 words from code to slicer. With the reference
+channel the proportional gain is about 0.009 per word and the damping factor
+about 1.5.
+
+The decision-free detector sees the equalizer output about 25 words after the
+code, against about 70 for the slicer, so it can take twice the proportional
+gain and eight times the integral gain. The product of proportional gain and
+delay then stays near that of the Mueller-Muller loop (0.8 against 0.7 rad
+for QPSK), and the damping factor is about 1.5 for QPSK and 1.2 for 16QAM.
+This matters for acquisition. At PARALLEL = 128 a 50 ppm
+offset moves the sampling point by 1.64 codes per word, while a proportional
+step at the default gains is at most 0.5 to 0.7 codes per word (the
+detector's peak over 2^12). The phase therefore slips until the integrator has learned
+the offset, and this pull-in time grows as the square of the offset and falls
+with the product of the two gains. With the register gains alone, 16QAM at
+50 ppm was not locked after 8,000 words, and with the acquisition gains it
+took at most 1,700 words in twelve runs of the testbench. At PARALLEL = 16 the same offset is 0.2
+codes per word and locks without a slip.
+
+Pull-in is slower for one sign of the offset. The decision-free detector's
+mean over a full turn of phase is not zero when the pulse is asymmetric, and
+in the reference channel it is positive, so a negative offset takes about
+twice as long as a positive one.
 
 The code wraps modulo 256. A wrap is a full symbol of phase and is seamless for
 the interpolator, so the code keeps turning at the clock offset's rate (256 *
@@ -149,7 +224,10 @@ PARALLEL * offset codes per word, for example 0.65 codes per word at 20 ppm
 and PARALLEL = 128).
 
 The filter takes two cycles to scale and clamp the error and updates ``phase``
-and ``integ`` in the third. ``o_pi_code`` is registered.
+and ``integ`` in the third. The gains and the detector are taken with the
+error, and hold, freeze and manual mode in the cycle of the update.
+``o_pi_code`` is registered. The increment is clamped at twice the range of
+``integ`` before the add, which gives the same sum as the unclamped one.
 
 Hold, freeze and manual code
 ----------------------------
@@ -194,13 +272,14 @@ Ports
      - Slicer levels and errors from mrd_pilot
    * - ``i_mode``
      - 2
-     - EQ_CTRL.MODE or the sequencer's mode
+     - 0 hold, 1 or 2 decision-free, 3 Mueller-Muller (EQ_CTRL.MODE or the
+       sequencer's mode)
    * - ``i_freeze``
      - 1
      - Stop the detectors, keep the code turning
    * - ``i_asym``
-     - 16
-     - Main-tap asymmetry from mrd_eqad
+     - 24
+     - Main-tap asymmetry ``A`` from mrd_eqad
    * - ``i_manual``, ``i_manual_code``
      - 1, 8
      - TED_CTRL.MANUAL and PI_CODE
@@ -218,24 +297,56 @@ The unit testbench (``dv/ted/tb_mrd_ted.sv``) samples a raised-cosine pulse
 (roll-off 0.2) with a post-cursor of 0.15 at 0.6 symbol and a pre-cursor of
 -0.05 at 1.4 symbol, tabulated at 256 points per symbol and linearly
 interpolated. Sample ``n`` is taken at ``n (1 - offset) + phase0 +
-code/256`` transmitter symbols, with the code unwrapped, so a transmitter
-clock offset moves the sampling point unless the loop follows it. Gaussian
-noise of 3 LSB is added and one word in 16 is invalid. The equalizer words
-reach the detector 14 cycles after sampling and the slicer words
-``lat_total(PARALLEL)`` cycles after, with a model slicer.
+code/256 - c`` transmitter symbols, with the code unwrapped, so a transmitter
+clock offset moves the sampling point unless the loop follows it. ``c`` is the
+centroid of an equalizer model that is a pure fractional delay, and the
+testbench computes ``A`` from its 12-bit taps as :doc:`adaptation` defines it
+and drives ``i_asym`` with it. Gaussian noise of 3 LSB is added and one word in
+16 is invalid. The equalizer words reach the detector 14 cycles after sampling
+and the slicer words ``lat_total(PARALLEL)`` cycles after, with a model
+slicer.
 
 The lock points are computed from the channel: the Mueller-Muller zero of
 ``p(t+T) - p(t-T)``, the decision-free zero of the cumulant sum above, and the
-shifted zero with a constant asymmetry. The run acquires from a random phase
-in CMA mode, hands over, takes a 0.25 symbol step, applies and removes an
-asymmetry, freezes, holds and uses a manual code a quarter turn away. Over the
-last third of each phase the mean sampling error must be within 0.025 symbol
-and the peak within 0.1 symbol of the expected lock point. In tracking and in
-freeze the least-squares rate of the code must match the clock offset within
-10 %, and in hold and manual mode the code must not move.
+zero shifted by ``e_asym`` of a held centroid. The run goes through these
+phases:
 
-At PARALLEL = 128 a 50 ppm offset is 1.6 codes per word, more than the
-proportional path corrects at the default gains, and the loop locks only after
-the integrator has been pulled in by cycle slips. This takes longer than the
-8,000-word acquisition phase of the testbench, and ``ted_16qam_50ppm_p128`` is
-listed as known.
+#. acquisition from a random phase in CMA mode,
+#. hand-over to Mueller-Muller, and tracking,
+#. a 0.25 symbol step,
+#. the equalizer held at a centroid of 0.75 symbol (the plant moves with it,
+   so the output does not step), and released,
+#. an equalizer that follows the sampling point (``c`` moves by 2^-9 of the
+   output's timing error per word) pushed to 0.6 symbol, first with
+   ``i_asym`` at zero and then connected,
+#. freeze, hold, and a manual code a quarter turn away.
+
+Over the last third of each phase the mean sampling error must be within
+0.025 symbol and the peak within 0.1 symbol of the expected lock point. In
+tracking and in freeze the least-squares rate of the code must match the
+clock offset within 10 %, and in hold and manual mode the code must not move.
+Without the asymmetry the pushed centroid must stay within 0.1 symbol of 0.6,
+which shows that nothing else pulls it back, and with the asymmetry it must
+come back within 0.3 symbol of the centre in 10,000 cycles.
+
+The loop filter testbench (``dv/ted/tb_mrd_ted_loop.sv``) compares
+``o_pi_code`` in every cycle with a model of the loop equations above. It
+drives the integrator into its lower clamp with full negative errors at
+KI_SHIFT 0, checks that eight frozen words then turn the code back by exactly
+16 codes each, takes it to the upper clamp with one full positive error, and
+runs 40,000 cycles of random errors, gains, detectors, hold, freeze and manual
+codes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Setting
+   * - ``ted_qpsk_p16``, ``ted_16qam_p16``, ``ted_qpsk_p128``, ``ted_16qam_p128``
+     - 20 ppm
+   * - ``ted_qpsk_10ppm_p16``, ``ted_qpsk_m20ppm_p16``
+     - 10 and -20 ppm
+   * - ``ted_16qam_50ppm_p128``, ``ted_16qam_m50ppm_p128``, ``ted_qpsk_m50ppm_p128``
+     - ±50 ppm at 128, the hardest acquisition
+   * - ``ted_loop_p16``, ``ted_loop_p16_s2``
+     - loop equations, two seeds

@@ -30,8 +30,9 @@ package mrd_ted_pkg;
   localparam int unsigned INTEG_EXTRA = 4;
   localparam int unsigned INTEG_W = PHASE_FRAC + INTEG_EXTRA + 5;
 
-  // EQ_CTRL.MODE
+  // EQ_CTRL.MODE; 2 selects the decision-free detector as 1 does
   localparam logic [1:0] TED_MODE_HOLD = 2'd0;
+  localparam logic [1:0] TED_MODE_DF = 2'd1;
   localparam logic [1:0] TED_MODE_DD = 2'd3;
 
   // Positions of pair j: symbols pair_pos(j) - 1 and pair_pos(j)

@@ -187,12 +187,10 @@ feature or a known weakness, with its reason.
   elaborates quickly.
 - The front-end loops are LMS on products rather than sign-LMS, and their
   speed scales with the signal power.
-- Mutant M039 (the lower clamp of the timing loop's integrator) survives
-  `ted_qpsk_p16`, because no test drives the integrator to that clamp, and
-  mutant M035 (the end of the main-tap search of mrd_eqad) survives
+- Mutant M035 (the end of the main-tap search of mrd_eqad) survives
   `eqad_dd_qpsk_p16`, because no test puts the X main tap in the last
-  columns. Both are marked known in `dv/tests/mutants.tsv` until directed
-  tests exist. Mutant M006 (a saturation compare in the tap bank) is equal to
+  columns. It is marked known in `dv/tests/mutants.tsv` until a directed
+  test exists. Mutant M006 (a saturation compare in the tap bank) is equal to
   the original by reading, but its Yosys proof no longer finished in 10
   minutes once the tap bank took the adaptation paths, so it is marked known
   rather than proved.
