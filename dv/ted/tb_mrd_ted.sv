@@ -33,12 +33,18 @@ module tb_mrd_ted;
   localparam real TOL_PEAK = 0.1;
   localparam real TOL_SLOPE = 0.1;
   localparam real TOL_STAY = 0.1;
+  // The model leaves out the detector, which pulls back by up to about 8 %
+  localparam real TOL_RANGE = 0.15;
 
   // Phases in cycles
   localparam int ACQ_CYCLES = (PARALLEL >= 64) ? 8000 : 6000;
   localparam int RUN_CYCLES = 4000;
   localparam int HOLD_CYCLES = 1000;
   localparam int CENTROID_CYCLES = 10000;
+  localparam int IDLE_CYCLES = 40;
+  localparam int RANGE_CYCLES = 256;
+  // Slicer word to loop update: detector, asymmetry sum, two filter stages
+  localparam int LOOP_DELAY = 8;
 
   logic clk;
   logic rst_n;
@@ -333,6 +339,8 @@ module tb_mrd_ted;
 
   // One cycle of the channel: follow the code, sample, adapt, delay
   bit eq_track;
+  bit asym_forced;
+  longint asym_force;
 
   task automatic step_channel();
     code_turns += real'($signed(pi_code - code_prev)) / 256.0;
@@ -341,14 +349,61 @@ module tb_mrd_ted;
     if (eq_track && ring_valid[int'(cycle%DELAY_RING)]) begin
       centroid += EQ_TRACK_GAIN * phase_error(sample_u, lock_mm);
     end
-    asym <= asym_on ? TED_ASYM_W'(taps_asym(centroid)) : '0;
+    if (asym_forced) asym <= TED_ASYM_W'(asym_force);
+    else asym <= asym_on ? TED_ASYM_W'(taps_asym(centroid)) : '0;
     drive(int'((cycle + DELAY_RING - DF_DELAY) % DELAY_RING),
           int'((cycle + DELAY_RING - MM_DELAY) % DELAY_RING));
     cycle++;
     @(posedge clk);
   endtask
 
-  int errors;
+  // A word of noise on every input, marked invalid
+  task automatic idle_word();
+    for (int k = 0; k < PARALLEL; k++) begin
+      eq_x[k] <= mrd_sym_t'($urandom);
+      eq_y[k] <= mrd_sym_t'($urandom);
+      slc_level_x[k] <= mrd_cr_sym_t'($urandom);
+      slc_level_y[k] <= mrd_cr_sym_t'($urandom);
+      slc_err_x[k] <= mrd_cr_sym_t'($urandom);
+      slc_err_y[k] <= mrd_cr_sym_t'($urandom);
+    end
+    eq_valid  <= 1'b0;
+    slc_valid <= 1'b0;
+  endtask
+
+  int  errors;
+
+  // Code motion under a forced asymmetry at the end of its range, against the
+  // loop equations driven by the asymmetry alone
+  real range_integ;
+
+  task automatic run_range(longint a, int cycles);
+    real e_asym;
+    real expected;
+    real start;
+    real moved;
+    int  mm;
+    e_asym = asym_word(a);
+    asym_force = a;
+    asym_forced = 1'b1;
+    start = code_turns;
+    expected = 0.0;
+    for (int c = 0; c < cycles; c++) begin
+      mm = int'((cycle + DELAY_RING - MM_DELAY - LOOP_DELAY) % DELAY_RING);
+      if (ring_valid[mm]) begin
+        range_integ += e_asym / real'(1 << (ki_shift + 10));
+        expected += range_integ + e_asym / real'(1 << (kp_shift + 6));
+      end
+      step_channel();
+    end
+    moved = 256.0 * (code_turns - start);
+    $display("asymmetry %0d: code moved %0.1f, equations give %0.1f", a, moved, expected);
+    if ((moved - expected) > TOL_RANGE * ((expected < 0.0) ? -expected : expected) ||
+        (expected - moved) > TOL_RANGE * ((expected < 0.0) ? -expected : expected)) begin
+      $display("ERROR: asymmetry %0d: code motion off by more than %0.0f%%", a, 100.0 * TOL_RANGE);
+      errors++;
+    end
+  endtask
 
   // Run, and check the last third against a lock point
   task automatic run_check(string name, int cycles, real lock);
@@ -462,6 +517,7 @@ module tb_mrd_ted;
     centroid = 0.0;
     asym_on = 1'b1;
     eq_track = 1'b0;
+    asym_forced = 1'b0;
     for (int i = 0; i < DELAY_RING; i++) ring_valid[i] = 1'b0;
 
     rst_n = 1'b0;
@@ -474,11 +530,25 @@ module tb_mrd_ted;
     ki_shift = 4'(ki);
     eq_valid = 1'b0;
     slc_valid = 1'b0;
-    repeat (4) @(posedge clk);
+    for (int c = 0; c < 4; c++) begin
+      idle_word();
+      @(posedge clk);
+    end
     rst_n <= 1'b1;
 
-    // Acquisition with the decision-free detector from a random phase
+    // Invalid words of noise, in reset and after it, move nothing
     mode  <= 2'd1;
+    for (int c = 0; c < IDLE_CYCLES; c++) begin
+      idle_word();
+      @(posedge clk);
+      if (pi_code != 8'd0) begin
+        $display("ERROR: code %0d after %0d invalid words", pi_code, c + 1);
+        errors++;
+        break;
+      end
+    end
+
+    // Acquisition with the decision-free detector from a random phase
     run_check("cma acquisition", ACQ_CYCLES, lock_df);
 
     // Hand-over to Mueller-Muller, then tracking
@@ -569,6 +639,12 @@ module tb_mrd_ted;
     end
     manual <= 1'b0;
     run_check("manual released", RUN_CYCLES, lock_mm);
+
+    // Both ends of the asymmetry range
+    range_integ = delta * 256.0 * real'(PARALLEL);
+    run_range(-(64'sd1 <<< (TED_ASYM_W - 1)), RANGE_CYCLES);
+    run_range((64'sd1 <<< (TED_ASYM_W - 1)) - 1, RANGE_CYCLES);
+    asym_forced = 1'b0;
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
