@@ -311,6 +311,7 @@ The lock points are computed from the channel: the Mueller-Muller zero of
 zero shifted by ``e_asym`` of a held centroid. The run goes through these
 phases:
 
+#. noise words marked invalid, in reset and after it, in CMA mode,
 #. acquisition from a random phase in CMA mode,
 #. hand-over to Mueller-Muller, and tracking,
 #. a 0.25 symbol step,
@@ -319,7 +320,8 @@ phases:
 #. an equalizer that follows the sampling point (``c`` moves by 2^-9 of the
    output's timing error per word) pushed to 0.6 symbol, first with
    ``i_asym`` at zero and then connected,
-#. freeze, hold, and a manual code a quarter turn away.
+#. freeze, hold, and a manual code a quarter turn away,
+#. ``i_asym`` forced to each end of its 24-bit range for 256 cycles.
 
 Over the last third of each phase the mean sampling error must be within
 0.025 symbol and the peak within 0.1 symbol of the expected lock point. In
@@ -327,7 +329,10 @@ tracking and in freeze the least-squares rate of the code must match the
 clock offset within 10 %, and in hold and manual mode the code must not move.
 Without the asymmetry the pushed centroid must stay within 0.1 symbol of 0.6,
 which shows that nothing else pulls it back, and with the asymmetry it must
-come back within 0.3 symbol of the centre in 10,000 cycles.
+come back within 0.3 symbol of the centre in 10,000 cycles. The invalid words
+must leave the code at 0. At the ends of the range the code must move within
+15 % of what the loop equations give for ``e_asym`` alone (the detector,
+left out of that sum, pulls back by up to about 8 %).
 
 The loop filter testbench (``dv/ted/tb_mrd_ted_loop.sv``) compares
 ``o_pi_code`` in every cycle with a model of the loop equations above. It
