@@ -531,7 +531,6 @@ module mrd_top
   );
 
   // Timing loop
-  // The asymmetry waits for the adaptation to provide it.
   mrd_ted #(
       .PARALLEL(PARALLEL)
   ) u_ted (
@@ -547,7 +546,7 @@ module mrd_top
       .i_slc_err_y  (slc_err_y),
       .i_mode       (ted_mode),
       .i_freeze     (ted_freeze),
-      .i_asym       ('0),
+      .i_asym       (eq_asym),
       .i_manual     (ted_manual),
       .i_manual_code(manual_code),
       .i_kp_shift   (ted_kp_shift),

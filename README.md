@@ -180,10 +180,7 @@ feature or a known weakness, with its reason.
   must be smaller than one slot.
 - The front-end loops are LMS on products rather than sign-LMS, and their
   speed scales with the signal power.
-- Mutant M039 (the lower clamp of the timing loop's integrator) survives
-  `ted_qpsk_p16`, because no test drives the integrator to that clamp. It is
-  marked known in `dv/tests/mutants.tsv` until a directed test exists.
-  Mutant M006 (a saturation compare in the tap bank) is equal to
+- Mutant M006 (a saturation compare in the tap bank) is equal to
   the original by reading, but its Yosys proof no longer finished in 10
   minutes once the tap bank took the adaptation paths, so it is marked known
   rather than proved.
