@@ -38,6 +38,7 @@ HEADER = ("# Deliberate test faults (mutants), used only by scripts/mutants.py o
           "# A surviving row may say 'waived: <reason>' in the note column (at most two),\n"
           "# 'known: <reason>' while it is in the known-issues list, or 'equivalent: ...'.\n")
 MAX_WAIVED = 2
+PROOF_TIMEOUT = 900
 
 # ---------------------------------------------------------------- operators
 BINARY = r"(?<=[\w\)\]\}'] )"  # a binary operator follows an operand and a blank
@@ -383,8 +384,12 @@ def prove_equivalent(row, bdir):
         "equiv_simple -seq 2", "equiv_induct", "equiv_status -assert", ""])
     (work / "prove.ys").write_text(script)
     with open(work / "prove.log", "w") as fh:
-        done = subprocess.run(["yosys", "-q", "-s", str(work / "prove.ys")], stdout=fh,
-                              stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+        try:
+            done = subprocess.run(["yosys", "-q", "-s", str(work / "prove.ys")], stdout=fh,
+                                  stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                  timeout=PROOF_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return False, f"equivalence proof timed out after {PROOF_TIMEOUT} s ({work / 'prove.log'})"
     if done.returncode == 0:
         return True, f"proved equal to the original by equiv_induct ({work / 'prove.log'})"
     return False, f"equivalence not proved ({work / 'prove.log'})"
