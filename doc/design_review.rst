@@ -47,8 +47,10 @@ First review
        (:doc:`adaptation`).
      - ``eqad_phase_*`` (offsets over ±0.5 rad in both formats with noise,
        bit-exact and against the true offset) and ``eqad_rotate_p16`` (the
-       Y rotation tap by tap in decision-directed mode). No acquisition test
-       in joint mode yet (sequencer not built).
+       Y rotation tap by tap in decision-directed mode), ``ctl_*`` (the
+       sequencer's rotation request and joint gate against a cycle model).
+       The reading is near zero with per-polarization cost, so the rotation
+       before joint cost does little, and ``top_seq_joint`` fails (known).
    * - R4
      - A polarization swap or a one-symbol X to Y offset after CMA could not
        be seen, because both outputs carried the same start word.
@@ -59,8 +61,9 @@ First review
      - ``top_pol_swap`` and ``top_xy_offset*`` (reporting), ``eqad_rows_*``
        (swap and shift of the tap rows), ``eqad_guard_*`` (orthogonal
        rebuild), ``eqad_guard_lag_*`` (Y one or two symbols behind or ahead
-       of X, and the rebuild about an X main tap at 0, 5 and 10). The
-       requests are not driven at the top until the sequencer exists.
+       of X, and the rebuild about an X main tap at 0, 5 and 10),
+       ``top_seq_rows`` (the sequencer's shift request for a two-symbol
+       offset, then frame lock with offset 0), ``top_adapt_swap_qpsk``.
    * - R5
      - Mueller-Muller timing behind an adaptive equalizer has no restoring
        force, so phase and tap centroid drift together.
@@ -71,7 +74,8 @@ First review
        model; a held centroid moves the lock point as the channel model
        predicts, a centroid pushed 0.6 symbol off stays there without the
        asymmetry and comes back within 0.3 with it, a 0.25 symbol step
-       pulled back in). No top-level test runs the loop yet.
+       pulled back in), ``top_adapt_*`` (the loop running with the
+       asymmetry connected during acquisition at the top).
    * - R6
      - The committed configuration had no reset owner, and ``i_rst_n``-domain
        registers answered during their reset.
@@ -118,7 +122,8 @@ First review
      - A running sum over a delay line with one multi-operand add per cycle.
      - ``make synth UNIT=mrd_spread``: +982 ps worst slack at 128 before
        placement, measured before the sums became complex. The new
-       normalization stage alone has +726 ps.
+       normalization stage alone has +726 ps. The current unit has not been
+       synthesized whole.
    * - R12
      - A flat synthesis of the 128 build does not finish in usable time.
      - medium
@@ -143,8 +148,11 @@ First review
        drifting-offset run.
      - ``fest_*`` (one butterfly per cycle by assertion and by the exact
        cycle count, interval refusal), ``ctl_*``, ``top_qpsk_fest_drift``
-       (drifting offset with a short interval). The slip run with the
-       estimator running is not made yet.
+       (drifting offset with a short interval), ``top_fest_split*`` (an
+       update through the real estimator between the two blocks of a word at
+       128), ``top_fest_slip_*`` in ``dv/tests/list_long`` (2^22 symbols with
+       the estimator every 100 µs and a drifting offset, no slip at 16; not
+       run at 128).
 
 Second review
 -------------
@@ -168,15 +176,18 @@ Second review
        and hands over to Mueller-Muller. The plant gets a clock offset.
      - ``ted_*`` (acquisition from a random phase in CMA mode with the
        decision-free detector, 10 to 20 ppm at 16 and ±50 ppm at 128
-       acquired and tracked, hand-over to Mueller-Muller). No top-level test
-       yet, and the plant has no clock offset.
+       acquired and tracked, hand-over to Mueller-Muller), ``top_adapt_*``
+       (acquisition from the centre spike with the plant's transmitter clock
+       10 ppm off at 16 and 128, and 50, -20 and -50 ppm at 16).
    * - S2
      - At a QPSK BER of 1e-3 two consecutive missed start words happen about
        three times a second per polarization on the line.
      - high
      - Loss of frame after six consecutive misses (:doc:`pilot`).
-     - ``pilot_*`` (loss after six corrupted start words). The long QPSK run
-       at BER 1e-3 is planned, not run.
+     - ``pilot_*`` (loss after six corrupted start words), ``top_seq_lol_frame``
+       (five misses keep lock, the sixth loses it), ``top_seq_false_lock_*``
+       (``make false-lock``: no false loss over 2^22 symbols at 16 in QPSK at
+       9.8 dB and 16QAM at 16.5 dB, on an earlier build).
    * - S3
      - At 128 the announce word is decoded about 62 cycles after its frame
        enters, after the next frame has already started carrier recovery.
@@ -190,8 +201,9 @@ Second review
      - high
      - Eight consecutive reference pilots must agree, and they are not
        counted as pilot errors once confirmed.
-     - ``slip_sweep`` and ``pilot_*``. The long QPSK run at BER 1e-3 is
-       planned, not run.
+     - ``slip_sweep``, ``pilot_*`` and ``top_seq_false_lock_*`` (no false
+       slip over 2^22 symbols at 16 at the BER 1e-3 point, on an earlier
+       build).
    * - S5
      - Committing a larger AVG_LOG2 under traffic left the running sum
        divided by the new length, a spread of about 0.36 rad at zero
@@ -207,8 +219,9 @@ Second review
      - The fallback measures the offset from each polarization's mean slicer
        phase error, formed without a divide as ``-Im(e conj(l)) / |l|^2``
        with one constant per level over 4,096 symbols (mrd_eqad_phase).
-     - ``eqad_phase_*`` (the measurement). The fallback itself has no test
-       yet (sequencer not built).
+     - ``eqad_phase_*`` (the measurement), ``ctl_*`` (two readings over
+       2,048 return JOINT to TRACK, against a cycle model). No top-level test
+       of the fallback passes yet (``top_seq_joint``, known).
 
 Found by the top-level tests
 ----------------------------

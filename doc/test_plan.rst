@@ -89,7 +89,14 @@ polarization swap and offset reporting, each reset alone in traffic with an
 access in the first cycle after it, APB errors and byte strobes, a valid
 gap while locked, and a settings sweep that commits random SBPS, SPREAD and
 MODE values under traffic until every value of every field has been used.
-``dv/tests/list`` runs these at 16 and 128. ``make test-long`` runs
+The plant's transmitter runs on its own clock, and its ADC samples the
+band-limited line at the phase that ``o_pi_code`` steers. Further groups run
+acquisition from the centre-spike taps with the adaptation and the timing
+loop (``top_adapt_*``), the sequencer's states, loss-of-lock causes,
+interrupts and resets in mid-acquisition (``top_seq_*``), the bring-up
+sequence (``top_bringup_*``), and frequency acquisition, drift, an update
+between the blocks of a word, the floor and the interval rules
+(``top_fest_*``). ``dv/tests/list`` runs these at 16 and 128. ``make test-long`` runs
 ``dv/tests/list_long``, the same tests at 32, 64 and 128 and longer sweeps.
 
 Long runs
@@ -100,7 +107,10 @@ of a floating-point model of carrier recovery and the pilot logic
 (``dv/model/mrd_float_model.py``) fed the same symbols, over 2^20 symbols
 per point, and prints the gap. ``make slip`` counts cycle slips over 2^22
 symbols per polarization at dfTs = ±1e-3 and 0.5 MHz linewidth at the SNR
-where the model reaches BER 1e-3. Both run outside CI.
+where the model reaches BER 1e-3. ``make slip-fest`` repeats it with the
+estimator every 100 µs against a drifting offset, and ``make false-lock``
+counts false losses of lock and false slips over 2^22 symbols at the BER
+1e-3 point. All run outside CI.
 
 Coverage
 --------
@@ -209,8 +219,8 @@ The macro models are written for the proofs, because the platform's own
 models are not part of the repository. The whole run takes about 90 s on
 one core.
 
-Planned cases for parts not built yet
--------------------------------------
+Cases still open
+----------------
 
 .. list-table::
    :header-rows: 1
@@ -218,29 +228,13 @@ Planned cases for parts not built yet
 
    * - Part
      - Case
-   * - mrd_ted
-     - A transmitter clock 10 ppm off from the start of acquisition: the
-       timing loop runs from the start of CMA with the decision-free
-       detector, the main tap stays within one symbol of the centre, and
-       acquisition completes. A step of 0.25 symbol pulled back in.
-   * - mrd_eqad adaptation
-     - Acquisition with Jones angles from 0 to 90 degrees and with a forced
-       one-symbol X to Y offset: the swap and offset are reported and
-       corrected in the tap rows before lock. Both outputs converging on one
-       polarization: the guard rebuilds Y and raises POL_GUARD.
-   * - sequencer
-     - Joint-polarization cost enabled with X to Y offsets across the range;
-       a Y phase moved 0.4 rad from X in joint mode is detected from the
-       slicer phase error and falls back to per-polarization cost. A loss of
-       lock from pilot errors and from a valid gap restarts acquisition.
-   * - mrd_fest
-     - The slip run at |dfTs| = 1e-3 with the estimator running at
-       INTERVAL_US = 100 against a drifting offset.
-   * - frame loss
-     - QPSK at BER 1e-3 over many frames with no loss of frame (six misses
-       needed), and a real loss found within six frames.
-   * - slips at BER 1e-3
-     - No false slip in QPSK at BER 1e-3 over 2^22 symbols (eight agreeing
-       pilots needed).
-   * - format change at 128
-     - A SPREAD write just before the announced boundary at the top level.
+   * - bring-up
+     - The register sequence of the requirements from the centre spike with
+       every impairment on, reaching STATUS.LOCK and JOINT, with RESID_FREQ,
+       EVM and SLIPS checked against the plant (``top_bringup_*``, failing).
+   * - joint cost
+     - A Y phase moved 0.4 rad from X in joint mode falls back to
+       per-polarization cost and returns after a new rotation
+       (``top_seq_joint``, failing).
+   * - monitors
+     - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM at the top level.

@@ -44,23 +44,26 @@ block through `include/mrd_regs.h`.
 
 The chain from ADC word to decision word runs end to end at every
 `PARALLEL`, with top-level tests at 16 and 128 in CI and at 32 and 64 in
-`make test-long`. The frequency estimator drives the NCO at the top level. The
-tap adaptation and the timing loop are built and tested as units and wired in,
-but they run only when `EQ_CTRL.MODE` selects a mode, because the acquisition
-sequencer is not built. The top-level tests therefore load the taps over APB
-and hold the sampling phase.
+`make test-long`. The acquisition sequencer of `doc/sequencer.rst` drives the
+equalizer adaptation, the timing loop, the one-shot frequency estimate, the
+tap-row requests and the joint-polarization gate, and restarts on loss of
+lock. Top-level tests acquire from the centre-spike taps with a transmitter
+clock offset, ISI, IQ skew, a rotating Jones matrix, frequency offset and
+phase noise at 16 and 128 with the modes set over APB, and exercise the
+sequencer's states and loss-of-lock causes at 16. The full bring-up sequence
+of the requirements does not reach lock yet (see Known issues).
 
 | Unit | State |
 |---|---|
 | mrd_fe | built; unit test bit-exact on the datapath, statistical on the estimators |
 | mrd_eq | built; unit test bit-exact |
-| mrd_eqad | built; unit tests of convergence, guard, leakage, freeze and tap rows; no top-level test with adaptation yet |
-| mrd_fest | built; unit test against a fixed-point FFT and NumPy; top-level acquisition and drift tests at 16 |
+| mrd_eqad | built with the X to Y phase measurement; unit tests of convergence, guard (lags -2 to +2), leakage, freeze, tap rows and rotation; top-level acquisition tests |
+| mrd_fest | built; unit test against a fixed-point FFT and NumPy; top-level acquisition, drift, split-word update, floor and interval tests |
 | mrd_nco | built; unit test bit-exact |
 | mrd_sbps, mrd_spread, mrd_unwrap | built; unit and chain tests bit-exact against the reference model |
 | mrd_pilot | built; unit test against the pilot model and top-level tests |
-| mrd_ted | built; unit tests against a channel model; no top-level test with the loop running yet |
-| mrd_ctl | registers, commit, counters, EVM, interrupt built; sequencer not built |
+| mrd_ted | built; unit tests against a channel model to ±50 ppm; tracks the transmitter clock in the top-level acquisition tests |
+| mrd_ctl | built with the sequencer; unit test against a cycle model of the sequencer; top-level sequencer tests at 16 |
 | mrd_top | built; top-level tests at every `PARALLEL` |
 
 ## Build and test
@@ -80,6 +83,10 @@ make test-long  # dv/tests/list_long: the top level at 32, 64 and 128, long swee
 make ber        # SNR gap to the floating-point model at BER 1e-3
 make slip       # cycle slips over 2^22 symbols at dfTs = +-1e-3
 make synth      # hierarchical synthesis and slow-corner timing at 128
+make formal     # SymbiYosys proofs of formal/ (also in CI)
+make coverage   # line, branch and cover-point coverage of rtl/ over the tests at 16 and 32
+make slip-fest  # slips over 2^22 symbols with the estimator every 100 us
+make false-lock # false losses of lock and false slips over 2^22 symbols at BER 1e-3
 ```
 
 `make synth` synthesizes each unit at `PARALLEL` = 128 with each unique
@@ -101,83 +108,109 @@ from `syn/config.mk`; it has not been run to completion on any unit.
 | SBPS noise-free error, about 40,000 blocks per size | within the bound plus the input rounding angle | π/(4·2^M) | `make test TEST=cr_sbps_bound_p16` |
 | Quadrant steps at dfTs = ±1e-3, noise-free | only at true wraps | invariant | `make test TEST=cr_wrap_noise_free_p16` |
 | Frequency estimate, 40 offsets per case at 16 | worst 0.0066 bin (clean QPSK), 0.34 (QPSK 10 dB), 0.58 (clean 16QAM), 0.47 (16QAM 17 dB) | same peak as NumPy | `make test TEST=fest_sweep_qpsk_p16 PLUSARGS="+COUNT=40"` |
-| Timing loop after lock, 10 to 20 ppm, at 16 and 128 | mean error at most 0.0054 symbol, peak 0.042 | 0.025 mean, 0.1 peak | `make test FILTER=ted_` |
+| Timing loop after lock, 10 to 50 ppm, at 16 and 128 | mean error at most 0.006 symbol, peak 0.075; ±50 ppm acquired within 1,694 cycles at 128 | 0.025 mean, 0.1 peak | `make test FILTER=ted_` |
+| Acquisition from the centre spike, 10 ppm transmitter clock, ISI 0.1, Jones matrix turning 2e-8 rad/symbol | code rate within 1% of the clock offset, sampling error at most 0.06 symbol, BER 1.6e-5 (QPSK 13 dB) and 4.3e-5 (16QAM 20 dB) at 16, 2.9e-5 at 128 | BER within 1.5 dB of AWGN | `make test FILTER=top_adapt` |
+| Frequency acquisition over ±0.124 turn per symbol, 1,024 points, at 16 | worst 0.003 bin (QPSK) and 0.135 bin (16QAM) noise-free, 0.015 (QPSK 10 dB), 0.024 (16QAM 19 dB) | 0.05 bin QPSK, 1 bin otherwise | `make test-long FILTER=top_fest_acquire` |
+| Slips with the estimator at INTERVAL_US = 100, 2^22 symbols, dfTs ±1e-3 drifting to ±1.42e-3, at 16 | none in either format (QPSK 9.8 dB, 16QAM 16.54 dB) | none | `make test-long FILTER=top_fest_slip` |
+| False losses of lock and slips, 2^22 symbols at 16, dfTs = 1e-3 | none (QPSK 9.8 dB, 16QAM 16.5 dB) | none | `make false-lock` |
+| Formal proofs (APB completer, interrupt status, commit, RAM wrappers) | 9 of 9 proved | all | `make formal` |
 
 Synthesis at 128 before placement, slow corner, 2.409 ns (`make synth
 UNIT=<unit>`):
 
 | Unit | Cells | Area (µm²) | Worst setup slack (ps) |
 |---|---:|---:|---:|
-| mrd_eq (glue and 256 slices) | 21,616,457 | 2,654,320 | +176 |
-| mrd_eq_mac slice | 84,284 | 10,333 | +176 |
-| mrd_eqad (tap bank only, before the adaptation) | 16,700 | 2,331 | +961 |
+| mrd_eq (glue and 256 slices, before the datapath reset was dropped) | 21,616,457 | 2,654,320 | +176 |
+| mrd_eq_mac slice (the same) | 84,284 | 10,333 | +176 |
+| mrd_eqad | 230,633 | 27,649 | +594 |
 | mrd_nco | 1,238,817 | 147,279 | +230 |
 | mrd_sbps | 2,410,324 | 325,101 | +205 |
 | mrd_spread (before the normalized average) | 295,056 | 37,468 | +982 |
-| mrd_ctl | 5,922 | 786 | +77 |
+| mrd_fest (RAM macros not counted) | 297,747 | 53,606 | −2,199 |
+| mrd_ted | 51,152 | 6,526 | +511 |
+| mrd_ctl (before the sequencer) | 5,922 | 786 | +77 |
 
-mrd_sbps took 1 h 45 min to synthesize. mrd_fe, mrd_unwrap, mrd_pilot,
-mrd_fest and mrd_ted have no figure yet, and the eqad and spread figures are
-of their earlier versions.
+mrd_sbps took 1 h 45 min to synthesize. mrd_fe, mrd_unwrap and mrd_pilot have
+no figure yet (mrd_unwrap was stopped after 75 minutes in technology mapping,
+mrd_pilot ran out of memory on a loaded machine), and the spread and ctl
+figures are of their earlier versions.
 
 ## Known issues
 
 Each line is a failing test, a missed or unmeasured target, an unbuilt
 feature or a known weakness, with its reason.
 
-- Not built: the acquisition sequencer with its loss-of-lock restart, the
-  joint-polarization fallback and the Y-row rotation request, and the
-  monitors that depend on it. `STATUS.LOCK` follows frame lock while
-  `CTRL.ACQUIRE` is set, the one-shot estimate request and the row swap,
-  shift and rotate requests of mrd_eqad are tied low, and the timing loop's
-  freeze is tied low.
-- `top_valid_gap` fails at every size: a gap in `i_adc_valid` while locked is
-  not a loss of lock, because the sequencer is not built.
-- No top-level test runs the tap adaptation or the timing loop. A trial run
-  at 16 (CMA then decision-directed, Jones matrix and ISI, no taps loaded)
-  reached frame lock with no bit errors after lock, but counted 28 slips
-  before lock. The plant has no transmitter clock offset yet.
-- The main-tap asymmetry of mrd_eqad is not connected to mrd_ted, because
-  the two units state it in different units; the input of mrd_ted is tied to
-  zero.
-- `ted_16qam_50ppm_p128` fails: at 128 with the default gains a 50 ppm clock
-  offset pulls in only after cycle slips, later than the test allows.
+- The bring-up sequence of the requirements does not reach lock at the top:
+  `top_bringup_16qam` never finds the frame with the default MU_SHIFT of 10
+  and a 0.3 rad Jones angle (it locks with the angle at 0), and
+  `top_bringup_qpsk` locked but stayed in TRACK, on a build without the X to
+  Y phase connected. Both are marked known; the bring-up runs at 128 are in
+  `dv/tests/list_long` and have not been run. RESID_FREQ and EVM are
+  therefore not yet checked against the plant.
 - With the register defaults (MU_SHIFT = 10) the adaptation time constant is
-  about 0.43 ms; acquisition needs MU_SHIFT = 6.
-- The decision-directed unit tests do not check the error rotation sharply
-  (without it `eqad_dd_qpsk_p16` fails by only 0.4 dB) and use an ideal
-  carrier path.
+  about 0.43 ms, and the sequencer's CMA and RDE times (32,768 and 16,384
+  cycles) are not tuned on the plant; the top-level acquisition tests set
+  MU_SHIFT 6 and 7 over APB.
+- The X to Y phase measurement reads the slicer phase errors, which are near
+  zero with per-polarization cost, so the rotation before joint cost turns
+  the Y rows by about nothing. An offset then shows only in JOINT, where the
+  fallback returns to TRACK above 0.196 rad. The per-polarization carrier
+  angles should be added to the measurement. In 16QAM at the operating SNR
+  the reading also falls short of large offsets (0.28 rad for 0.5 rad at
+  16.5 dB). Rows R3 and S6 are tested in the ctl unit testbench only, and
+  `top_seq_joint` is marked known.
+- A restart clears carrier recovery and the pilot logic but not the
+  equalizer taps, the timing-loop integrator or the NCO frequency, which
+  have no restart input (doc/sequencer.rst).
+- `top_seq_frame_fail` fails: the test polls STATUS too slowly to see a FRAME
+  visit of one cycle; it should wait for the return to CMA. The
+  polarization-guard cause of a loss of lock cannot be isolated at the top,
+  because a loss of frame comes first.
+- Not reached in test time: saturation of SLIPS, PILOT_ERR, LOL_COUNT and
+  EVM at the top level. The units of EVM_X and EVM_Y are not stated in
+  doc/interface.rst.
+- The false-lock and estimator slip figures in the results were taken with
+  a build from before the last testbench and sequencer changes, by running
+  the list entries' simulations directly; the estimator slip runs used the
+  AWGN SNR of BER 1e-3 rather than the model's. `make slip-fest` has not run,
+  and none of these runs was made at 128.
+- The frequency estimator aliases an offset within half a bin of 1/8 turn
+  per symbol by a quarter turn, so the usable range is ±(1/8 − 1/(8N)), not
+  the ±1/8 of doc/frequency.rst (`top_fest_acquire_qpsk_edge_0p1249`, known).
+  When the first estimate lands just after frame lock during acquisition,
+  one slip per polarization is counted (`top_fest_acquire_qpsk_0p045`, seed
+  78, SLIPS 1/1 with error-free data).
+- mrd_fest misses 2.409 ns before placement by 2,199 ps: the write enable of
+  the capture memories fans out to 384 loads with no buffering before
+  placement. Register copies of the enable per memory are needed.
 - mrd_fest at N = 256 discards about a quarter of 16QAM estimates at 17 dB
   under the floor; SIZE 1 or 2 is meant for 16QAM. Its interpolation can take
   the wrong neighbour near a bin centre (worst 0.47 bin measured). Its
   capture buffer at 128 is 40,960 bits of flops in 64 small arrays.
-  FREQ_EST.FLOOR and FEST_FLOOR have no register-level test.
-- The slip run with the frequency estimator running against a drifting
-  offset (INTERVAL_US = 100) is not made yet.
-- `top_16qam_noisy` (18 dB, dfTs = 1e-4) and `top_16qam_dfts_1e-3` (19 dB)
-  fail their BER bounds at 16: 1.4e-3 against 1.4e-4 for AWGN, and 3.3e-4
-  against 2.5e-5. The decisions are bit-exact with the model, and the BER
-  target at 1e-3 is met, so this is an error floor of the algorithm above the
-  operating point that is not explained yet.
-- In `dv/tests/list_long` the 16QAM BER tests and `top_bitexact_*` at 32, 64
-  and 128 are still marked known from before the spread and scoreboard
-  fixes; they have not been rerun since.
+- The timing loop does not pull in 100 ppm at 128 within 8,000 cycles; its
+  acquisition range is ±50 ppm. Mutant M057 (the reset value of a
+  Mueller-Muller valid) survives `ted_qpsk_p16`, because the invalid-word
+  check after reset runs in CMA mode only; it is marked known.
+- The Jones matrix at the top turns at 2e-8 rad per symbol, because the
+  specification gives no tracking rate. At 2e-7 rad per symbol a 16QAM
+  acquisition did not frame both outputs.
+- 16QAM at dfTs = 1e-3 and 0.5 MHz costs 0.86 dB in steady state with four
+  sections (floating-point model 1.15e-4 at 19 dB against 2.5e-5 for AWGN);
+  sixteen sections bring it to 7.3e-5. The noisy 16QAM test takes its bound
+  from the floating-point model (doc/carrier_recovery.rst).
+- `top_qpsk_sweep_gaps` and `top_16qam_sweep_gaps` (dv/tests/list_long) fail
+  at 16: with 10% invalid words about a third of blocks are invalid and are
+  compensated with a held angle, so the sweep's AWGN allowance does not hold;
+  the decisions match the model exactly. In `dv/tests/list_long` the 16QAM
+  BER tests and `top_bitexact_*` at 32 have not been rerun and stay known.
+- `make coverage` has not been run, so line and branch coverage are not
+  measured. `make pnr` has not been run on a unit; one equalizer output slot
+  is 84,284 cells, so a layout slice must be smaller than one slot.
 - The direction vote is wrong in about 1% of blocks at dfTs = 5e-4 in QPSK at
   9.8 dB, in runs of tens of blocks; its length was chosen for 1e-3.
 - 16QAM with WINDOW = 8 can settle on a false SBPS minimum and slip (1/256 of
   blocks have no inner or outer ring symbol); the sweep checks those steps
   against the model only.
-- Top-level scoreboard cases not yet explained: `top_16qam_sweep_gaps_p128`
-  (66 words before frame lock differ), and `top_format_change_sb` at 16 and
-  32 around the switch back to QPSK. They were found before the scoreboard's
-  reset sampling was corrected and are listed known until rerun. The same
-  holds for the startup differences seen at 16 in 16QAM with the scoreboard
-  on (`TEST=clean +FORMAT=1 +SCOREBOARD=1`, seeds 2, 4, 5, 6).
-- `make ci` has grown to 34 test configurations and has not been timed on an
-  idle machine since; it is expected to exceed the 30-minute aim on 8 cores.
-- `make coverage` and `make formal` do not exist yet. `make pnr` has not been
-  run on a unit; one equalizer output slot is 84,284 cells, so a layout slice
-  must be smaller than one slot.
 - The front-end loops are LMS on products rather than sign-LMS, and their
   speed scales with the signal power.
 - Mutant M006 (a saturation compare in the tap bank) is equal to
