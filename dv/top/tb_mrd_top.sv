@@ -1432,6 +1432,32 @@ module tb_mrd_top;
   `include "tb_mrd_top_seq.svh"
   `include "tb_mrd_top_fest.svh"
 
+  // Each group runs in a process of its own. Verilator inlines every task into
+  // the process that calls it, and one process holding every test compiled
+  // for over half an hour, so the groups are kept apart.
+  localparam int unsigned GROUPS = 3;
+  bit group_go[GROUPS];
+  bit group_done[GROUPS];
+  bit group_handled[GROUPS];
+
+  initial begin
+    wait (group_go[0]);
+    run_adapt_test(test_name, group_handled[0]);
+    group_done[0] = 1'b1;
+  end
+
+  initial begin
+    wait (group_go[1]);
+    run_seq_test(test_name, group_handled[1]);
+    group_done[1] = 1'b1;
+  end
+
+  initial begin
+    wait (group_go[2]);
+    run_fest_test(test_name, group_handled[2]);
+    group_done[2] = 1'b1;
+  end
+
   initial begin
     real default_snr;
     bit  handled;
@@ -1547,9 +1573,12 @@ module tb_mrd_top;
       "bitexact": test_bitexact();
       "sweep": test_sweep();
       default: begin
-        run_adapt_test(test_name, handled);
-        if (!handled) run_seq_test(test_name, handled);
-        if (!handled) run_fest_test(test_name, handled);
+        handled = 1'b0;
+        for (int group = 0; group < GROUPS && !handled; group++) begin
+          group_go[group] = 1'b1;
+          wait (group_done[group]);
+          handled = group_handled[group];
+        end
         if (!handled) fail($sformatf("unknown test '%s'", test_name));
       end
     endcase

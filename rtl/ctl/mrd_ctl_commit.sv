@@ -332,12 +332,13 @@ module mrd_ctl_commit
 
   a_no_empty_commit :
   assert property (@(posedge i_clk) disable iff (!i_preset_n)
-      o_commit |-> mode_written_r || sbps_written_r || spread_written_r || format_pending)
+      o_commit |-> mode_written_r || sbps_written_r || spread_written_r || format_pending ||
+      joint_go)
   else $error("mrd_ctl_commit: commit without a written register or a format change");
 
   a_written_committed :
   assert property (@(posedge i_clk) disable iff (!i_preset_n)
-      o_commit |-> (!mode_written_r || o_cr_cfg.joint_pol == mode_r.joint_pol) &&
+      o_commit |-> (!mode_written_r || o_cr_cfg.joint_pol == joint) &&
       (!sbps_written_r || (o_cr_cfg.stages == sbps_r.stages && o_cr_cfg.window == sbps_r.window)) &&
       (!spread_written_r || (o_cr_cfg.avg_log2 == spread_r.avg_log2 &&
       o_cr_cfg.ring_l == spread_r.ring_l && o_cr_cfg.sections == spread_r.sections &&
@@ -346,7 +347,7 @@ module mrd_ctl_commit
 
   a_unwritten_kept :
   assert property (@(posedge i_clk) disable iff (!i_preset_n)
-      o_commit |-> (mode_written_r || o_cr_cfg.joint_pol == committed_r.joint_pol) &&
+      o_commit |-> (mode_written_r || joint_go || o_cr_cfg.joint_pol == committed_r.joint_pol) &&
       (sbps_written_r || (o_cr_cfg.stages == committed_r.stages &&
       o_cr_cfg.window == committed_r.window)) &&
       (spread_written_r || (o_cr_cfg.avg_log2 == committed_r.avg_log2 &&
