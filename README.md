@@ -140,13 +140,22 @@ figures are of their earlier versions.
 Each line is a failing test, a missed or unmeasured target, an unbuilt
 feature or a known weakness, with its reason.
 
-- The bring-up sequence of the requirements does not reach lock at the top:
-  `top_bringup_16qam` never finds the frame with the default MU_SHIFT of 10
-  and a 0.3 rad Jones angle (it locks with the angle at 0), and
-  `top_bringup_qpsk` locked but stayed in TRACK, on a build without the X to
-  Y phase connected. Both are marked known; the bring-up runs at 128 are in
-  `dv/tests/list_long` and have not been run. RESID_FREQ and EVM are
-  therefore not yet checked against the plant.
+- The bring-up sequence of the requirements does not pass at the top, and
+  both tests are marked known. `top_bringup_16qam` never finds the frame with
+  the default MU_SHIFT of 10 and a 0.3 rad Jones angle (it locks with the
+  angle at 0). `top_bringup_qpsk` reaches LOCK and JOINT and reads FREQ_EST
+  within 2.2e-5 of the offset, but in JOINT its BER is 6.5e-3 against a bound
+  of 4.8e-4 at 12 dB and EVM reads 6,950 against an expected 2,589, which
+  fits the uncorrected X to Y offset below. The bring-up runs at 128 are in
+  `dv/tests/list_long` and have not been run.
+- At 128, `top_fest_drift_p128`, `top_fest_floor_p128`,
+  `top_fest_interval_p128` and `top_fest_split_p128` stop with "frame lock
+  not reached" after 768 cycles, a wait that the tests derive from the frame
+  length, and `top_seq_format_spread_p128` sees the SPREAD write reach
+  carrier recovery one frame (64 cycles) after the announced format
+  boundary, where doc/interface.rst asks for both at the boundary. They ran
+  for the first time at the end of this work and are marked known; the
+  cause of each is not yet found.
 - With the register defaults (MU_SHIFT = 10) the adaptation time constant is
   about 0.43 ms, and the sequencer's CMA and RDE times (32,768 and 16,384
   cycles) are not tuned on the plant; the top-level acquisition tests set
