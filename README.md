@@ -212,6 +212,12 @@ feature or a known weakness, with its reason.
   compensated with a held angle, so the sweep's AWGN allowance does not hold;
   the decisions match the model exactly. In `dv/tests/list_long` the 16QAM
   BER tests and `top_bitexact_*` at 32 have not been rerun and stay known.
+- `make ci` took 42 minutes on 8 cores in a clean clone (formal 57 s, lint
+  80 s, tests 1,517 s with the elaboration beside them, mutants 837 s), over
+  the 30-minute aim. The top-level testbench takes about 19 minutes to
+  compile at 16 and 23 at 128, because Verilator inlines every test task
+  into the process that calls it; each test group already runs in a process
+  of its own.
 - `make coverage` has not been run, so line and branch coverage are not
   measured. `make pnr` has not been run on a unit; one equalizer output slot
   is 84,284 cells, so a layout slice must be smaller than one slot.
