@@ -227,7 +227,7 @@ synth-summary: ## Table of cells, area and worst slack per unit from $(BUILD)/sy
 pnr: ## OpenROAD flow of UNIT through PNR_TARGET (default finish)
 	$(FLOW) $(PNR_TARGET)
 
-# ---------------------------------------------------------------- formal (outside CI)
+# ---------------------------------------------------------------- formal (also in CI)
 # make formal [FORMAL=mrd_ctl_apb]   SymbiYosys proofs of formal/*.sby, one job at a time
 # A job is <sby file>[:<task>]; anything but PASS (a counterexample, an unknown,
 # a time-out or a missing tool) fails.

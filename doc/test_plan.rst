@@ -151,7 +151,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/``, one job at a
-time, outside CI. Each harness instantiates one module, constrains its inputs
+time, in CI. Each harness instantiates one module, constrains its inputs
 to what its neighbours can send, and checks it against a small reference
 written from :doc:`interface`. Every job but the macro one uses the PDR
 engine, so a pass holds in every reachable state and has no depth bound. A

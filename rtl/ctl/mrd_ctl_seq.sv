@@ -164,18 +164,16 @@ module mrd_ctl_seq
       ((rows_r == ROWS_W'(SEQ_ROW_REQUESTS)) || (!i_swap && !offset_fits));
 
   // X to Y phase in TRACK and JOINT
-  logic                      xy_counted;
-  logic                      xy_over;
-  logic                      xy_over_r;
-  logic                      rotate_go;
-  logic                      fallback;
-  logic signed [ANGLE_W-1:0] rot_angle;
+  logic xy_counted;
+  logic xy_over;
+  logic xy_over_r;
+  logic rotate_go;
+  logic fallback;
 
   assign xy_counted = i_xy_phase_valid && (timer_r >= timer_t'(SEQ_XY_SETTLE));
   assign xy_over = (i_xy_phase > XY_LIMIT) || (i_xy_phase < -XY_LIMIT);
   assign rotate_go = (state_r == SEQ_TRACK) && i_joint_pol && xy_counted;
   assign fallback = (state_r == SEQ_JOINT) && xy_counted && xy_over && xy_over_r;
-  assign rot_angle = i_xy_phase;
 
   // A new estimate empties the spread average again
   logic spread_again;
@@ -296,7 +294,7 @@ module mrd_ctl_seq
 
   always_ff @(posedge i_clk) begin
     if (shift_go) xy_offset_r <= i_xy_offset;
-    if (rotate_go) rot_angle_r <= rot_angle;
+    if (rotate_go) rot_angle_r <= i_xy_phase;
   end
 
   // Outputs

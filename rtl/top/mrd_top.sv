@@ -108,16 +108,16 @@ module mrd_top
   mrd_sym_t [PARALLEL-1:0] eq_x;
   mrd_sym_t [PARALLEL-1:0] eq_y;
 
-  // Row requests come from the sequencer, and mrd_ted will take the asymmetry
+  // Row requests come from the sequencer, and mrd_ted takes the asymmetry
   logic pol_guard;
   logic swap_req;
   logic shift_req;
   logic signed [7:0] shift_offset;
   logic rot_req;
   logic signed [ANGLE_W-1:0] rot_angle;
+  logic signed [ASYM_W-1:0] eq_asym;
   /* verilator lint_off UNUSEDSIGNAL */
   logic eq_update;
-  logic signed [ASYM_W-1:0] eq_asym;
   /* verilator lint_on UNUSEDSIGNAL */
   mrd_cr_sym_t [PARALLEL-1:0] slc_level_x;
   mrd_cr_sym_t [PARALLEL-1:0] slc_level_y;
