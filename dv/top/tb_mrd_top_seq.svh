@@ -355,6 +355,25 @@ task automatic seq_wait_loss(longint limit, output longint at);
   end
 endtask
 
+// The frequency in force, which a restart with NCO_CTRL.MANUAL clear sets to
+// zero until FREQ takes a new estimate
+task automatic seq_expect_nco_cleared(string when);
+  logic [31:0] value;
+  apb.read(ADDR_FREQ_EST, value);
+  if (value[23:0] != 0)
+    fail($sformatf("%s: FREQ_EST 0x%08h in CMA, expected the frequency cleared", when, value));
+endtask
+
+// The plant's offset is in the NCO, so a cleared frequency can be told apart
+task automatic seq_expect_nco_set(string when);
+  logic [31:0] value;
+  real estimate;
+  apb.read(ADDR_FREQ_EST, value);
+  estimate = real'($signed(value[23:0])) / 16777216.0;
+  if (seq_abs(estimate - plant.dfts) > 1.0 / 4096.0 || value[23:0] == 0)
+    fail($sformatf("%s: FREQ_EST 0x%08h (%.3e), dfTs %.3e", when, value, estimate, plant.dfts));
+endtask
+
 // ---------------------------------------------------------------- format change
 
 // QPSK to 16QAM and back under traffic, with a SPREAD write once the announce
@@ -598,6 +617,7 @@ task automatic test_seq_lol_frame();
   if (!ok) return;
   apb.write(ADDR_IRQ_STATUS, 32'hFF);
   apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
+  seq_expect_nco_set("before the missed start words");
   fec.arm(1'b1, 1'b0);
   run_symbols(FRAME_LEN, 1'b1);
 
@@ -623,7 +643,8 @@ task automatic test_seq_lol_frame();
   seq_expect_counters(0, 0, 1, "after six missed start words");
   seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
 
-  seq_wait_states('{SEQ_CMA}, 64, "CMA after the restart", ok);
+  seq_wait_states('{SEQ_CMA}, 64, "CMA after the restart", ok, 1);
+  seq_expect_nco_cleared("after the loss of frame");
   seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
   if (!ok) return;
   fec.arm(1'b1, 1'b0);
@@ -687,6 +708,7 @@ task automatic test_seq_lol_pilot();
   if (!status[STATUS_LOCK])
     fail($sformatf("STATUS 0x%08h after 16 pilot errors in a window", status));
   seq_expect_counters(0, SEQ_PILOT_LIMIT, 0, "after 16 pilot errors");
+  seq_expect_nco_set("after 16 pilot errors");
 
   seq_pilot_runs(SEQ_PILOT_LIMIT + 1 - 14, counted);
   seq_wait_until(counted - 24);
@@ -698,6 +720,8 @@ task automatic test_seq_lol_pilot();
          ));
   seq_expect_counters(0, 2 * SEQ_PILOT_LIMIT + 1, 1, "after 17 pilot errors");
   seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
+  seq_wait_states('{SEQ_CMA}, 64, "CMA after the restart", ok, 1);
+  seq_expect_nco_cleared("after 17 pilot errors");
 
   // A slip after the new lock, then the counters cleared
   seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
@@ -729,6 +753,7 @@ task automatic test_seq_lol_guard();
   apb.write(ADDR_IRQ_STATUS, 32'hFF);
   apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
   run_symbols(FRAME_LEN, 1'b1);
+  seq_expect_nco_set("before the guard");
 
   seq_y_copy = 1'b1;
   start = cycle;
@@ -757,6 +782,8 @@ task automatic test_seq_lol_guard();
   seq_expect_counters(0, 0, 1, "after the guard");
   seq_check_event(IRQ_POL_GUARD, "POL_GUARD");
   seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
+  seq_wait_states('{SEQ_CMA}, 64, "CMA after the restart", ok, 1);
+  seq_expect_nco_cleared("after the guard");
 
   seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
   if (!ok) return;
@@ -801,34 +828,83 @@ task automatic test_seq_fest_fail();
   seq_expect_counters(0, 0, 1, "after lock");
 endtask
 
-// Y delayed by more than five symbols: a frame failure on each visit of FRAME
+// Y delayed by more than five symbols: each visit of FRAME ends in a counted
+// restart. The visit can last a single cycle, so the test looks for the
+// return to CMA and times it from the end of SPREAD.
 task automatic test_seq_frame_fail();
   logic [31:0] status, value;
-  longint start, entered;
-  bit ok;
+  longint start, spread_seen, restart_seen, limit;
+  int unsigned state, last;
+  bit ok, done;
 
   seq_acquire_start();
   fec.arm(1'b0, 1'b0);
-  seq_wait_states('{SEQ_FRAME}, SEQ_ACQUIRE_CYCLES, "FRAME", ok, POLL_CYCLES);
-  if (!ok) return;
-  entered = cycle;
-  ok = 1'b0;
-  start = cycle;
-  while (cycle - start < 40 * FRAME_WORDS && !ok) begin
-    read_status(status);
-    ok = seq_state_of(status[15:12]) < SEQ_FRAME;
-    if (status[STATUS_LOCK]) fail($sformatf("LOCK with Y %0d symbols late", xy_offset));
+  limit = longint'(1 << SEQ_SPREAD_VALUE[3:0]) * 64 / PARALLEL + 40 * FRAME_WORDS;
+
+  for (int visit = 1; visit <= 2; visit++) begin
+    seq_wait_states('{SEQ_SPREAD}, 2 * SEQ_ACQUIRE_CYCLES, "SPREAD", ok, 2);
+    if (!ok) return;
+
+    start = cycle;
+    spread_seen = cycle;
+    restart_seen = -1;
+    last = SEQ_SPREAD;
+    done = 1'b0;
+    while (!done && cycle - start < limit) begin
+      read_status(status);
+      state = seq_state_of(status[15:12]);
+      if (state != last)
+        $display(
+            "cycle %0d: SEQ_STATE %0d (STATUS 0x%08h, XY_OFFSET %0d)",
+            cycle,
+            state,
+            status,
+            $signed(
+                status[23:16]
+            )
+        );
+      last = state;
+      if (status[STATUS_LOCK]) fail($sformatf("LOCK with Y %0d symbols late", xy_offset));
+      case (state)
+        SEQ_SPREAD: spread_seen = cycle;
+        SEQ_FRAME:  ;
+        SEQ_RESTART, SEQ_SETTLE, SEQ_CMA: begin
+          restart_seen = cycle;
+          done = 1'b1;
+        end
+        default: begin
+          fail($sformatf(
+               "visit %0d: SEQ_STATE %0d after SPREAD with Y %0d symbols late",
+               visit,
+               state,
+               xy_offset
+               ));
+          return;
+        end
+      endcase
+      if (!done) wait_cycles(2);
+    end
+    if (restart_seen < 0) begin
+      fail($sformatf("visit %0d: no restart within %0d cycles of SPREAD", visit, limit));
+      return;
+    end
+    $display("cycle %0d: visit %0d of FRAME over, restart %0d cycles after the last SPREAD poll",
+             cycle, visit, restart_seen - spread_seen);
+
+    // The offset rule, not the time-out of 32 frames, ends FRAME
+    if (restart_seen - spread_seen >= 30 * FRAME_WORDS)
+      fail($sformatf(
+           "visit %0d: restart %0d cycles after SPREAD, the time-out rather than the offset",
+           visit,
+           restart_seen - spread_seen
+           ));
+    apb.read(ADDR_LOL_COUNT, value);
+    if (value != 32'(visit)) fail($sformatf("LOL_COUNT %0d after frame failure %0d", value, visit));
+    seq_wait_states('{SEQ_CMA}, 64, "CMA after the restart", ok, 1);
+    seq_expect_nco_cleared($sformatf("frame failure %0d", visit));
+    seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
   end
-  if (!ok) begin
-    fail("FRAME kept with an offset over five");
-    return;
-  end
-  $display("cycle %0d: FRAME left after %0d cycles (STATUS 0x%08h)", cycle, cycle - entered,
-           status);
-  // The offset rule, not the time-out of 32 frames, ends FRAME
-  if (cycle - entered >= 30 * FRAME_WORDS)
-    fail($sformatf(
-         "FRAME left after %0d cycles, the time-out rather than the offset", cycle - entered));
+
   fec.disarm();
   if (fec.valid_errors != 0 || fec.sof_errors != 0)
     fail($sformatf(
@@ -836,9 +912,51 @@ task automatic test_seq_frame_fail();
          fec.valid_errors,
          fec.sof_errors
          ));
+endtask
+
+// One invalid ADC word while locked: a loss of lock, every loop cleared, lock again
+task automatic test_seq_lol_gap();
+  logic [31:0] value;
+  longint gap_cycle, loss_at;
+  bit ok;
+
+  seq_acquire(ok);
+  if (!ok) return;
+  apb.write(ADDR_IRQ_STATUS, 32'hFF);
+  apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
+  fec.arm(1'b1, 1'b0);
+  run_symbols(FRAME_LEN, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0) fail($sformatf("%0d bit errors before the gap", fec.bit_errors));
+  seq_expect_nco_set("before the gap");
+
+  gap_hold  = 1;
+  gap_cycle = cycle;
+  seq_wait_loss(64, loss_at);
+  if (loss_at < 0) begin
+    fail("LOCK kept after a gap");
+    return;
+  end
+  // A read returns a few cycles after its access
+  if (loss_at - gap_cycle > 16)
+    fail($sformatf("LOCK cleared %0d cycles after the gap", loss_at - gap_cycle));
   apb.read(ADDR_LOL_COUNT, value);
-  if (value != 1) fail($sformatf("LOL_COUNT %0d after the frame failure", value));
+  if (value != 1) fail($sformatf("LOL_COUNT %0d after one gap", value));
+  seq_wait_states('{SEQ_CMA}, 64, "CMA after the gap", ok, 1);
+  seq_expect_nco_cleared("after the gap");
   seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
+
+  seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
+  if (!ok) return;
+  fec.clear_results();
+  fec.arm(1'b1, 1'b0);
+  run_symbols(2 * FRAME_LEN, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0) fail($sformatf("%0d bit errors after the new lock", fec.bit_errors));
+  apb.read(ADDR_LOL_COUNT, value);
+  if (value != 1) fail($sformatf("LOL_COUNT %0d after the new lock", value));
 endtask
 
 task automatic seq_acquire_start();
@@ -959,15 +1077,27 @@ task automatic test_seq_acquire();
   check_checker(1'b1);
   if (fec.bit_errors != 0) fail($sformatf("%0d bit errors after clearing ACQUIRE", fec.bit_errors));
 
-  // Set again: a full sequence, not counted
+  // ACTION.RESTART in IDLE clears carrier recovery and the pilot logic only
+  seq_expect_nco_set("IDLE before ACTION.RESTART");
+  apb.write(ADDR_ACTION, 32'h1);
+  wait_cycles(2 * FRAME_WORDS);
+  read_status(status);
+  if (seq_state_of(status[15:12]) != SEQ_IDLE)
+    fail($sformatf("STATUS 0x%08h after ACTION.RESTART with ACQUIRE clear", status));
+  seq_expect_nco_set("IDLE after ACTION.RESTART");
+
+  // Set again: a full sequence with every loop cleared, not counted
   apb.write(ADDR_CTRL, 32'h1);
   seq_wait_states('{SEQ_CMA}, 64, "CMA after setting ACQUIRE in TRACK", ok, 1);
+  seq_expect_nco_cleared("after setting ACQUIRE");
   seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
   if (!ok) return;
 
   // ACTION.RESTART: the sequence again, not counted
+  seq_expect_nco_set("TRACK before ACTION.RESTART");
   apb.write(ADDR_ACTION, 32'h1);
   seq_wait_states('{SEQ_SETTLE, SEQ_CMA}, 8, "restart by ACTION.RESTART", ok, 1);
+  seq_expect_nco_cleared("after ACTION.RESTART");
   seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
   if (!ok) return;
   apb.read(ADDR_LOL_COUNT, value);
@@ -979,13 +1109,20 @@ endtask
 
 // i_rst_n in CMA, an access in the first cycle after it, SETTLE timed from the release
 task automatic test_seq_reset_rst();
-  logic [31:0] status;
+  logic [31:0] status, value;
   longint release_cycle, cma_at;
   bit ok, slverr;
 
-  seq_acquire_start();
-  seq_wait_states('{SEQ_CMA}, 8192, "CMA", ok);
+  // A counted loss first, so that LOL_COUNT and IRQ_STATUS have something to clear
+  seq_acquire(ok);
   if (!ok) return;
+  gap_hold = 1;
+  seq_wait_states('{SEQ_CMA}, 64, "CMA after a gap", ok, 1);
+  if (!ok) return;
+  apb.read(ADDR_LOL_COUNT, value);
+  apb.read(ADDR_IRQ_STATUS, status);
+  if (value != 1 || !status[IRQ_LOSS])
+    fail($sformatf("before i_rst_n: LOL_COUNT %0d, IRQ_STATUS 0x%02h", value, status));
   wait_cycles(2000);
   rst_hold = 64;
   @(tick);
@@ -1053,6 +1190,7 @@ task automatic test_seq_reset_preset();
          ));
   apb.expect_read(ADDR_CTRL, 32'h0, "CTRL after i_preset_n");
   apb.expect_read(ADDR_MODE, 32'h0, "MODE after i_preset_n");
+  apb.expect_read(ADDR_FEST, FEST_DEFAULT, "FEST after i_preset_n");
   wait_cycles(SEQ_CMA_CYCLES);
   read_status(status);
   if (seq_state_of(status[15:12]) != SEQ_IDLE) fail($sformatf("STATUS 0x%08h while IDLE", status));
@@ -1146,6 +1284,7 @@ task automatic run_seq_test(string name, output bit handled);
     "seq_lol_guard": test_seq_lol_guard();
     "seq_fest_fail": test_seq_fest_fail();
     "seq_frame_fail": test_seq_frame_fail();
+    "seq_lol_gap": test_seq_lol_gap();
     "seq_rows": test_seq_rows();
     "seq_joint": test_seq_joint();
     "seq_acquire": test_seq_acquire();
