@@ -374,6 +374,23 @@ task automatic seq_expect_nco_set(string when);
     fail($sformatf("%s: FREQ_EST 0x%08h (%.3e), dfTs %.3e", when, value, estimate, plant.dfts));
 endtask
 
+// Tap window, real and imaginary words in address order
+typedef logic [31:0] seq_tap_words_t[2*EQ_TAP_COUNT];
+
+task automatic seq_read_taps(output seq_tap_words_t taps);
+  for (int i = 0; i < 2 * EQ_TAP_COUNT; i++) apb.read(ADDR_TAP_BASE + 12'(4 * i), taps[i]);
+endtask
+
+// First word that differs from the centre spike, or -1
+function automatic int seq_spike_mismatch(seq_tap_words_t taps);
+  logic [31:0] expected;
+  for (int i = 0; i < 2 * EQ_TAP_COUNT; i++) begin
+    expected = (i == 2 * EQ_MAIN || i == 2 * (EQ_TAPS * FILT_YY + EQ_MAIN)) ? TAP_ONE : '0;
+    if (taps[i] != expected) return i;
+  end
+  return -1;
+endfunction
+
 // ---------------------------------------------------------------- format change
 
 // QPSK to 16QAM and back under traffic, with a SPREAD write once the announce
@@ -1043,6 +1060,8 @@ endtask
 // CTRL.ACQUIRE cleared in CMA and in TRACK, set again; ACTION.RESTART in TRACK
 task automatic test_seq_acquire();
   logic [31:0] status, irq_status, value;
+  seq_tap_words_t taps;
+  int mismatch;
   bit ok;
 
   seq_acquire_start();
@@ -1093,8 +1112,25 @@ task automatic test_seq_acquire();
   seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
   if (!ok) return;
 
-  // ACTION.RESTART: the sequence again, not counted
+  // ACTION.RESTART with the taps frozen, so that the spike it loads stays put
+  apb.write(ADDR_EQ_CTRL, EQ_CTRL_FROZEN);
+  seq_read_taps(taps);
+  if (seq_spike_mismatch(taps) < 0) fail("the adapted taps read as the centre spike");
   seq_expect_nco_set("TRACK before ACTION.RESTART");
+  apb.write(ADDR_ACTION, 32'h1);
+  seq_wait_states('{SEQ_SETTLE, SEQ_CMA, SEQ_FREQ}, 8, "restart by ACTION.RESTART", ok, 1);
+  seq_expect_nco_cleared("after ACTION.RESTART");
+  seq_read_taps(taps);
+  mismatch = seq_spike_mismatch(taps);
+  if (mismatch >= 0)
+    fail($sformatf(
+         "tap word %0d reads 0x%08h after the restart, expected the centre spike",
+         mismatch,
+         taps[mismatch]
+         ));
+
+  // ACTION.RESTART: the sequence again, not counted
+  apb.write(ADDR_EQ_CTRL, EQ_CTRL_DEFAULT);
   apb.write(ADDR_ACTION, 32'h1);
   seq_wait_states('{SEQ_SETTLE, SEQ_CMA}, 8, "restart by ACTION.RESTART", ok, 1);
   seq_expect_nco_cleared("after ACTION.RESTART");
