@@ -852,7 +852,7 @@ task automatic test_seq_frame_fail();
   logic [31:0] status, value;
   longint start, spread_seen, restart_seen, limit;
   int unsigned state, last;
-  bit ok, done;
+  bit ok, done, offset_seen;
 
   seq_acquire_start();
   fec.arm(1'b0, 1'b0);
@@ -867,6 +867,7 @@ task automatic test_seq_frame_fail();
     restart_seen = -1;
     last = SEQ_SPREAD;
     done = 1'b0;
+    offset_seen = 1'b0;
     while (!done && cycle - start < limit) begin
       read_status(status);
       state = seq_state_of(status[15:12]);
@@ -882,6 +883,13 @@ task automatic test_seq_frame_fail();
         );
       last = state;
       if (status[STATUS_LOCK]) fail($sformatf("LOCK with Y %0d symbols late", xy_offset));
+      if ((state == SEQ_SPREAD || state == SEQ_FRAME) && status[STATUS_FRAMED_X] &&
+          status[STATUS_FRAMED_Y]) begin
+        offset_seen = 1'b1;
+        if ($signed(status[23:16]) != xy_offset)
+          fail($sformatf("XY_OFFSET %0d with Y %0d symbols late", $signed(status[23:16]), xy_offset
+               ));
+      end
       case (state)
         SEQ_SPREAD: spread_seen = cycle;
         SEQ_FRAME:  ;
@@ -905,6 +913,8 @@ task automatic test_seq_frame_fail();
       fail($sformatf("visit %0d: no restart within %0d cycles of SPREAD", visit, limit));
       return;
     end
+    if (!offset_seen)
+      fail($sformatf("visit %0d: both outputs never framed before the restart", visit));
     $display("cycle %0d: visit %0d of FRAME over, restart %0d cycles after the last SPREAD poll",
              cycle, visit, restart_seen - spread_seen);
 
