@@ -167,31 +167,12 @@ task automatic seq_wait_until(longint target);
   while (cycle < target) @(tick);
 endtask
 
-// Slicer MSE of X at the plant's SNR for an ideal receiver, by Monte Carlo on
-// the slicer of the pilot page, in squared output LSBs per symbol
-function automatic real seq_ideal_mse(mrd_format_e fmt, real snr);
-  localparam int unsigned DRAWS = 200000;
-  real sigma, sum, value, level, error_value;
-  int index;
-  mrd_rng rng;
-  if (snr >= 150.0) return 0.0;
-  rng   = new(seed + 7);
-  sigma = $sqrt(10.0 / (2.0 * (10.0 ** (snr / 10.0)))) * real'(QAM_S);
-  sum   = 0.0;
-  for (int i = 0; i < DRAWS; i++) begin
-    for (int axis = 0; axis < 2; axis++) begin
-      index = int'(rng.next() % 4);
-      if (fmt == FMT_16QAM) value = real'(QAM_S) * real'(2 * index - 3);
-      else value = (index < 2) ? -SQRT5 * real'(QAM_S) : SQRT5 * real'(QAM_S);
-      value = $floor(value + sigma * rng.normal() + 0.5);
-      if (fmt == FMT_16QAM)
-        level = (value >= 128.0) ? 192.0 : (value >= 0.0) ? 64.0 : (value >= -128.0) ? -64.0 : -192.0;
-      else level = (value >= 0.0) ? 143.0 : -143.0;
-      error_value = value - level;
-      sum += error_value * error_value;
-    end
-  end
-  return sum / real'(DRAWS);
+// EVM reading at the slicer for an SNR, from the mean power of the slicer
+// levels in squared LSBs
+function automatic real seq_evm_expected(mrd_format_e fmt, real snr);
+  real level_power;
+  level_power = (fmt == FMT_16QAM) ? 64.0 * 64.0 + 192.0 * 192.0 : 2.0 * 143.0 * 143.0;
+  return level_power / (10.0 ** (snr / 10.0));
 endfunction
 
 // A quarter turn of the laser phase over a run of pilots of one frame, on both
@@ -559,10 +540,8 @@ task automatic seq_check_monitors();
     wait_cycles(2 * (longint'(1) << SEQ_SPREAD_VALUE[3:0]) * BLOCK_LEN / PARALLEL + 2 * LATENCY);
   end
 
-  // Mean squared slicer error over 2^EVM_LEN symbols, in squared LSBs of the
-  // 11-bit slicer input: the ideal receiver at the plant's SNR, 1.5 dB of
-  // implementation penalty allowed above it
-  ideal = seq_ideal_mse(format, snr_db);
+  // 1.5 dB of implementation penalty allowed above the noise of the plant
+  ideal = seq_evm_expected(format, snr_db);
   upper = ideal * (10.0 ** (1.5 / 10.0)) + 4.0;
   lower = 0.9 * ideal - 4.0;
   apb.read(ADDR_EVM_X, value);
