@@ -99,6 +99,58 @@ between the blocks of a word, the floor and the interval rules
 (``top_fest_*``). ``dv/tests/list`` runs these at 16 and 128. ``make test-long`` runs
 ``dv/tests/list_long``, the same tests at 32, 64 and 128 and longer sweeps.
 
+The sequencer tests at the top start from the centre spike with the
+firmware writes of the bring-up and watch the sequence through STATUS, the
+counters and the events. Where a state lasts only a cycle or two, a test
+waits for the state that follows it rather than trying to catch it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``top_seq_lol_frame``
+     - Five missed start words keep lock and six lose it at the sixth
+       decision, with one count, LOSS_OF_LOCK, the NCO frequency cleared in
+       CMA and error-free data after the new lock.
+   * - ``top_seq_lol_pilot``
+     - Sixteen pilot errors of one output in a window keep lock and
+       seventeen lose it, then a forced slip, SLIPS and the slip events, and
+       ``ACTION.COUNTER_CLEAR``.
+   * - ``top_seq_lol_gap``
+     - One invalid ADC word while locked clears LOCK within a few cycles,
+       counts once and clears the NCO frequency.
+   * - ``top_seq_lol_guard``
+     - Both ADC polarizations carrying X raise POL_GUARD and lose lock, and
+       the receiver locks again once Y is back.
+   * - ``top_seq_fest_fail``
+     - A muted input fails FREQ, sets FREQ_EST.FLOOR and restarts, counted.
+   * - ``top_seq_frame_fail``
+     - Y eight symbols late reads XY_OFFSET 8 and ends every visit of FRAME
+       in a counted restart well before the time-out of 32 frames.
+   * - ``top_seq_rows``
+     - Y one or two symbols late takes a row shift and locks with no
+       offset.
+   * - ``top_seq_acquire``
+     - ``CTRL.ACQUIRE`` cleared in CMA and in TRACK (IDLE in the next cycle,
+       frame lock and data kept), ``ACTION.RESTART`` in IDLE keeping the
+       NCO frequency, and ``ACTION.RESTART`` in TRACK loading the centre
+       spike into all 88 tap words and clearing the NCO frequency.
+   * - ``top_seq_reset_rst``, ``top_seq_reset_preset``
+     - ``i_rst_n`` in CMA and ``i_preset_n`` in FREQ, each with an access in
+       the first cycle after it, the registers each reset clears, and the
+       SETTLE time from the release.
+   * - ``top_seq_irq``, ``top_seq_format_spread``
+     - LOCK, COMMIT_DONE and FORMAT_CHANGE from their sources, and a SPREAD
+       write just before an announced format boundary reaching carrier
+       recovery together with the format.
+   * - ``top_bringup_*``
+     - The bring-up writes of the requirements with every plant impairment
+       on, LOCK and JOINT, then RESID_FREQ against the plant's residual after
+       the estimate, EVM_X and EVM_Y against the level power over the plant's
+       SNR (1.5 dB allowed above it), SLIPS and LOL_COUNT zero and the BER.
+
 Long runs
 ---------
 
