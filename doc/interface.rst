@@ -349,9 +349,9 @@ The *class* column says how a write takes effect:
      - action
      -
      -
-     - Restart acquisition (clears every carrier-recovery and pilot state).
-       With ``CTRL.ACQUIRE`` set the sequence starts again from RESTART. Not
-       counted in LOL_COUNT.
+     - Clear every carrier-recovery and pilot state. With ``CTRL.ACQUIRE``
+       set the sequence also starts again from RESTART with every loop
+       cleared (:doc:`sequencer`). Not counted in LOL_COUNT.
    * -
      -
      - COUNTER_CLEAR [1]

@@ -100,7 +100,7 @@ of ``FEST.ENABLE``, which reaches mrd_fest only where the table says so.
      - 1, set
      - held off
      - closed
-     - ``o_restart``
+     - ``o_restart``, ``o_cr_restart``
    * - SETTLE
      - 0
      - 1, set
@@ -143,8 +143,8 @@ of ``FEST.ENABLE``, which reaches mrd_fest only where the table says so.
      - blind, clear
      - FEST.ENABLE
      - closed
-     - ``o_swap_req`` or ``o_shift_req`` in the first cycle, ``o_restart``
-       in the last
+     - ``o_swap_req`` or ``o_shift_req`` in the first cycle,
+       ``o_cr_restart`` in the last
    * - TRACK
      - 3
      - 3, clear
@@ -164,11 +164,8 @@ of ``FEST.ENABLE``, which reaches mrd_fest only where the table says so.
      - open
      - none
 
-In RESTART and SETTLE the timing loop is frozen rather than held, so that the
-code keeps turning at the clock offset that the integrator has learned.
-mrd_ted holds in mode 0 whatever its freeze, so these states give it mode 1
-with the freeze set. Right after ``i_rst_n`` the integrator is zero and a
-frozen loop does not move.
+In RESTART and SETTLE the timing loop is frozen. The restart has cleared its
+integrator, so the code does not move until CMA (see Restart).
 
 Transitions
 -----------
@@ -224,8 +221,8 @@ rules below take precedence over this table.
      - 32 frames in the state (8,192, 4,096, 2,048 and 1,024 cycles)
      - restart, counted
    * - ROWS
-     - 512 cycles in the state: SPREAD, with a restart pulse in the last
-       cycle that is not counted.
+     - 512 cycles in the state: SPREAD, with an ``o_cr_restart`` pulse in the
+       last cycle that is not counted.
      - the exit itself
      -
    * - TRACK
@@ -258,7 +255,7 @@ makes no request and ends after its first cycle.
 
 Periodic estimates are held off from RESTART to FREQ so that the one-shot
 estimate is the first one taken on the adapted equalizer output. An estimate
-that was already running goes on to its end.
+that was running at the restart is abandoned by mrd_fest.
 
 Tap-row requests
 ----------------
@@ -392,39 +389,95 @@ because there is no lock to lose.
 Restart
 -------
 
-A restart is the ``o_restart`` pulse. It comes from the RESTART state, from
-the end of ROWS, and from ``ACTION.RESTART`` in any state, and it reaches the
-units as follows.
+mrd_ctl has two restart outputs. ``o_restart`` is the restart of acquisition.
+It is high for exactly the one cycle of the RESTART state, so it follows a
+loss of lock, an acquisition failure, ``ACTION.RESTART`` with
+``CTRL.ACQUIRE`` set and ``CTRL.ACQUIRE`` being set again, and it clears
+every loop. ``o_cr_restart`` clears only carrier recovery and the pilot
+logic. It is high with ``o_restart``, in the last cycle of ROWS, and in the
+cycle after an ``ACTION.RESTART`` write whatever the state. With
+``CTRL.ACQUIRE`` clear an ``ACTION.RESTART`` write therefore clears carrier
+recovery and the pilot logic only, as it did before the sequencer, and the
+loops stay under the registers.
+
+Both are one-cycle synchronous pulses. A unit acts on the pulse in the cycle
+in which it is high, and its state reads cleared from the next cycle on. The
+table lists what each unit clears. Anything not listed is kept.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 18 14 68
 
    * - Unit
-     - Effect
+     - Input from
+     - Cleared
    * - mrd_pilot
+     - ``o_cr_restart``
      - Every pilot state: both outputs to SEARCH with no correction, slot
        counts, frame lock, pilot runs and start-word history.
    * - mrd_spread
+     - ``o_cr_restart``
      - The running sum, the sample window and the direction vote.
    * - mrd_unwrap
+     - ``o_cr_restart``
      - The quadrant count and the previous lead angle.
+   * - mrd_eqad_phase
+     - ``o_cr_restart``
+     - The X to Y phase window.
    * - mrd_eqad
-     - No reset. The taps in use are kept and CMA starts from them.
+     - ``o_restart``
+     - With ``EQ_CTRL.MODE`` = 0 the working taps and the taps in use go
+       back to the centre spike that ``i_rst_n`` sets (xx and yy at position
+       5 equal 1.0, all others zero). The tap window reads the spike from the
+       next cycle and mrd_eq uses it from the next update of its taps. A step
+       in progress is dropped, and the polarization guard, the asymmetry
+       estimate and any row or rotation request not yet served are cleared.
+       With ``EQ_CTRL.MODE`` 1 to 3 software owns the equalizer, and the taps
+       and the adaptation state are kept.
    * - mrd_ted
-     - No reset. The loop is frozen in RESTART and SETTLE and keeps its
-       integrator.
-   * - mrd_nco, mrd_fest
-     - No reset. The frequency in force is kept until the estimate of FREQ
-       replaces it.
+     - ``o_restart``
+     - The integrator goes to zero. The phase-interpolator code keeps its
+       value, because a step in the sampling phase would disturb the ADC
+       words that are already on their way.
+   * - mrd_nco
+     - ``o_restart``
+     - With ``NCO_CTRL.MANUAL`` clear the frequency goes to zero. The change
+       takes effect like any new frequency, at the next block boundary of the
+       look-ahead word, and its block is flagged. An estimate accepted in the
+       restart cycle is dropped. With ``NCO_CTRL.MANUAL`` set the NCO keeps
+       NCO_FREQ. The phase accumulator is not cleared, because carrier
+       recovery absorbs a constant phase.
+   * - mrd_fest
+     - ``o_restart``
+     - An estimate in progress is abandoned and gives neither ``o_valid``
+       nor a floor event. A pending request is dropped and the interval
+       timer starts again from zero.
+   * - mrd_ctl monitors
+     - ``o_restart``
+     - The EVM windows of both outputs start again from an empty sum. EVM_X
+       and EVM_Y keep their last reading until the first window after the
+       restart closes.
    * - mrd_fe
-     - Not touched.
+     - none
+     - Nothing. The DC, skew and gain estimates describe the ADC and its
+       lanes, which a restart does not change.
 
-We keep the learned state of the slow loops because a gap or a burst of
-errors does not change the channel, the clock offset or the carrier
-frequency, and starting them again from zero would only lengthen
-re-acquisition. The sequence still runs every phase, so a loop that has gone
-wrong is pulled back by CMA and the new estimate.
+The counters SLIPS, PILOT_ERR and LOL_COUNT are not cleared by a restart.
+They are cleared by ``ACTION.COUNTER_CLEAR`` and ``i_rst_n`` only.
+
+We clear the loops rather than keep what they learned, because a loss of
+lock is just as likely to come from a loop that has run away (taps on a
+false solution, an integrator at the rail, a wrong estimate in the NCO) as
+from the channel. Starting from the state of ``i_rst_n`` makes every
+acquisition the same as the first one, so its time and result do not depend
+on history. Software that loads its own taps and wants them kept across
+restarts sets ``EQ_CTRL.MODE``. Note that the restart at the end of ROWS
+must not clear the taps, because it follows the row swap or shift that the
+sequencer has just asked for.
+
+The timing loop is frozen in RESTART and SETTLE (mode 1 with the freeze set,
+because mrd_ted holds in mode 0 whatever its freeze). With the integrator
+cleared the code stands still in these states and starts to move in CMA.
 
 CTRL.ACQUIRE and ACTION.RESTART
 -------------------------------
@@ -440,10 +493,11 @@ frame lock is kept. A request already made (an estimate, a row swap or shift,
 a rotation) is still served by its unit. Setting ``CTRL.ACQUIRE`` again
 starts from RESTART.
 
-``ACTION.RESTART`` pulses ``o_restart`` in the cycle after the write, as it
-did before. With ``CTRL.ACQUIRE`` set the sequencer is in RESTART in that same
-cycle, so the two make one pulse, and the sequence starts from the beginning.
-This restart is not counted.
+``ACTION.RESTART`` pulses ``o_cr_restart`` in the cycle after the write, as
+it did before. With ``CTRL.ACQUIRE`` set the sequencer is in RESTART in that
+same cycle, so the write also makes the ``o_restart`` pulse, and the sequence
+starts from the beginning with every loop cleared. This restart is not
+counted.
 
 Overrides
 ---------
@@ -519,8 +573,12 @@ FEST.ENABLE gated as above.
        on.
    * - ``o_restart``
      - 1
-     - Restart of mrd_spread, mrd_unwrap and mrd_pilot (as before, now also
-       from the sequencer).
+     - Restart of acquisition, to mrd_eqad, mrd_ted, mrd_nco and mrd_fest
+       (see Restart).
+   * - ``o_cr_restart``
+     - 1
+     - Restart of mrd_spread, mrd_unwrap, mrd_pilot and the X to Y phase
+       window.
 
 Verification
 ------------
