@@ -208,6 +208,7 @@ module tb_mrd_ctl;
   logic                      commit;
   logic         [ 6:0]       commit_slot;
   logic                      restart;
+  logic                      cr_restart;
   logic                      tap_load;
   logic                      tap_req;
   logic                      tap_we;
@@ -255,6 +256,7 @@ module tb_mrd_ctl;
       .o_commit           (commit),
       .o_commit_slot      (commit_slot),
       .o_restart          (restart),
+      .o_cr_restart       (cr_restart),
       .o_tap_load         (tap_load),
       .o_fest_req         (fest_req),
       .o_swap_req         (swap_req),
@@ -357,10 +359,14 @@ module tb_mrd_ctl;
     C_EVM_PUBLISHED,
     C_EVM_SATURATED,
     C_EVM_READ,
+    C_EVM_RESTART,
+    C_SWEEP_TOGETHER,
+    C_SWEEP_AFTER,
     C_RESID_NEWER,
     C_LOCK_RISE,
     C_IRQ_LINE,
     C_RESTART,
+    C_CR_RESTART_ONLY,
     C_TAP_LOAD,
     C_NCO_WR,
     C_SEQ_START,
@@ -647,7 +653,7 @@ module tb_mrd_ctl;
     return st == S_IDLE || st == S_JOINT;
   endfunction
 
-  function automatic bit seq_restart(int st, int timer);
+  function automatic bit seq_cr_restart(int st, int timer);
     return st == S_RESTART || (st == S_ROWS && timer == 511);
   endfunction
 
@@ -1041,7 +1047,14 @@ module tb_mrd_ctl;
       end
     end
 
-    // EVM over 2^LOG2 symbols, closed by the batch that reaches the count
+    // EVM over 2^LOG2 symbols, closed by the batch that reaches the count. A
+    // restart empties the open window before the batch of its cycle.
+    if (q_state == S_RESTART) begin
+      if (m_evm_cnt != 0) reached[C_EVM_RESTART]++;
+      m_evm_sum_x = 0;
+      m_evm_sum_y = 0;
+      m_evm_cnt   = 0;
+    end
     if (err_valid) begin
       limit = longint'(1) << evm_log2;
       m_evm_sum_x += longint'(err_x);
@@ -1094,11 +1107,14 @@ module tb_mrd_ctl;
     cycle++;
 
     // Pulses from writes of the cycle before
-    check(restart == (m_restart_next || seq_restart(q_state, q_timer)), $sformatf(
+    check(restart == (q_state == S_RESTART), $sformatf(
           "o_restart %0b in state %0d", restart, q_state));
+    check(cr_restart == (m_restart_next || seq_cr_restart(q_state, q_timer)), $sformatf(
+          "o_cr_restart %0b in state %0d", cr_restart, q_state));
     check(tap_load == m_tap_load_next, $sformatf("o_tap_load %0b", tap_load));
     check(nco_cfg_wr == m_nco_wr_next, $sformatf("o_nco_cfg_wr %0b", nco_cfg_wr));
     if (restart) reached[C_RESTART]++;
+    if (cr_restart && !restart) reached[C_CR_RESTART_ONLY]++;
     if (tap_load) reached[C_TAP_LOAD]++;
     if (nco_cfg_wr) reached[C_NCO_WR]++;
     m_restart_next  = 1'b0;
@@ -2027,6 +2043,130 @@ module tb_mrd_ctl;
   endtask
 
 
+  // Frame starts and commit changes, counted at rising edges
+  int mon_edge;
+  int mon_sofs;
+  int mon_announced_edge;
+  int mon_format_edge;
+  int mon_spread_edge;
+  int mon_spread_write_edge;
+  int mon_last_sof_edge;
+  int mon_base_edge;
+  mrd_cr_cfg_t mon_cfg_prev;
+
+  initial begin
+    mon_edge = 0;
+    mon_sofs = 0;
+    forever begin
+      @(posedge clk);
+      mon_edge++;
+      if (adc_sof && frame_lock) begin
+        mon_sofs++;
+        mon_last_sof_edge = mon_edge;
+      end
+      if (adc_sof && adc_sof_announced && frame_lock) mon_announced_edge = mon_edge;
+      if (cr_cfg.format != mon_cfg_prev.format) mon_format_edge = mon_edge;
+      if (cr_cfg.avg_log2 != mon_cfg_prev.avg_log2) mon_spread_edge = mon_edge;
+      if (psel && penable && pready && pwrite && paddr[11:2] == 10'h00A)
+        mon_spread_write_edge = mon_edge;
+      mon_cfg_prev = cr_cfg;
+    end
+  end
+
+  // SPREAD written at every position of the three frames before an announced
+  // start, with the announce found when mrd_pilot finds it (one cycle before
+  // the start of F + 2 at 128). The format must commit at the announced start
+  // every time, and SPREAD no later than that when its write landed first.
+  task automatic t_commit_sweep();
+    int announce_at;
+    int offsets[$];
+    int base_sofs;
+    int first_after;
+    bit format;
+    bit [3:0] avg_log2;
+    announce_at = int'(((WORD_LEN - 1) * BLOCK_LEN) / PARALLEL) + 2 + int'(lat_to_pilot(PARALLEL));
+    for (int w = -2; w < 3 * FRAME_WORDS + 4; w++) begin
+      if (FRAME_WORDS <= 64 || w % 16 == 0 || (w + 3) % FRAME_WORDS < 6 ||
+          (w > announce_at - 4 && w < announce_at + 2))
+        offsets.push_back(w);
+    end
+    frame_lock = 1'b1;
+    sof_period = FRAME_WORDS;
+    sof_count  = 0;
+    sof_slot   = $urandom_range(PARALLEL - 1);
+    sof_run    = 1'b1;
+    foreach (offsets[n]) begin
+      settle_commits();
+      rd(12'h014);
+      format = !last_rdata[8];
+      wr(12'h020, 32'(format));
+      settle_commits();
+      avg_log2 = (cr_cfg.avg_log2 == 4'd3) ? 4'd4 : 4'd3;
+      mon_format_edge = 0;
+      mon_spread_edge = 0;
+      mon_announced_edge = 0;
+      mon_spread_write_edge = 0;
+
+      // Frame F starts here
+      wait_frame_count(FRAME_WORDS - 3);
+      wait_frame_count(0);
+      idle(1);
+      base_sofs = mon_sofs;
+      mon_base_edge = mon_last_sof_edge;
+      fork
+        begin
+          idle(announce_at - 1);
+          announce = 1'b1;
+          @(negedge clk);
+          announce = 1'b0;
+          while (mon_sofs < base_sofs + 2) @(negedge clk);
+          sof_announce_next = 1'b1;
+        end
+        begin
+          if (offsets[n] > 1) idle(offsets[n] - 1);
+          wr(12'h028, {16'h0207, 8'h01, 4'h3, avg_log2});
+        end
+      join
+      while (mon_sofs < base_sofs + 5) @(negedge clk);
+      idle(L_SPEC + 2);
+
+      // The first start after the flight of the format commit
+      first_after = mon_announced_edge + FRAME_WORDS * ((L_SPEC + FRAME_WORDS) / FRAME_WORDS);
+      check(mon_announced_edge == mon_base_edge + 3 * FRAME_WORDS, $sformatf(
+            "announced start at edge %0d, expected the start of F + 3 at %0d",
+            mon_announced_edge,
+            mon_base_edge + 3 * FRAME_WORDS
+            ));
+      check(mon_announced_edge != 0 && mon_format_edge == mon_announced_edge, $sformatf(
+            "SPREAD at %0d: format committed at edge %0d, announced start at %0d",
+            offsets[n],
+            mon_format_edge,
+            mon_announced_edge
+            ));
+      if (mon_spread_write_edge < mon_announced_edge)
+        check(mon_spread_edge != 0 && mon_spread_edge <= mon_announced_edge, $sformatf(
+              "SPREAD written at edge %0d committed at %0d, after the announced start at %0d",
+              mon_spread_write_edge,
+              mon_spread_edge,
+              mon_announced_edge
+              ));
+      else
+        check(mon_spread_edge == first_after, $sformatf(
+              "SPREAD written at edge %0d committed at %0d, expected %0d",
+              mon_spread_write_edge,
+              mon_spread_edge,
+              first_after
+              ));
+      if (mon_spread_write_edge < mon_announced_edge && mon_spread_edge == mon_announced_edge)
+        reached[C_SWEEP_TOGETHER]++;
+      if (mon_spread_write_edge >= mon_announced_edge) reached[C_SWEEP_AFTER]++;
+    end
+    settle_commits();
+    sof_run    = 1'b0;
+    frame_lock = 1'b0;
+    idle(2);
+  endtask
+
   // Sequencer directed tests. Numbers are those of the sequencer document.
   logic [3:0] seq_state_now;
   assign seq_state_now = dut.seq_state;
@@ -2166,7 +2306,8 @@ module tb_mrd_ctl;
     spent = 0;
     mark = 0;
     while (seq_state_now == 4'(S_ROWS) && spent < 600) begin
-      if (restart) mark = spent;
+      if (cr_restart) mark = spent;
+      check(!restart, "no loop restart in ROWS");
       @(negedge clk);
       spent++;
     end
@@ -2370,9 +2511,10 @@ module tb_mrd_ctl;
     // ACTION.RESTART alone is not counted, with a loss in its cycle it is
     seq_to_track("action");
     wr(12'h018, 32'h1);
-    check(seq_state_now == 4'(S_RESTART) && restart, "ACTION.RESTART restarts the sequence");
+    check(seq_state_now == 4'(S_RESTART) && restart && cr_restart,
+          "ACTION.RESTART restarts the sequence");
     @(negedge clk);
-    check(!restart, "one restart pulse");
+    check(!restart && !cr_restart, "one restart pulse");
     seq_to_track("action with a loss");
     fork
       wr(12'h018, 32'h1);
@@ -2629,6 +2771,8 @@ module tb_mrd_ctl;
     t_commit_locked();
     $display("tb_mrd_ctl: commit_deferred at cycle %0d", cycle);
     t_commit_deferred();
+    $display("tb_mrd_ctl: commit_sweep at cycle %0d", cycle);
+    t_commit_sweep();
     $display("tb_mrd_ctl: seq_walk at cycle %0d", cycle);
     t_seq_walk();
     $display("tb_mrd_ctl: seq_failures at cycle %0d", cycle);

@@ -25,6 +25,7 @@ module tb_mrd_nco;
   logic                        cfg_wr;
   logic                        fest_valid;
   logic signed  [   NCO_W-1:0] fest_freq;
+  logic                        restart;
   mrd_sym_t     [PARALLEL-1:0] x_out;
   mrd_sym_t     [PARALLEL-1:0] y_out;
   mrd_side_t                   side_out;
@@ -47,6 +48,7 @@ module tb_mrd_nco;
       .i_cfg_wr    (cfg_wr),
       .i_fest_valid(fest_valid),
       .i_fest_freq (fest_freq),
+      .i_restart   (restart),
       .o_x         (x_out),
       .o_y         (y_out),
       .o_side      (side_out),
@@ -75,6 +77,7 @@ module tb_mrd_nco;
   int words_checked = 0;
   int tags_checked = 0;
   int directed_checks = 0;
+  int restarts_cleared = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -178,8 +181,10 @@ module tb_mrd_nco;
     // Frequency event
     // An event whose block start still lies beyond this event's look-ahead
     // symbol is pending, so it only takes the new value.
-    ev       = cfg.manual ? cfg_wr : fest_valid;
-    ev_value = cfg.manual ? int'(cfg.freq) : int'(fest_freq);
+    // A restart sets the estimator frequency back to zero
+    ev       = (restart && !cfg.manual) || (cfg.manual ? cfg_wr : fest_valid);
+    ev_value = (restart && !cfg.manual) ? 0 : cfg.manual ? int'(cfg.freq) : int'(fest_freq);
+    if (restart && !cfg.manual && freq != 0) restarts_cleared++;
     if (ev) begin
       n_t = (c_now + int'(NCO_APPLY_DELAY)) * int'(PARALLEL);
       if (changes.size() > 0 && changes[$].n0 > n_t) begin
@@ -275,6 +280,7 @@ module tb_mrd_nco;
   int rate_ctrl;
   int rate_extreme;
   int rate_reset;
+  int rate_restart;
 
   function automatic bit coin();
     return $urandom_range(1) == 1;
@@ -320,6 +326,7 @@ module tb_mrd_nco;
     cfg_wr     = 1'b0;
     fest_valid = 1'b0;
     fest_freq  = rand_freq();
+    restart    = 1'b0;
   endfunction
 
   function automatic void drive_random();
@@ -330,6 +337,7 @@ module tb_mrd_nco;
       cfg_wr = 1'b1;
     end
     fest_valid = ($urandom_range(1023) < rate_fest);
+    restart    = ($urandom_range(1023) < rate_restart);
   endfunction
 
   task automatic apply_reset(int cycles);
@@ -552,6 +560,7 @@ module tb_mrd_nco;
       rate_ctrl    = int'($urandom_range(300));
       rate_extreme = int'($urandom_range(200));
       rate_reset   = coin() ? 2 : 0;
+      rate_restart = coin() ? 6 : 0;
       repeat (segment) begin
         if (int'($urandom_range(4095)) < rate_reset) mid_reset();
         drive_random();
@@ -578,6 +587,7 @@ module tb_mrd_nco;
     rate_ctrl    = 0;
     rate_extreme = 100;
     rate_reset   = 0;
+    rate_restart = 0;
     drive_idle();
     for (int i = 0; i < RING; i++) exp_kind[i] = EXP_NONE;
     #1;
@@ -589,16 +599,19 @@ module tb_mrd_nco;
     random_traffic();
 
     if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
-    else if (words_checked < RANDOM_CYCLES * 9 / 10 || tags_checked < 100 || directed_checks < MIN_DIRECTED)
+    else if (words_checked < RANDOM_CYCLES * 9 / 10 || tags_checked < 100 ||
+             directed_checks < MIN_DIRECTED || restarts_cleared < 5)
       $display(
-          "TEST FAILED: too little checked (%0d words, %0d tags, %0d directed steps)",
+          "TEST FAILED: too little checked (%0d words, %0d tags, %0d directed steps, %0d restarts)",
           words_checked,
           tags_checked,
-          directed_checks
+          directed_checks,
+          restarts_cleared
       );
     else begin
       $display("checked %0d words, %0d tags, %0d directed steps, %0d resets in traffic",
                words_checked, tags_checked, directed_checks, mid_resets);
+      $display("%0d restarts cleared a frequency", restarts_cleared);
       $display("TEST PASSED");
     end
     $finish;

@@ -48,6 +48,7 @@ module mrd_ctl
     output logic         [                  6:0]              o_commit_slot,
     // Actions
     output logic                                              o_restart,
+    output logic                                              o_cr_restart,
     output logic                                              o_tap_load,
     // Sequencer requests
     output logic                                              o_fest_req,
@@ -216,6 +217,7 @@ module mrd_ctl
   logic                        lock;
   logic                        loss;
   logic                        seq_restart;
+  logic                        rows_restart;
 
   mrd_ctl_mon #(
       .PARALLEL(PARALLEL)
@@ -231,6 +233,7 @@ module mrd_ctl
       .i_lock           (lock),
       .i_loss           (loss),
       .i_evm_log2       (evm_log2),
+      .i_seq_restart    (seq_restart),
       .i_commit_busy    (commit_busy),
       .i_format_pending (format_pending),
       .i_format         (format),
@@ -299,6 +302,7 @@ module mrd_ctl
       .o_lock            (lock),
       .o_loss            (loss),
       .o_restart         (seq_restart),
+      .o_rows_restart    (rows_restart),
       .o_eq_mode         (eq_mode),
       .o_ted_mode        (o_ted_mode),
       .o_ted_freeze      (o_ted_freeze),
@@ -323,8 +327,10 @@ module mrd_ctl
 
   assign o_fest_cfg = fest_out;
 
-  // An ACTION.RESTART with ACQUIRE set lands in the sequencer's RESTART cycle
-  assign o_restart  = action_restart || seq_restart;
+  // Restarts. An ACTION.RESTART with ACQUIRE set lands in the sequencer's
+  // RESTART cycle, so the two make one pulse.
+  assign o_restart    = seq_restart;
+  assign o_cr_restart = seq_restart || rows_restart || action_restart;
 
   // Interrupt
   logic [IRQ_COUNT-1:0] irq_event;

@@ -1,5 +1,5 @@
-// Acquisition sequencer. With CTRL.ACQUIRE set it restarts carrier recovery
-// and the pilot logic, then steps the loops through settle, CMA, RDE, one
+// Acquisition sequencer. With CTRL.ACQUIRE set it restarts every loop, carrier
+// recovery and the pilot logic, then steps the loops through settle, CMA, RDE, one
 // frequency estimate, spread fill and frame search into decision-directed
 // tracking, where it watches for loss of lock and gates the joint cost. Every
 // phase ends on a condition or a fixed count, and every failure goes back to
@@ -44,6 +44,7 @@ module mrd_ctl_seq
     output logic                         o_lock,
     output logic                         o_loss,
     output logic                         o_restart,
+    output logic                         o_rows_restart,
     // Unit controls
     output logic           [        1:0] o_eq_mode,
     output logic           [        1:0] o_ted_mode,
@@ -317,14 +318,14 @@ module mrd_ctl_seq
   end
 
   // The timing loop holds in mode 0 whatever its freeze, so while settling
-  // it gets a detector mode with the freeze set and keeps turning
+  // it gets a detector mode with the freeze set
   assign ted_seq_mode = settling ? EQ_MODE_CMA : seq_mode;
 
   assign o_state = state_r;
   assign o_lock = locked;
   assign o_loss = loss_r;
-  assign o_restart = (state_r == SEQ_RESTART) ||
-      ((state_r == SEQ_ROWS) && (timer_r == timer_t'(SEQ_ROWS_CYCLES - 1)));
+  assign o_restart = (state_r == SEQ_RESTART);
+  assign o_rows_restart = (state_r == SEQ_ROWS) && (timer_r == timer_t'(SEQ_ROWS_CYCLES - 1));
   assign o_eq_mode = (i_eq_mode != EQ_MODE_HOLD) ? i_eq_mode : seq_mode;
   assign o_ted_mode = (i_eq_mode != EQ_MODE_HOLD) ? i_eq_mode : ted_seq_mode;
   assign o_ted_freeze = settling;

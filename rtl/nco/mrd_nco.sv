@@ -1,7 +1,8 @@
 // Carrier NCO. Both polarizations are turned back by a phase that advances by
 // the frequency in force at every symbol, valid or not, counted from reset.
 // A new frequency from the register bank or the estimator starts at a block
-// boundary, and that block is flagged in the sideband. o_freq is the frequency
+// boundary, and that block is flagged in the sideband. A restart sets the
+// estimator's frequency back to zero in the same way. o_freq is the frequency
 // of the last symbol of the word on o_x.
 module mrd_nco
   import mrd_pkg::*;
@@ -18,6 +19,7 @@ module mrd_nco
     input  logic                        i_cfg_wr,
     input  logic                        i_fest_valid,
     input  logic signed  [   NCO_W-1:0] i_fest_freq,
+    input  logic                        i_restart,
     output mrd_sym_t     [PARALLEL-1:0] o_x,
     output mrd_sym_t     [PARALLEL-1:0] o_y,
     output mrd_side_t                   o_side,
@@ -41,6 +43,7 @@ module mrd_nco
       .i_cfg_wr    (i_cfg_wr),
       .i_fest_valid(i_fest_valid),
       .i_fest_freq (i_fest_freq),
+      .i_restart   (i_restart),
       .o_next_freq (next_freq),
       .o_next_new  (next_new),
       .o_cur_freq  (cur_freq),

@@ -13,6 +13,7 @@ module mrd_nco_sched
     input  logic                          i_cfg_wr,
     input  logic                          i_fest_valid,
     input  logic signed  [     NCO_W-1:0] i_fest_freq,
+    input  logic                          i_restart,
     output logic signed  [     NCO_W-1:0] o_next_freq,
     output logic         [BLOCKS_MAX-1:0] o_next_new,
     output logic signed  [     NCO_W-1:0] o_cur_freq,
@@ -27,13 +28,17 @@ module mrd_nco_sched
   localparam int unsigned DEPTH = NCO_APPLY_DELAY;
 
   // Events
+  // A restart is a new frequency of zero, and it wins over an estimate in the
+  // same cycle. With the manual frequency in force there is nothing to clear.
+  logic                    clear_hit;
   logic                    event_hit;
   logic signed [NCO_W-1:0] event_freq;
   logic signed [NCO_W-1:0] init_freq;
 
   assign init_freq  = i_cfg.manual ? i_cfg.freq : '0;
-  assign event_hit  = i_cfg.manual ? i_cfg_wr : i_fest_valid;
-  assign event_freq = i_cfg.manual ? i_cfg.freq : i_fest_freq;
+  assign clear_hit  = i_restart && !i_cfg.manual;
+  assign event_hit  = clear_hit || (i_cfg.manual ? i_cfg_wr : i_fest_valid);
+  assign event_freq = clear_hit ? '0 : (i_cfg.manual ? i_cfg.freq : i_fest_freq);
 
   // Plan for the look-ahead word
   // plan_*_r[i] describes the word i+1 cycles behind the look-ahead word, so the

@@ -58,6 +58,7 @@ module mrd_top
   mrd_cr_cfg_t cr_cfg;
   logic commit;
   logic [6:0] commit_slot;
+  logic restart;
   logic cr_restart;
   logic tap_load;
   logic tap_req;
@@ -246,6 +247,7 @@ module mrd_top
       .i_cfg_wr    (nco_cfg_wr),
       .i_fest_valid(fest_valid),
       .i_fest_freq (fest_freq),
+      .i_restart   (restart),
       .o_x         (cr_in_x),
       .o_y         (cr_in_y),
       .o_side      (nco_side),
@@ -481,7 +483,8 @@ module mrd_top
       .o_ted_ki           (ted_ki_shift),
       .o_commit           (commit),
       .o_commit_slot      (commit_slot),
-      .o_restart          (cr_restart),
+      .o_restart          (restart),
+      .o_cr_restart       (cr_restart),
       .o_tap_load         (tap_load),
       .o_fest_req         (fest_req),
       .o_swap_req         (swap_req),
