@@ -569,8 +569,8 @@ The *class* column says how a write takes effect:
      - status
      - 0
      -
-     - Mean squared slicer error of X over 2^EVM_LEN symbols. EVM_Y is at
-       0x088.
+     - Mean squared slicer error of X over the last window of 2^EVM_LEN
+       symbols, in squared slicer LSBs (below). EVM_Y is at 0x088.
    * - 0x08C
      - EVM_LEN
      - LOG2 [4:0]
@@ -643,6 +643,33 @@ all others zero).
 Counters saturate at their maximum. ``ACTION.COUNTER_CLEAR`` clears them. An
 event that lands in the same cycle as the clear is counted after it, so the
 counter reads one.
+
+EVM_X and EVM_Y read the mean of ``re^2 + im^2`` of the slicer error (the
+symbol minus its decided level) over one window of exactly 2^EVM_LEN
+symbols, in squared LSBs of the 11-bit slicer input, where a QPSK level is
+±143 LSB. Every symbol of a valid word counts, pilots included, and invalid
+words are skipped. The reading is the window sum shifted down by EVM_LEN,
+saturated at 2^24 - 1. It is published a few cycles after the last word of the
+window and holds until the next window closes. A window starts empty after
+``i_rst_n``, after each reading and at each sequencer restart, and a change
+of EVM_LEN applies to the window that is open. ``ACTION.COUNTER_CLEAR`` does
+not touch EVM.
+
+With the constellation at its slicer levels and few decision errors (symbol
+error rate below about 1e-3), the error is the noise at the slicer, so
+
+.. math::
+
+   \mathrm{EVM} \approx \frac{E_s}{10^{\mathrm{SNR}/10}}, \qquad
+   E_s = 2 \cdot 143^2 = 40{,}898 \text{ (QPSK)}, \quad
+   E_s = 64^2 + 192^2 = 40{,}960 \text{ (16QAM)},
+
+where SNR in dB is the ratio of the mean symbol power to the noise power per
+complex symbol at the slicer input, and ``E_s`` is the mean power of the
+levels. QPSK at 12 dB reads about 2,580, an rms EVM of
+``sqrt(2580 / 40898)`` = 25%. At lower SNR the reading falls below the
+formula, because a wrong decision takes the nearer level. Residual phase
+noise and equalizer misadjustment add to it.
 
 Commit
 ------

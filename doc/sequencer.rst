@@ -196,7 +196,7 @@ rules below take precedence over this table.
      - none
      -
    * - CMA
-     - 32,768 cycles in the state, or ``EQ_CTRL.FREEZE`` set: RDE when the
+     - 65,536 cycles in the state, or ``EQ_CTRL.FREEZE`` set: RDE when the
        committed format is 16QAM, else FREQ.
      - the exit itself
      -
@@ -242,6 +242,16 @@ rules below take precedence over this table.
 
 ``MODE.JOINT_POL`` here is the register value that software wrote (the
 shadow), not the committed one.
+
+The CMA time (65,536 cycles, 158 us) is set by the worst polarization state.
+From the centre spike a Jones angle near 45 degrees starts CMA at its saddle
+point. In the equalizer loop testbench (``tb_mrd_eqad_loop``, case
+``bringup``, QPSK at 9.8 dB and 16QAM at 16.5 dB with ISI and IQ skew), no
+stable CMA step brought a 0.785 rad angle to convergence within 32,768
+cycles. With 65,536 cycles at a step of 2^-4, 16QAM converged in all six seeds
+and QPSK in two of three, the third being pulled in by decision-directed
+adaptation. RDE starts from converged CMA taps, and 16,384 cycles were enough
+in the same runs.
 
 Frequency estimate
 ------------------
@@ -430,15 +440,17 @@ table lists what each unit clears. Anything not listed is kept.
        back to the centre spike that ``i_rst_n`` sets (xx and yy at position
        5 equal 1.0, all others zero). The tap window reads the spike from the
        next cycle and mrd_eq uses it from the next update of its taps. A step
-       in progress is dropped, and the polarization guard, the asymmetry
-       estimate and any row or rotation request not yet served are cleared.
+       in progress writes nothing, and any row or rotation request not yet
+       served is dropped. A tap-window write in the restart cycle still
+       lands.
        With ``EQ_CTRL.MODE`` 1 to 3 software owns the equalizer, and the taps
        and the adaptation state are kept.
    * - mrd_ted
      - ``o_restart``
-     - The integrator goes to zero. The phase-interpolator code keeps its
-       value, because a step in the sampling phase would disturb the ADC
-       words that are already on their way.
+     - The integrator goes to zero, unless ``TED_CTRL.MANUAL`` is set, in
+       which case it is kept with the rest of the loop. The phase-interpolator
+       code keeps its value, because a step in the sampling phase would
+       disturb the ADC words that are already on their way.
    * - mrd_nco
      - ``o_restart``
      - With ``NCO_CTRL.MANUAL`` clear the frequency goes to zero. The change

@@ -71,7 +71,14 @@ Unit tests
      - ``ctl_*``
      - Every register, byte strobes, every PSLVERR case, resets and the first
        access after each, W1C and counter collisions, commit rules, and commits held for an
-       announced format boundary.
+       announced format boundary. A SPREAD write is swept over the three
+       frames before an announced format start, with the announce word found
+       when mrd_pilot finds it, and the format must commit at that start
+       every time. Saturation and ``ACTION.COUNTER_CLEAR`` of SLIPS,
+       PILOT_ERR and LOL_COUNT, and saturation of EVM_X (both the mean and
+       the window sum) are read back against literal values. The sequencer
+       cases are listed in :doc:`sequencer`. Both restart outputs are
+       compared with the sequencer model in every cycle.
 
 Top-level tests
 ---------------
@@ -237,4 +244,6 @@ Cases still open
        per-polarization cost and returns after a new rotation
        (``top_seq_joint``, failing).
    * - monitors
-     - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM at the top level.
+     - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM at the top level,
+       which takes far longer than a top-level run. These are covered in
+       ``tb_mrd_ctl`` only.

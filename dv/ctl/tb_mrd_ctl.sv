@@ -740,7 +740,7 @@ module tb_mrd_ctl;
       S_IDLE: next = S_RESTART;
       S_RESTART: next = S_SETTLE;
       S_SETTLE: if (q_settle == 4096) next = S_CMA;
-      S_CMA: if (eq_freeze || q_timer == 32767) next = qam ? S_RDE : S_FREQ;
+      S_CMA: if (eq_freeze || q_timer == 65535) next = qam ? S_RDE : S_FREQ;
       S_RDE: if (eq_freeze || q_timer == 16383) next = S_FREQ;
       S_FREQ: begin
         if (nco_manual || fest_valid) next = S_SPREAD;
@@ -1632,8 +1632,8 @@ module tb_mrd_ctl;
     perr_x = 5'd31;
     perr_y = 5'd17;
     idle(65540);
-    rd(12'h090);
-    rd(12'h094);
+    expect_read(12'h090, 32'hFFFF_FFFF, "SLIPS saturated");
+    expect_read(12'h094, 32'hFFFF_FFFF, "PILOT_ERR saturated");
     rd(12'h098);
     check(last_rdata == 32'h0000_0000, "LOL_COUNT counts no loss of frame without CTRL.ACQUIRE");
     slip_x = 1'b0;
@@ -1642,7 +1642,8 @@ module tb_mrd_ctl;
     perr_x = '0;
     perr_y = '0;
     wr(12'h018, 32'h2, 4'b0001);
-    rd(12'h090);
+    expect_read(12'h090, 32'h0, "SLIPS after COUNTER_CLEAR");
+    expect_read(12'h094, 32'h0, "PILOT_ERR after COUNTER_CLEAR");
     wr(12'h0A0, 32'hFF);
     wr(12'h0A4, 32'h0);
   endtask
@@ -1689,8 +1690,9 @@ module tb_mrd_ctl;
     idle(4200);
     err_valid = 1'b0;
     idle(4);
-    rd(12'h084);
-    rd(12'h088);
+    expect_read(12'h084, 32'h00FF_FFFF, "EVM_X with a saturated window sum");
+    expect_read(12'h088, 32'(((((1 << 20) + 254) / 255) * 256) >> 20),
+                "EVM_Y of the longest window");
     wr(12'h08C, 32'd16);
     // Spread of the newest block
     for (int n = 0; n < 50; n++) begin
@@ -2269,8 +2271,8 @@ module tb_mrd_ctl;
 
     // CMA and RDE times, periodic estimates held off
     check(eq_cfg.mode == 2'd1 && ted_mode == 2'd1 && !ted_freeze && !fest_cfg[2], "CMA drives");
-    time_state(S_CMA, 40000, spent);
-    check(spent == 32768, $sformatf("CMA lasted %0d cycles", spent));
+    time_state(S_CMA, 70000, spent);
+    check(spent == 65536, $sformatf("CMA lasted %0d cycles", spent));
     check(seq_state_now == 4'(S_RDE) && eq_cfg.mode == 2'd2, "RDE after CMA in 16QAM");
     time_state(S_RDE, 20000, spent);
     check(spent == 16384, $sformatf("RDE lasted %0d cycles", spent));
@@ -2658,6 +2660,7 @@ module tb_mrd_ctl;
     wr(12'h010, 32'h0);
     quiet_inputs();
     wr(12'h018, 32'h2);
+    expect_lol(0, "LOL_COUNT after COUNTER_CLEAR");
     wr(12'h0A0, 32'hFF);
   endtask
 

@@ -103,7 +103,7 @@ package mrd_ctl_pkg;
   // Sequencer times in cycles, limits and thresholds
   localparam int unsigned SEQ_TIMER_W = 16;
   localparam int unsigned SEQ_SETTLE_CYCLES = 4096;
-  localparam int unsigned SEQ_CMA_CYCLES = 32768;
+  localparam int unsigned SEQ_CMA_CYCLES = 65536;
   localparam int unsigned SEQ_RDE_CYCLES = 16384;
   localparam int unsigned SEQ_FEST_TIMEOUT = 16384;
   localparam int unsigned SEQ_FEST_DISCARDS = 3;
