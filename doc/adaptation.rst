@@ -95,8 +95,8 @@ saturated.
        the symbol's total NCO and carrier rotation (below).
 
 Near the ring the CMA error is about 1.25 times the radial error in QPSK and
-1.65 times in 16QAM, so all three errors have a similar scale and one
-MU_SHIFT serves every mode.
+1.65 times in 16QAM, so all three errors have a similar scale, and the step
+of every mode follows from one field (see Step sizes).
 
 The slicer works after the NCO and carrier recovery, where a symbol is
 ``y e^{-jφ}``. We do not export φ from mrd_nco and mrd_unwrap. Instead
@@ -125,9 +125,11 @@ where ``s[j]`` is sample ``s_p - 5 + j``. Products are exact and the sum has
 
 .. code-block:: text
 
-   h <- sat20(h - (g >>> MU_SHIFT) - (h >>> LEAK_SHIFT))
+   h <- sat20(h - (g >>> S) - (h >>> LEAK_SHIFT))
 
-Both shifts are arithmetic, so leakage takes one LSB more from a negative
+where the step shift ``S`` is MU_SHIFT - 2 in CMA, MU_SHIFT - 1 in
+radius-directed mode and MU_SHIFT in decision-directed mode, and never below
+0. The mode is the one latched at the capture. Both shifts are arithmetic, so leakage takes one LSB more from a negative
 tap than from the positive tap of the same size. FREEZE stops new steps (a
 capture in flight finishes without a step), and so does a change of MODE
 between the capture and the step. A register write to a tap wins over the
@@ -137,17 +139,76 @@ loading taps, because a step in flight overwrites the taps it walks.
 Stability
 ---------
 
-In tap units the update is block LMS with step ``μ = 2^-(18 + MU_SHIFT)``
-over four positions. Because each capture uses the taps of the previous
+In tap units the update is block LMS with step ``μ = 2^-(18 + S)`` over four
+positions. Because each capture uses the taps of the previous
 update, the loop has no gradient delay at any ``PARALLEL``, and the waiting
 of step 3 only sets the update rate. The mean update is stable for
 ``4 μ tr(R) < 2``, where ``R`` is the correlation of the 22 inputs of one
 output. At the nominal input power (|s|^2 of 40,960 per sample) that is
-``μ < 5.5e-7`` or MU_SHIFT ≥ 3, and MU_SHIFT ≥ 4 with the largest CMA gain
-(2.25 on the outer 16QAM ring). The time constant of the slowest mode at the
-nominal power is about ``2^(18 + MU_SHIFT) / 163,840`` updates, 102 updates
-(11,000 cycles) at MU_SHIFT 6 and 1,640 updates (0.43 ms) at the reset value
-10. The tests acquire at 6 and end at 7 or 8.
+``μ < 5.5e-7`` or ``S`` ≥ 3, and ``S`` ≥ 4 with the largest CMA gain (2.25
+on the outer 16QAM ring). The time constant of the slowest mode at the
+nominal power is about ``2^(18 + S) / 163,840`` updates, 26 updates (2,800
+cycles) at ``S`` = 4 and 102 updates (11,000 cycles) at 6.
+
+Step sizes
+----------
+
+Firmware that only runs the bring-up sequence never writes MU_SHIFT, so the
+reset value must acquire within the sequencer's times (32,768 cycles of CMA
+and 16,384 of radius-directed adaptation, about 300 and 150 updates) and then
+track. No single step does both. CMA from the centre spike needs the largest
+stable step to leave the saddle that a Jones angle near 45 degrees puts it
+on, while decision-directed tracking at that step would lose about 1 dB of
+MSE in 16QAM. We therefore let the blind modes run two and one shifts ahead
+of MU_SHIFT, and the reset value of 6 gives ``S`` = 4 in CMA, 5 in
+radius-directed mode and 6 in decision-directed mode. Software that writes
+MU_SHIFT moves all three together.
+
+The ``bringup`` test below, run with other steps and CMA times through its
+plusargs, gives these figures at PARALLEL = 16. Each is the MSE of the worse
+output after 32,768 cycles of CMA, over seeds 1 to 8 at 2^-4 and over one to
+five seeds elsewhere, with ISI side taps within ±0.1, an IQ skew of 0.05
+symbol and 9.8 dB for QPSK or 16.5 dB for 16QAM (floors of -9.8 and -16.5
+dB).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format, Jones angle
+     - CMA step 2^-3
+     - 2^-4
+     - 2^-5
+     - 2^-6
+   * - QPSK, 0.3 rad
+     - -7.8 dB
+     - -8.2 to -9.0 dB
+     - -9.1 to -9.3 dB
+     - -8.9 dB
+   * - QPSK, 0.785 rad
+     - -4.8 dB
+     - -1.2 to -8.1 dB
+     - +1.5 to -1.4 dB
+     - +1.0 dB
+   * - 16QAM, 0.3 rad
+     - -6.8 dB
+     - -10.7 to -12.1 dB
+     - -13.1 to -13.7 dB
+     - -13.4 dB
+   * - 16QAM, 0.785 rad
+     - +7.7 dB (diverges)
+     - -1.3 dB
+     - +0.3 dB
+     - +0.1 dB
+
+At 0.3 rad both formats acquire at 2^-4 and 2^-5, and after radius-directed
+adaptation at 2^-5 and decision-directed tracking at 2^-6 the 16QAM outputs
+end within 1 dB of the floor (-15.5 to -16.2 dB in seeds 6 to 8). At 0.785 rad nothing
+acquires within 32,768 cycles of CMA. With 65,536 cycles at 2^-4, 16QAM
+reaches -9.8 dB or better in six seeds of six and ends decision-directed
+within 1.1 dB of the floor, and QPSK converges in two seeds of three (the
+third is at -5.3 dB and is pulled in by decision-directed adaptation). The
+sequencer's CMA time is therefore too short for a Jones angle near 45
+degrees, and the bring-up tests at 0.785 rad are kept at both times.
 
 Polarization guard
 ------------------
@@ -207,18 +268,41 @@ hand-over.
        fractions of a turn rounded to 1/1,024 turn, with the NCO's sine
        table, rounding and clamping. One column per cycle.
 
-The offset and angle are sampled with the request. At the top the angle is
-the X to Y phase below, and the three requests are tied low until the
-sequencer exists.
+The offset and angle are sampled with the request. At the top they come
+from the sequencer, and the angle is the X to Y phase below.
+
+Restart
+-------
+
+``i_restart`` is the sequencer's acquisition restart, one cycle long. When
+the mode on ``i_cfg`` is 0 in that cycle, both the working taps and the taps
+in use go back to the centre spike of ``i_rst_n`` (xx and yy at tap 5 equal
+to 1.0, everything else zero), so the tap window reads the spike from the
+next cycle and mrd_eq filters with it. The sequencer drives mode 0 in its
+RESTART state unless EQ_CTRL.MODE overrides it, so a host that sets MODE 1
+to 3 keeps its taps across restarts, and then the pulse changes nothing.
+
+With the spike, the rest of the adaptation state goes as well. A capture in
+flight ends without a step, a column walk in flight (step or rotation) writes
+nothing more and gives no ``o_update``, and row, rotation and guard requests
+not yet served are dropped. A request in the restart cycle itself is kept,
+and so is a register write to the tap window in that cycle. The guard sums
+are already clear, because the guard stops whenever the mode is 0, and
+``o_asym`` follows the spike three cycles later like any new set.
 
 X to Y phase
 ------------
 
-In joint-polarization mode both SBPS engines take one angle, so an X to Y
-phase offset no longer shows as a difference of SBPS angles. Each output is
-left with part of the offset as a mean slicer phase error instead.
-mrd_eqad_phase measures that error on both outputs, and their difference is
-the angle by which the Y rows must be turned.
+With per-polarization cost each SBPS engine follows its own polarization, so
+an X to Y phase offset shows as a difference of the two SBPS angles and the
+slicer errors are near zero. In joint-polarization mode both engines take one
+angle, and each output is left with part of the offset as a mean slicer
+phase error instead. mrd_eqad_phase measures both parts and adds them, so
+that its reading is the whole offset in either mode. The sequencer measures
+in TRACK, with per-polarization cost, and turns the Y rows by the reading
+before it opens the joint gate.
+
+The slicer part is the mean carrier phase error of each output.
 
 For every valid slicer word it takes four slots of each polarization,
 ``(2p + 1) PARALLEL / 8`` for ``p`` = 0 to 3 (2, 6, 10 and 14 at 16, and 16,
@@ -269,23 +353,48 @@ The exact sums ``S_x`` and ``S_y`` are taken over 1,024 valid words, which is
 
    phase_x  = sat16((S_x + 2^17) >>> 18)
    phase_y  = sat16((S_y + 2^17) >>> 18)
-   xy_phase = sat16((S_x - S_y + 2^17) >>> 18)
 
-are registered with a one-cycle ``o_valid``, eight cycles after the last
-word of the window, and held until the next result. Windows follow each other
-without a gap, so at full rate a result comes every 1,024 cycles (2.5 µs).
-``i_clear`` drops the sums and the words in flight, and the next window
-starts at the next valid word. At the top it is the carrier-recovery restart.
+The angle part comes from the SBPS outputs (``i_blk``, ``i_est_valid``,
+``i_phi_x``, ``i_phi_y``, the estimates that mrd_unwrap applies). The
+quadrant count and the section offsets of mrd_unwrap are left out, because
+the count is a multiple of a quarter turn and the section offsets average to
+zero over a block. From the start of a window, the first 128 cycles in which
+every block present has an estimate are taken (128 blocks at 16, 32 and 64,
+and 256 at 128). The difference ``d = phi_y - phi_x`` of the first block is
+the reference ``r``, and every difference enters the sum ``D`` as its offset
+from ``r`` wrapped to a quarter turn (the low 14 bits, signed), so a
+difference near ±8,192 does not average out. With ``B`` blocks per cycle,
+
+.. code-block:: text
+
+   xy_phase = wrap14((S_x - S_y + r 2^18 + D 2^(11 - log2 B) + 2^17) >>> 18)
+
+where ``wrap14`` keeps the low 14 bits as a signed number, so the result
+lies in [-8,192, 8,192), a quarter turn. The constellation is the same after
+a quarter turn, so nothing is lost.
+
+The three results are registered with a one-cycle ``o_valid``, nine cycles
+after the last word of the window, and held until the next result. Windows
+follow each other without a gap, so at full rate a result comes every 1,024
+cycles (2.5 µs). The angle part of the next window starts five cycles after
+the last word. A window whose angle part has fewer than 128 cycles of
+estimates gives no result, which cannot happen while the words are valid,
+because a window spans at least 256 blocks. ``i_clear`` drops the sums and
+the words in flight, and the next window starts at the next valid word and
+the next estimate. At the top it is the carrier-recovery restart.
 
 The carrier phase error of an output is the carrier estimate minus that
-output's own carrier phase. If the Y symbols sit θ ahead of the X symbols and
-both are compensated by one angle, ``phase_x - phase_y`` is therefore θ, the
-phase by which Y leads X. mrd_eqad turns the Y rows by ``e^{-jθ}``, so a
-rotation request with ``i_rot_angle = xy_phase`` moves Y back onto X. For
-example, with Y 0.3 rad ahead, ``xy_phase`` reads about 3,129 and the Y rows
-are turned by -0.3 rad, rounded to 1/1,024 turn.
+output's own carrier phase, so the phase of output ``p`` is ``phi_p -
+u_p``. If the Y symbols sit θ ahead of the X symbols, θ is therefore
+``(phi_y - phi_x) + (u_x - u_y)``, the phase by which Y leads X. With one
+angle for both the first term is zero, and with per-polarization cost the
+second is nearly zero. mrd_eqad turns the Y rows by ``e^{-jθ}``, so a rotation
+request with ``i_rot_angle = xy_phase`` moves Y back onto X. For example,
+with Y 0.3 rad ahead, ``xy_phase`` reads about 3,129 and the Y rows are
+turned by -0.3 rad, rounded to 1/1,024 turn.
 
-The error of the reading has these parts.
+The angle part is accurate to the SBPS resolution, averaged over 128 blocks
+or more. The slicer part has these errors, which matter with joint cost.
 
 * The sine. ``u`` is short by about ``x^3 / 6`` at angle ``x``, which is
   0.0026 rad on each output at 0.25 rad and 0.005 rad on a 0.5 rad offset
@@ -299,12 +408,13 @@ The error of the reading has these parts.
   angle.
 
 ``dv/eq/tb_mrd_eqad_phase_model.py`` computes the mean reading with NumPy.
-For a 0.5 rad offset split evenly it reads 0.495 rad in QPSK at 20 dB, 0.468
-rad in 16QAM at 26 dB, 0.464 rad in QPSK at 9.8 dB and 0.278 rad in 16QAM at
-16.5 dB. In the mean the reading keeps its sign and does not exceed the
-offset, so the sequencer should repeat measurement and rotation until the
-reading is small. In 16QAM at 16.5 dB a second round starts from about 0.22
-rad and leaves about 0.03 rad.
+For a 0.5 rad offset split evenly between the outputs under one angle, the
+slicer part reads 0.495 rad in QPSK at 20 dB, 0.468 rad in 16QAM at 26 dB,
+0.464 rad in QPSK at 9.8 dB and 0.278 rad in 16QAM at 16.5 dB. In the mean it
+keeps its sign and does not exceed the offset. Measured in TRACK the same
+offset sits in the angle part instead, and the testbench reads 0.5 rad in
+16QAM at 16.5 dB within 0.004 rad. After the rotation only the residue is
+left for the slicer part to see in JOINT.
 
 .. list-table::
    :header-rows: 1
@@ -319,6 +429,12 @@ rad and leaves about 0.03 rad.
    * - ``i_slc_valid``, ``i_slc_level_*``, ``i_slc_err_*``
      -
      - Slicer outputs of mrd_pilot.
+   * - ``i_blk``, ``i_est_valid``
+     - B each
+     - Blocks ending in the cycle and those with an SBPS estimate.
+   * - ``i_phi_x``, ``i_phi_y``
+     - 16 x B each
+     - SBPS block angles, ``2π / 2^16`` units.
    * - ``o_valid``
      - 1
      - One-cycle pulse with a new result.
@@ -327,7 +443,7 @@ rad and leaves about 0.03 rad.
      - Mean carrier phase error of each output, ``2π / 2^16`` units.
    * - ``o_xy_phase``
      - 16
-     - ``phase_x - phase_y`` from the exact sums, for ``i_rot_angle``.
+     - Phase by which Y leads X, in [-8,192, 8,192), for ``i_rot_angle``.
 
 Main-tap asymmetry
 ------------------
@@ -354,6 +470,9 @@ Ports
    * - Port
      - Width
      - Meaning
+   * - ``i_restart``
+     - 1
+     - Acquisition restart, the spike when the mode is 0.
    * - ``i_cfg``
      - mrd_eq_cfg_t
      - EQ_CTRL: FREEZE, MODE, MU_SHIFT, LEAK_SHIFT.
@@ -405,7 +524,7 @@ delay with the largest correlation, and its complex gain sets the MSE.
    * - Test
      - Pass criteria
    * - ``cma``
-     - From the centre spike, CMA at MU_SHIFT 6. Normalized MSE at most
+     - From the centre spike, CMA at ``S`` = 6. Normalized MSE at most
        -16 dB (QPSK) or -14 dB (16QAM) on each output, the two outputs on
        different polarizations, no guard event.
    * - ``rde``
@@ -437,7 +556,7 @@ delay with the largest correlation, and its complex gain sets the MSE.
        loaded, and the Y rows must equal the reversed orthogonal of the X
        rows about it exactly.
    * - ``rotate``
-     - CMA, then decision-directed at MU_SHIFT 6 and 8, then Y rotations by
+     - CMA, then decision-directed at ``S`` = 6 and 8, then Y rotations by
        3,129, -5,215 and a random angle while decision-directed adaptation
        runs. Every working tap equals the testbench's rotation of the taps
        at the start of the rotation exactly (table entries ``round(4096
@@ -445,13 +564,45 @@ delay with the largest correlation, and its complex gain sets the MSE.
        unchanged, and the handed set is their rounding. The gain of the Y
        output against the transmitted symbols turns by minus the rounded
        angle, and that of X stays, within 0.02 rad.
+   * - ``restart``
+     - CMA, then a restart under MODE 1 in the middle of a step walk, after
+       which updates go on and the taps are not the spike. Then a restart
+       with MODE 0 in a walk: the taps in use equal the spike in each of the
+       next 2,000 cycles, no ``o_update`` comes, and every working word
+       read back is the spike exactly. CMA from there meets the ``cma``
+       criteria.
+   * - ``bringup``
+     - The register defaults through the sequencer's phases: CMA for 32,768
+       cycles, radius-directed for 16,384 (16QAM), 8,192 more blind cycles
+       for the estimate and framing, then decision-directed for 40,000. The
+       channel has side taps within ±0.1, IQ skew 0.05 and a Jones angle of
+       0.3 or 0.785 rad, at 9.8 dB (QPSK) or 16.5 dB (16QAM). The MSE of each
+       output must be within 3 dB of the noise floor after CMA in QPSK (6 dB
+       in 16QAM), within 4.5 dB after radius-directed adaptation and within
+       1.5 dB at the end, on different polarizations. The guard may fire while
+       blind but not once decision-directed.
 
-``dv/eq/tb_mrd_eqad_phase.sv`` drives mrd_eqad_phase with slicer words whose
-measured slots hold random symbols turned by ``c ∓ θ/2`` (X and Y) with AWGN
-at 20 dB (QPSK) or 26 dB (16QAM), where ``c`` is uniform in ±0.02 rad. The
-other slots hold errors up to ±300, and about one word in eight is invalid.
-The offset θ steps from -0.5 to 0.5 rad by 0.1, and each step clears the
-measurement with a word in flight and then checks two windows.
+The steps in this table are ``S``. The ``bringup`` tests at 0.785 rad also
+run with 65,536 cycles of CMA (``CMA_CYCLES``).
+
+``dv/eq/tb_mrd_eqad.sv`` checks the tap window, LOAD and the rounding against
+a model in every cycle, with random EQ_CTRL values and a restart about one
+cycle in 50. A restart with MODE 0 must put the spike into the working set
+and the taps in use at its edge.
+
+``dv/eq/tb_mrd_eqad_phase.sv`` drives mrd_eqad_phase with slicer words and
+SBPS block angles. The measured slots hold random symbols with AWGN at 20 dB
+(QPSK) or 26 dB (16QAM) unless ``SNR`` says otherwise. The other slots hold
+errors up to ±300, about one word in eight is invalid and one block estimate
+in eight is missing. Block angles carry a jitter uniform in ±0.02 rad and are
+wrapped to the SBPS range. Each offset θ clears the measurement with a word
+in flight and then checks two windows. With joint cost the symbols are turned
+by ``c ∓ θ/2`` (X and Y, ``c`` uniform in ±0.02 rad) and both block angles
+are one random angle. With per-polarization cost each output keeps a residue
+uniform in ±0.05 rad and the block angles differ by θ less the residues,
+around a random common angle. θ steps from -0.5 to 0.5 rad by 0.1 with joint
+cost and from -0.9 to 0.9 rad with per-polarization cost, so readings
+beyond an eighth of a turn wrap.
 
 .. list-table::
    :header-rows: 1
@@ -462,6 +613,10 @@ measurement with a word in flight and then checks two windows.
    * - ``phase``
      - Every result equals the testbench's model of the fixed-point rule
        exactly, and ``phase_x`` and ``phase_y`` are within 1.5 LSB of the
-       exact mean of ``u``. ``xy_phase`` is within 0.012 rad of θ and each
-       output within 0.012 rad of minus its angle, except that in 16QAM at
-       ±0.5 rad the reading may fall short of θ by up to 15%.
+       exact mean of ``u``. ``xy_phase`` is within 0.012 rad of θ modulo a
+       quarter turn and each output within 0.012 rad of minus its angle,
+       except that with joint cost in 16QAM at ±0.5 rad the reading may fall
+       short of θ by up to 15%.
+   * - ``phase_*_low``
+     - Per-polarization cost only, at 16.5 dB (16QAM, PARALLEL 16) and 9.8 dB
+       (QPSK, PARALLEL 128), with the same criteria and no allowance.

@@ -532,9 +532,10 @@ The *class* column says how a write takes effect:
      -
      - MU_SHIFT [11:8], LEAK_SHIFT [15:12]
      - direct
-     - 10, 15
+     - 6, 15
      -
-     - Step size and leakage as powers of two.
+     - Step size and leakage as powers of two. CMA steps at MU_SHIFT - 2 and
+       radius-directed adaptation at MU_SHIFT - 1.
    * - 0x070
      - TED_CTRL
      - MANUAL [0]

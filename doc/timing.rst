@@ -247,6 +247,9 @@ Hold, freeze and manual code
    * - ``i_manual`` (TED_CTRL.MANUAL)
      - loaded with ``{i_manual_code, 22'b0}``
      - kept
+   * - ``i_restart`` without ``i_manual``
+     - as without the restart
+     - cleared to zero
 
 Hold is what the loop does while no sequencer drives the mode, so a top-level
 test with EQ_CTRL.MODE = 0 keeps a fixed sampling phase. Freeze stops the
@@ -254,6 +257,13 @@ detectors but keeps the code turning at the learned clock offset, which is
 meant for short gaps in the signal. In manual mode ``o_pi_code`` is
 TED_CTRL.PI_CODE from the next cycle, and since the phase is loaded with it the
 loop starts from that code when MANUAL is cleared.
+
+The acquisition restart of the sequencer (``i_restart``, one cycle) clears the
+integrator, so every acquisition learns the clock offset from zero. The phase
+is left alone, because a jump of the code would disturb the ADC words already
+on their way. A word in flight in the filter still moves the phase by the old
+integrator in the restart cycle. With MANUAL set the restart changes nothing,
+so the integrator is still there when software hands the loop back.
 
 Ports
 -----
@@ -264,6 +274,9 @@ Ports
    * - Port
      - Width
      - Meaning
+   * - ``i_restart``
+     - 1
+     - Acquisition restart, clears the integrator
    * - ``i_eq_valid``, ``i_eq_x``, ``i_eq_y``
      - 1, 20 x PARALLEL each
      - Equalizer output words
@@ -338,9 +351,10 @@ The loop filter testbench (``dv/ted/tb_mrd_ted_loop.sv``) compares
 ``o_pi_code`` in every cycle with a model of the loop equations above. It
 drives the integrator into its lower clamp with full negative errors at
 KI_SHIFT 0, checks that eight frozen words then turn the code back by exactly
-16 codes each, takes it to the upper clamp with one full positive error, and
-runs 40,000 cycles of random errors, gains, detectors, hold, freeze and manual
-codes.
+16 codes each, and takes it to the upper clamp with one full positive error.
+A restart with the loop frozen must then stop the code, and a restart under
+the manual code must keep the integrator. Last come 40,000 cycles of random
+errors, gains, detectors, hold, freeze, manual codes and restarts.
 
 .. list-table::
    :header-rows: 1

@@ -97,7 +97,7 @@ module tb_mrd_ctl;
     reg_define(R_FE_DC_Y, "FE_DC_Y", 'h04C, K_STATUS, 0, 32'hFFFF_FFFF);
     reg_define(R_FE_IQ_X, "FE_IQ_X", 'h050, K_STATUS, 32'h0000_4000, 32'hFFFF_FFFF);
     reg_define(R_FE_IQ_Y, "FE_IQ_Y", 'h054, K_STATUS, 32'h0000_4000, 32'hFFFF_FFFF);
-    reg_define(R_EQ_CTRL, "EQ_CTRL", 'h060, K_DIRECT, 32'h0000_FA00, 32'h0000_FF31);
+    reg_define(R_EQ_CTRL, "EQ_CTRL", 'h060, K_DIRECT, 32'h0000_F600, 32'h0000_FF31);
     reg_define(R_TED_CTRL, "TED_CTRL", 'h070, K_DIRECT, 32'h00C6_0000, 32'h00FF_FF01);
     reg_define(R_RESID_FREQ, "RESID_FREQ", 'h080, K_STATUS, 0, 32'hFFFF_FFFF);
     reg_define(R_EVM_X, "EVM_X", 'h084, K_STATUS, 0, 32'h00FF_FFFF);

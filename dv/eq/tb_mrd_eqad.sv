@@ -17,6 +17,7 @@ module tb_mrd_eqad;
   // Clock and DUT
   logic clk;
   logic rst_n = 1'b0;
+  logic restart = 1'b0;
   mrd_reg_pkg::mrd_eq_cfg_t cfg = mrd_reg_pkg::EQ_CFG_DEFAULT;
   logic load = 1'b0;
   logic tap_req = 1'b0;
@@ -45,6 +46,7 @@ module tb_mrd_eqad;
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_restart    (restart),
       .i_cfg        (cfg),
       .i_format     (FMT_QPSK),
       .i_load       (load),
@@ -101,6 +103,10 @@ module tb_mrd_eqad;
   mrd_tap_t [EQ_TAP_COUNT-1:0] taps_previous;
   bit previous_update = 1'b1;
   bit started = 1'b0;
+  // A restart with MODE 0 puts the centre spike into the working set and the
+  // taps in use at its edge, and a register write at that edge still lands
+  int unsigned spikes_seen = 0;
+  int unsigned restart_odds = 49;
 
   function automatic int round_model(int value);
     int scaled = (value + 128) >>> 8;
@@ -109,10 +115,14 @@ module tb_mrd_eqad;
     return scaled;
   endfunction
 
-  task automatic model_reset();
+  task automatic model_spike();
     for (int a = 0; a < WORDS; a++) work[a] = 0;
     work[2*(0*FILTER_LEN+CENTRE)] = ONE;
     work[2*(3*FILTER_LEN+CENTRE)] = ONE;
+  endtask
+
+  task automatic model_reset();
+    model_spike();
     for (int a = 0; a < WORDS; a++) handed[a] = round_model(work[a]);
   endtask
 
@@ -135,7 +145,7 @@ module tb_mrd_eqad;
     if (started) check_outputs();
     started = started || !rst_n;
 
-    previous_update = !rst_n || load;
+    previous_update = !rst_n || load || (restart && cfg.mode == 2'd0);
     if (!rst_n) begin
       model_reset();
       ack_due  = 1'b0;
@@ -144,8 +154,12 @@ module tb_mrd_eqad;
       if (load) model_load();
       ack_due  = tap_req;
       read_due = tap_req && !tap_we;
-      if (tap_req && tap_we) work[tap_addr] = int'(tap_wdata);
       if (tap_req && !tap_we) read_want = work[tap_addr];
+      if (restart && cfg.mode == 2'd0) begin
+        model_reset();
+        spikes_seen++;
+      end
+      if (tap_req && tap_we) work[tap_addr] = int'(tap_wdata);
     end
   endtask
 
@@ -189,6 +203,7 @@ module tb_mrd_eqad;
     tap_req = 1'b0;
     tap_we = 1'b0;
     cfg = mrd_reg_pkg::mrd_eq_cfg_t'($urandom);
+    restart = ($urandom_range(restart_odds) == 0);
   endtask
 
   task automatic write_word(int addr, int value);
@@ -307,11 +322,14 @@ module tb_mrd_eqad;
     idle(2);
     read_all();
 
-    $display("reads checked %0d, loads %0d, o_taps changes %0d, saturated parts %0d, ties %0d",
-             reads_checked, loads_seen, changes_seen, saturated_parts, tie_parts);
+    $display(
+        "reads checked %0d, loads %0d, o_taps changes %0d, saturated parts %0d, ties %0d, spikes %0d",
+        reads_checked, loads_seen, changes_seen, saturated_parts, tie_parts, spikes_seen);
     if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
     else if (reads_checked < 1000 || loads_seen < 50 || changes_seen < 20)
       $display("TEST FAILED: too little traffic checked");
+    else if (spikes_seen < 10)
+      $display("TEST FAILED: only %0d restarts to the centre spike", spikes_seen);
     else if (saturated_parts == 0 || tie_parts == 0)
       $display("TEST FAILED: rounding saturation or ties not exercised");
     else $display("TEST PASSED");

@@ -17,10 +17,14 @@ module tb_mrd_eqad_loop;
   localparam int SLC_MAX = 1023;
   localparam int SLC_DELAY = slicer_delay(PARALLEL);
   localparam int HISTORY = PARALLEL + 8;
+  // Sequencer times in cycles
+  localparam int SEQ_FRAME_CYCLES = 8192;
+  localparam int SEQ_TRACK_CYCLES = 40000;
 
   // Clock and DUT
   logic clk;
   logic rst_n = 1'b0;
+  logic restart = 1'b0;
   mrd_reg_pkg::mrd_eq_cfg_t cfg;
   mrd_format_e format = FMT_QPSK;
   logic load = 1'b0;
@@ -75,6 +79,7 @@ module tb_mrd_eqad_loop;
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_restart    (restart),
       .i_cfg        (cfg),
       .i_format     (format),
       .i_load       (load),
@@ -607,9 +612,11 @@ module tb_mrd_eqad_loop;
     end
   endtask
 
+  // MU_SHIFT for a step of 2^-mu, the blind modes stepping 2 and 1 shifts ahead
+  // of the field
   task automatic set_mode(int mode, int mu, int leak);
     cfg.mode = 2'(mode);
-    cfg.mu_shift = 4'(mu);
+    cfg.mu_shift = 4'(mu + ((mode == 1) ? 2 : (mode == 2) ? 1 : 0));
     cfg.leak_shift = 4'(leak);
   endtask
 
@@ -664,6 +671,111 @@ module tb_mrd_eqad_loop;
     end
     if (guards != 0) fail($sformatf("the guard fired %0d times on separate outputs", guards));
     if (updates < acquire / 200) fail($sformatf("only %0d updates", updates));
+  endtask
+
+  // The sequencer's blind phases with the register default step, then
+  // decision-directed tracking. MU_CMA, MU_RDE and MU_DD replace the default
+  // of one mode.
+  real bringup_jones = 0.3;
+  real bringup_isi = 0.1;
+  int  seq_cma_cycles = 32768;
+  int  seq_rde_cycles = 16384;
+
+  task automatic test_bringup();
+    judgement_t j[2];
+    int mu_field = int'(mrd_reg_pkg::EQ_CFG_DEFAULT.mu_shift);
+    int mu_cma = mu_field - 2;
+    int mu_rde = mu_field - 1;
+    int mu_dd = mu_field;
+    int blind_guards;
+    real floor_db = -snr_db;
+    if (!$value$plusargs("MU_CMA=%d", mu_cma)) mu_cma = mu_cma;
+    if (!$value$plusargs("MU_RDE=%d", mu_rde)) mu_rde = mu_rde;
+    if (!$value$plusargs("MU_DD=%d", mu_dd)) mu_dd = mu_dd;
+    if (!$value$plusargs("CMA_CYCLES=%d", seq_cma_cycles)) seq_cma_cycles = seq_cma_cycles;
+    if (!$value$plusargs("RDE_CYCLES=%d", seq_rde_cycles)) seq_rde_cycles = seq_rde_cycles;
+    recording = 1'b0;
+    set_mode(1, mu_cma, 15);
+    run(seq_cma_cycles - 64 - SLC_DELAY - 8);
+    start_recording();
+    run(64 + SLC_DELAY + 8);
+    measure("CMA", floor_db + (qam ? 6.0 : 3.0), 1'b0, j);
+    recording = 1'b0;
+    if (qam) begin
+      set_mode(2, mu_rde, 15);
+      run(seq_rde_cycles - 64 - SLC_DELAY - 8);
+      start_recording();
+      run(64 + SLC_DELAY + 8);
+      measure("RDE", floor_db + 4.5, 1'b0, j);
+      recording = 1'b0;
+    end
+    // Frequency estimate, spread fill and framing, still blind. The guard may
+    // fire while blind, but not once decision-directed.
+    run(SEQ_FRAME_CYCLES);
+    blind_guards = guards;
+    guards = 0;
+    $display("guard events while blind %0d", blind_guards);
+    set_mode(3, mu_dd, 15);
+    run(SEQ_TRACK_CYCLES);
+    start_recording();
+    run(64 + SLC_DELAY + 8);
+    measure("DD", floor_db + 1.5, 1'b0, j);
+    if (guards != 0) fail($sformatf("the guard fired %0d times on separate outputs", guards));
+  endtask
+
+  // Centre spike: 1.0 on xx and yy at the main tap, rounded to the 12-bit set
+  function automatic bit is_spike(mrd_tap_t [EQ_TAP_COUNT-1:0] set);
+    for (int t = 0; t < TAPS; t++) begin
+      int want_re = (t == CENTRE || t == 3 * FILTER_LEN + CENTRE) ? 1024 : 0;
+      if (int'(set[t].re) != want_re || set[t].im != '0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Restarts in the middle of a step walk: under MODE 1 nothing changes, and
+  // with MODE 0 both sets hold the spike from the next cycle and the walk
+  // writes nothing. CMA then starts again from the spike.
+  task automatic test_restart();
+    judgement_t j[2];
+    int seen;
+    int off_spike = 0;
+    int words[WORDS];
+    set_mode(1, 6, 15);
+    run(acquire / 4);
+
+    while (int'(u_dut.state_r) != 3) run(1);
+    seen = updates;
+    pulse(restart);
+    run(400);
+    if (updates == seen) fail("no update after a restart under MODE 1");
+    if (is_spike(taps)) fail("a restart under MODE 1 brought the spike back");
+
+    while (int'(u_dut.state_r) != 3) run(1);
+    @(negedge clk);
+    cfg.mode = 2'd0;
+    restart  = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+    seen = updates;
+    repeat (2000) begin
+      @(posedge clk);
+      if (!is_spike(taps)) off_spike++;
+    end
+    if (off_spike != 0) fail($sformatf("taps in use off the spike in %0d cycles", off_spike));
+    if (updates != seen) fail("an update after the restart with MODE 0");
+    read_work();
+    words = work_read;
+    foreach (words[a]) begin
+      int want = (a == 2 * CENTRE || a == 2 * (3 * FILTER_LEN + CENTRE)) ? ONE : 0;
+      if (words[a] != want)
+        fail($sformatf("working word %0d is %0d after the restart", a, words[a]));
+    end
+
+    set_mode(1, 6, 15);
+    run(acquire);
+    start_recording();
+    run(64 + SLC_DELAY + 8);
+    measure("CMA after restart", qam ? -14.0 : -16.0, 1'b0, j);
   endtask
 
   // Both Y rows start as copies of the X rows, so CMA alone would keep the two
@@ -1063,6 +1175,11 @@ module tb_mrd_eqad_loop;
     rng_state = rng_state ^ (64'(seed) * 64'h9E37_79B9_7F4A_7C15);
     format = qam ? FMT_16QAM : FMT_QPSK;
     snr_db = qam ? 26.0 : 20.0;
+    if (test_name == "bringup") snr_db = qam ? 16.5 : 9.8;
+    if (!$value$plusargs("SNR=%f", snr_db)) snr_db = snr_db;
+    if (!$value$plusargs("SKEW=%f", skew)) skew = skew;
+    if (!$value$plusargs("JONES=%f", bringup_jones)) bringup_jones = bringup_jones;
+    if (!$value$plusargs("ISI=%f", bringup_isi)) bringup_isi = bringup_isi;
     // Symbol energy over twice the noise variance per component
     noise_sigma = $sqrt(
         (qam ? 10.0 * real'(QAM_S * QAM_S) : 2.0 * real'(QPSK_LEVEL * QPSK_LEVEL)) / (2.0 * $pow(
@@ -1074,7 +1191,8 @@ module tb_mrd_eqad_loop;
     settle = 40000;
     if (!$value$plusargs("ACQUIRE=%d", acquire)) acquire = acquire;
     cfg = mrd_reg_pkg::EQ_CFG_DEFAULT;
-    make_channel(0.4, PI * uniform() / 2.0);
+    if (test_name == "bringup") make_channel(2.0 * bringup_isi, bringup_jones);
+    else make_channel(0.4, PI * uniform() / 2.0);
     $display("test %s, PARALLEL %0d, %s, SNR %0.1f dB, seed %0d", test_name, PARALLEL,
              qam ? "16QAM" : "QPSK", snr_db, seed);
     reset_dut();
@@ -1089,6 +1207,8 @@ module tb_mrd_eqad_loop;
       "rows": test_rows();
       "guard_lag": test_guard_lag();
       "rotate": test_rotate();
+      "bringup": test_bringup();
+      "restart": test_restart();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

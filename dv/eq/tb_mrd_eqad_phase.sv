@@ -1,10 +1,13 @@
-// X to Y phase testbench: slicer words with a known phase per polarization
-// and noise, checked bit-exact against a behavioural model and against the
-// true offset
+// X to Y phase testbench: slicer words with a known phase per polarization,
+// noise and SBPS block angles, checked bit-exact against a behavioural model
+// and against the true offset
 module tb_mrd_eqad_phase;
   import mrd_pkg::*;
 
   parameter int unsigned PARALLEL = 16;
+  localparam int BPW = int'(blocks_per_word(PARALLEL));
+  localparam int WPB = int'(words_per_block(PARALLEL));
+  localparam int BLOCKS = 128;
 
   localparam real PI = 3.14159265358979323846;
   localparam int POSITIONS = 4;
@@ -21,6 +24,10 @@ module tb_mrd_eqad_phase;
   mrd_cr_sym_t [PARALLEL-1:0] level_y = '0;
   mrd_cr_sym_t [PARALLEL-1:0] err_x = '0;
   mrd_cr_sym_t [PARALLEL-1:0] err_y = '0;
+  logic [BPW-1:0] blk = '0;
+  logic [BPW-1:0] est_valid = '0;
+  logic signed [BPW-1:0][ANGLE_W-1:0] est_phi_x = '0;
+  logic signed [BPW-1:0][ANGLE_W-1:0] est_phi_y = '0;
   logic out_valid;
   logic signed [ANGLE_W-1:0] phase_x;
   logic signed [ANGLE_W-1:0] phase_y;
@@ -42,6 +49,10 @@ module tb_mrd_eqad_phase;
       .i_slc_level_y(level_y),
       .i_slc_err_x  (err_x),
       .i_slc_err_y  (err_y),
+      .i_blk        (blk),
+      .i_est_valid  (est_valid),
+      .i_phi_x      (est_phi_x),
+      .i_phi_y      (est_phi_y),
       .o_valid      (out_valid),
       .o_phase_x    (phase_x),
       .o_phase_y    (phase_y),
@@ -115,6 +126,46 @@ module tb_mrd_eqad_phase;
   } result_t;
   result_t expected[$];
 
+  // Block angle differences as driven, one entry per cycle with every block
+  // estimated, and the first cycle whose estimates count for the window
+  typedef struct {
+    longint cycle;
+    int diff[BPW];
+  } estimate_t;
+  estimate_t estimates[$];
+  longint drive_cycle = 0;
+  longint window_start = 0;
+
+  function automatic int wrap_quarter(longint value);
+    longint low = value & 64'h3FFF;
+    return int'((low >= 8192) ? low - 16384 : low);
+  endfunction
+
+  function automatic int wrap_turn(longint value);
+    longint low = value & 64'hFFFF;
+    return int'((low >= 32768) ? low - 65536 : low);
+  endfunction
+
+  // Reference angle scaled by 2^18 plus the wrapped offsets of the window
+  function automatic longint model_angle_term(output bit complete);
+    int taken = 0;
+    int reference = 0;
+    longint sum = 0;
+    foreach (estimates[i]) begin
+      if (estimates[i].cycle < window_start || taken == BLOCKS) continue;
+      if (taken == 0) reference = estimates[i].diff[0];
+      for (int b = 0; b < BPW; b++)
+      sum += longint'(wrap_quarter(longint'(estimates[i].diff[b]) - longint'(reference)));
+      taken++;
+    end
+    complete = (taken == BLOCKS);
+    return (longint'(reference) <<< 18) + (sum <<< (18 - $clog2(BLOCKS) - $clog2(BPW)));
+  endfunction
+
+  function automatic int model_quarter(longint sum);
+    return wrap_quarter((sum + (longint'(1) <<< 17)) >>> 18);
+  endfunction
+
   function automatic int model_mean(longint sum);
     longint value = (sum + (longint'(1) <<< 17)) >>> 18;
     if (value > 32767) return 32767;
@@ -156,13 +207,53 @@ module tb_mrd_eqad_phase;
     err.im   = CR_W'(int'($urandom_range(600)) - 300);
   endtask
 
+  // Compensation angles of the carrier recovery and the jitter of a block
+  // estimate, in radians
+  real comp_x = 0.0;
+  real comp_y = 0.0;
+  real jitter = 0.0;
+  bit  joint = 1'b1;
+
+  function automatic int sbps_angle(real angle);
+    return wrap_quarter(longint'($rtoi($floor(angle / ANGLE_UNIT + 0.5))));
+  endfunction
+
+  // Block estimates beside a word: every word at 128, every WPB-th at 16, with
+  // one block in eight without an estimate
+  task automatic block_estimates(output logic [BPW-1:0] b, output logic [BPW-1:0] v,
+                                 output logic signed [BPW-1:0][ANGLE_W-1:0] ax,
+                                 output logic signed [BPW-1:0][ANGLE_W-1:0] ay);
+    estimate_t e;
+    b  = '0;
+    v  = '0;
+    ax = '0;
+    ay = '0;
+    if (drive_cycle % longint'(WPB) != longint'(WPB) - 1) return;
+    for (int k = 0; k < BPW; k++) begin
+      real jitter_x = jitter * (uniform() - 0.5);
+      real jitter_y = joint ? jitter_x : jitter * (uniform() - 0.5);
+      b[k] = 1'b1;
+      v[k] = $urandom_range(7) != 0;
+      ax[k] = ANGLE_W'(sbps_angle(comp_x + jitter_x));
+      ay[k] = ANGLE_W'(sbps_angle(comp_y + jitter_y));
+      e.diff[k] = wrap_turn(longint'(ay[k]) - longint'(ax[k]));
+    end
+    e.cycle = drive_cycle;
+    if (v == b) estimates.push_back(e);
+  endtask
+
   // One word, with a gap about one word in eight
   task automatic drive_word(real phi_x, real phi_y);
     mrd_cr_sym_t [PARALLEL-1:0] lx;
     mrd_cr_sym_t [PARALLEL-1:0] ly;
     mrd_cr_sym_t [PARALLEL-1:0] ex;
     mrd_cr_sym_t [PARALLEL-1:0] ey;
+    logic [BPW-1:0] b;
+    logic [BPW-1:0] v;
+    logic signed [BPW-1:0][ANGLE_W-1:0] ax;
+    logic signed [BPW-1:0][ANGLE_W-1:0] ay;
     bit valid = $urandom_range(7) != 0;
+    block_estimates(b, v, ax, ay);
     for (int k = 0; k < int'(PARALLEL); k++) begin
       if (valid && measured(k)) begin
         symbol(phi_x, lx[k], ex[k]);
@@ -180,12 +271,22 @@ module tb_mrd_eqad_phase;
     level_y   = ly;
     err_x     = ex;
     err_y     = ey;
+    blk       = b;
+    est_valid = v;
+    est_phi_x = ax;
+    est_phi_y = ay;
     if (valid) words_taken++;
     if (words_taken == WORDS) begin
       result_t r;
+      bit complete;
+      longint angle_term = model_angle_term(complete);
+      if (!complete) fail("the testbench gave too few block estimates in a window");
       r.x = model_mean(sum_fixed[0]);
       r.y = model_mean(sum_fixed[1]);
-      r.xy = model_mean(sum_fixed[0] - sum_fixed[1]);
+      r.xy = model_quarter(sum_fixed[0] - sum_fixed[1] + angle_term);
+      // Estimates in the five cycles after the last word fall between windows
+      window_start = drive_cycle + 6;
+      estimates.delete();
       r.real_x = sum_real[0] / real'(WORDS * POSITIONS);
       r.real_y = sum_real[1] / real'(WORDS * POSITIONS);
       expected.push_back(r);
@@ -194,6 +295,7 @@ module tb_mrd_eqad_phase;
       words_taken = 0;
       windows++;
     end
+    drive_cycle++;
   endtask
 
   // Results against the model and the true phases
@@ -204,6 +306,14 @@ module tb_mrd_eqad_phase;
 
   function automatic real magnitude(real value);
     return (value < 0.0) ? -value : value;
+  endfunction
+
+  // Reading minus offset, modulo a quarter turn
+  function automatic real quarter_error(real got, real want);
+    real error = got - want;
+    while (error >= PI / 4.0) error -= PI / 2.0;
+    while (error < -PI / 4.0) error += PI / 2.0;
+    return error;
   endfunction
 
   function automatic bit near(real value, real want, real low, real high);
@@ -253,18 +363,26 @@ module tb_mrd_eqad_phase;
                  ));
           end
         end
-        $display("offset %0.3f rad: xy %0d (%0.4f rad), x %0d, y %0d", theta_now, xy_phase, got_xy,
-                 phase_x, phase_y);
-        // In 16QAM the corners leave their decision regions near 0.25 rad
-        // from the carrier, and wrong decisions pull the reading toward zero
-        if (qam && (theta_now > 0.45 || theta_now < -0.45)) short_by = 0.15;
+        $display("%s offset %0.3f rad: xy %0d (%0.4f rad), x %0d, y %0d",
+                 joint ? "joint" : "per-pol", theta_now, xy_phase, got_xy, phase_x, phase_y);
+        // With joint cost the slicer carries the whole offset. In 16QAM the
+        // corners leave their decision regions near 0.25 rad from the
+        // carrier, and wrong decisions pull the reading toward zero.
+        if (joint && qam && (theta_now > 0.45 || theta_now < -0.45)) short_by = 0.15;
         if (!near(
-                got_xy,
-                theta_now,
+                quarter_error(
+                    got_xy, theta_now
+                ),
+                0.0,
                 -limit - ((theta_now > 0.0) ? short_by * theta_now : 0.0),
                 limit - ((theta_now < 0.0) ? short_by * theta_now : 0.0)
             )) begin
-          fail($sformatf("offset %0.3f rad measured as %0.4f rad", theta_now, got_xy));
+          fail($sformatf(
+               "%s cost: offset %0.3f rad measured as %0.4f rad",
+               joint ? "joint" : "per-polarization",
+               theta_now,
+               got_xy
+               ));
         end
         if (!near(
                 got_x,
@@ -296,47 +414,79 @@ module tb_mrd_eqad_phase;
     end
   end
 
-  // Sweep of the Y minus X phase, two windows a step
+  // One offset, two windows after a clear with a word in flight
+  int steps = 0;
+
+  task automatic measure_offset(real theta, bit joint_cost);
+    real common = 0.04 * (uniform() - 0.5);
+    real angle = (PI / 2.0) * (uniform() - 0.5);
+    theta_now = theta;
+    joint = joint_cost;
+    if (joint) begin
+      // One compensation angle for both, the offset left on the slicer
+      phi_x_now = common - theta / 2.0;
+      phi_y_now = common + theta / 2.0;
+      comp_x = angle;
+      comp_y = angle;
+    end else begin
+      // Each polarization compensated within ±0.05 rad of its own phase
+      phi_x_now = 0.1 * (uniform() - 0.5);
+      phi_y_now = 0.1 * (uniform() - 0.5);
+      comp_x = angle - theta / 2.0 - phi_x_now;
+      comp_y = angle + theta / 2.0 - phi_y_now;
+    end
+    drive_word(phi_x_now, phi_y_now);
+    @(negedge clk);
+    clear = 1'b1;
+    slc_valid = 1'b0;
+    blk = '0;
+    est_valid = '0;
+    @(negedge clk);
+    clear = 1'b0;
+    sum_fixed = '{0, 0};
+    sum_real = '{0.0, 0.0};
+    words_taken = 0;
+    windows = 0;
+    estimates.delete();
+    window_start = drive_cycle;
+    while (windows < 2) drive_word(phi_x_now, phi_y_now);
+    @(negedge clk);
+    slc_valid = 1'b0;
+    blk = '0;
+    est_valid = '0;
+    repeat (12) @(negedge clk);
+    if (expected.size() != 0) fail($sformatf("offset %0.3f rad: result missing", theta));
+    expected.delete();
+    steps++;
+  endtask
+
+  // Sweeps of the Y minus X phase. COST 0 runs both, 1 per-polarization cost
+  // only and 2 joint cost only.
   int unsigned seed;
+  int cost = 0;
 
   initial begin
-    automatic int steps = 0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("FORMAT=%d", qam)) qam = 1'b0;
+    if (!$value$plusargs("COST=%d", cost)) cost = 0;
     void'($urandom(seed));
     snr_db = qam ? 26.0 : 20.0;
+    if (!$value$plusargs("SNR=%f", snr_db)) snr_db = snr_db;
     noise_sigma = $sqrt(
         (qam ? 10.0 * real'(QAM_S * QAM_S) : 2.0 * real'(QPSK_LEVEL * QPSK_LEVEL)) / (2.0 * $pow(
             10.0, snr_db / 10.0
         ))
     );
+    jitter = 0.04;
     $display("PARALLEL %0d, %s, SNR %0.1f dB, seed %0d", PARALLEL, qam ? "16QAM" : "QPSK", snr_db,
              seed);
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    for (int step = -5; step <= 5; step++) begin
-      automatic real common = 0.04 * (uniform() - 0.5);
-      theta_now = 0.1 * real'(step);
-      phi_x_now = common - theta_now / 2.0;
-      phi_y_now = common + theta_now / 2.0;
-      // Restart with words in flight
-      drive_word(phi_x_now, phi_y_now);
-      @(negedge clk);
-      clear = 1'b1;
-      slc_valid = 1'b0;
-      @(negedge clk);
-      clear = 1'b0;
-      sum_fixed = '{0, 0};
-      sum_real = '{0.0, 0.0};
-      words_taken = 0;
-      windows = 0;
-      while (windows < 2) drive_word(phi_x_now, phi_y_now);
-      @(negedge clk);
-      slc_valid = 1'b0;
-      repeat (12) @(negedge clk);
-      if (expected.size() != 0) fail($sformatf("offset %0.3f rad: result missing", theta_now));
-      expected.delete();
-      steps++;
+    if (cost != 1) begin
+      for (int step = -5; step <= 5; step++) measure_offset(0.1 * real'(step), 1'b1);
+    end
+    if (cost != 2) begin
+      for (int step = -9; step <= 9; step++) measure_offset(0.1 * real'(step), 1'b0);
     end
     if (results != 2 * steps) fail($sformatf("%0d results for %0d steps", results, steps));
     if (errors != 0) $display("TEST FAILED: %0d errors", errors);

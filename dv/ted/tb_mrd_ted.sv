@@ -48,6 +48,7 @@ module tb_mrd_ted;
 
   logic clk;
   logic rst_n;
+  logic restart = 1'b0;
 
   initial begin
     clk = 1'b0;
@@ -77,6 +78,7 @@ module tb_mrd_ted;
   ) dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_restart    (restart),
       .i_eq_valid   (eq_valid),
       .i_eq_x       (eq_x),
       .i_eq_y       (eq_y),

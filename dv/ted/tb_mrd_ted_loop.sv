@@ -19,6 +19,7 @@ module tb_mrd_ted_loop;
 
   logic clk;
   logic rst_n;
+  logic restart = 1'b0;
 
   initial begin
     clk = 1'b0;
@@ -40,6 +41,7 @@ module tb_mrd_ted_loop;
   mrd_ted_loop u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_restart    (restart),
       .i_valid      (valid),
       .i_err        (err),
       .i_acquire    (acquire),
@@ -79,6 +81,7 @@ module tb_mrd_ted_loop;
       end
     end
     phase_m = ((phase_next % PHASE_MOD) + PHASE_MOD) % PHASE_MOD;
+    if (restart && !manual) integ_m = 0;
     code_m = manual ? int'(manual_code) : int'(phase_m >>> 22);
     valid_m[1] = valid_m[0];
     prop_m[1] = prop_m[0];
@@ -183,6 +186,44 @@ module tb_mrd_ted_loop;
     end
     repeat (8) word(0, 1'b1);
 
+    // A restart clears the integrator and keeps the code, so a frozen loop
+    // stands still afterwards
+    freeze <= 1'b1;
+    repeat (3) word(0, 1'b0);
+    start_code = int'(code);
+    restart <= 1'b1;
+    word(0, 1'b0);
+    restart <= 1'b0;
+    if (integ_m != 0) begin
+      $display("ERROR: model integrator %0d after a restart", integ_m);
+      errors++;
+    end
+    repeat (8) word(0, 1'b1);
+    if (int'(code) != start_code) begin
+      $display("ERROR: code %0d after a restart with the loop frozen, was %0d", code, start_code);
+      errors++;
+    end
+    freeze <= 1'b0;
+
+    // With the manual code the restart leaves the integrator alone
+    repeat (4) word(ERR_HI, 1'b1);
+    repeat (3) word(0, 1'b0);
+    clamp_seen = integ_m;
+    manual_code <= 8'd77;
+    manual <= 1'b1;
+    word(0, 1'b0);
+    restart <= 1'b1;
+    word(0, 1'b0);
+    restart <= 1'b0;
+    word(0, 1'b0);
+    if (clamp_seen == 0 || integ_m != clamp_seen || code != 8'd77) begin
+      $display("ERROR: restart under the manual code: code %0d, integrator %0d, was %0d", code,
+               integ_m, clamp_seen);
+      errors++;
+    end
+    manual <= 1'b0;
+    repeat (4) word(0, 1'b1);
+
     // Random words, gains, detectors, hold, freeze and manual code
     for (int c = 0; c < RANDOM_CYCLES; c++) begin
       if ($urandom_range(199) == 0) begin
@@ -193,6 +234,7 @@ module tb_mrd_ted_loop;
       if ($urandom_range(99) == 0) freeze <= ($urandom_range(3) == 0);
       if ($urandom_range(299) == 0) manual <= ($urandom_range(3) == 0);
       if ($urandom_range(49) == 0) manual_code <= 8'($urandom_range(255));
+      restart <= ($urandom_range(499) == 0);
       acquire <= ($urandom_range(1) != 0);
       word(random_err(), $urandom_range(3) != 0);
     end

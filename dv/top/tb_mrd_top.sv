@@ -29,7 +29,7 @@ module tb_mrd_top;
   localparam logic [31:0] SPREAD_DEFAULT = 32'h0413_0239;
   localparam logic [31:0] FEST_DEFAULT = 32'h0064_0002;
   localparam logic [31:0] FE_CTRL_DEFAULT = 32'h0000_CC07;
-  localparam logic [31:0] EQ_CTRL_DEFAULT = 32'h0000_FA00;
+  localparam logic [31:0] EQ_CTRL_DEFAULT = 32'h0000_F600;
   localparam logic [31:0] TED_CTRL_DEFAULT = 32'h00C6_0000;
   localparam logic [31:0] EVM_LEN_DEFAULT = 32'h0000_0010;
   localparam logic [31:0] TAP_ONE = 32'h0004_0000;

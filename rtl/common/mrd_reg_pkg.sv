@@ -92,7 +92,7 @@ package mrd_reg_pkg;
   localparam mrd_eq_cfg_t EQ_CFG_DEFAULT = '{
       freeze: 1'b0,
       mode: 2'd0,
-      mu_shift: 4'd10,
+      mu_shift: 4'd6,
       leak_shift: 4'd15
   };
 

@@ -4,7 +4,9 @@
 // their errors, walks the tap columns once and hands the new set over, so a
 // capture always sees the taps of the previous update. Between updates we
 // serve row swaps and shifts, the Y rotation and the polarization guard's
-// rebuild, each ending in a hand-over too.
+// rebuild, each ending in a hand-over too. A restart with the mode at 0 puts
+// the centre spike into both tap sets at once, drops the pending requests and
+// masks the rest of any walk in flight.
 module mrd_eqad
   import mrd_pkg::*;
   import mrd_eqad_pkg::*;
@@ -17,6 +19,7 @@ module mrd_eqad
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
+    input  logic                                        i_restart,
     input  mrd_reg_pkg::mrd_eq_cfg_t                    i_cfg,
     input  mrd_format_e                                 i_format,
     // ACTION.TAP_LOAD written
@@ -77,6 +80,7 @@ module mrd_eqad
   logic shift_pend_r;
   logic rot_pend_r;
   logic guard_pend_r;
+  logic drop_r;
   logic signed [7:0] shift_by_r;
   logic signed [ANGLE_W-1:0] angle_r;
 
@@ -99,12 +103,14 @@ module mrd_eqad
   logic swap;
   logic shift;
   logic rebuild;
+  logic spike;
   logic search_done;
   logic guard_hit;
   logic out_valid;
 
   assign mode  = mrd_eqad_pkg::mrd_eq_mode_e'(i_cfg.mode);
   assign adapt = (mode != EQ_MODE_SEQ) && !i_cfg.freeze;
+  assign spike = i_restart && (mode == EQ_MODE_SEQ);
 
   always_comb begin
     state_nxt  = state_r;
@@ -142,7 +148,8 @@ module mrd_eqad
       // Every capture runs to its end so that the error units finish
       ST_WAIT: begin
         if (errors_ready && count_r > COUNT_W'(TAKE_AT)) begin
-          if (adapt && mode == mode_r && (mode_r != EQ_MODE_DD || slc_ok_r)) begin
+          if (adapt && !drop_r && !spike && mode == mode_r &&
+              (mode_r != EQ_MODE_DD || slc_ok_r)) begin
             step_start = 1'b1;
             state_nxt  = ST_STEP;
           end else begin
@@ -189,7 +196,19 @@ module mrd_eqad
     end
   end
 
-  // Requests
+  // After a restart the capture in flight ends without a step, and a walk in
+  // flight writes nothing
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r <= 1'b0;
+    end else if (spike) begin
+      drop_r <= 1'b1;
+    end else if (take || rot_start) begin
+      drop_r <= 1'b0;
+    end
+  end
+
+  // Requests, dropped by a restart unless they come with it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       swap_pend_r  <= 1'b0;
@@ -199,6 +218,12 @@ module mrd_eqad
       shift_by_r   <= '0;
       angle_r      <= '0;
     end else begin
+      if (spike) begin
+        swap_pend_r  <= 1'b0;
+        shift_pend_r <= 1'b0;
+        rot_pend_r   <= 1'b0;
+        guard_pend_r <= 1'b0;
+      end
       if (swap) swap_pend_r <= 1'b0;
       if (i_swap_req) swap_pend_r <= 1'b1;
       if (shift) shift_pend_r <= 1'b0;
@@ -231,7 +256,7 @@ module mrd_eqad
   logic [3:0] main_r;
   logic handover;
 
-  assign col_we   = step_we || rot_we;
+  assign col_we   = (step_we || rot_we) && !drop_r && !spike;
   assign col      = rot_we ? rot_col : step_col;
   assign col_mask = rot_we ? Y_ROWS : ALL_ROWS;
   assign col_data = rot_we ? rot_data : step_data;
@@ -257,7 +282,8 @@ module mrd_eqad
       .i_shift   (shift),
       .i_shift_by(shift_by_r),
       .i_rebuild (rebuild),
-      .i_main    (main_r)
+      .i_main    (main_r),
+      .i_spike   (spike)
   );
 
   // Capture
@@ -335,14 +361,25 @@ module mrd_eqad
 
   assign errors_ready = fresh_r && !out_valid && (&ready);
 
-  // Gradient and step
+  // Gradient and step, with the lead of the blind modes
   logic step_done_pulse;
+  logic [3:0] lead;
+  logic [3:0] step_shift;
+
+  always_comb begin
+    unique case (mode_r)
+      EQ_MODE_CMA: lead = 4'(CMA_STEP_LEAD);
+      EQ_MODE_RDE: lead = 4'(RDE_STEP_LEAD);
+      default:     lead = 4'd0;
+    endcase
+    step_shift = (i_cfg.mu_shift > lead) ? i_cfg.mu_shift - lead : 4'd0;
+  end
 
   mrd_eqad_step u_step (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (step_start),
-      .i_mu_shift  (i_cfg.mu_shift),
+      .i_mu_shift  (step_shift),
       .i_leak_shift(i_cfg.leak_shift),
       .i_err_x     (err_x),
       .i_err_y     (err_y),
@@ -473,7 +510,7 @@ module mrd_eqad
       update_r    <= 1'b0;
     end else begin
       pol_guard_r <= rebuild;
-      update_r    <= step_done;
+      update_r    <= step_done && !drop_r;
     end
   end
 
@@ -507,12 +544,22 @@ module mrd_eqad
   else $error("mrd_eqad: unknown load or request");
 
   a_taps_only_handover :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !handover |=> $stable(o_taps))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !handover && !spike |=> $stable(o_taps))
   else $error("mrd_eqad: o_taps changed without a hand-over");
 
   a_frozen_no_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg.freeze |-> !step_start)
   else $error("mrd_eqad: tap step while frozen");
+
+  a_restart_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_restart))
+  else $error("mrd_eqad: unknown restart");
+
+  a_spike_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spike |=> o_taps == $past(
+      u_taps.TAPS_RESET
+  ))
+  else $error("mrd_eqad: restart did not bring the centre spike back");
 
   a_column_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(step_we && rot_we))

@@ -2,27 +2,35 @@
 // positions of every valid word per polarization and turn each into a carrier
 // phase error with a constant per level, -Im(err conj(level)) / |level|^2,
 // which is minus the sine of the symbol's angle. Sums over 2^PHASE_WORDS_LOG2
-// valid words give each polarization's mean and the X minus Y difference,
-// which is the angle by which mrd_eqad turns the Y rows.
+// valid words give each polarization's mean. The X to Y phase adds the mean
+// difference of the two SBPS block angles to the X minus Y slicer difference,
+// so it holds the whole offset with per-polarization cost as well as with
+// joint cost, and is wrapped to a quarter turn.
 module mrd_eqad_phase
   import mrd_pkg::*;
   import mrd_eqad_pkg::*;
 #(
-    parameter int unsigned PARALLEL = 128
+    parameter  int unsigned PARALLEL = 128,
+    localparam int unsigned BPW      = blocks_per_word(PARALLEL)
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
     // Drops the running sums and the words in flight
-    input  logic                       i_clear,
-    input  logic                       i_slc_valid,
-    input  mrd_cr_sym_t [PARALLEL-1:0] i_slc_level_x,
-    input  mrd_cr_sym_t [PARALLEL-1:0] i_slc_level_y,
-    input  mrd_cr_sym_t [PARALLEL-1:0] i_slc_err_x,
-    input  mrd_cr_sym_t [PARALLEL-1:0] i_slc_err_y,
-    output logic                       o_valid,
-    output logic signed [ ANGLE_W-1:0] o_phase_x,
-    output logic signed [ ANGLE_W-1:0] o_phase_y,
-    output logic signed [ ANGLE_W-1:0] o_xy_phase
+    input  logic                                    i_clear,
+    input  logic                                    i_slc_valid,
+    input  mrd_cr_sym_t [PARALLEL-1:0]              i_slc_level_x,
+    input  mrd_cr_sym_t [PARALLEL-1:0]              i_slc_level_y,
+    input  mrd_cr_sym_t [PARALLEL-1:0]              i_slc_err_x,
+    input  mrd_cr_sym_t [PARALLEL-1:0]              i_slc_err_y,
+    // SBPS block angles of both polarizations
+    input  logic        [     BPW-1:0]              i_blk,
+    input  logic        [     BPW-1:0]              i_est_valid,
+    input  logic signed [     BPW-1:0][ANGLE_W-1:0] i_phi_x,
+    input  logic signed [     BPW-1:0][ANGLE_W-1:0] i_phi_y,
+    output logic                                    o_valid,
+    output logic signed [ ANGLE_W-1:0]              o_phase_x,
+    output logic signed [ ANGLE_W-1:0]              o_phase_y,
+    output logic signed [ ANGLE_W-1:0]              o_xy_phase
 );
 
   localparam int unsigned POLS = 2;
@@ -37,6 +45,7 @@ module mrd_eqad_phase
   localparam logic signed [ACC_W-1:0] ANGLE_MIN = -ACC_W'(2 ** (ANGLE_W - 1));
 
   typedef logic signed [PHASE_COEF_W:0] coef_t;
+  typedef logic signed [QUARTER_W-1:0] quarter_t;
 
   // Phase constant of one level component with its partner, round(c 2^(16 + F) / (2 pi |l|^2))
   function automatic coef_t coef(logic signed [CR_W-1:0] part, logic signed [CR_W-1:0] partner);
@@ -120,13 +129,87 @@ module mrd_eqad_phase
     end
   end
 
+  // Carrier angle difference phi_y - phi_x. A cycle counts when every block
+  // in it has an estimate. The first difference of a window is the reference,
+  // and every difference enters the sum as its offset from the reference
+  // wrapped to a quarter turn, so a difference near 45 degrees does not
+  // average out.
+  localparam int unsigned BPW_LOG2 = $clog2(BPW);
+  localparam int unsigned LANE_SUM_W = QUARTER_W + BPW_LOG2;
+  localparam int unsigned ANGLE_ACC_W = LANE_SUM_W + PHASE_BLOCKS_LOG2;
+  localparam int unsigned ANGLE_COUNT_W = PHASE_BLOCKS_LOG2 + 1;
+  localparam int unsigned ANGLE_FRAC = PHASE_BLOCKS_LOG2 + BPW_LOG2;
+
+  logic last;
+  logic est_take;
+  logic est_take_r;
+  logic est_first_r;
+  logic [ANGLE_COUNT_W-1:0] est_count_r;
+  logic signed [BPW-1:0][ANGLE_W-1:0] angle_diff_r;
+  logic signed [ANGLE_W-1:0] reference;
+  logic signed [ANGLE_W-1:0] reference_r;
+  quarter_t offset_r[BPW];
+  logic offset_valid_r;
+  logic signed [ANGLE_ACC_W-1:0] angle_acc_r;
+  logic angle_done;
+
+  function automatic logic signed [ANGLE_ACC_W-1:0] lane_sum(quarter_t offsets[BPW]);
+    logic signed [ANGLE_ACC_W-1:0] sum;
+    sum = '0;
+    for (int b = 0; b < int'(BPW); b++) sum += ANGLE_ACC_W'(offsets[b]);
+    return sum;
+  endfunction
+
+  assign est_take = (i_blk != '0) && ((i_blk & i_est_valid) == i_blk) &&
+      (est_count_r < ANGLE_COUNT_W'(2 ** PHASE_BLOCKS_LOG2));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || last) begin
+      est_count_r <= '0;
+      est_take_r  <= 1'b0;
+      est_first_r <= 1'b0;
+    end else begin
+      est_take_r  <= est_take;
+      est_first_r <= est_take && (est_count_r == '0);
+      if (est_take) est_count_r <= est_count_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < int'(BPW); b++) angle_diff_r[b] <= i_phi_y[b] - i_phi_x[b];
+  end
+
+  assign reference = est_first_r ? angle_diff_r[0] : reference_r;
+
+  always_ff @(posedge i_clk) begin
+    if (est_take_r) reference_r <= reference;
+    for (int b = 0; b < int'(BPW); b++) begin
+      offset_r[b] <= quarter_t'(angle_diff_r[b] - reference);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || last) begin
+      offset_valid_r <= 1'b0;
+      angle_acc_r    <= '0;
+    end else begin
+      offset_valid_r <= est_take_r;
+      if (offset_valid_r) begin
+        angle_acc_r <= angle_acc_r + lane_sum(offset_r);
+      end
+    end
+  end
+
+  // The last sum lands two cycles after the count is full
+  assign angle_done = (est_count_r == ANGLE_COUNT_W'(2 ** PHASE_BLOCKS_LOG2)) && !est_take_r &&
+      !offset_valid_r;
+
   // Running sums over PHASE_WORDS valid words
   logic [COUNT_W-1:0] count_r;
   logic signed [ACC_W-1:0] acc_r[POLS];
   logic signed [ACC_W-1:0] total_r[POLS];
   logic signed [ACC_W-1:0] diff_r;
-  logic [1:0] done_r;
-  logic last;
+  logic [2:0] done_r;
 
   assign last = valid_r[4] && (count_r == '1);
 
@@ -135,7 +218,7 @@ module mrd_eqad_phase
       count_r <= '0;
       done_r  <= '0;
     end else begin
-      done_r <= {done_r[0], last};
+      done_r <= {done_r[1:0], last};
       if (valid_r[4]) count_r <= count_r + 1'b1;
     end
   end
@@ -150,11 +233,28 @@ module mrd_eqad_phase
     end
   end
 
+  // The angle window must be complete when the slicer window ends, or the
+  // result is dropped
+  logic angle_ok_r;
+  logic signed [ACC_W-1:0] angle_term_r;
+  logic signed [ACC_W-1:0] xy_total_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      angle_ok_r <= 1'b0;
+    end else if (last) begin
+      angle_ok_r <= angle_done;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (last) begin
       for (int q = 0; q < int'(POLS); q++) total_r[q] <= acc_r[q] + ACC_W'(word_r[q]);
+      angle_term_r <= (ACC_W'(reference_r) <<< MEAN_SHIFT) +
+          (ACC_W'(angle_acc_r) <<< (MEAN_SHIFT - ANGLE_FRAC));
     end
     if (done_r[0]) diff_r <= total_r[0] - total_r[1];
+    if (done_r[1]) xy_total_r <= diff_r + angle_term_r;
   end
 
   // Means, rounded and saturated
@@ -164,6 +264,11 @@ module mrd_eqad_phase
     if (value > ANGLE_MAX) return ANGLE_MAX[ANGLE_W-1:0];
     if (value < ANGLE_MIN) return ANGLE_MIN[ANGLE_W-1:0];
     return value[ANGLE_W-1:0];
+  endfunction
+
+  // Rounded and wrapped to [-1/8, 1/8) turn
+  function automatic logic signed [ANGLE_W-1:0] quarter_mean(logic signed [ACC_W-1:0] sum);
+    return ANGLE_W'(quarter_t'((sum + ROUND_HALF) >>> MEAN_SHIFT));
   endfunction
 
   logic valid_out_r;
@@ -178,11 +283,11 @@ module mrd_eqad_phase
       phase_y_r   <= '0;
       xy_phase_r  <= '0;
     end else begin
-      valid_out_r <= done_r[1] && !i_clear;
-      if (done_r[1] && !i_clear) begin
+      valid_out_r <= done_r[2] && angle_ok_r && !i_clear;
+      if (done_r[2] && angle_ok_r && !i_clear) begin
         phase_x_r  <= mean(total_r[0]);
         phase_y_r  <= mean(total_r[1]);
-        xy_phase_r <= mean(diff_r);
+        xy_phase_r <= quarter_mean(xy_total_r);
       end
     end
   end
@@ -197,6 +302,10 @@ module mrd_eqad_phase
   a_known_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_clear, i_slc_valid}))
   else $error("mrd_eqad_phase: unknown valid or clear");
+
+  a_blocks_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_blk, i_est_valid}))
+  else $error("mrd_eqad_phase: unknown block strobe");
 
   a_result_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |=> !o_valid)

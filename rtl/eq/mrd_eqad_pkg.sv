@@ -14,6 +14,11 @@ package mrd_eqad_pkg;
   localparam int unsigned GUARD_LAGS = 5;
   localparam int unsigned GUARD_REACH = (GUARD_LAGS - 1) / 2;
 
+  // The blind modes step faster than MU_SHIFT says, to acquire within the
+  // sequencer's CMA and RDE times
+  localparam int unsigned CMA_STEP_LEAD = 2;
+  localparam int unsigned RDE_STEP_LEAD = 1;
+
   // Error and gradient widths
   localparam int unsigned ERR_W = 12;
   localparam int unsigned GRAD_W = 26;
@@ -57,6 +62,10 @@ package mrd_eqad_pkg;
   localparam int unsigned PHASE_COEF_MIDDLE_IN = 1043;
   localparam int unsigned PHASE_COEF_MIDDLE_OUT = 3129;
   localparam int unsigned PHASE_COEF_OUTER = 1738;
+  // Carrier angle difference: 2^PHASE_BLOCKS_LOG2 block estimates a window,
+  // each wrapped to a quarter turn around the first
+  localparam int unsigned PHASE_BLOCKS_LOG2 = 7;
+  localparam int unsigned QUARTER_W = ANGLE_W - 2;
 
   // Main-tap asymmetry
   localparam int unsigned ASYM_W = 24;

@@ -2,9 +2,10 @@
 // set handed to mrd_eq. Register writes land in the working taps at once and
 // reads return them one cycle after the request. The adaptation writes a
 // column of four filters at a time, or transforms the rows in one cycle (swap,
-// shift of the Y rows, rebuild of Y from X). A register write wins over the
+// shift of the Y rows, rebuild of Y from X, return to the centre spike). A register write wins over the
 // adaptation on the same word. On i_handover every tap is rounded to TAP_W and
-// the whole set is registered on o_taps in one cycle.
+// the whole set is registered on o_taps in one cycle. A spike puts the reset
+// set into both at once.
 module mrd_eqad_taps
   import mrd_pkg::*;
 #(
@@ -33,7 +34,9 @@ module mrd_eqad_taps
     input  logic                            i_shift,
     input  logic signed  [             7:0] i_shift_by,
     input  logic                            i_rebuild,
-    input  logic         [             3:0] i_main
+    input  logic         [             3:0] i_main,
+    // Back to the reset set
+    input  logic                            i_spike
 );
 
   localparam int unsigned SHIFT = TAP_ACC_FRAC - TAP_FRAC;
@@ -144,6 +147,7 @@ module mrd_eqad_taps
         if (i_col_mask[f]) moved[f*EQ_TAPS+int'(i_col)] = i_col_data[f];
       end
     end
+    if (i_spike) moved = WORK_RESET;
   end
 
   always_comb begin
@@ -198,6 +202,8 @@ module mrd_eqad_taps
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       taps_r <= TAPS_RESET;
+    end else if (i_spike) begin
+      taps_r <= TAPS_RESET;
     end else if (i_handover) begin
       taps_r <= round_set(work_r);
     end
@@ -209,7 +215,9 @@ module mrd_eqad_taps
   // Assertions
 
   a_handover_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_handover |=> $stable(o_taps))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_handover && !i_spike |=> $stable(
+      o_taps
+  ))
   else $error("mrd_eqad_taps: o_taps changed without a hand-over");
 
   a_one_change :
@@ -223,7 +231,7 @@ module mrd_eqad_taps
   else $error("mrd_eqad_taps: column out of range");
 
   a_handover_value :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_handover |=> o_taps == round_set(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_handover && !i_spike |=> o_taps == round_set(
       $past(work_r)
   ))
   else $error("mrd_eqad_taps: handed-over set is not the rounded working set");

@@ -11,6 +11,7 @@ module mrd_ted
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
+    input  logic                         i_restart,
     input  logic                         i_eq_valid,
     input  mrd_sym_t    [  PARALLEL-1:0] i_eq_x,
     input  mrd_sym_t    [  PARALLEL-1:0] i_eq_y,
@@ -115,6 +116,7 @@ module mrd_ted
   mrd_ted_loop u_loop (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_restart    (i_restart),
       .i_valid      (word_valid_r),
       .i_err        (word_err_r),
       .i_acquire    (acquire_r),

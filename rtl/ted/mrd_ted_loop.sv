@@ -2,13 +2,16 @@
 // phase by err / 2^(KP_SHIFT+6) codes plus the integrator, and adds
 // err / 2^(KI_SHIFT+10) codes per word to the integrator. Hold stops both,
 // freeze keeps the phase turning at the integrator's rate, and manual mode
-// loads the phase with the manual code so that release is bumpless.
+// loads the phase with the manual code so that release is bumpless. A restart
+// clears the integrator unless manual mode is set, and the phase keeps turning
+// from where it is.
 module mrd_ted_loop
   import mrd_pkg::*;
   import mrd_ted_pkg::*;
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
+    input  logic                         i_restart,
     input  logic                         i_valid,
     input  logic signed [ TED_ERR_W-1:0] i_err,
     input  logic                         i_acquire,
@@ -121,9 +124,9 @@ module mrd_ted_loop
     end else begin
       valid_s1_r <= i_valid;
       valid_s2_r <= valid_s1_r;
-      integ_r   <= integ_nxt;
-      phase_r   <= phase_nxt;
-      o_code    <= i_manual ? i_manual_code : phase_nxt[PHASE_W-1-:TED_CODE_W];
+      integ_r    <= (i_restart && !i_manual) ? '0 : integ_nxt;
+      phase_r    <= phase_nxt;
+      o_code     <= i_manual ? i_manual_code : phase_nxt[PHASE_W-1-:TED_CODE_W];
     end
   end
 
@@ -133,14 +136,16 @@ module mrd_ted_loop
       i_rst_n
   ) && i_hold && !i_manual |=> $stable(
       phase_r
-  ) && $stable(
+  ) && ($past(
+      i_restart
+  ) || $stable(
       integ_r
-  ));
+  )));
 
   a_freeze :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
-  ) && i_freeze |=> $stable(
+  ) && i_freeze && !(i_restart && !i_manual) |=> $stable(
       integ_r
   ));
 
@@ -148,6 +153,9 @@ module mrd_ted_loop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_manual |=> o_code == $past(
       i_manual_code
   ));
+
+  a_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart && !i_manual |=> integ_r == '0);
 
   a_code :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

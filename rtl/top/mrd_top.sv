@@ -124,6 +124,11 @@ module mrd_top
   mrd_cr_sym_t [PARALLEL-1:0] slc_err_x;
   mrd_cr_sym_t [PARALLEL-1:0] slc_err_y;
   logic slc_valid;
+  // SBPS block angles, also read by the X to Y phase
+  logic [BPW-1:0] sbps_blk;
+  logic [BPW-1:0] sbps_est_valid;
+  logic signed [BPW-1:0][ANGLE_W-1:0] phi_x;
+  logic signed [BPW-1:0][ANGLE_W-1:0] phi_y;
   // X to Y phase, for the sequencer
   logic xy_phase_valid;
   logic signed [ANGLE_W-1:0] xy_phase;
@@ -137,6 +142,7 @@ module mrd_top
   ) u_eqad (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_restart    (cr_restart),
       .i_cfg        (eq_cfg),
       .i_format     (cr_cfg.format),
       .i_load       (tap_load),
@@ -178,6 +184,10 @@ module mrd_top
       .i_slc_level_y(slc_level_y),
       .i_slc_err_x  (slc_err_x),
       .i_slc_err_y  (slc_err_y),
+      .i_blk        (sbps_blk),
+      .i_est_valid  (sbps_est_valid),
+      .i_phi_x      (phi_x),
+      .i_phi_y      (phi_y),
       .o_valid      (xy_phase_valid),
       .o_phase_x    (pol_phase_x),
       .o_phase_y    (pol_phase_y),
@@ -276,10 +286,6 @@ module mrd_top
 
   // Carrier recovery
   mrd_cr_cfg_t [BPW-1:0] cr_blk_cfg;
-  logic [BPW-1:0] sbps_blk;
-  logic [BPW-1:0] sbps_est_valid;
-  logic signed [BPW-1:0][ANGLE_W-1:0] phi_x;
-  logic signed [BPW-1:0][ANGLE_W-1:0] phi_y;
   logic [BPW-1:0] spread_blk;
   logic signed [BPW-1:0][ANGLE_W-1:0] theta_x;
   logic signed [BPW-1:0][ANGLE_W-1:0] theta_y;
@@ -536,6 +542,7 @@ module mrd_top
   ) u_ted (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_restart    (cr_restart),
       .i_eq_valid   (eq_side.valid),
       .i_eq_x       (eq_x),
       .i_eq_y       (eq_y),
