@@ -158,8 +158,8 @@ reset value must acquire within the sequencer's times (32,768 cycles of CMA
 and 16,384 of radius-directed adaptation, about 300 and 150 updates) and then
 track. No single step does both. CMA from the centre spike needs the largest
 stable step to leave the saddle that a Jones angle near 45 degrees puts it
-on, while decision-directed tracking at that step would lose about 1 dB of
-MSE in 16QAM. We therefore let the blind modes run two and one shifts ahead
+on, while decision-directed tracking at that step loses 0.5 to 1 dB of MSE
+in 16QAM. We therefore let the blind modes run two and one shifts ahead
 of MU_SHIFT, and the reset value of 6 gives ``S`` = 4 in CMA, 5 in
 radius-directed mode and 6 in decision-directed mode. Software that writes
 MU_SHIFT moves all three together.
@@ -202,8 +202,8 @@ dB).
 
 At 0.3 rad both formats acquire at 2^-4 and 2^-5, and after radius-directed
 adaptation at 2^-5 and decision-directed tracking at 2^-6 the 16QAM outputs
-end within 1 dB of the floor (-15.5 to -16.2 dB in seeds 6 to 8). At 0.785 rad nothing
-acquires within 32,768 cycles of CMA. With 65,536 cycles at 2^-4, 16QAM
+end within 1.1 dB of the floor (-15.4 to -16.2 dB in seeds 6, 7, 8 and 27).
+At 0.785 rad nothing acquires within 32,768 cycles of CMA. With 65,536 cycles at 2^-4, 16QAM
 reaches -9.8 dB or better in six seeds of six and ends decision-directed
 within 1.1 dB of the floor, and QPSK converges in two seeds of three (the
 third is at -5.3 dB and is pulled in by decision-directed adaptation). The
