@@ -143,7 +143,7 @@ module mrd_top
   ) u_eqad (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_restart    (cr_restart),
+      .i_restart    (restart),
       .i_cfg        (eq_cfg),
       .i_format     (cr_cfg.format),
       .i_load       (tap_load),
@@ -545,7 +545,7 @@ module mrd_top
   ) u_ted (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_restart    (cr_restart),
+      .i_restart    (restart),
       .i_eq_valid   (eq_side.valid),
       .i_eq_x       (eq_x),
       .i_eq_y       (eq_y),
