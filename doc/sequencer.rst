@@ -601,4 +601,8 @@ sequencer output and register read in every cycle. Directed cases measure
 each state time and time-out in cycles, raise each loss-of-lock cause and each
 acquisition failure, clear and set ``CTRL.ACQUIRE`` in mid-sequence, assert
 each reset in mid-sequence, walk the joint sequence with its fallback and
-saturate ``LOL_COUNT``. A random phase then drives every input.
+saturate ``LOL_COUNT``. A random phase then drives every input. The model
+gives ``o_restart`` and ``o_cr_restart`` separately and empties its EVM window
+at each restart. The NCO testbench compares the frequency after a restart
+with its own model, and the restart of mrd_eqad and mrd_ted is tested in their
+own testbenches.
