@@ -58,6 +58,7 @@ module mrd_top
   mrd_cr_cfg_t cr_cfg;
   logic commit;
   logic [6:0] commit_slot;
+  logic restart;
   logic cr_restart;
   logic tap_load;
   logic tap_req;
@@ -124,6 +125,11 @@ module mrd_top
   mrd_cr_sym_t [PARALLEL-1:0] slc_err_x;
   mrd_cr_sym_t [PARALLEL-1:0] slc_err_y;
   logic slc_valid;
+  // SBPS block angles, also read by the X to Y phase
+  logic [BPW-1:0] sbps_blk;
+  logic [BPW-1:0] sbps_est_valid;
+  logic signed [BPW-1:0][ANGLE_W-1:0] phi_x;
+  logic signed [BPW-1:0][ANGLE_W-1:0] phi_y;
   // X to Y phase, for the sequencer
   logic xy_phase_valid;
   logic signed [ANGLE_W-1:0] xy_phase;
@@ -137,6 +143,7 @@ module mrd_top
   ) u_eqad (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_restart    (restart),
       .i_cfg        (eq_cfg),
       .i_format     (cr_cfg.format),
       .i_load       (tap_load),
@@ -178,6 +185,10 @@ module mrd_top
       .i_slc_level_y(slc_level_y),
       .i_slc_err_x  (slc_err_x),
       .i_slc_err_y  (slc_err_y),
+      .i_blk        (sbps_blk),
+      .i_est_valid  (sbps_est_valid),
+      .i_phi_x      (phi_x),
+      .i_phi_y      (phi_y),
       .o_valid      (xy_phase_valid),
       .o_phase_x    (pol_phase_x),
       .o_phase_y    (pol_phase_y),
@@ -246,6 +257,7 @@ module mrd_top
       .i_cfg_wr    (nco_cfg_wr),
       .i_fest_valid(fest_valid),
       .i_fest_freq (fest_freq),
+      .i_restart   (restart),
       .o_x         (cr_in_x),
       .o_y         (cr_in_y),
       .o_side      (nco_side),
@@ -276,10 +288,6 @@ module mrd_top
 
   // Carrier recovery
   mrd_cr_cfg_t [BPW-1:0] cr_blk_cfg;
-  logic [BPW-1:0] sbps_blk;
-  logic [BPW-1:0] sbps_est_valid;
-  logic signed [BPW-1:0][ANGLE_W-1:0] phi_x;
-  logic signed [BPW-1:0][ANGLE_W-1:0] phi_y;
   logic [BPW-1:0] spread_blk;
   logic signed [BPW-1:0][ANGLE_W-1:0] theta_x;
   logic signed [BPW-1:0][ANGLE_W-1:0] theta_y;
@@ -481,7 +489,8 @@ module mrd_top
       .o_ted_ki           (ted_ki_shift),
       .o_commit           (commit),
       .o_commit_slot      (commit_slot),
-      .o_restart          (cr_restart),
+      .o_restart          (restart),
+      .o_cr_restart       (cr_restart),
       .o_tap_load         (tap_load),
       .o_fest_req         (fest_req),
       .o_swap_req         (swap_req),
@@ -536,6 +545,7 @@ module mrd_top
   ) u_ted (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_restart    (restart),
       .i_eq_valid   (eq_side.valid),
       .i_eq_x       (eq_x),
       .i_eq_y       (eq_y),
