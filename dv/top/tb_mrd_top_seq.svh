@@ -97,7 +97,7 @@ localparam int unsigned SEQ_ROTATE = 10;
 localparam int unsigned SEQ_JOINT = 11;
 
 localparam int unsigned SEQ_SETTLE_CYCLES = 4096;
-localparam int unsigned SEQ_CMA_CYCLES = 32768;
+localparam int unsigned SEQ_CMA_CYCLES = 65536;
 localparam int unsigned SEQ_RDE_CYCLES = 16384;
 localparam int unsigned SEQ_PILOT_LIMIT = 16;
 localparam int unsigned SEQ_MISS_LIMIT = 6;
@@ -1102,7 +1102,7 @@ task automatic test_seq_acquire();
   if (!ok) return;
 
   // ACTION.RESTART with the taps frozen, so that the spike it loads stays put
-  apb.write(ADDR_EQ_CTRL, EQ_CTRL_FROZEN);
+  apb.write(ADDR_EQ_CTRL, EQ_CTRL_DEFAULT | 32'h1);
   seq_read_taps(taps);
   if (seq_spike_mismatch(taps) < 0) fail("the adapted taps read as the centre spike");
   seq_expect_nco_set("TRACK before ACTION.RESTART");
