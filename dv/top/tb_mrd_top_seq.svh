@@ -97,7 +97,7 @@ localparam int unsigned SEQ_ROTATE = 10;
 localparam int unsigned SEQ_JOINT = 11;
 
 localparam int unsigned SEQ_SETTLE_CYCLES = 4096;
-localparam int unsigned SEQ_CMA_CYCLES = 32768;
+localparam int unsigned SEQ_CMA_CYCLES = 65536;
 localparam int unsigned SEQ_RDE_CYCLES = 16384;
 localparam int unsigned SEQ_PILOT_LIMIT = 16;
 localparam int unsigned SEQ_MISS_LIMIT = 6;
@@ -167,31 +167,12 @@ task automatic seq_wait_until(longint target);
   while (cycle < target) @(tick);
 endtask
 
-// Slicer MSE of X at the plant's SNR for an ideal receiver, by Monte Carlo on
-// the slicer of the pilot page, in squared output LSBs per symbol
-function automatic real seq_ideal_mse(mrd_format_e fmt, real snr);
-  localparam int unsigned DRAWS = 200000;
-  real sigma, sum, value, level, error_value;
-  int index;
-  mrd_rng rng;
-  if (snr >= 150.0) return 0.0;
-  rng   = new(seed + 7);
-  sigma = $sqrt(10.0 / (2.0 * (10.0 ** (snr / 10.0)))) * real'(QAM_S);
-  sum   = 0.0;
-  for (int i = 0; i < DRAWS; i++) begin
-    for (int axis = 0; axis < 2; axis++) begin
-      index = int'(rng.next() % 4);
-      if (fmt == FMT_16QAM) value = real'(QAM_S) * real'(2 * index - 3);
-      else value = (index < 2) ? -SQRT5 * real'(QAM_S) : SQRT5 * real'(QAM_S);
-      value = $floor(value + sigma * rng.normal() + 0.5);
-      if (fmt == FMT_16QAM)
-        level = (value >= 128.0) ? 192.0 : (value >= 0.0) ? 64.0 : (value >= -128.0) ? -64.0 : -192.0;
-      else level = (value >= 0.0) ? 143.0 : -143.0;
-      error_value = value - level;
-      sum += error_value * error_value;
-    end
-  end
-  return sum / real'(DRAWS);
+// EVM reading at the slicer for an SNR, from the mean power of the slicer
+// levels in squared LSBs
+function automatic real seq_evm_expected(mrd_format_e fmt, real snr);
+  real level_power;
+  level_power = (fmt == FMT_16QAM) ? 64.0 * 64.0 + 192.0 * 192.0 : 2.0 * 143.0 * 143.0;
+  return level_power / (10.0 ** (snr / 10.0));
 endfunction
 
 // A quarter turn of the laser phase over a run of pilots of one frame, on both
@@ -354,6 +335,42 @@ task automatic seq_wait_loss(longint limit, output longint at);
     end
   end
 endtask
+
+// The frequency in force, which a restart with NCO_CTRL.MANUAL clear sets to
+// zero until FREQ takes a new estimate
+task automatic seq_expect_nco_cleared(string when);
+  logic [31:0] value;
+  apb.read(ADDR_FREQ_EST, value);
+  if (value[23:0] != 0)
+    fail($sformatf("%s: FREQ_EST 0x%08h in CMA, expected the frequency cleared", when, value));
+endtask
+
+// The plant's offset is in the NCO, so a cleared frequency can be told apart
+task automatic seq_expect_nco_set(string when);
+  logic [31:0] value;
+  real estimate;
+  apb.read(ADDR_FREQ_EST, value);
+  estimate = real'($signed(value[23:0])) / 16777216.0;
+  if (seq_abs(estimate - plant.dfts) > 1.0 / 4096.0 || value[23:0] == 0)
+    fail($sformatf("%s: FREQ_EST 0x%08h (%.3e), dfTs %.3e", when, value, estimate, plant.dfts));
+endtask
+
+// Tap window, real and imaginary words in address order
+typedef logic [31:0] seq_tap_words_t[2*EQ_TAP_COUNT];
+
+task automatic seq_read_taps(output seq_tap_words_t taps);
+  for (int i = 0; i < 2 * EQ_TAP_COUNT; i++) apb.read(ADDR_TAP_BASE + 12'(4 * i), taps[i]);
+endtask
+
+// First word that differs from the centre spike, or -1
+function automatic int seq_spike_mismatch(seq_tap_words_t taps);
+  logic [31:0] expected;
+  for (int i = 0; i < 2 * EQ_TAP_COUNT; i++) begin
+    expected = (i == 2 * EQ_MAIN || i == 2 * (EQ_TAPS * FILT_YY + EQ_MAIN)) ? TAP_ONE : '0;
+    if (taps[i] != expected) return i;
+  end
+  return -1;
+endfunction
 
 // ---------------------------------------------------------------- format change
 
@@ -523,10 +540,8 @@ task automatic seq_check_monitors();
     wait_cycles(2 * (longint'(1) << SEQ_SPREAD_VALUE[3:0]) * BLOCK_LEN / PARALLEL + 2 * LATENCY);
   end
 
-  // Mean squared slicer error over 2^EVM_LEN symbols, in squared LSBs of the
-  // 11-bit slicer input: the ideal receiver at the plant's SNR, 1.5 dB of
-  // implementation penalty allowed above it
-  ideal = seq_ideal_mse(format, snr_db);
+  // 1.5 dB of implementation penalty allowed above the noise of the plant
+  ideal = seq_evm_expected(format, snr_db);
   upper = ideal * (10.0 ** (1.5 / 10.0)) + 4.0;
   lower = 0.9 * ideal - 4.0;
   apb.read(ADDR_EVM_X, value);
@@ -598,6 +613,7 @@ task automatic test_seq_lol_frame();
   if (!ok) return;
   apb.write(ADDR_IRQ_STATUS, 32'hFF);
   apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
+  seq_expect_nco_set("before the missed start words");
   fec.arm(1'b1, 1'b0);
   run_symbols(FRAME_LEN, 1'b1);
 
@@ -623,7 +639,8 @@ task automatic test_seq_lol_frame();
   seq_expect_counters(0, 0, 1, "after six missed start words");
   seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
 
-  seq_wait_states('{SEQ_CMA}, 64, "CMA after the restart", ok);
+  seq_wait_states('{SEQ_CMA}, 64, "CMA after the restart", ok, 1);
+  seq_expect_nco_cleared("after the loss of frame");
   seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
   if (!ok) return;
   fec.arm(1'b1, 1'b0);
@@ -687,6 +704,7 @@ task automatic test_seq_lol_pilot();
   if (!status[STATUS_LOCK])
     fail($sformatf("STATUS 0x%08h after 16 pilot errors in a window", status));
   seq_expect_counters(0, SEQ_PILOT_LIMIT, 0, "after 16 pilot errors");
+  seq_expect_nco_set("after 16 pilot errors");
 
   seq_pilot_runs(SEQ_PILOT_LIMIT + 1 - 14, counted);
   seq_wait_until(counted - 24);
@@ -698,6 +716,8 @@ task automatic test_seq_lol_pilot();
          ));
   seq_expect_counters(0, 2 * SEQ_PILOT_LIMIT + 1, 1, "after 17 pilot errors");
   seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
+  seq_wait_states('{SEQ_CMA}, 64, "CMA after the restart", ok, 1);
+  seq_expect_nco_cleared("after 17 pilot errors");
 
   // A slip after the new lock, then the counters cleared
   seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
@@ -729,6 +749,7 @@ task automatic test_seq_lol_guard();
   apb.write(ADDR_IRQ_STATUS, 32'hFF);
   apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
   run_symbols(FRAME_LEN, 1'b1);
+  seq_expect_nco_set("before the guard");
 
   seq_y_copy = 1'b1;
   start = cycle;
@@ -757,6 +778,8 @@ task automatic test_seq_lol_guard();
   seq_expect_counters(0, 0, 1, "after the guard");
   seq_check_event(IRQ_POL_GUARD, "POL_GUARD");
   seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
+  seq_wait_states('{SEQ_CMA}, 64, "CMA after the restart", ok, 1);
+  seq_expect_nco_cleared("after the guard");
 
   seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
   if (!ok) return;
@@ -801,34 +824,93 @@ task automatic test_seq_fest_fail();
   seq_expect_counters(0, 0, 1, "after lock");
 endtask
 
-// Y delayed by more than five symbols: a frame failure on each visit of FRAME
+// Y delayed by more than five symbols: each visit of FRAME ends in a counted
+// restart. The visit can last a single cycle, so the test looks for the
+// return to CMA and times it from the end of SPREAD.
 task automatic test_seq_frame_fail();
   logic [31:0] status, value;
-  longint start, entered;
-  bit ok;
+  longint start, spread_seen, restart_seen, limit;
+  int unsigned state, last;
+  bit ok, done, offset_seen;
 
   seq_acquire_start();
   fec.arm(1'b0, 1'b0);
-  seq_wait_states('{SEQ_FRAME}, SEQ_ACQUIRE_CYCLES, "FRAME", ok, POLL_CYCLES);
-  if (!ok) return;
-  entered = cycle;
-  ok = 1'b0;
-  start = cycle;
-  while (cycle - start < 40 * FRAME_WORDS && !ok) begin
-    read_status(status);
-    ok = seq_state_of(status[15:12]) < SEQ_FRAME;
-    if (status[STATUS_LOCK]) fail($sformatf("LOCK with Y %0d symbols late", xy_offset));
+  limit = longint'(1 << SEQ_SPREAD_VALUE[3:0]) * 64 / PARALLEL + 40 * FRAME_WORDS;
+
+  for (int visit = 1; visit <= 2; visit++) begin
+    seq_wait_states('{SEQ_SPREAD}, 2 * SEQ_ACQUIRE_CYCLES, "SPREAD", ok, 2);
+    if (!ok) return;
+
+    start = cycle;
+    spread_seen = cycle;
+    restart_seen = -1;
+    last = SEQ_SPREAD;
+    done = 1'b0;
+    offset_seen = 1'b0;
+    while (!done && cycle - start < limit) begin
+      read_status(status);
+      state = seq_state_of(status[15:12]);
+      if (state != last)
+        $display(
+            "cycle %0d: SEQ_STATE %0d (STATUS 0x%08h, XY_OFFSET %0d)",
+            cycle,
+            state,
+            status,
+            $signed(
+                status[23:16]
+            )
+        );
+      last = state;
+      if (status[STATUS_LOCK]) fail($sformatf("LOCK with Y %0d symbols late", xy_offset));
+      if ((state == SEQ_SPREAD || state == SEQ_FRAME) && status[STATUS_FRAMED_X] &&
+          status[STATUS_FRAMED_Y]) begin
+        offset_seen = 1'b1;
+        if ($signed(status[23:16]) != xy_offset)
+          fail($sformatf("XY_OFFSET %0d with Y %0d symbols late", $signed(status[23:16]), xy_offset
+               ));
+      end
+      case (state)
+        SEQ_SPREAD: spread_seen = cycle;
+        SEQ_FRAME:  ;
+        SEQ_RESTART, SEQ_SETTLE, SEQ_CMA: begin
+          restart_seen = cycle;
+          done = 1'b1;
+        end
+        default: begin
+          fail($sformatf(
+               "visit %0d: SEQ_STATE %0d after SPREAD with Y %0d symbols late",
+               visit,
+               state,
+               xy_offset
+               ));
+          return;
+        end
+      endcase
+      if (!done) wait_cycles(2);
+    end
+    if (restart_seen < 0) begin
+      fail($sformatf("visit %0d: no restart within %0d cycles of SPREAD", visit, limit));
+      return;
+    end
+    if (!offset_seen)
+      fail($sformatf("visit %0d: both outputs never framed before the restart", visit));
+    $display("cycle %0d: visit %0d of FRAME over, restart %0d cycles after the last SPREAD poll",
+             cycle, visit, restart_seen - spread_seen);
+
+    // The offset rule, not the time-out of 32 frames, ends FRAME
+    if (restart_seen - spread_seen >= 30 * FRAME_WORDS)
+      fail($sformatf(
+           "visit %0d: restart %0d cycles after SPREAD, the time-out rather than the offset",
+           visit,
+           restart_seen - spread_seen
+           ));
+    apb.read(ADDR_LOL_COUNT, value);
+    if (value != 32'(visit)) fail($sformatf("LOL_COUNT %0d after frame failure %0d", value, visit));
+    seq_wait_states('{SEQ_CMA}, 64, "CMA after the restart", ok, 1);
+    seq_expect_nco_cleared($sformatf("frame failure %0d", visit));
+    seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
   end
-  if (!ok) begin
-    fail("FRAME kept with an offset over five");
-    return;
-  end
-  $display("cycle %0d: FRAME left after %0d cycles (STATUS 0x%08h)", cycle, cycle - entered,
-           status);
-  // The offset rule, not the time-out of 32 frames, ends FRAME
-  if (cycle - entered >= 30 * FRAME_WORDS)
-    fail($sformatf(
-         "FRAME left after %0d cycles, the time-out rather than the offset", cycle - entered));
+
   fec.disarm();
   if (fec.valid_errors != 0 || fec.sof_errors != 0)
     fail($sformatf(
@@ -836,9 +918,51 @@ task automatic test_seq_frame_fail();
          fec.valid_errors,
          fec.sof_errors
          ));
+endtask
+
+// One invalid ADC word while locked: a loss of lock, every loop cleared, lock again
+task automatic test_seq_lol_gap();
+  logic [31:0] value;
+  longint gap_cycle, loss_at;
+  bit ok;
+
+  seq_acquire(ok);
+  if (!ok) return;
+  apb.write(ADDR_IRQ_STATUS, 32'hFF);
+  apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
+  fec.arm(1'b1, 1'b0);
+  run_symbols(FRAME_LEN, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0) fail($sformatf("%0d bit errors before the gap", fec.bit_errors));
+  seq_expect_nco_set("before the gap");
+
+  gap_hold  = 1;
+  gap_cycle = cycle;
+  seq_wait_loss(64, loss_at);
+  if (loss_at < 0) begin
+    fail("LOCK kept after a gap");
+    return;
+  end
+  // A read returns a few cycles after its access
+  if (loss_at - gap_cycle > 16)
+    fail($sformatf("LOCK cleared %0d cycles after the gap", loss_at - gap_cycle));
   apb.read(ADDR_LOL_COUNT, value);
-  if (value != 1) fail($sformatf("LOL_COUNT %0d after the frame failure", value));
+  if (value != 1) fail($sformatf("LOL_COUNT %0d after one gap", value));
+  seq_wait_states('{SEQ_CMA}, 64, "CMA after the gap", ok, 1);
+  seq_expect_nco_cleared("after the gap");
   seq_check_event(IRQ_LOSS, "LOSS_OF_LOCK");
+
+  seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
+  if (!ok) return;
+  fec.clear_results();
+  fec.arm(1'b1, 1'b0);
+  run_symbols(2 * FRAME_LEN, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0) fail($sformatf("%0d bit errors after the new lock", fec.bit_errors));
+  apb.read(ADDR_LOL_COUNT, value);
+  if (value != 1) fail($sformatf("LOL_COUNT %0d after the new lock", value));
 endtask
 
 task automatic seq_acquire_start();
@@ -925,6 +1049,8 @@ endtask
 // CTRL.ACQUIRE cleared in CMA and in TRACK, set again; ACTION.RESTART in TRACK
 task automatic test_seq_acquire();
   logic [31:0] status, irq_status, value;
+  seq_tap_words_t taps;
+  int mismatch;
   bit ok;
 
   seq_acquire_start();
@@ -959,15 +1085,44 @@ task automatic test_seq_acquire();
   check_checker(1'b1);
   if (fec.bit_errors != 0) fail($sformatf("%0d bit errors after clearing ACQUIRE", fec.bit_errors));
 
-  // Set again: a full sequence, not counted
+  // ACTION.RESTART in IDLE clears carrier recovery and the pilot logic only
+  seq_expect_nco_set("IDLE before ACTION.RESTART");
+  apb.write(ADDR_ACTION, 32'h1);
+  wait_cycles(2 * FRAME_WORDS);
+  read_status(status);
+  if (seq_state_of(status[15:12]) != SEQ_IDLE)
+    fail($sformatf("STATUS 0x%08h after ACTION.RESTART with ACQUIRE clear", status));
+  seq_expect_nco_set("IDLE after ACTION.RESTART");
+
+  // Set again: a full sequence with every loop cleared, not counted
   apb.write(ADDR_CTRL, 32'h1);
   seq_wait_states('{SEQ_CMA}, 64, "CMA after setting ACQUIRE in TRACK", ok, 1);
+  seq_expect_nco_cleared("after setting ACQUIRE");
   seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
   if (!ok) return;
 
+  // ACTION.RESTART with the taps frozen, so that the spike it loads stays put
+  apb.write(ADDR_EQ_CTRL, EQ_CTRL_DEFAULT | 32'h1);
+  seq_read_taps(taps);
+  if (seq_spike_mismatch(taps) < 0) fail("the adapted taps read as the centre spike");
+  seq_expect_nco_set("TRACK before ACTION.RESTART");
+  apb.write(ADDR_ACTION, 32'h1);
+  seq_wait_states('{SEQ_SETTLE, SEQ_CMA, SEQ_FREQ}, 8, "restart by ACTION.RESTART", ok, 1);
+  seq_expect_nco_cleared("after ACTION.RESTART");
+  seq_read_taps(taps);
+  mismatch = seq_spike_mismatch(taps);
+  if (mismatch >= 0)
+    fail($sformatf(
+         "tap word %0d reads 0x%08h after the restart, expected the centre spike",
+         mismatch,
+         taps[mismatch]
+         ));
+
   // ACTION.RESTART: the sequence again, not counted
+  apb.write(ADDR_EQ_CTRL, EQ_CTRL_DEFAULT);
   apb.write(ADDR_ACTION, 32'h1);
   seq_wait_states('{SEQ_SETTLE, SEQ_CMA}, 8, "restart by ACTION.RESTART", ok, 1);
+  seq_expect_nco_cleared("after ACTION.RESTART");
   seq_wait_lock(2 * SEQ_ACQUIRE_CYCLES, ok);
   if (!ok) return;
   apb.read(ADDR_LOL_COUNT, value);
@@ -979,13 +1134,20 @@ endtask
 
 // i_rst_n in CMA, an access in the first cycle after it, SETTLE timed from the release
 task automatic test_seq_reset_rst();
-  logic [31:0] status;
+  logic [31:0] status, value;
   longint release_cycle, cma_at;
   bit ok, slverr;
 
-  seq_acquire_start();
-  seq_wait_states('{SEQ_CMA}, 8192, "CMA", ok);
+  // A counted loss first, so that LOL_COUNT and IRQ_STATUS have something to clear
+  seq_acquire(ok);
   if (!ok) return;
+  gap_hold = 1;
+  seq_wait_states('{SEQ_CMA}, 64, "CMA after a gap", ok, 1);
+  if (!ok) return;
+  apb.read(ADDR_LOL_COUNT, value);
+  apb.read(ADDR_IRQ_STATUS, status);
+  if (value != 1 || !status[IRQ_LOSS])
+    fail($sformatf("before i_rst_n: LOL_COUNT %0d, IRQ_STATUS 0x%02h", value, status));
   wait_cycles(2000);
   rst_hold = 64;
   @(tick);
@@ -1053,6 +1215,7 @@ task automatic test_seq_reset_preset();
          ));
   apb.expect_read(ADDR_CTRL, 32'h0, "CTRL after i_preset_n");
   apb.expect_read(ADDR_MODE, 32'h0, "MODE after i_preset_n");
+  apb.expect_read(ADDR_FEST, FEST_DEFAULT, "FEST after i_preset_n");
   wait_cycles(SEQ_CMA_CYCLES);
   read_status(status);
   if (seq_state_of(status[15:12]) != SEQ_IDLE) fail($sformatf("STATUS 0x%08h while IDLE", status));
@@ -1146,6 +1309,7 @@ task automatic run_seq_test(string name, output bit handled);
     "seq_lol_guard": test_seq_lol_guard();
     "seq_fest_fail": test_seq_fest_fail();
     "seq_frame_fail": test_seq_frame_fail();
+    "seq_lol_gap": test_seq_lol_gap();
     "seq_rows": test_seq_rows();
     "seq_joint": test_seq_joint();
     "seq_acquire": test_seq_acquire();
