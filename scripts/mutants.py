@@ -25,6 +25,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -409,18 +410,26 @@ def cmd_run(args):
     nproc = args.jobs
     failed_rows, results = [], {}
 
-    # Baseline: each catching test must pass on the unmodified tree
+    # Baseline: each catching test must pass on the unmodified tree.  With
+    # --baseline-wait the mutants run beside the test run that writes the
+    # baseline, and are judged once it is there.
     tests = sorted({r["test"] for r in rows if r["test"] in known_tests})
     baseline = {}
-    if args.baseline and Path(args.baseline).exists():
-        baseline = json.loads(Path(args.baseline).read_text())
-    missing = [t for t in tests if t not in baseline]
-    if missing:
-        base = bdir / "baseline"
-        copy_repo(files, base)
-        baseline.update(run_tests(base, missing, base / "build" / "t", nproc, args.timeout,
-                                  mutant_env(base)))
-        shutil.rmtree(base, ignore_errors=True)
+
+    def load_baseline():
+        if args.baseline and Path(args.baseline).exists():
+            baseline.update(json.loads(Path(args.baseline).read_text()))
+        missing = [t for t in tests if t not in baseline]
+        if missing:
+            base = bdir / "baseline"
+            copy_repo(files, base)
+            baseline.update(run_tests(base, missing, base / "build" / "t", nproc, args.timeout,
+                                      mutant_env(base)))
+            shutil.rmtree(base, ignore_errors=True)
+
+    deferred = bool(args.baseline_wait and args.baseline and not Path(args.baseline).exists())
+    if not deferred:
+        load_baseline()
 
     def one(row):
         status, msg = one_run(row)
@@ -433,7 +442,7 @@ def cmd_run(args):
         test = row["test"]
         if test not in known_tests:
             return "NO-TEST", f"test '{test}' is not in {args.list}"
-        if baseline.get(test, {}).get("status") != "PASS":
+        if not deferred and baseline.get(test, {}).get("status") != "PASS":
             return "BASELINE-FAIL", f"test '{test}' does not pass on the unmodified tree"
         copy = bdir / row["id"]
         copy_repo(files, copy)
@@ -461,8 +470,20 @@ def cmd_run(args):
 
     workers = max(1, min(len(rows), args.workers or nproc // 2))
     with ThreadPoolExecutor(workers) as pool:
-        for row, fut in [(r, pool.submit(one, r)) for r in rows]:
+        futures = [(r, pool.submit(one, r)) for r in rows]
+        if deferred:
+            for _, fut in futures:
+                fut.result()
+            limit = time.time() + args.baseline_wait
+            while not Path(args.baseline).exists() and time.time() < limit:
+                time.sleep(5)
+            load_baseline()
+        for row, fut in futures:
             status, msg = fut.result()
+            test = row["test"]
+            if deferred and status != "NO-TEST" and \
+                    baseline.get(test, {}).get("status") != "PASS":
+                status, msg = "BASELINE-FAIL", f"test '{test}' does not pass on the unmodified tree"
             waived = row["note"].startswith("waived:")
             if status == "SURVIVED" and waived:
                 status = "SURVIVED-WAIVED"
@@ -503,6 +524,9 @@ def main():
                    help="mutants at a time (default jobs/4: large Verilator builds take GBs)")
     r.add_argument("--timeout", type=float, default=600, help="wall-clock limit of one test run")
     r.add_argument("--baseline", help="results.json of a run_tests.py run of the unmodified tree")
+    r.add_argument("--baseline-wait", type=float, default=0,
+                   help="if the baseline file is not there yet, run the mutants first and wait up to "
+                        "this many seconds for it")
     r.add_argument("--keep", action="store_true", help="keep the mutated copies")
     args = ap.parse_args()
     return cmd_draw(args) if args.cmd == "draw" else cmd_run(args)
