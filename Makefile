@@ -150,26 +150,43 @@ format-check: ## Fail if a file under rtl/ or dv/ would be reformatted
 # ---------------------------------------------------------------- CI
 # Runs every step even after a failure; the last line printed is 'N passed, N failed',
 # where N counts tests and mutant kills, and every failed step adds to the failures.
-# Elaboration is mostly one long Yosys job, so it starts first in the background and
-# its log is printed in its place in the order.
-CI_STEPS := check-tables format-check formal lint test elab mutants
+# The tests run in the foreground and set the pace, because the top-level builds
+# and runs are the longest chain.  Formal, lint, elab and the mutants start with
+# them at a lower priority and fill the cores those leave idle.  The mutants are
+# judged against the test results once make test has written them.  Each log
+# is printed in its place in CI_STEPS.
+CI_STEPS := check-tables format-check test formal lint elab mutants
+CI_BACKGROUND := formal lint elab mutants
+CI_NICE ?= 10
+CI_BASELINE_WAIT ?= 7200
 .PHONY: ci
-ci: ## check-tables format-check formal lint test elab mutants, then one 'N passed, N failed' line
-	@mkdir -p $(BUILD)/ci; pass=0; fail=0; summary=""; \
-	elab_start=$$(date +%s); $(MAKE) elab > $(BUILD)/ci/elab.log 2>&1 & elab_pid=$$!; \
+ci: ## check-tables format-check test formal lint elab mutants, then one 'N passed, N failed' line
+	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci/*.done $(BUILD)/tests/results.json; \
+	pass=0; fail=0; summary=""; \
+	for step in $(CI_BACKGROUND); do \
+	  flags=""; [ $$step = mutants ] && \
+	    flags="MUTANTS_FLAGS=--baseline=$(BUILD)/tests/results.json --baseline-wait=$(CI_BASELINE_WAIT)"; \
+	  ( start=$$(date +%s); rc=0; \
+	    nice -n $(CI_NICE) $(MAKE) $$step $${flags:+"$$flags"} > $(BUILD)/ci/$$step.log 2>&1 || rc=$$?; \
+	    echo "$$rc $$(( $$(date +%s) - start ))" > $(BUILD)/ci/$$step.done ) & \
+	done; \
 	for step in $(CI_STEPS); do \
 	  echo "==== make $$step"; start=$$(date +%s); \
-	  flags=""; [ $$step = mutants ] && flags="MUTANTS_FLAGS=--baseline=$(BUILD)/tests/results.json"; \
-	  if [ $$step = elab ]; then \
-	    start=$$elab_start; if wait $$elab_pid; then st=ok; else st=FAILED; fi; cat $(BUILD)/ci/elab.log; \
-	  elif $(MAKE) $$step $$flags 2>&1 | tee $(BUILD)/ci/$$step.log; then st=ok; else st=FAILED; fi; \
+	  if [[ " $(CI_BACKGROUND) " == *" $$step "* ]]; then \
+	    while [ ! -f $(BUILD)/ci/$$step.done ]; do sleep 5; done; \
+	    cat $(BUILD)/ci/$$step.log; read -r rc secs < $(BUILD)/ci/$$step.done; \
+	    if [ "$$rc" -eq 0 ]; then st=ok; else st=FAILED; fi; \
+	  else \
+	    if $(MAKE) $$step 2>&1 | tee $(BUILD)/ci/$$step.log; then st=ok; else st=FAILED; fi; \
+	    secs=$$(( $$(date +%s) - start )); \
+	  fi; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/ci/$$step.log | tail -1 || true); \
 	  if [ -n "$$line" ]; then \
 	    p=$${line%% passed*}; f=$${line#*passed, }; f=$${f%% failed*}; \
 	    pass=$$((pass + p)); fail=$$((fail + f)); \
 	    [ $$st = FAILED ] && [ "$$f" -eq 0 ] && fail=$$((fail + 1)); \
 	  elif [ $$st = FAILED ]; then fail=$$((fail + 1)); fi; \
-	  summary="$$summary$$(printf '%-13s %-7s %4ss %s' $$step $$st $$(( $$(date +%s) - start )) "$$line")\n"; \
+	  summary="$$summary$$(printf '%-13s %-7s %4ss %s' $$step $$st $$secs "$$line")\n"; \
 	done; \
 	echo "==== summary"; printf "$$summary"; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
