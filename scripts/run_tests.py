@@ -203,17 +203,21 @@ def main():
     # because they take longest, and start a configuration's tests as soon as its
     # build is done so that short runs fill the cores while long builds go on
     keys = sorted({t.key() for t in tests}, key=lambda k: (k[0] != "tb_mrd_top", -int(k[2]), k))
+    # The top-level builds take -j jobs, which also splits their C++ into that many
+    # files for g++, and each unit build takes an equal share of the cores
     workers = max(1, min(len(keys), args.build_workers or args.jobs // 2))
-    vjobs = max(1, args.jobs // min(workers, 2))
+    unit_jobs = max(1, args.jobs // workers)
+    vjobs = {k: args.jobs if k[0] == "tb_mrd_top" else unit_jobs for k in keys}
     names = {k: f"{k[0]}_p{k[2]}_" + hashlib.sha1(repr(k).encode()).hexdigest()[:8] for k in keys}
     if keys:
-        print(f"building {len(keys)} configuration(s), {workers} at a time, -j {vjobs}", flush=True)
+        print(f"building {len(keys)} configuration(s), {workers} at a time, -j {args.jobs} for "
+              f"the top level and -j {unit_jobs} for units", flush=True)
     results = {}
     counts = {"PASS": 0, "FAIL": 0, "KNOWN-FAIL": 0, "XPASS": 0}
     built = {}
     with ThreadPoolExecutor(workers) as build_pool, ThreadPoolExecutor(max(1, args.jobs)) as run_pool:
         build_futs = {build_pool.submit(build, k, bdir / "obj" / names[k], logs / f"build_{names[k]}.log",
-                                        vjobs, args.build_timeout, extra): k for k in keys}
+                                        vjobs[k], args.build_timeout, extra): k for k in keys}
         run_futs = []
         for bf in as_completed(build_futs):
             k = build_futs[bf]
@@ -239,7 +243,9 @@ def main():
                                "build_log": str(logs / f"build_{names[t.key()]}.log")}
             print(f"{status:10s} {t.name:32s} {secs:6.1f}s  {logs / (t.name + '.log')}"
                   + (f"  ({reason})" if reason else ""), flush=True)
-    (bdir / "results.json").write_text(json.dumps(results, indent=1) + "\n")
+    # Written whole and renamed, because the mutants of make ci wait for it
+    (bdir / "results.json.tmp").write_text(json.dumps(results, indent=1) + "\n")
+    (bdir / "results.json.tmp").replace(bdir / "results.json")
 
     failed = counts["FAIL"] + len(errors)
     if counts["KNOWN-FAIL"] or counts["XPASS"]:
