@@ -1432,9 +1432,41 @@ module tb_mrd_top;
   `include "tb_mrd_top_seq.svh"
   `include "tb_mrd_top_fest.svh"
 
-  // Each group runs in a process of its own. Verilator inlines every task into
-  // the process that calls it, and one process holding every test compiled
-  // for over half an hour, so the groups are kept apart.
+  // Every core test and every group runs in a process of its own. Verilator
+  // inlines each task into the process that calls it, and the g++ time of a
+  // process grows faster than its length, so we keep them short.
+  string test_running = "";
+  int unsigned core_tests = 0;
+  int unsigned core_declined = 0;
+  bit test_finished = 1'b0;
+
+  `define MRD_CORE_TEST(NAME, CALL) \
+  initial begin \
+    core_tests++; \
+    wait (test_running != ""); \
+    if (test_running == NAME) begin \
+      CALL; \
+      test_finished = 1'b1; \
+    end else core_declined++; \
+  end
+
+  `MRD_CORE_TEST("clean", test_traffic(0.5, 1'b0))
+  `MRD_CORE_TEST("noisy", test_traffic(1.5, 1'b1))
+  `MRD_CORE_TEST("ber", test_traffic(0.5, 1'b1))
+  `MRD_CORE_TEST("dfts", test_traffic(1.0, 1'b0))
+  `MRD_CORE_TEST("latency", test_latency())
+  `MRD_CORE_TEST("slip_sweep", test_slip_sweep())
+  `MRD_CORE_TEST("format_change", test_format_change())
+  `MRD_CORE_TEST("pol_swap", test_pol_status(1'b1, 0))
+  `MRD_CORE_TEST("xy_offset", test_pol_status(1'b0, xy_offset))
+  `MRD_CORE_TEST("jones", test_jones())
+  `MRD_CORE_TEST("reset_rst", test_reset_rst())
+  `MRD_CORE_TEST("reset_preset", test_reset_preset())
+  `MRD_CORE_TEST("apb", test_apb())
+  `MRD_CORE_TEST("valid_gap", test_valid_gap())
+  `MRD_CORE_TEST("bitexact", test_bitexact())
+  `MRD_CORE_TEST("sweep", test_sweep())
+
   localparam int unsigned GROUPS = 3;
   bit group_go[GROUPS];
   bit group_done[GROUPS];
@@ -1555,33 +1587,18 @@ module tb_mrd_top;
     do @(tick); while (!(rst_n && preset_n));
     out_of_reset = 1'b1;
 
-    case (test_name)
-      "clean": test_traffic(0.5, 1'b0);
-      "noisy": test_traffic(1.5, 1'b1);
-      "ber": test_traffic(0.5, 1'b1);
-      "dfts": test_traffic(1.0, 1'b0);
-      "latency": test_latency();
-      "slip_sweep": test_slip_sweep();
-      "format_change": test_format_change();
-      "pol_swap": test_pol_status(1'b1, 0);
-      "xy_offset": test_pol_status(1'b0, xy_offset);
-      "jones": test_jones();
-      "reset_rst": test_reset_rst();
-      "reset_preset": test_reset_preset();
-      "apb": test_apb();
-      "valid_gap": test_valid_gap();
-      "bitexact": test_bitexact();
-      "sweep": test_sweep();
-      default: begin
-        handled = 1'b0;
-        for (int group = 0; group < GROUPS && !handled; group++) begin
-          group_go[group] = 1'b1;
-          wait (group_done[group]);
-          handled = group_handled[group];
-        end
-        if (!handled) fail($sformatf("unknown test '%s'", test_name));
+    // Core tests first, then the groups in turn until one takes the name
+    test_running = test_name;
+    wait (test_finished || core_declined == core_tests);
+    if (!test_finished) begin
+      handled = 1'b0;
+      for (int group = 0; group < GROUPS && !handled; group++) begin
+        group_go[group] = 1'b1;
+        wait (group_done[group]);
+        handled = group_handled[group];
       end
-    endcase
+      if (!handled) fail($sformatf("unknown test '%s'", test_name));
+    end
 
     finish_scoreboard();
     if (apb.failures != 0)
