@@ -564,6 +564,7 @@ package mrd_plant_pkg;
 
   // Gray-coded AWGN bit error rate at Es/N0 in dB
   function automatic real awgn_ber(bit qam16, real snr_db);
+    /*verilator no_inline_task*/
     real snr, sigma;
     snr = 10.0 ** (snr_db / 10.0);
     if (!qam16) return q_function($sqrt(snr));
