@@ -4,7 +4,6 @@
 // than a group, so one lookup per group covers every SECTIONS setting.
 module mrd_unwrap_angle
   import mrd_pkg::*;
-  import mrd_trig_pkg::*;
 #(
     parameter int unsigned PARALLEL = 128,
     localparam int unsigned BPW = blocks_per_word(PARALLEL),
@@ -99,11 +98,13 @@ module mrd_unwrap_angle
   logic signed [GROUPS-1:0][TRIG_W-1:0] cos_r;
   logic signed [GROUPS-1:0][TRIG_W-1:0] sin_r;
 
-  always_ff @(posedge i_clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      cos_r[g] <= COS_TABLE[index_r[g]];
-      sin_r[g] <= SIN_TABLE[index_r[g]];
-    end
+  for (genvar g = 0; g < GROUPS; g++) begin : g_lookup
+    mrd_unwrap_lookup u_lookup (
+        .i_clk  (i_clk),
+        .i_index(index_r[g]),
+        .o_cos  (cos_r[g]),
+        .o_sin  (sin_r[g])
+    );
   end
 
   assign o_cos = cos_r;

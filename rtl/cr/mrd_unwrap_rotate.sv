@@ -22,56 +22,18 @@ module mrd_unwrap_rotate
 );
 
   localparam int unsigned BLOCK_SLOTS = (PARALLEL < BLOCK_LEN) ? PARALLEL : BLOCK_LEN;
-  // Symbols reach -512 and table entries 4096 at most, so a product fits in
-  // one bit less than the full width, and so does the rotated sum
-  localparam int unsigned PROD_W = SYM_W + TRIG_W - 1;
-  localparam logic signed [PROD_W-1:0] ROUND_HALF = PROD_W'(2 ** (TRIG_FRAC - 1));
 
-  typedef struct packed {
-    logic signed [PROD_W-1:0] re_cos;
-    logic signed [PROD_W-1:0] im_sin;
-    logic signed [PROD_W-1:0] im_cos;
-    logic signed [PROD_W-1:0] re_sin;
-  } prod_t;
-
-  // Products
-  prod_t [PARALLEL-1:0] prod_nxt;
-  prod_t [PARALLEL-1:0] prod_r;
-
-  always_comb begin
-    for (int s = 0; s < PARALLEL; s++) begin
-      logic signed [TRIG_W-1:0] cosine;
-      logic signed [TRIG_W-1:0] sine;
-      cosine = i_cos[s/GROUP_LEN];
-      sine = i_sin[s/GROUP_LEN];
-      prod_nxt[s].re_cos = i_sym[s].re * cosine;
-      prod_nxt[s].im_sin = i_sym[s].im * sine;
-      prod_nxt[s].im_cos = i_sym[s].im * cosine;
-      prod_nxt[s].re_sin = i_sym[s].re * sine;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    prod_r <= prod_nxt;
-  end
-
-  // Rounding
-  mrd_cr_sym_t [PARALLEL-1:0] rot_nxt;
+  // Products and rounding, one slot per symbol
   mrd_cr_sym_t [PARALLEL-1:0] rot_r;
 
-  always_comb begin
-    for (int s = 0; s < PARALLEL; s++) begin
-      logic signed [PROD_W-1:0] sum_re;
-      logic signed [PROD_W-1:0] sum_im;
-      sum_re = prod_r[s].re_cos + prod_r[s].im_sin + ROUND_HALF;
-      sum_im = prod_r[s].im_cos - prod_r[s].re_sin + ROUND_HALF;
-      rot_nxt[s].re = CR_W'(sum_re >>> TRIG_FRAC);
-      rot_nxt[s].im = CR_W'(sum_im >>> TRIG_FRAC);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    rot_r <= rot_nxt;
+  for (genvar s = 0; s < PARALLEL; s++) begin : g_slot
+    mrd_unwrap_slot u_slot (
+        .i_clk(i_clk),
+        .i_sym(i_sym[s]),
+        .i_cos(i_cos[s/GROUP_LEN]),
+        .i_sin(i_sin[s/GROUP_LEN]),
+        .o_rot(rot_r[s])
+    );
   end
 
   // Quadrant
