@@ -230,6 +230,13 @@ package mrd_plant_pkg;
     int unsigned pol_delay[2];
     real launch_gain[2];
 
+    // Y launch ahead of X by y_phase rad. With y_copy_lag at 0 or more the Y
+    // launch carries the X symbols of y_copy_lag symbols before, and tag_lead
+    // reports the tag of a later line symbol, to follow a shift of the tap rows.
+    real y_phase;
+    int y_copy_lag;
+    int tag_lead[2];
+
     // Transmitter clock above the receiver's in ppm, and the sampling
     // instant of ADC symbol 0 in transmitter symbols
     real clock_ppm;
@@ -247,6 +254,8 @@ package mrd_plant_pkg;
     local real isi_im[2][3];
     local mrd_tx_tag_t isi_tag[2][2];
     local real skew_q[2][SKEW_MAX];
+    local real copy_re[$];
+    local real copy_im[$];
 
     // Line symbols waiting for the interpolator
     local real line_re[2][LINE_RING];
@@ -279,6 +288,9 @@ package mrd_plant_pkg;
       skew = 0.0;
       pol_delay = '{0, 0};
       launch_gain = '{1.0, 1.0};
+      y_phase = 0.0;
+      y_copy_lag = -1;
+      tag_lead = '{0, 0};
       clock_ppm = 0.0;
       sample_phase = 0.0;
       index = 0;
@@ -351,14 +363,29 @@ package mrd_plant_pkg;
 
     // One line symbol of both polarizations on the transmitter clock
     local function void next_line();
-      real sr[2], si[2], jr[2], ji[2], c, s, rot_c, rot_s, pn_sigma, out_re[2], out_im[2];
+      real sr[2], si[2], jr[2], ji[2], c, s, rot_c, rot_s, pn_sigma, out_re[2], out_im[2], re;
       mrd_tx_tag_t tag[2];
       int unsigned skew_int, slot;
       real skew_frac;
 
-      // Transmitters and polarization delay
+      // Transmitters, Y copy and phase, polarization delay
+      for (int p = 0; p < 2; p++) tx[p].next(sr[p], si[p], tag[p]);
+      copy_re.push_back(sr[0]);
+      copy_im.push_back(si[0]);
+      while (copy_re.size() > 8) begin
+        void'(copy_re.pop_front());
+        void'(copy_im.pop_front());
+      end
+      if (y_copy_lag >= 0 && y_copy_lag < copy_re.size()) begin
+        sr[1] = copy_re[copy_re.size()-1-y_copy_lag];
+        si[1] = copy_im[copy_im.size()-1-y_copy_lag];
+      end
+      if (y_phase != 0.0) begin
+        re = sr[1];
+        sr[1] = re * $cos(y_phase) - si[1] * $sin(y_phase);
+        si[1] = re * $sin(y_phase) + si[1] * $cos(y_phase);
+      end
       for (int p = 0; p < 2; p++) begin
-        tx[p].next(sr[p], si[p], tag[p]);
         if (launch_gain[p] != 1.0) begin
           sr[p] *= launch_gain[p];
           si[p] *= launch_gain[p];
@@ -516,13 +543,10 @@ package mrd_plant_pkg;
         end
       end
       at = (fraction < PULSE_STEPS / 2) ? base : base + 1;
-      if (line_held(at)) begin
-        tag_x = line_tag[0][int'(at%longint'(LINE_RING))];
-        tag_y = line_tag[1][int'(at%longint'(LINE_RING))];
-      end else begin
-        tag_x = '0;
-        tag_y = '0;
-      end
+      tag_x = line_held(at + longint'(tag_lead[0])) ?
+          line_tag[0][int'((at+longint'(tag_lead[0]))%longint'(LINE_RING))] : '0;
+      tag_y = line_held(at + longint'(tag_lead[1])) ?
+          line_tag[1][int'((at+longint'(tag_lead[1]))%longint'(LINE_RING))] : '0;
 
       // Noise and ADC
       sigma = noise_sigma();

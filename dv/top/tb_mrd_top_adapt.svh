@@ -5,6 +5,20 @@ localparam int unsigned IRQ_POL_GUARD_BIT = 4;
 localparam int unsigned STATUS_SAME_POL = 5;
 localparam int unsigned CODE_LOG_CYCLES = 8192;
 
+// Sequencer states and settings of the bring-up
+localparam int unsigned ADAPT_CMA = 3;
+localparam int unsigned ADAPT_FRAME = 7;
+localparam int unsigned ADAPT_ROWS = 8;
+localparam int unsigned ADAPT_TRACK = 9;
+localparam int unsigned ADAPT_ROTATE = 10;
+localparam int unsigned ADAPT_JOINT = 11;
+localparam logic [31:0] ADAPT_SBPS = 32'h0000_0026;
+localparam logic [31:0] ADAPT_SPREAD = 32'h0413_0239;
+localparam logic [31:0] ADAPT_FEST = 32'h0064_0012;
+// Settle, CMA, RDE, three estimates, the spread fill and 32 frames
+localparam longint ADAPT_ACQUIRE_CYCLES = 4096 + 32768 + 16384 + 3 * 16384 + 4096 +
+    40 * FRAME_WORDS;
+
 // Phase lengths in cycles and step sizes
 longint adapt_cma_cycles;
 longint adapt_rde_cycles;
@@ -28,8 +42,15 @@ function automatic logic [31:0] eq_ctrl_value(int unsigned mode, int unsigned mu
 endfunction
 
 function automatic bit adapt_test(string name);
-  return name == "adapt" || name == "adapt_guard";
+  return name == "adapt" || name == "adapt_guard" || adapt_seq_test(name);
 endfunction
+
+// Tests in which the sequencer drives the modes
+function automatic bit adapt_seq_test(string name);
+  return name == "adapt_rows" || name == "adapt_seq_guard" || name == "adapt_joint";
+endfunction
+
+int adapt_guard_lag;
 
 // Plant and default changes of this group's tests, after the plant is made
 function automatic void setup_adapt_test(string name);
@@ -48,7 +69,7 @@ function automatic void setup_adapt_test(string name);
   plant.isi = isi;
   plant.skew = skew;
   plant.jones = JONES_ROTATE;
-  plant.jones_angle = plusarg_real("JONES_ANGLE", 0.6);
+  plant.jones_angle = plusarg_real("JONES_ANGLE", (name == "adapt_rows") ? 1.2 : 0.6);
   plant.jones_rate = plusarg_real("JONES_RATE", 2.0e-8);
   plant.clock_ppm = plusarg_real("PPM", 10.0);
   plant.sample_phase = plusarg_real("SAMPLE_PHASE", real'(seed * 389 % 1000) / 1000.0 - 0.5);
@@ -66,11 +87,17 @@ function automatic void setup_adapt_test(string name);
   adapt_mu_dd = int'(plusarg_int("MU_DD", 6));
   adapt_mu_track = int'(plusarg_int("MU_TRACK", 7));
   if (!$test$plusargs("SYMBOLS=")) symbols = 32 * FRAME_LEN;
+
+  // Y launch ahead of X, and the guard channel (-1 a dark Y launch, else a
+  // copy of X that many symbols late)
+  plant.y_phase   = plusarg_real("Y_PHASE", (name == "adapt_joint") ? 0.5 : 0.0);
+  adapt_guard_lag = int'(plusarg_int("GUARD_LAG", -1));
 endfunction
 
 // Extra cycles for the watchdog
 function automatic longint adapt_test_cycles(string name);
   if (!adapt_test(name)) return 0;
+  if (adapt_seq_test(name)) return 4 * ADAPT_ACQUIRE_CYCLES + 64 * FRAME_WORDS;
   return adapt_cma_cycles + adapt_rde_cycles + adapt_dd_cycles + adapt_dark_cycles +
       2 * longint'(LOCK_FRAMES) * FRAME_WORDS;
 endfunction
@@ -146,10 +173,10 @@ function automatic void check_code_rate();
 endfunction
 
 // Main tap of the X and Y rows from the tap window, within one of the centre
-task automatic check_main_taps();
+task automatic check_main_taps(int y_shift = 0);
   logic [31:0] value;
   real power[2][EQ_TAPS];
-  int main[2];
+  int main[2], expected;
   real best;
   foreach (power[o, k]) power[o][k] = 0.0;
   for (int f = 0; f < 4; f++) begin
@@ -169,9 +196,10 @@ task automatic check_main_taps();
         main[o] = k;
       end
     end
+    expected = int'(EQ_MAIN) - ((o == 1) ? y_shift : 0);
     $display("main tap of output %0d at %0d, magnitude %.3f", o, main[o], $sqrt(best) / 262144.0);
-    if (main[o] < int'(EQ_MAIN) - 1 || main[o] > int'(EQ_MAIN) + 1)
-      fail($sformatf("main tap of output %0d at %0d, expected %0d +- 1", o, main[o], EQ_MAIN));
+    if (main[o] < expected - 1 || main[o] > expected + 1)
+      fail($sformatf("main tap of output %0d at %0d, expected %0d +- 1", o, main[o], expected));
   end
 endtask
 
@@ -294,11 +322,230 @@ task automatic test_adapt(bit guard_case);
   end
 endtask
 
+// ---------------------------------------------------------------- sequencer
+
+// Bring-up writes with the adaptation step sizes, then CTRL.ACQUIRE
+task automatic adapt_seq_start(bit joint);
+  apb.write(ADDR_FE_CTRL, fe_estimators ? FE_CTRL_DEFAULT : FE_CTRL_OFF);
+  apb.write(ADDR_EQ_CTRL, eq_ctrl_value(0, adapt_mu_cma));
+  apb.write(ADDR_TED_CTRL, TED_CTRL_LOOP);
+  apb.write(ADDR_MODE, 32'(format) | 32'(joint) << 4);
+  apb.write(ADDR_SBPS, ADAPT_SBPS);
+  apb.write(ADDR_SPREAD, ADAPT_SPREAD);
+  apb.write(ADDR_FEST, ADAPT_FEST);
+  apb.write(ADDR_IRQ_STATUS, 32'hFF);
+
+  code_unwrapped = 0;
+  code_last = int'(pi_code);
+  code_window = 1'b0;
+  fork
+    code_monitor();
+  join_none
+  traffic = 1'b1;
+  wait_cycles(16);
+  apb.write(ADDR_CTRL, 32'h1);
+endtask
+
+// States seen while polling, with the STATUS of the last FRAME poll before each ROWS
+int unsigned adapt_rows_seen;
+int unsigned adapt_swaps_seen;
+int adapt_offsets_seen[$];
+int unsigned adapt_state_last;
+logic [31:0] adapt_frame_status;
+
+function automatic void adapt_clear_states();
+  adapt_rows_seen  = 0;
+  adapt_swaps_seen = 0;
+  adapt_offsets_seen.delete();
+  adapt_state_last   = 99;
+  adapt_frame_status = '0;
+endfunction
+
+task automatic adapt_poll_state(output logic [31:0] status, output int unsigned state);
+  int xy;
+  read_status(status);
+  state = int'(status[15:12]);
+  if (state != adapt_state_last) begin
+    $display("cycle %0d: SEQ_STATE %0d (STATUS 0x%08h)", cycle, state, status);
+    if (state == ADAPT_ROWS) begin
+      adapt_rows_seen++;
+      xy = int'(signed'(adapt_frame_status[23:16]));
+      if (adapt_frame_status[STATUS_SWAP]) adapt_swaps_seen++;
+      else adapt_offsets_seen.push_back(xy);
+      $display("cycle %0d: row request after STATUS 0x%08h", cycle, adapt_frame_status);
+    end
+  end
+  if (state == ADAPT_FRAME) adapt_frame_status = status;
+  adapt_state_last = state;
+endtask
+
+// Poll until one of two states, finely from FRAME on so that every ROWS is seen
+task automatic adapt_wait_state(int unsigned first, int unsigned second, longint limit, string what,
+                                output bit ok);
+  logic [31:0] status;
+  int unsigned state;
+  longint start;
+  start = cycle;
+  ok = 1'b0;
+  while (cycle - start < limit) begin
+    adapt_poll_state(status, state);
+    if (state == first || state == second) begin
+      ok = 1'b1;
+      return;
+    end
+    wait_cycles((state >= ADAPT_FRAME) ? 8 : POLL_CYCLES);
+  end
+  fail($sformatf("%s not reached within %0d cycles (STATUS 0x%08h)", what, limit, status));
+endtask
+
+// Tracking after LOCK: the sequencer's state held, decisions, loops and counters
+task automatic adapt_seq_tracking(int unsigned state, int y_shift);
+  logic [31:0] status, irq_status, value;
+  int unsigned now;
+  longint stop;
+
+  // No counted restart in acquisition
+  apb.read(ADDR_LOL_COUNT, value);
+  apb.read(ADDR_IRQ_STATUS, irq_status);
+  $display("cycle %0d: LOL_COUNT %0d, IRQ_STATUS 0x%02h at LOCK", cycle, value, irq_status);
+  if (value != 0) fail($sformatf("LOL_COUNT %0d in acquisition, expected 0", value));
+  if (irq_status[IRQ_LOSS]) fail("LOSS_OF_LOCK raised in acquisition");
+
+  apb.write(ADDR_EQ_CTRL, eq_ctrl_value(0, adapt_mu_track));
+  wait_cycles(4 * FRAME_WORDS);
+  apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
+  apb.write(ADDR_IRQ_STATUS, 32'hFF);
+  fec.arm(1'b1, 1'b0);
+  open_code_window();
+  stop = cycle + (symbols + PARALLEL - 1) / PARALLEL;
+  while (cycle < stop) begin
+    adapt_poll_state(status, now);
+    if (now != state) begin
+      fail($sformatf("SEQ_STATE %0d in tracking, expected %0d (STATUS 0x%08h)", now, state, status
+           ));
+      break;
+    end
+    if (!status[STATUS_FRAME_LOCK] || !status[STATUS_LOCK]) begin
+      fail($sformatf("lock lost in tracking (STATUS 0x%08h)", status));
+      break;
+    end
+    wait_cycles(POLL_CYCLES);
+  end
+  fec.disarm();
+  report_adapt_state();
+  check_code_rate();
+  check_main_taps(y_shift);
+  check_checker(1'b1);
+  check_ber(1.5, 1'b0);
+  expect_quiet_counters(!error_free_expected());
+  read_status(status);
+  if (status[STATUS_SWAP] || status[STATUS_SAME_POL] || status[23:16] != 0)
+    fail($sformatf(
+         "STATUS 0x%08h after tracking, expected no swap, one polarization each, offset 0", status
+         ));
+  apb.read(ADDR_IRQ_STATUS, irq_status);
+  if (irq_status[IRQ_POL_GUARD_BIT]) fail("POL_GUARD event in tracking");
+  if (irq_status[IRQ_LOSS]) fail($sformatf("IRQ_STATUS 0x%02h with LOSS_OF_LOCK", irq_status));
+endtask
+
+// A swap and an X to Y offset after CMA, corrected by the sequencer's row
+// requests without a restart
+task automatic test_adapt_rows();
+  bit ok, swap_expected;
+  real angle;
+
+  adapt_clear_states();
+  angle = plant.jones_angle - PI * $floor(plant.jones_angle / PI);
+  swap_expected = angle > PI / 4.0 && angle < 3.0 * PI / 4.0;
+  adapt_seq_start(1'b0);
+  adapt_wait_state(ADAPT_TRACK, ADAPT_TRACK, 2 * ADAPT_ACQUIRE_CYCLES, "TRACK", ok);
+  if (!ok) return;
+  $display("%0d row requests, %0d of them swaps", adapt_rows_seen, adapt_swaps_seen);
+  if (swap_expected && adapt_swaps_seen != 1)
+    fail($sformatf("%0d swap requests, expected 1", adapt_swaps_seen));
+  if (!swap_expected && adapt_swaps_seen != 0)
+    fail($sformatf("%0d swap requests, expected none", adapt_swaps_seen));
+  foreach (adapt_offsets_seen[i])
+    $display("shift request %0d after XY_OFFSET %0d", i, adapt_offsets_seen[i]);
+  if (xy_offset != 0 && (adapt_offsets_seen.size() != 1 || adapt_offsets_seen[0] != xy_offset))
+    fail(
+        $sformatf(
+        "%0d shift requests, expected one after XY_OFFSET %0d", adapt_offsets_seen.size(), xy_offset
+        ));
+  if (xy_offset == 0 && adapt_offsets_seen.size() != 0)
+    fail($sformatf("%0d shift requests, expected none", adapt_offsets_seen.size()));
+
+  // The Y decisions now come d symbols later on the line than the X ones
+  plant.tag_lead[1] = xy_offset;
+  adapt_seq_tracking(ADAPT_TRACK, xy_offset);
+endtask
+
+// Both outputs on X in CMA, from a dark or copied Y launch, then separated
+// by the guard
+task automatic test_adapt_seq_guard();
+  logic [31:0] status, irq_status;
+  int unsigned state;
+  longint start;
+  bit ok;
+
+  adapt_clear_states();
+  if (adapt_guard_lag < 0) plant.launch_gain[1] = 0.0;
+  else plant.y_copy_lag = adapt_guard_lag;
+  adapt_seq_start(1'b0);
+  adapt_wait_state(ADAPT_CMA, ADAPT_CMA, 16384, "CMA", ok);
+  if (!ok) return;
+
+  // The guard must fire in CMA
+  start = cycle;
+  irq_status = '0;
+  while (!irq_status[IRQ_POL_GUARD_BIT] && cycle - start < 32768) begin
+    wait_cycles(POLL_CYCLES);
+    apb.read(ADDR_IRQ_STATUS, irq_status);
+  end
+  adapt_poll_state(status, state);
+  if (!irq_status[IRQ_POL_GUARD_BIT]) begin
+    fail($sformatf(
+         "no POL_GUARD event within 32768 cycles of CMA (SEQ_STATE %0d, STATUS 0x%08h)",
+         state,
+         status
+         ));
+    return;
+  end
+  $display("cycle %0d: POL_GUARD %0d cycles into CMA, Y launch restored", cycle, cycle - start);
+  plant.launch_gain[1] = 1.0;
+  plant.y_copy_lag = -1;
+
+  adapt_wait_state(ADAPT_TRACK, ADAPT_TRACK, 2 * ADAPT_ACQUIRE_CYCLES, "TRACK", ok);
+  if (!ok) return;
+  adapt_seq_tracking(ADAPT_TRACK, 0);
+endtask
+
+// An X to Y carrier phase offset: TRACK, ROTATE, then joint cost
+task automatic test_adapt_joint();
+  bit ok;
+
+  adapt_clear_states();
+  adapt_seq_start(1'b1);
+  adapt_wait_state(ADAPT_TRACK, ADAPT_TRACK, 2 * ADAPT_ACQUIRE_CYCLES, "TRACK", ok);
+  if (!ok) return;
+  adapt_wait_state(ADAPT_ROTATE, ADAPT_ROTATE, 16384, "ROTATE", ok);
+  if (!ok) return;
+  adapt_wait_state(ADAPT_JOINT, ADAPT_JOINT, 1024, "JOINT", ok);
+  if (!ok) return;
+
+  // The commit and the fallback window of JOINT
+  wait_cycles(8192);
+  adapt_seq_tracking(ADAPT_JOINT, 0);
+endtask
+
 task automatic run_adapt_test(string name, output bit handled);
   handled = 1'b1;
   case (name)
     "adapt": test_adapt(1'b0);
     "adapt_guard": test_adapt(1'b1);
+    "adapt_rows": test_adapt_rows();
+    "adapt_seq_guard": test_adapt_seq_guard();
+    "adapt_joint": test_adapt_joint();
     default: handled = 1'b0;
   endcase
 endtask
