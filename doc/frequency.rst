@@ -50,6 +50,24 @@ buffer is ``PARALLEL/2`` single-port RAMs, one per pair of slots, each
 ``1024/PARALLEL`` words deep and 80 bits wide (two symbols of both
 polarizations), so the load can read one slot pair per cycle.
 
+The RAMs write the input word in every capture cycle, valid or not, at the
+row of the next stored word. An invalid word is written and left behind,
+because the row count returns to 0 and the valid run that completes the
+capture writes every row from 0 up. We write this way so that the write
+enable depends on the capture state alone and never waits for ``i_valid``,
+which comes late from the equalizer. The enable, the row and the load's
+read select reach the RAMs from registered copies, one set per group of
+four RAMs (``CAP_GROUP_PAIRS``), to keep every control net short at
+``PARALLEL`` = 128. The controller sets the copies from its next state, so
+they add no cycle to the schedule.
+
+The buffer stays behind ``mrd_ram_1p``. At 32 symbols per clock and above
+each RAM is 2,560 bits or less and the wrapper builds it from flops (64
+arrays of 640 bits, 40,960 bits in all, at 128). At 16 it tiles each RAM
+from macros. A macro buffer does not suit 128: a capture cycle writes 5,120 bits,
+no ASAP7 macro of the set is wider than 256 bits, and 20 of the smallest
+256-bit macro (64 by 256) would hold 327,680 bits for the 40,960 needed.
+
 Fourth power
 ------------
 

@@ -85,6 +85,7 @@ module mrd_fest
   // Phase control
   logic [        1:0] size_r;
   logic [COUNT_W-1:0] cnt_r;
+  logic [COUNT_W-1:0] cnt_nxt;
   logic [STAGE_W-1:0] stage_r;
   logic [WADDR_W-1:0] cap_addr_r;
   logic [COUNT_W-1:0] half;
@@ -113,6 +114,8 @@ module mrd_fest
   end
 
   assign phase_done = cnt_r == phase_end;
+  assign cnt_nxt    = (state_nxt != state_r || (state_r == FEST_FFT && phase_done)) ? '0
+                                                                                    : cnt_r + 1'b1;
 
   always_comb begin
     state_nxt = state_r;
@@ -144,11 +147,7 @@ module mrd_fest
         cap_addr_r <= '0;
       end
 
-      if (state_nxt != state_r || (state_r == FEST_FFT && phase_done)) begin
-        cnt_r <= '0;
-      end else begin
-        cnt_r <= cnt_r + 1'b1;
-      end
+      cnt_r <= cnt_nxt;
 
       if (state_r == FEST_LOAD && phase_done) begin
         stage_r <= STAGE_W'(1);
@@ -160,29 +159,36 @@ module mrd_fest
 
   assign o_busy = state_r != FEST_IDLE;
 
-  // Capture buffer
+  // Capture buffer, driven one cycle ahead so that it can register its own
+  // control copies
+  logic                  capture_nxt;
   logic                  load_issue;
+  logic                  load_issue_nxt;
   logic     [ADDR_W-2:0] pair_index;
+  logic     [ADDR_W-2:0] pair_index_nxt;
   mrd_sym_t [       1:0] load_x;
   mrd_sym_t [       1:0] load_y;
 
-  assign load_issue = (state_r == FEST_LOAD) && issue;
-  assign pair_index = cnt_r[ADDR_W-2:0];
+  assign capture_nxt    = state_nxt == FEST_CAPTURE;
+  assign load_issue     = (state_r == FEST_LOAD) && issue;
+  assign load_issue_nxt = (state_nxt == FEST_LOAD) && (cnt_nxt < half);
+  assign pair_index     = cnt_r[ADDR_W-2:0];
+  assign pair_index_nxt = cnt_nxt[ADDR_W-2:0];
 
   mrd_fest_cap #(
       .PARALLEL(PARALLEL)
   ) u_cap (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_we     (cap_we),
-      .i_waddr  (cap_addr_r),
-      .i_x      (i_x),
-      .i_y      (i_y),
-      .i_rd     (load_issue),
-      .i_rd_pair(pair_index[PAIR_W-1:0]),
-      .i_raddr  (WADDR_W'(pair_index >> PAIR_W)),
-      .o_x      (load_x),
-      .o_y      (load_y)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_capture_next(capture_nxt),
+      .i_valid       (i_valid),
+      .i_x           (i_x),
+      .i_y           (i_y),
+      .i_rd_next     (load_issue_nxt),
+      .i_rd_pair_next(pair_index_nxt[PAIR_W-1:0]),
+      .i_raddr_next  (WADDR_W'(pair_index_nxt >> PAIR_W)),
+      .o_x           (load_x),
+      .o_y           (load_y)
   );
 
   // Fourth powers
@@ -497,6 +503,10 @@ module mrd_fest
   a_no_read_during_write_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bfly_issue && cnt_r == '0 |-> !(|bfly_v_r) && !(|load_v_r));
+
+  a_load_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_issue == $past(load_issue_nxt) && (!load_issue || pair_index == $past(pair_index_nxt)));
 
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_valid && o_floor_event));

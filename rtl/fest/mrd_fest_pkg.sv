@@ -35,6 +35,7 @@ package mrd_fest_pkg;
 
   // Capture buffer
   localparam int unsigned CAP_WORD_W = 4 * $bits(mrd_sym_t);
+  localparam int unsigned CAP_GROUP_PAIRS = 4;
 
   // Scheduling in cycles of the 415.04 MHz clock
   localparam int unsigned US_CYCLES = 415;

@@ -126,7 +126,7 @@ UNIT=<unit>`):
 | mrd_nco | 1,238,817 | 147,279 | +230 |
 | mrd_sbps | 2,410,324 | 325,101 | +205 |
 | mrd_spread (before the normalized average) | 295,056 | 37,468 | +982 |
-| mrd_fest (RAM macros not counted) | 297,747 | 53,606 | −2,199 |
+| mrd_fest (RAM macros not counted) | 297,405 | 53,687 | +553 |
 | mrd_ted | 51,152 | 6,526 | +511 |
 | mrd_ctl (before the sequencer) | 5,922 | 786 | +77 |
 
@@ -189,13 +189,15 @@ feature or a known weakness, with its reason.
   When the first estimate lands just after frame lock during acquisition,
   one slip per polarization is counted (`top_fest_acquire_qpsk_0p045`, seed
   78, SLIPS 1/1 with error-free data).
-- mrd_fest misses 2.409 ns before placement by 2,199 ps: the write enable of
-  the capture memories fans out to 384 loads with no buffering before
-  placement. Register copies of the enable per memory are needed.
 - mrd_fest at N = 256 discards about a quarter of 16QAM estimates at 17 dB
   under the floor; SIZE 1 or 2 is meant for 16QAM. Its interpolation can take
   the wrong neighbour near a bin centre (worst 0.47 bin measured). Its
-  capture buffer at 128 is 40,960 bits of flops in 64 small arrays.
+  capture buffer at 128 is 40,960 bits of flops in 64 small arrays, because
+  a macro buffer would need 20 macros of 256 bits to take a word per cycle
+  (doc/frequency.rst).
+- Timed alone with the unit IO budget, mrd_fest_bfly and mrd_fest_peak miss
+  by 93 and 157 ps from their inputs. Inside mrd_fest these inputs come from
+  registers and short selects, and the unit has +553 ps.
 - The timing loop does not pull in 100 ppm at 128 within 8,000 cycles; its
   acquisition range is ±50 ppm. Mutant M057 (the reset value of a
   Mueller-Muller valid) survives `ted_qpsk_p16`, because the invalid-word
