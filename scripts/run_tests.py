@@ -16,8 +16,10 @@ import json
 import os
 import shlex
 import shutil
+import heapq
 import subprocess
 import sys
+import threading
 import time
 import zlib
 from concurrent.futures import ThreadPoolExecutor, as_completed
@@ -73,6 +75,31 @@ def set_plusarg(plusargs, name, value):
     return out + [f"+{name}={value}"]
 
 
+def run_timed(cmd, log, timeout, env=None):
+    """Run cmd with its output going to the open file log.
+
+    Returns (exit status or "timeout", wall seconds, CPU seconds of the command
+    and every child it waited for).
+    """
+    start = time.time()
+    proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, env=env)
+    expired = threading.Event()
+
+    def kill():
+        expired.set()
+        proc.kill()
+
+    timer = threading.Timer(timeout, kill) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(proc.pid, 0)
+    if timer:
+        timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    rc = "timeout" if expired.is_set() else proc.returncode
+    return rc, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
 def build(key, obj_dir, log_path, jobs, timeout, extra_flags):
     top, flist, parallel, defines = key
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-j", str(jobs),
@@ -85,17 +112,12 @@ def build(key, obj_dir, log_path, jobs, timeout, extra_flags):
     env = dict(os.environ)
     if "OBJCACHE" not in env and shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
-    start = time.time()
     with open(log_path, "w") as log:
         log.write("$ " + shlex.join(cmd) + "\n")
         log.flush()
-        try:
-            rc = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                env=env, timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            rc = "timeout"
-        log.write(f"\n# build exit: {rc} after {time.time() - start:.0f}s\n")
-    return rc == 0 and (obj_dir / "sim").exists()
+        rc, wall, cpu = run_timed(cmd, log, timeout, env)
+        log.write(f"\n# build exit: {rc} after {wall:.0f}s, {cpu:.0f} CPU s\n")
+    return rc == 0 and (obj_dir / "sim").exists(), wall, cpu
 
 
 def judge(rc, out):
@@ -116,7 +138,6 @@ def judge(rc, out):
 
 
 def run_one(test, binary, built, build_log, log_path, timeout, coverage_dir=None):
-    start = time.time()
     seed = next(p.split("=", 1)[1] for p in test.plusargs if p.startswith("+SEED="))
     cmd = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + test.plusargs
     if coverage_dir:
@@ -126,19 +147,68 @@ def run_one(test, binary, built, build_log, log_path, timeout, coverage_dir=None
         log.write("$ " + shlex.join(cmd) + "\n")
         if not built:
             log.write(f"# build failed or binary missing: see {build_log}\n")
-            return "build failed", 0.0
-        try:
-            proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                  stdin=subprocess.DEVNULL, timeout=timeout)
-            rc, out = proc.returncode, proc.stdout.decode(errors="replace")
-        except subprocess.TimeoutExpired as exc:
-            rc, out = "timeout", (exc.stdout or b"").decode(errors="replace")
-        log.write(out)
-        reason = judge(rc, out)
-        if reason == "timeout":
-            reason = f"timeout after {timeout:.0f}s"
-        log.write(f"\n# verdict: {'PASS' if reason is None else 'FAIL: ' + reason}\n")
-    return reason, time.time() - start
+            return "build failed", 0.0, 0.0
+        log.flush()
+        head = log.tell()
+        rc, wall, cpu = run_timed(cmd, log, timeout)
+    with open(log_path, "rb") as log:
+        log.seek(head)
+        out = log.read().decode(errors="replace")
+    reason = judge(rc, out)
+    if reason == "timeout":
+        reason = f"timeout after {timeout:.0f}s"
+    with open(log_path, "a") as log:
+        log.write(f"\n# verdict: {'PASS' if reason is None else 'FAIL: ' + reason}"
+                  f" ({wall:.0f} s, {cpu:.0f} CPU s)\n")
+    return reason, wall, cpu
+
+
+def cost(test, history):
+    """Expected run time, for starting the longest runs first.
+
+    A previous results file gives the CPU seconds of a test.  Otherwise the
+    top level at 128 comes first, then the runs given a longer time-out, then
+    the widest unit runs.
+    """
+    if test.name in history:
+        return history[test.name]
+    top = test.top == "tb_mrd_top"
+    return (1e5 if top and test.parallel == 128 else 0) + (test.timeout or 0) * 10 + \
+        (100 if top else 0) + test.parallel
+
+
+class Runner:
+    """A fixed set of worker threads that take the queued test of highest cost."""
+
+    def __init__(self, workers, history):
+        self.history = history
+        self.queue = []
+        self.count = 0
+        self.open = 0
+        self.lock = threading.Condition()
+        self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
+        for t in self.threads:
+            t.start()
+
+    def submit(self, test, fn, *args):
+        holder = {"done": threading.Event()}
+        with self.lock:
+            self.count += 1
+            heapq.heappush(self.queue, (-cost(test, self.history), self.count, fn, args, holder))
+            self.lock.notify()
+        return holder
+
+    def work(self):
+        while True:
+            with self.lock:
+                while not self.queue:
+                    self.lock.wait()
+                _, _, fn, args, holder = heapq.heappop(self.queue)
+            try:
+                holder["result"] = fn(*args)
+            except Exception as exc:  # reported as the test's failure
+                holder["result"] = (f"runner error: {exc}", 0.0, 0.0)
+            holder["done"].set()
 
 
 def main():
@@ -156,6 +226,8 @@ def main():
     ap.add_argument("--plusarg", action="append", default=[], help="extra plusarg for every test")
     ap.add_argument("--parallel", type=int, action="append", default=[],
                     help="run only the tests at this PARALLEL (repeatable)")
+    ap.add_argument("--history", default="",
+                    help="results file whose CPU times order the runs (default: <build-dir>/results.json)")
     ap.add_argument("--coverage", action="store_true",
                     help="build with line, branch and cover-point coverage and write <build-dir>/coverage/<test>.dat")
     args = ap.parse_args()
@@ -188,6 +260,14 @@ def main():
             t.plusargs.append(f"+SEED={seed}")
 
     bdir = Path(args.build_dir)
+    history = {}
+    history_file = Path(args.history) if args.history else bdir / "results.json"
+    if history_file.exists():
+        try:
+            history = {name: r.get("cpu_seconds", r.get("seconds", 0.0))
+                       for name, r in json.loads(history_file.read_text()).items()}
+        except (ValueError, AttributeError):
+            history = {}
     logs = bdir / "logs"
     logs.mkdir(parents=True, exist_ok=True)
     extra = shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
@@ -213,39 +293,44 @@ def main():
         print(f"building {len(keys)} configuration(s), {workers} at a time, -j {args.jobs} for "
               f"the top level and -j {unit_jobs} for units", flush=True)
     results = {}
+    builds = {}
     counts = {"PASS": 0, "FAIL": 0, "KNOWN-FAIL": 0, "XPASS": 0}
     built = {}
-    with ThreadPoolExecutor(workers) as build_pool, ThreadPoolExecutor(max(1, args.jobs)) as run_pool:
+    runner = Runner(max(1, args.jobs), history)
+    with ThreadPoolExecutor(workers) as build_pool:
         build_futs = {build_pool.submit(build, k, bdir / "obj" / names[k], logs / f"build_{names[k]}.log",
                                         vjobs[k], args.build_timeout, extra): k for k in keys}
         run_futs = []
         for bf in as_completed(build_futs):
             k = build_futs[bf]
-            built[k] = bf.result()
-            if not built[k]:
-                print(f"BUILD-FAIL {names[k]:32s} {logs / ('build_' + names[k] + '.log')}", flush=True)
+            built[k], wall, cpu = bf.result()
+            builds[names[k]] = {"built": built[k], "seconds": round(wall, 1), "cpu_seconds": round(cpu, 1)}
+            print(f"{'BUILT' if built[k] else 'BUILD-FAIL':10s} {names[k]:32s} {wall:6.1f}s "
+                  f"{cpu:7.1f} CPU s  {logs / ('build_' + names[k] + '.log')}", flush=True)
             for t in tests:
                 if t.key() == k:
-                    run_futs.append((t, run_pool.submit(
-                        run_one, t, bdir / "obj" / names[k] / "sim", built[k],
+                    run_futs.append((t, runner.submit(
+                        t, run_one, t, bdir / "obj" / names[k] / "sim", built[k],
                         logs / f"build_{names[k]}.log", logs / f"{t.name}.log", t.timeout or args.timeout,
                         coverage_dir)))
         for t, fut in sorted(run_futs, key=lambda tf: tests.index(tf[0])):
-            reason, secs = fut.result()
+            fut["done"].wait()
+            reason, secs, cpu = fut["result"]
             if reason == "build failed":
                 reason += f" ({logs / ('build_' + names[t.key()] + '.log')})"
             status = ("XPASS" if reason is None else "KNOWN-FAIL") if t.known else \
                 ("PASS" if reason is None else "FAIL")
             counts[status] += 1
             results[t.name] = {"status": status, "reason": reason or "", "seconds": round(secs, 1),
-                               "log": str(logs / f"{t.name}.log"),
+                               "cpu_seconds": round(cpu, 1), "log": str(logs / f"{t.name}.log"),
                                "build_failed": not built[t.key()], "timeout": "timeout" in (reason or ""),
                                "build_log": str(logs / f"build_{names[t.key()]}.log")}
-            print(f"{status:10s} {t.name:32s} {secs:6.1f}s  {logs / (t.name + '.log')}"
+            print(f"{status:10s} {t.name:32s} {secs:6.1f}s {cpu:7.1f} CPU s  {logs / (t.name + '.log')}"
                   + (f"  ({reason})" if reason else ""), flush=True)
     # Written whole and renamed, because the mutants of make ci wait for it
     (bdir / "results.json.tmp").write_text(json.dumps(results, indent=1) + "\n")
     (bdir / "results.json.tmp").replace(bdir / "results.json")
+    (bdir / "builds.json").write_text(json.dumps(builds, indent=1) + "\n")
 
     failed = counts["FAIL"] + len(errors)
     if counts["KNOWN-FAIL"] or counts["XPASS"]:
