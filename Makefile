@@ -109,7 +109,7 @@ TEST_LONG_TIMEOUT ?= 3600
 test: ## Build and run dv/tests/list (TEST=name runs one test)
 	@DFTS='$(DFTS)' LW='$(LW)' SNR='$(SNR)' SEED='$(SEED)' FORMAT='$(FORMAT)' PARALLEL='$(PARALLEL)' \
 	  $(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
-	  $(if $(TEST),--test $(TEST)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
+	  $(foreach t,$(TEST),--test $(t)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
 
 # Coverage (outside CI): every test of dv/tests/list at COVERAGE_PARALLEL, built with
 # line, branch and cover-point counters, then scripts/coverage.py on rtl/
@@ -128,7 +128,7 @@ test-long: ## Build and run dv/tests/list_long (top level at every PARALLEL and 
 	@DFTS='$(DFTS)' LW='$(LW)' SNR='$(SNR)' SEED='$(SEED)' FORMAT='$(FORMAT)' PARALLEL='$(PARALLEL)' \
 	  $(PYTHON) scripts/run_tests.py --list dv/tests/list_long --build-dir $(BUILD)/tests-long \
 	  --jobs $(NPROC) --timeout $(TEST_LONG_TIMEOUT) --build-timeout 7200 \
-	  $(if $(TEST),--test $(TEST)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
+	  $(foreach t,$(TEST),--test $(t)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
 
 MUTANTS_FLAGS ?=
 mutants: ## Run the mutants of dv/tests/mutants.tsv (UNIT=dir limits them)

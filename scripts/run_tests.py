@@ -16,6 +16,7 @@ import json
 import os
 import shlex
 import shutil
+import signal
 import heapq
 import subprocess
 import sys
@@ -75,6 +76,16 @@ def set_plusarg(plusargs, name, value):
     return out + [f"+{name}={value}"]
 
 
+LIVE = set()
+
+
+def stop_group(pid):
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except (ProcessLookupError, PermissionError):
+        pass
+
+
 def run_timed(cmd, log, timeout, env=None):
     """Run cmd with its output going to the open file log.
 
@@ -82,12 +93,16 @@ def run_timed(cmd, log, timeout, env=None):
     and every child it waited for).
     """
     start = time.time()
-    proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, env=env)
+    # A session of its own, so that a time-out also stops the make and g++
+    # children of a build
+    proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, env=env,
+                            start_new_session=True)
+    LIVE.add(proc.pid)
     expired = threading.Event()
 
     def kill():
         expired.set()
-        proc.kill()
+        stop_group(proc.pid)
 
     timer = threading.Timer(timeout, kill) if timeout else None
     if timer:
@@ -96,6 +111,9 @@ def run_timed(cmd, log, timeout, env=None):
     if timer:
         timer.cancel()
     proc.returncode = os.waitstatus_to_exitcode(status)
+    LIVE.discard(proc.pid)
+    if expired.is_set():
+        stop_group(proc.pid)
     rc = "timeout" if expired.is_set() else proc.returncode
     return rc, time.time() - start, usage.ru_utime + usage.ru_stime
 
@@ -226,6 +244,8 @@ def main():
     ap.add_argument("--plusarg", action="append", default=[], help="extra plusarg for every test")
     ap.add_argument("--parallel", type=int, action="append", default=[],
                     help="run only the tests at this PARALLEL (repeatable)")
+    ap.add_argument("--opt-fast", default="",
+                    help="g++ optimization of the model's fast code (Verilator's OPT_FAST, default -Os)")
     ap.add_argument("--history", default="",
                     help="results file whose CPU times order the runs (default: <build-dir>/results.json)")
     ap.add_argument("--coverage", action="store_true",
@@ -271,6 +291,8 @@ def main():
     logs = bdir / "logs"
     logs.mkdir(parents=True, exist_ok=True)
     extra = shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
+    if args.opt_fast:
+        extra += ["-MAKEFLAGS", f"OPT_FAST={args.opt_fast}"]
     coverage_dir = None
     if args.coverage:
         # Coverage counters keep some combinational loops from being split
@@ -340,4 +362,8 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    finally:
+        for pid in list(LIVE):
+            stop_group(pid)
