@@ -341,9 +341,11 @@ def apply_row(row, copy):
     return True, msg
 
 
-def run_tests(copy, tests, build_dir, jobs, timeout, env):
+def run_tests(copy, tests, build_dir, jobs, timeout, env, opt_fast=""):
     cmd = [sys.executable, "scripts/run_tests.py", "--build-dir", str(build_dir), "--jobs", str(jobs),
            "--timeout", str(timeout)] + [a for t in tests for a in ("--test", t)]
+    if opt_fast:
+        cmd.append(f"--opt-fast={opt_fast}")
     log = build_dir.parent / (build_dir.name + ".out")
     build_dir.mkdir(parents=True, exist_ok=True)
     with open(log, "w") as fh:
@@ -424,7 +426,7 @@ def cmd_run(args):
             base = bdir / "baseline"
             copy_repo(files, base)
             baseline.update(run_tests(base, missing, base / "build" / "t", nproc, args.timeout,
-                                      mutant_env(base)))
+                                      mutant_env(base), args.opt_fast))
             shutil.rmtree(base, ignore_errors=True)
 
     deferred = bool(args.baseline_wait and args.baseline and not Path(args.baseline).exists())
@@ -451,7 +453,7 @@ def cmd_run(args):
             shutil.rmtree(copy, ignore_errors=True)
             return "GONE", msg + " (remove the row)"
         res = run_tests(copy, [test], copy / "build" / "t", max(1, nproc // workers), args.timeout,
-                        mutant_env(copy)).get(test)
+                        mutant_env(copy), args.opt_fast).get(test)
         if res:
             log = copy / (res["build_log"] if res["build_failed"] else res["log"])
             if log.exists():
@@ -523,6 +525,10 @@ def main():
     r.add_argument("--workers", type=int, default=int(os.environ.get("MUTANT_WORKERS") or 0),
                    help="mutants at a time (default jobs/4: large Verilator builds take GBs)")
     r.add_argument("--timeout", type=float, default=600, help="wall-clock limit of one test run")
+    # A mutant's unit build costs far more than its test run, and the model
+    # gives the same results at every optimization level
+    r.add_argument("--opt-fast", default="-O0",
+                   help="g++ optimization of the mutants' fast code (default -O0)")
     r.add_argument("--baseline", help="results.json of a run_tests.py run of the unmodified tree")
     r.add_argument("--baseline-wait", type=float, default=0,
                    help="if the baseline file is not there yet, run the mutants first and wait up to "
