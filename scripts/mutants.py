@@ -25,6 +25,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -471,8 +472,29 @@ def cmd_run(args):
         return "KILLED", (res["reason"] + ("; " + msg if msg else ""))
 
     workers = max(1, min(len(rows), args.workers or nproc // 2))
+    # The first mutant of each test builds alone, and the others of that test
+    # wait for it, so that they find most of their objects in the compiler
+    # cache (about three quarters of them for the NCO mutants)
+    leaders, first_done = {}, {}
+    for r in rows:
+        if r["test"] not in leaders:
+            leaders[r["test"]] = r["id"]
+            first_done[r["test"]] = threading.Event()
+
+    def ordered(row):
+        if leaders[row["test"]] != row["id"]:
+            first_done[row["test"]].wait()
+        try:
+            return one(row)
+        finally:
+            if leaders[row["test"]] == row["id"]:
+                first_done[row["test"]].set()
+
+    queue = [r for r in rows if leaders[r["test"]] == r["id"]] + \
+        [r for r in rows if leaders[r["test"]] != r["id"]]
     with ThreadPoolExecutor(workers) as pool:
-        futures = [(r, pool.submit(one, r)) for r in rows]
+        submitted = {r["id"]: pool.submit(ordered, r) for r in queue}
+        futures = [(r, submitted[r["id"]]) for r in rows]
         if deferred:
             for _, fut in futures:
                 fut.result()
