@@ -150,11 +150,12 @@ format-check: ## Fail if a file under rtl/ or dv/ would be reformatted
 # ---------------------------------------------------------------- CI
 # Runs every step even after a failure; the last line printed is 'N passed, N failed',
 # where N counts tests and mutant kills, and every failed step adds to the failures.
-# The tests run in the foreground and set the pace, because the top-level builds
-# and runs are the longest chain.  Formal, lint, elab and the mutants start with
-# them at a lower priority and fill the cores those leave idle.  The mutants are
-# judged against the test results once make test has written them.  Each log
-# is printed in its place in CI_STEPS.
+# The tests run in the foreground, and formal, lint, elab and the mutants start
+# with them at a lower priority and fill the cores the tests leave idle.  The
+# steps together keep every core busy, so CI time follows their total CPU time
+# (mostly Verilator builds) rather than any one chain.  The mutants are judged
+# against the test results once make test has written them.  Each log is
+# printed in its place in CI_STEPS.
 CI_STEPS := check-tables format-check test formal lint elab mutants
 CI_BACKGROUND := formal lint elab mutants
 CI_NICE ?= 10

@@ -86,6 +86,12 @@ def stop_group(pid):
         pass
 
 
+def interrupted(signum, frame):
+    for pid in list(LIVE):
+        stop_group(pid)
+    os._exit(128 + signum)
+
+
 def run_timed(cmd, log, timeout, env=None):
     """Run cmd with its output going to the open file log.
 
@@ -252,6 +258,9 @@ def main():
                     help="build with line, branch and cover-point coverage and write <build-dir>/coverage/<test>.dat")
     args = ap.parse_args()
     os.chdir(ROOT)  # list, filelists and --build-dir are relative to the repository root
+    # Builds and runs are sessions of their own, so an interrupt stops them here
+    signal.signal(signal.SIGINT, interrupted)
+    signal.signal(signal.SIGTERM, interrupted)
 
     tests, errors = parse_list(args.list)
     for e in errors:
