@@ -102,8 +102,12 @@ acquisition from the centre-spike taps with the adaptation and the timing
 loop (``top_adapt_*``), the sequencer's states, loss-of-lock causes,
 interrupts and resets in mid-acquisition (``top_seq_*``), the bring-up
 sequence (``top_bringup_*``), and frequency acquisition, drift, an update
-between the blocks of a word, the floor and the interval rules
-(``top_fest_*``). ``dv/tests/list`` runs these at 16 and 128. ``make test-long`` runs
+between the blocks of a word, the floor and the interval rules, and the
+decision latency while estimates land (``top_fest_*``). A ``top_fest_*`` test
+that starts far outside the carrier-recovery range waits for frame lock for
+one estimate plus the pilot acquisition time, because an estimate takes the
+same number of cycles at every ``PARALLEL`` while a frame gets shorter.
+``dv/tests/list`` runs these at 16 and 128. ``make test-long`` runs
 ``dv/tests/list_long``, the same tests at 32, 64 and 128 and longer sweeps.
 
 The sequencer tests at the top start from the centre spike with the
@@ -167,9 +171,12 @@ of a floating-point model of carrier recovery and the pilot logic
 per point, and prints the gap. ``make slip`` counts cycle slips over 2^22
 symbols per polarization at dfTs = ±1e-3 and 0.5 MHz linewidth at the SNR
 where the model reaches BER 1e-3. ``make slip-fest`` repeats it with the
-estimator every 100 µs against a drifting offset, and ``make false-lock``
-counts false losses of lock and false slips over 2^22 symbols at the BER
-1e-3 point. All run outside CI.
+estimator every 100 µs (``FEST`` = 0x0064_0012) against an offset that
+drifts away from zero by 1e-10 per symbol. Both take the model's SNR from
+the results of ``make ber`` at the same ``PARALLEL``. ``make false-lock``
+counts false losses of lock and false slips over 2^22 symbols at the AWGN
+SNR of BER 1e-3 (9.8 dB QPSK, 16.5 dB 16QAM), which is a little below the
+model's point. All run outside CI.
 
 Coverage
 --------

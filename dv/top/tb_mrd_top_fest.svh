@@ -396,7 +396,7 @@ task automatic test_fest_drift();
   if (at_arm) fest_setting = fest_setting & ~32'h10;
   configure(format);
   traffic = 1'b1;
-  wait_frame_lock(ok);
+  fest_wait_lock(ok);
   if (!ok) return;
   fest_clear_counters();
   fec.arm(1'b1, 1'b0);
@@ -424,13 +424,21 @@ task automatic test_fest_drift();
          ));
 endtask
 
+// Traffic start to frame lock when carrier recovery cannot track the offset alone. An
+// estimate takes the same number of cycles at every PARALLEL while a frame gets shorter,
+// so we add the first estimate to the frame-based wait (2,690 cycles is 84 frames at 128).
+function automatic longint fest_lock_cycles();
+  return longint'(LAT_FE + LAT_EQ) + fest_estimate_cycles(fest_setting) + longint'(LATENCY) +
+      longint'(ACQUIRE_FRAMES) * FRAME_WORDS;
+endfunction
+
 // Frame lock with FREQ_EST polled, so every change is seen within a poll
 task automatic fest_wait_lock(output bit ok);
   logic [31:0] status, value;
   longint start;
   start = cycle;
   ok = 1'b0;
-  while (cycle - start < longint'(ACQUIRE_FRAMES) * FRAME_WORDS) begin
+  while (cycle - start < fest_lock_cycles()) begin
     read_status(status);
     fest_read(value);
     if (status[STATUS_FRAME_LOCK]) begin
@@ -517,7 +525,7 @@ task automatic test_fest_floor();
   apb.write(ADDR_IRQ_ENABLE, 32'h1 << FEST_FLOOR_EVENT);
   configure(format);
   traffic = 1'b1;
-  wait_frame_lock(ok);
+  fest_wait_lock(ok);
   if (!ok) return;
   fest_clear_counters();
   fec.arm(1'b1, 1'b0);
@@ -582,7 +590,7 @@ task automatic test_fest_interval();
 
   configure(format);
   traffic = 1'b1;
-  wait_frame_lock(ok);
+  fest_wait_lock(ok);
   if (!ok) return;
   fest_clear_counters();
   fec.arm(1'b1, 1'b0);
@@ -621,6 +629,56 @@ task automatic test_fest_interval();
   fest_check_word(value, cycle, "last estimate");
 endtask
 
+// Decision latency while estimates land
+task automatic test_fest_latency();
+  logic [31:0] value;
+  longint seen, limit;
+  int unsigned landed;
+  bit ok;
+
+  configure(format);
+  traffic = 1'b1;
+  fest_wait_lock(ok);
+  if (!ok) return;
+  fest_clear_counters();
+  fec.arm(1'b1, 1'b0);
+  fest_check_changes = 1'b1;
+  limit = 3 * (fest_interval_cycles(fest_setting) + fest_estimate_cycles(fest_setting));
+
+  // Offset steps that carrier recovery rides until the estimate lands
+  landed = 0;
+  fec.lag_scan = 1'b1;
+  for (int step = 0; step < 4; step++) begin
+    clear_content_lag();
+    fest_step(fest_step_value[0] + ((step % 2 == 0) ? 4.0e-4 : -2.0e-4));
+    fest_wait_change(limit, seen);
+    if (seen < 0) begin
+      fail($sformatf("no estimate landed after step %0d", step));
+      continue;
+    end
+    landed++;
+    fest_run(FRAME_LEN + LATENCY * PARALLEL, 1'b1);
+    check_content_lag($sformatf("estimate landed at cycle %0d", seen));
+  end
+  fec.lag_scan = 1'b0;
+
+  // Gaps in the traffic, o_dec_valid checked at L
+  valid_probability = 0.9;
+  fest_step(fest_step_value[0] + 1.0e-4);
+  fest_wait_change(limit, seen);
+  if (seen < 0) fail("no estimate landed with gaps in the traffic");
+  else landed++;
+  fest_run(FRAME_LEN, 1'b1);
+  valid_probability = 1.0;
+  fest_run(2 * FRAME_LEN, 1'b1);
+  fec.disarm();
+  check_checker(1'b1);
+  if (fec.bit_errors != 0) fail($sformatf("%0d bit errors", fec.bit_errors));
+  expect_quiet_counters(1'b0);
+  fest_read(value);
+  $display("%0d estimates landed under the latency check", landed);
+endtask
+
 // ---------------------------------------------------------------- hooks
 
 // Plant and default changes of this group's tests, after the plant is made
@@ -635,10 +693,11 @@ function automatic void setup_fest_test(string name);
   fest_flag_errors = 0;
   fest_bound_bins = 1.0;
   case (name)
-    "fest_acquire", "fest_drift", "fest_split", "fest_floor", "fest_interval": begin
+    "fest_acquire", "fest_drift", "fest_split", "fest_floor", "fest_interval", "fest_latency": begin
       if (fest_setting == 0)
         fest_setting = (name == "fest_acquire") ? FEST_ACQ_DEFAULT :
-            (name == "fest_drift" || name == "fest_split") ? FEST_TRACK_DEFAULT : FEST_FAST_DEFAULT;
+            (name == "fest_drift" || name == "fest_split" || name == "fest_latency") ?
+            FEST_TRACK_DEFAULT : FEST_FAST_DEFAULT;
       // The 0.05-bin bound is given for noise-free QPSK only
       if (format == FMT_QPSK && snr_db >= 150.0 && linewidth == 0.0 && drift == 0.0)
         fest_bound_bins = 0.05;
@@ -658,7 +717,8 @@ function automatic longint fest_test_cycles(string name);
     "fest_drift": return 2 * interval;
     "fest_split": return 10 * interval;
     "fest_floor": return 12 * interval;
-    "fest_interval": return 40 * FRAME_WORDS;
+    "fest_interval": return 40 * FRAME_WORDS + fest_lock_cycles();
+    "fest_latency": return 8 * interval;
     default: return 0;
   endcase
 endfunction
@@ -671,6 +731,7 @@ task automatic run_fest_test(string name, output bit handled);
     "fest_split": test_fest_split();
     "fest_floor": test_fest_floor();
     "fest_interval": test_fest_interval();
+    "fest_latency": test_fest_latency();
     default: handled = 1'b0;
   endcase
 endtask
