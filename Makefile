@@ -293,5 +293,11 @@ slip-fest: ## Slips over 2^22 symbols with the estimator at INTERVAL_US = 100 an
 	$(PYTHON) dv/ber/ber.py slip-fest --parallel $(LONG_PARALLEL) --seed $(or $(SEED),1) --jobs $(NPROC) \
 	  --build-dir $(BUILD)/ber
 
+# make false-lock [PARALLEL="16 128"]      top_seq_false_lock_* of dv/tests/list_long, at 16 unless PARALLEL is given
 false-lock: ## False losses of lock and false slips over 2^22 symbols at BER 1e-3 (dv/tests/list_long)
-	@$(MAKE) test-long FILTER=top_seq_false_lock
+	@mkdir -p $(BUILD)/tests/obj $(BUILD)/tests-long; ln -sfn ../tests/obj $(BUILD)/tests-long/obj
+	@st=0; for p in $(or $(PARALLEL),16); do \
+	  PARALLEL=$$p $(PYTHON) scripts/run_tests.py --list dv/tests/list_long --build-dir $(BUILD)/tests-long \
+	    --jobs $(NPROC) --timeout $(TEST_LONG_TIMEOUT) --build-timeout 7200 \
+	    --test top_seq_false_lock_qpsk --test top_seq_false_lock_16qam || st=1; \
+	done; exit $$st

@@ -301,7 +301,7 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for parallel in args.parallel:
             try:
-                sim = build(parallel, build_dir, min(args.jobs, 2))
+                sim = build(parallel, build_dir, args.jobs)
             except RuntimeError as error:
                 failures.append(str(error))
                 print(error)
