@@ -103,12 +103,50 @@ loop (``top_adapt_*``), the sequencer's states, loss-of-lock causes,
 interrupts and resets in mid-acquisition (``top_seq_*``), the bring-up
 sequence (``top_bringup_*``), and frequency acquisition, drift, an update
 between the blocks of a word, the floor and the interval rules, and the
-decision latency while estimates land (``top_fest_*``). A ``top_fest_*`` test
-that starts far outside the carrier-recovery range waits for frame lock for
-one estimate plus the pilot acquisition time, because an estimate takes the
-same number of cycles at every ``PARALLEL`` while a frame gets shorter.
+decision latency while estimates land (``top_fest_*``).
 ``dv/tests/list`` runs these at 16 and 128. ``make test-long`` runs
 ``dv/tests/list_long``, the same tests at 32, 64 and 128 and longer sweeps.
+
+The estimator tests at the top read ``FREQ_EST`` every 16 cycles and check
+each new value against the mean plant offset over the capture behind it,
+within 0.05 bin for noise-free QPSK and one bin otherwise. A test that starts
+outside the carrier-recovery range waits for frame lock for one estimate
+plus 24 frames. The estimate has to be added because it takes the same
+number of cycles at every ``PARALLEL`` while a frame gets shorter (2,690
+cycles at 512 points is 84 frames at 128).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``top_fest_acquire_*``
+     - An offset anywhere in the range, the first estimate at the cycle that
+       :doc:`frequency` gives, then traffic with no slip and the BER bound.
+       The ``edge`` cases of ``dv/tests/list_long`` sit 1e-4 inside ±1/8 at
+       256, 512 and 1,024 points.
+   * - ``top_fest_drift``
+     - A drifting offset with an estimate every interval, the number of
+       estimates, no slip and the BER bound.
+   * - ``top_fest_split``
+     - Offset steps taken by the estimator, with the residual slope of both
+       blocks at every new-frequency flag against the old and the new
+       frequency, and the flag on block 1 only at 128.
+   * - ``top_fest_floor``
+     - Noise alone sets ``FREQ_EST.FLOOR`` and ``FEST_FLOOR`` and leaves the
+       NCO alone, ``o_irq`` follows the enable, and an accepted estimate
+       clears the floor once the signal is back.
+   * - ``top_fest_interval``
+     - Every ``FEST.INTERVAL_US`` below the minimum refused at every size,
+       with and without ``ENABLE``, and size changes that would leave the
+       interval short.
+   * - ``top_fest_latency``
+     - The decision content at L across four estimates landing, and
+       ``o_dec_valid`` at L with 10% invalid words while an estimate lands.
+   * - ``top_fest_slip_*``
+     - 2^22 symbols with an estimate every 100 µs against a drifting offset,
+       with no slip (``dv/tests/list_long``).
 
 The sequencer tests at the top start from the centre spike with the
 firmware writes of the bring-up and watch the sequence through STATUS, the
@@ -172,7 +210,8 @@ per point, and prints the gap. ``make slip`` counts cycle slips over 2^22
 symbols per polarization at dfTs = ±1e-3 and 0.5 MHz linewidth at the SNR
 where the model reaches BER 1e-3. ``make slip-fest`` repeats it with the
 estimator every 100 µs (``FEST`` = 0x0064_0012) against an offset that
-drifts away from zero by 1e-10 per symbol. Both take the model's SNR from
+starts at ±1e-3 and drifts toward zero by 1e-10 per symbol, so the offset
+stays inside the range of the slip target. Both take the model's SNR from
 the results of ``make ber`` at the same ``PARALLEL``. ``make false-lock``
 counts false losses of lock and false slips over 2^22 symbols at the AWGN
 SNR of BER 1e-3 (9.8 dB QPSK, 16.5 dB 16QAM), which is a little below the

@@ -28,7 +28,8 @@ MAX_EXTRA_POINTS = 6
 BUILD_FREE_GB = 8
 # Estimator during the drifting slip run: 1,024 points every 100 us, enabled as the run starts
 FEST_SLIP = 0x0064_0012
-# Offset drift per symbol, away from zero (0.28 MHz per us at 53.125 GBd)
+# Offset drift per symbol (0.28 MHz per us at 53.125 GBd). It runs toward zero, so |dfTs| stays
+# within the 1e-3 of the slip target before the first estimate lands.
 DRIFT_SLIP = 1e-10
 
 
@@ -257,7 +258,7 @@ def slip_run(sim, run_dir, parallel, fmt, snr, dfts, seed, args):
                 f"+SYMBOLS={args.symbols}", f"+DFTS={dfts}", f"+LW={args.lw}"]
     if args.what == "slip-fest":
         name = f"slipfest_p{parallel}_f{fmt}_dfts{dfts:+.1e}"
-        drift = math.copysign(args.drift, dfts)
+        drift = -math.copysign(args.drift, dfts)
         plusargs += [f"+DRIFT={drift}", f"+FEST={args.fest:08x}"]
     return simulate(sim, run_dir / f"{name}.log", plusargs)
 
@@ -281,7 +282,7 @@ def main():
     parser.add_argument("--dfts", type=float)
     parser.add_argument("--lw", type=float, default=0.5e6)
     parser.add_argument("--drift", type=float, default=DRIFT_SLIP,
-                        help="offset change per symbol in slip-fest, signed like dfTs")
+                        help="offset change per symbol in slip-fest, toward zero")
     parser.add_argument("--fest", type=lambda text: int(text, 0), default=FEST_SLIP,
                         help="FEST register value for slip-fest")
     parser.add_argument("--seed", type=int, default=1)
