@@ -278,7 +278,7 @@ clean: ## Remove $(BUILD)/
 # ---------------------------------------------------------------- long runs (outside CI)
 # make ber [PARALLEL="16 128"] [SEED=1]   RTL against the floating-point model, 2^20 symbols a point
 # make slip [PARALLEL="16 128"] [SEED=1]  2^22 symbols at dfTs = +-1e-3, at the model's SNR for BER 1e-3
-# make slip-fest [PARALLEL="16 128"]       the same with the estimator every 100 us and a drifting offset
+# make slip-fest [PARALLEL="16 128"]       top_fest_slip_* of dv/tests/list_long, the estimator every 100 us
 LONG_PARALLEL = $(or $(PARALLEL),16 128)
 .PHONY: ber slip slip-fest false-lock
 ber: ## SNR gap of the RTL to the floating-point model at BER 1e-3, both formats
@@ -289,9 +289,13 @@ slip: ## Cycle slips over 2^22 symbols at dfTs = +-1e-3 and 0.5 MHz linewidth (a
 	$(PYTHON) dv/ber/ber.py slip --parallel $(LONG_PARALLEL) --seed $(or $(SEED),1) --jobs $(NPROC) \
 	  --build-dir $(BUILD)/ber
 
-slip-fest: ## Slips over 2^22 symbols with the estimator at INTERVAL_US = 100 and a drifting offset (after make ber)
-	$(PYTHON) dv/ber/ber.py slip-fest --parallel $(LONG_PARALLEL) --seed $(or $(SEED),1) --jobs $(NPROC) \
-	  --build-dir $(BUILD)/ber
+slip-fest: ## Slips over 2^22 symbols with the estimator at INTERVAL_US = 100 and a drifting offset (dv/tests/list_long)
+	@mkdir -p $(BUILD)/tests/obj $(BUILD)/tests-long; ln -sfn ../tests/obj $(BUILD)/tests-long/obj
+	@st=0; for p in $(LONG_PARALLEL); do \
+	  $(PYTHON) scripts/run_tests.py --list dv/tests/list_long --build-dir $(BUILD)/tests-long \
+	    --jobs $(NPROC) --timeout $(TEST_LONG_TIMEOUT) --build-timeout 7200 \
+	    --filter top_fest_slip_ --parallel $$p || st=1; \
+	done; exit $$st
 
 # make false-lock [PARALLEL="16 128"]      top_seq_false_lock_* of dv/tests/list_long, at 16 unless PARALLEL is given
 false-lock: ## False losses of lock and false slips over 2^22 symbols at BER 1e-3 (dv/tests/list_long)

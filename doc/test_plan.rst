@@ -208,11 +208,13 @@ of a floating-point model of carrier recovery and the pilot logic
 (``dv/model/mrd_float_model.py``) fed the same symbols, over 2^20 symbols
 per point, and prints the gap. ``make slip`` counts cycle slips over 2^22
 symbols per polarization at dfTs = ±1e-3 and 0.5 MHz linewidth at the SNR
-where the model reaches BER 1e-3. ``make slip-fest`` repeats it with the
-estimator every 100 µs (``FEST`` = 0x0064_0012) against an offset that
+where the model reaches BER 1e-3, which it takes from the results of
+``make ber`` at the same ``PARALLEL``. ``make slip-fest`` runs the
+``top_fest_slip_*`` entries of ``dv/tests/list_long``, 2^22 symbols with
+the estimator every 100 µs (``FEST`` = 0x0064_0012) against an offset that
 starts at ±1e-3 and drifts toward zero by 1e-10 per symbol, so the offset
-stays inside the range of the slip target. Both take the model's SNR from
-the results of ``make ber`` at the same ``PARALLEL``. ``make false-lock``
+stays inside the range of the slip target. Their SNR is the model's point
+from ``make ber`` at 16 (9.95 dB QPSK, 16.88 dB 16QAM). ``make false-lock``
 counts false losses of lock and false slips over 2^22 symbols at the AWGN
 SNR of BER 1e-3 (9.8 dB QPSK, 16.5 dB 16QAM), which is a little below the
 model's point. All run outside CI.
