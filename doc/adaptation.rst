@@ -210,6 +210,17 @@ third is at -5.3 dB and is pulled in by decision-directed adaptation). The
 sequencer's CMA time is therefore too short for a Jones angle near 45
 degrees, and the bring-up tests at 0.785 rad are kept at both times.
 
+The requirements set no rate of polarization rotation that the adaptation
+must follow. What it follows is fixed in updates, about one per 108 to 124
+cycles at every ``PARALLEL``, so per symbol it falls with the build size.
+The top-level ``adapt`` test (CMA at ``S`` = 6, decision-directed at 6 and
+then 7, a rotating Jones matrix, 13 dB QPSK and 20 dB 16QAM) tracks up to
+1.5e-7 rad per symbol at PARALLEL = 16 in both formats, which is 8 krad/s at
+53.125 GBd. At 2e-7 rad per symbol 16QAM misses its BER bound. At 128 a cycle
+carries eight times as many symbols, so the rate followed per symbol should
+be about eight times lower (about 1 krad/s). That figure has not been
+measured.
+
 Polarization guard
 ------------------
 
