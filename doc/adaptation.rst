@@ -463,13 +463,23 @@ Main-tap asymmetry
 
 .. math::
 
-   A = \Big(\sum_f |h_f[6]|^2 - |h_f[4]|^2\Big) \gg 4
+   A = \Big(2 \sum_{f \in \{xx, xy\}} |h_f[6]|^2 - |h_f[4]|^2\Big) \gg 4
 
-over the four filters of the 12-bit set in use, saturated to 24 bits, so a
-tap of 1.0 squared counts 2^16. It follows the set three cycles after each
+over the X rows of the 12-bit set in use, saturated to 24 bits, so a tap of
+1.0 squared counts 2^16. It follows the set three cycles after each
 hand-over. A positive value means the taps lean toward earlier samples.
 mrd_ted adds it to its detector output so that the taps cannot drift toward
 one end of the span.
+
+The Y rows are left out on purpose. A row shift moves the Y main tap by the
+X to Y offset, and a guard rebuild reverses the Y rows about the X main tap,
+so the Y rows may sit off the centre while the sampling point is right. With
+Y counted, a shift by one symbol alone gives ``A`` near ±2^16, and the timing
+loop would then pull the sampling point until the X rows lean the other way.
+Both outputs are sampled by one clock, so the X rows are enough, and they
+are counted twice to keep the scale of :doc:`timing`. The sequencer asks
+for a shift only when the pilots report no swap, so the X rows keep their
+centre.
 
 Ports
 -----

@@ -948,17 +948,17 @@ module tb_mrd_eqad_loop;
       check_taps_against(got, "rotation");
     end
 
-    // Asymmetry of the set in use
+    // Asymmetry of the X rows of the set in use, counted twice
     begin
       longint total = 0;
-      for (int f = 0; f < 4; f++) begin
+      for (int f = 0; f < 2; f++) begin
         for (int part = 0; part < 2; part++) begin
           longint late = longint'(round_tap(got[word_at(f, CENTRE+1, part)]));
           longint early = longint'(round_tap(got[word_at(f, CENTRE-1, part)]));
           total += late * late - early * early;
         end
       end
-      total = total >>> 4;
+      total = (2 * total) >>> 4;
       $display("asymmetry %0d, expected %0d", asym, total);
       if (longint'(asym) != total) fail("asymmetry differs from the model");
     end

@@ -1,7 +1,9 @@
-// Main-tap asymmetry for the timing loop: the energy of the four filters at
-// the tap after the centre minus that at the tap before it, taken from the
-// set in use by mrd_eq. Tap k weighs sample n + EQ_MAIN - k, so a positive
-// value means the taps lean toward earlier samples.
+// Main-tap asymmetry for the timing loop: the energy of the X rows at the
+// tap after the centre minus that at the tap before it, taken from the set in
+// use by mrd_eq. Tap k weighs sample n + EQ_MAIN - k, so a positive value
+// means the taps lean toward earlier samples. The Y rows are left out because
+// a row shift or a guard rebuild may put their main tap off the centre on
+// purpose.
 module mrd_eqad_asym
   import mrd_pkg::*;
   import mrd_eqad_pkg::*;
@@ -14,17 +16,18 @@ module mrd_eqad_asym
 
   localparam int unsigned SQ_W = 2 * TAP_W;
   localparam int unsigned SUM_W = SQ_W + 3;
+  localparam int unsigned ROWS = 2;
   localparam logic signed [ASYM_W-1:0] LIMIT_MAX = {1'b0, {(ASYM_W - 1) {1'b1}}};
   localparam logic signed [ASYM_W-1:0] LIMIT_MIN = {1'b1, {(ASYM_W - 1) {1'b0}}};
   localparam logic signed [SUM_W-1:0] OUT_MAX = SUM_W'(LIMIT_MAX);
   localparam logic signed [SUM_W-1:0] OUT_MIN = SUM_W'(LIMIT_MIN);
 
-  // Squares of the taps either side of the centre
-  logic [SQ_W-1:0] late_r [EQ_FILTERS];
-  logic [SQ_W-1:0] early_r[EQ_FILTERS];
+  // Squares of the X taps either side of the centre (filters xx and xy)
+  logic [SQ_W-1:0] late_r [ROWS];
+  logic [SQ_W-1:0] early_r[ROWS];
 
   always_ff @(posedge i_clk) begin
-    for (int f = 0; f < EQ_FILTERS; f++) begin
+    for (int f = 0; f < ROWS; f++) begin
       mrd_tap_t late;
       mrd_tap_t early;
       late  = i_taps[f*EQ_TAPS+EQ_MAIN+1];
@@ -34,19 +37,17 @@ module mrd_eqad_asym
     end
   end
 
-  // Difference and scaling
-  logic signed [ SUM_W-1:0] half_r [2];
+  // Difference and scaling. One output counts twice, so the scale is that
+  // of both outputs on a common delay.
+  logic signed [ SUM_W-1:0] diff_r;
   logic signed [ SUM_W-1:0] total;
   logic signed [ASYM_W-1:0] asym_r;
 
   always_ff @(posedge i_clk) begin
-    for (int h = 0; h < 2; h++) begin
-      half_r[h] <= (SUM_W'(late_r[2*h]) + SUM_W'(late_r[2*h+1])) -
-          (SUM_W'(early_r[2*h]) + SUM_W'(early_r[2*h+1]));
-    end
+    diff_r <= (SUM_W'(late_r[0]) + SUM_W'(late_r[1])) - (SUM_W'(early_r[0]) + SUM_W'(early_r[1]));
   end
 
-  assign total = (half_r[0] + half_r[1]) >>> ASYM_SHIFT;
+  assign total = diff_r >>> (ASYM_SHIFT - 1);
 
   always_ff @(posedge i_clk) begin
     if (total > OUT_MAX) asym_r <= OUT_MAX[ASYM_W-1:0];
