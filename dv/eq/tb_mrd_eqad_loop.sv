@@ -678,7 +678,7 @@ module tb_mrd_eqad_loop;
   // of one mode.
   real bringup_jones = 0.3;
   real bringup_isi = 0.1;
-  int  seq_cma_cycles = 32768;
+  int  seq_cma_cycles = 65536;
   int  seq_rde_cycles = 16384;
 
   task automatic test_bringup();
