@@ -154,8 +154,8 @@ Step sizes
 ----------
 
 Firmware that only runs the bring-up sequence never writes MU_SHIFT, so the
-reset value must acquire within the sequencer's times (32,768 cycles of CMA
-and 16,384 of radius-directed adaptation, about 300 and 150 updates) and then
+reset value must acquire within the sequencer's times (65,536 cycles of CMA
+and 16,384 of radius-directed adaptation, about 600 and 150 updates) and then
 track. No single step does both. CMA from the centre spike needs the largest
 stable step to leave the saddle that a Jones angle near 45 degrees puts it
 on, while decision-directed tracking at that step loses 0.5 to 1 dB of MSE
@@ -203,12 +203,12 @@ dB).
 At 0.3 rad both formats acquire at 2^-4 and 2^-5, and after radius-directed
 adaptation at 2^-5 and decision-directed tracking at 2^-6 the 16QAM outputs
 end within 1.1 dB of the floor (-15.4 to -16.2 dB in seeds 6, 7, 8 and 27).
-At 0.785 rad nothing acquires within 32,768 cycles of CMA. With 65,536 cycles at 2^-4, 16QAM
-reaches -9.8 dB or better in six seeds of six and ends decision-directed
-within 1.1 dB of the floor, and QPSK converges in two seeds of three (the
-third is at -5.3 dB and is pulled in by decision-directed adaptation). The
-sequencer's CMA time is therefore too short for a Jones angle near 45
-degrees, and the bring-up tests at 0.785 rad are kept at both times.
+At 0.785 rad nothing acquires within 32,768 cycles of CMA. With the
+sequencer's 65,536 cycles at 2^-4, 16QAM reaches -9.8 dB or better in seven
+seeds of seven and ends decision-directed within 1.1 dB of the floor, and
+QPSK converges in two seeds of three (the third is at -5.3 dB and is pulled
+in by decision-directed adaptation). At 2^-5 and 2^-6 16QAM still fails in
+both seeds tried (28 and 36), so the CMA lead of two shifts stays.
 
 The requirements set no rate of polarization rotation that the adaptation
 must follow. What it follows is fixed in updates, about one per 108 to 124
@@ -463,21 +463,32 @@ Main-tap asymmetry
 
 .. math::
 
-   A = \Big(2 \sum_{f \in \{xx, xy\}} |h_f[6]|^2 - |h_f[4]|^2\Big) \gg 4
+   A = \Big(2 \sum_{f \in \{xx, xy\}}
+       \mathrm{Re}\big(\overline{h_f[5]}\,(h_f[6] - h_f[4])\big)\Big) \gg 4
 
 over the X rows of the 12-bit set in use, saturated to 24 bits, so a tap of
-1.0 squared counts 2^16. It follows the set three cycles after each
-hand-over. A positive value means the taps lean toward earlier samples.
-mrd_ted adds it to its detector output so that the taps cannot drift toward
-one end of the span.
+1.0 times a tap of 1.0 counts 2^16. It follows the set three cycles after
+each hand-over. A positive value means the taps lean toward earlier samples.
+mrd_ted adds it to its detector output so that the sampling point and the
+tap centroid cannot drift together.
+
+We take the side taps against the main tap, not their energies. For a lean
+of ``c`` symbols the side taps are about ``±c`` times the main tap, so ``A``
+grows linearly with ``c``, where an energy difference would grow with its
+cube and leave a lean of 0.1 to 0.4 symbol almost without a restoring force.
+Such leans do build up in 16QAM, whose CMA error is large even at the
+optimum, so the tap noise of CMA at ``S`` = 4 moves the centroid and the
+timing loop follows it. A channel whose sampled response is not symmetric
+also gives unequal side taps, and then the loop settles where the sampled
+response is symmetric.
 
 The Y rows are left out on purpose. A row shift moves the Y main tap by the
 X to Y offset, and a guard rebuild reverses the Y rows about the X main tap,
 so the Y rows may sit off the centre while the sampling point is right. With
-Y counted, a shift by one symbol alone gives ``A`` near ±2^16, and the timing
-loop would then pull the sampling point until the X rows lean the other way.
-Both outputs are sampled by one clock, so the X rows are enough, and they
-are counted twice to keep the scale of :doc:`timing`. The sequencer asks
+Y counted, a shift by one symbol alone would give ``A`` near ±2^16, and the
+timing loop would pull the sampling point until the X rows lean the other
+way. Both outputs are sampled by one clock, so the X rows are enough, and
+they are counted twice to keep the scale of :doc:`timing`. The sequencer asks
 for a shift only when the pilots report no swap, so the X rows keep their
 centre.
 
@@ -593,7 +604,7 @@ delay with the largest correlation, and its complex gain sets the MSE.
        read back is the spike exactly. CMA from there meets the ``cma``
        criteria.
    * - ``bringup``
-     - The register defaults through the sequencer's phases: CMA for 32,768
+     - The register defaults through the sequencer's phases: CMA for 65,536
        cycles, radius-directed for 16,384 (16QAM), 8,192 more blind cycles
        for the estimate and framing, then decision-directed for 40,000. The
        channel has side taps within ±0.1, IQ skew 0.05 and a Jones angle of
@@ -603,8 +614,8 @@ delay with the largest correlation, and its complex gain sets the MSE.
        1.5 dB at the end, on different polarizations. The guard may fire while
        blind but not once decision-directed.
 
-The steps in this table are ``S``. The ``bringup`` tests at 0.785 rad also
-run with 65,536 cycles of CMA (``CMA_CYCLES``).
+The steps in this table are ``S``. ``CMA_CYCLES`` and ``MU_CMA`` set
+other CMA times and steps for measurements such as the table above.
 
 ``dv/eq/tb_mrd_eqad.sv`` checks the tap window, LOAD and the rounding against
 a model in every cycle, with random EQ_CTRL values and a restart about one

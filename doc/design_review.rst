@@ -41,16 +41,20 @@ First review
        unrelated: with 0.5 rad between them about 20% of symbols are wrong
        while the pilots keep lock.
      - high
-     - The sequencer measures the X to Y offset, mrd_eqad rotates the Y rows
-       by it before joint cost is enabled, with a fallback. The offset comes
-       from mrd_eqad_phase, whose reading is the ``i_rot_angle`` of mrd_eqad
-       (:doc:`adaptation`).
-     - ``eqad_phase_*`` (offsets over ±0.5 rad in both formats with noise,
-       bit-exact and against the true offset) and ``eqad_rotate_p16`` (the
-       Y rotation tap by tap in decision-directed mode), ``ctl_*`` (the
-       sequencer's rotation request and joint gate against a cycle model).
-       The reading is near zero with per-polarization cost, so the rotation
-       before joint cost does little, and ``top_seq_joint`` fails (known).
+     - The sequencer measures the X to Y offset in TRACK, mrd_eqad rotates
+       the Y rows by it before joint cost is enabled, with a fallback. The
+       offset comes from mrd_eqad_phase as the difference of the SBPS angles
+       plus the difference of the mean slicer phase errors, and is the
+       ``i_rot_angle`` of mrd_eqad (:doc:`adaptation`).
+     - ``eqad_phase_*`` (offsets over ±0.9 rad with per-polarization cost and
+       ±0.5 rad with joint cost, both formats, bit-exact and against the true
+       offset), ``eqad_rotate_p16`` (the Y rotation tap by tap in
+       decision-directed mode), ``ctl_*`` (the sequencer's rotation request
+       and joint gate against a cycle model), ``top_adapt_joint_qpsk`` and
+       ``top_adapt_joint_16qam`` (Y launched 0.5 rad ahead, TRACK, ROTATE
+       and JOINT under the sequencer, then the BER bound in JOINT), and
+       ``top_seq_joint`` (the fallback to TRACK on a Y phase moved by 0.4
+       rad, and JOINT again after a new rotation).
    * - R4
      - A polarization swap or a one-symbol X to Y offset after CMA could not
        be seen, because both outputs carried the same start word.
@@ -63,19 +67,30 @@ First review
        rebuild), ``eqad_guard_lag_*`` (Y one or two symbols behind or ahead
        of X, and the rebuild about an X main tap at 0, 5 and 10),
        ``top_seq_rows`` (the sequencer's shift request for a two-symbol
-       offset, then frame lock with offset 0), ``top_adapt_swap_qpsk``.
+       offset, then frame lock with offset 0), ``top_adapt_swap_qpsk``,
+       ``top_adapt_rows_qpsk`` and ``top_adapt_rows_16qam`` (a swap and an
+       offset of 2 or -1 symbols corrected by the sequencer's requests, then
+       frame lock and the BER bound). The two ``rows`` tests count the swap
+       only when their poll sees the FRAME state before ROWS, which a swap
+       reported at once does not give, so they fail on that count.
    * - R5
      - Mueller-Muller timing behind an adaptive equalizer has no restoring
        force, so phase and tap centroid drift together.
      - medium
      - The main-tap asymmetry ``A`` of mrd_eqad is connected at the top and
-       added to every word error as ``(-A) >>> 7`` (:doc:`timing`).
+       added to every word error as ``(-A) >>> 7`` (:doc:`timing`). ``A`` is
+       taken from the X rows only, because a Y row shift or a guard rebuild
+       moves the Y main tap on purpose, and from the side taps against the
+       main tap, so that it grows linearly with the lean.
      - ``ted_*`` (the testbench computes ``A`` from the taps of an equalizer
        model; a held centroid moves the lock point as the channel model
        predicts, a centroid pushed 0.6 symbol off stays there without the
        asymmetry and comes back within 0.3 with it, a 0.25 symbol step
-       pulled back in), ``top_adapt_*`` (the loop running with the
-       asymmetry connected during acquisition at the top).
+       pulled back in), ``eqad_rows_*`` (``A`` of the set in use against a
+       model), ``top_adapt_*`` (the loop running with the asymmetry
+       connected during acquisition at the top, the mean sampling error
+       within 0.25 symbol), ``top_adapt_rows_16qam`` (the Y rows shifted by
+       one symbol while the loop runs).
    * - R6
      - The committed configuration had no reset owner, and ``i_rst_n``-domain
        registers answered during their reset.
@@ -178,7 +193,9 @@ Second review
        decision-free detector, 10 to 20 ppm at 16 and ±50 ppm at 128
        acquired and tracked, hand-over to Mueller-Muller), ``top_adapt_*``
        (acquisition from the centre spike with the plant's transmitter clock
-       10 ppm off at 16 and 128, and 50, -20 and -50 ppm at 16).
+       10 ppm off at 16 and 128, and 50, -20 and -50 ppm at 16, and under
+       the sequencer in ``top_adapt_rows_*``, ``top_adapt_seq_guard_*`` and
+       ``top_adapt_joint_*``), ``top_bringup_*`` (the register defaults).
    * - S2
      - At a QPSK BER of 1e-3 two consecutive missed start words happen about
        three times a second per polarization on the line.
@@ -220,8 +237,9 @@ Second review
        phase error, formed without a divide as ``-Im(e conj(l)) / |l|^2``
        with one constant per level over 4,096 symbols (mrd_eqad_phase).
      - ``eqad_phase_*`` (the measurement), ``ctl_*`` (two readings over
-       2,048 return JOINT to TRACK, against a cycle model). No top-level test
-       of the fallback passes yet (``top_seq_joint``, known).
+       2,048 return JOINT to TRACK, against a cycle model),
+       ``top_seq_joint`` (a Y phase moved by 0.4 rad in JOINT returns the
+       sequencer to TRACK within about 3,000 cycles).
 
 Found by the top-level tests
 ----------------------------

@@ -118,8 +118,8 @@ Main-tap asymmetry
 ------------------
 
 ``i_asym`` is ``o_asym`` of mrd_eqad as it stands, the 24-bit value ``A`` of
-:doc:`adaptation` (a tap of 1.0 squared counts 2^16, positive when the taps
-lean toward earlier samples). mrd_ted registers
+:doc:`adaptation` (a product of two taps of 1.0 counts 2^16, positive when
+the taps lean toward earlier samples). mrd_ted registers
 
 .. code-block:: text
 
@@ -130,21 +130,23 @@ conversion lives in mrd_ted, so the output of mrd_eqad keeps its definition.
 
 The sign follows from what the equalizer does with a sampling error. If the
 ADC samples late by ``c`` symbols, an adaptive equalizer can restore the
-output by interpolating toward the earlier sample, which puts energy on tap 6
-(sample ``n - 1``) and makes ``A`` positive. A late sampling point needs a
+output by interpolating toward the earlier sample, which gives tap 6 (sample
+``n - 1``) the sign of the main tap and tap 4 the opposite sign, and makes
+``A`` positive. A late sampling point needs a
 smaller code, and both detectors are positive when a larger code is needed,
 so the asymmetry enters with a minus sign.
 
 For the scale we take the equalizer as a pure fractional delay ``c`` with
 unit co-polar taps, so ``h[k] = sinc(k - 5 - c)`` on xx and yy and nothing on
-xy and yx. Then ``A = 2^17 (sinc(1 - c)^2 - sinc(1 + c)^2)``, which is 2^17
-when the energy has moved by a whole tap. In the reference channel of the
+xy and yx. Then ``A = 2^17 sinc(c) (sinc(1 - c) - sinc(1 + c))``, about
+``2^18 c`` for a small lean. It peaks near half a symbol and falls to zero
+at a whole tap, where the main tap itself is zero, so a lean of more than
+about 0.9 symbol is not pulled back. In the reference channel of the
 testbench the Mueller-Muller word error of 16QAM peaks at about 950 on the
 late side and 1,300 on the early side, about 0.1 symbol off its zero, and
-further out the decisions fail and the detector gives less. Scaling by 2^-7
-maps the whole-tap asymmetry to 1,024, about that peak, so for a centroid of
-up to about one tap the detector can balance the asymmetry and the loop is
-not pushed into slipping. QPSK peaks at about 2,500 and has more room.
+QPSK peaks at about 2,500. Scaling by 2^-7 keeps ``e_asym`` below about 560,
+inside the 16QAM peak, so the detector can always balance the asymmetry and
+the loop is not pushed into slipping.
 
 .. list-table::
    :header-rows: 1
@@ -152,27 +154,29 @@ not pushed into slipping. QPSK peaks at about 2,500 and has more room.
    * - Centroid ``c`` (symbol)
      - ``A``
      - ``e_asym``
+   * - 0.1
+     - 25,678
+     - -201
    * - 0.25
-     - 7,549
-     - -59
+     - 56,587
+     - -443
    * - 0.5
-     - 47,251
-     - -370
+     - 70,823
+     - -554
    * - 0.75
-     - 106,260
-     - -831
+     - 40,447
+     - -316
    * - 1
-     - 131,072
-     - -1,024
+     - 0
+     - 0
 
-Near the centre ``A`` grows as the cube of ``c``, so the asymmetry hardly
-moves the lock point of a centred equalizer and acts only once the taps have
-drifted by a fair part of a symbol. The equalizer then re-centres at the rate
-its own adaptation allows, while the loop follows the sampling point it
-needs. When the equalizer is held off-centre, the lock point is where the
-detector's word error cancels ``e_asym``. For example, with the centroid
-held at 0.75 symbol the Mueller-Muller word error of QPSK must be +831, and
-the lock point moves from 0.081 to -0.005 symbol.
+A lean of 0.1 symbol already moves the lock point by about 0.02 symbol, so
+the loop steps away from the side the taps lean to, and the equalizer then
+re-centres at the rate its own adaptation allows. Tap noise therefore cannot
+walk the centroid and the sampling point away together. When the equalizer
+is held off-centre, the lock point is where the detector's word error
+cancels ``e_asym``. For example, with the centroid held at 0.75 symbol the
+Mueller-Muller word error of QPSK must be +316.
 
 Loop filter
 -----------

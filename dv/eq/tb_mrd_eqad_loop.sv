@@ -953,9 +953,10 @@ module tb_mrd_eqad_loop;
       longint total = 0;
       for (int f = 0; f < 2; f++) begin
         for (int part = 0; part < 2; part++) begin
+          longint centre = longint'(round_tap(got[word_at(f, CENTRE, part)]));
           longint late = longint'(round_tap(got[word_at(f, CENTRE+1, part)]));
           longint early = longint'(round_tap(got[word_at(f, CENTRE-1, part)]));
-          total += late * late - early * early;
+          total += centre * (late - early);
         end
       end
       total = (2 * total) >>> 4;

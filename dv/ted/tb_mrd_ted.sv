@@ -177,15 +177,15 @@ module tb_mrd_ted;
   endfunction
 
   function automatic int tap_value(int k, real c);
-    return int'($floor(real'(TAP_ONE) * sinc(real'(k - EQ_MAIN) - c) + 0.5));
+    return int'($floor(real'(TAP_ONE) * sinc(real'(k) - real'(EQ_MAIN) - c) + 0.5));
   endfunction
 
   function automatic longint taps_asym(real c);
     longint early;
     longint late;
     longint total;
-    late  = longint'(tap_value(EQ_MAIN + 1, c)) ** 2;
-    early = longint'(tap_value(EQ_MAIN - 1, c)) ** 2;
+    late  = longint'(tap_value(EQ_MAIN, c)) * longint'(tap_value(EQ_MAIN + 1, c));
+    early = longint'(tap_value(EQ_MAIN, c)) * longint'(tap_value(EQ_MAIN - 1, c));
     total = 2 * (late - early);
     total = total >>> 4;
     if (total > 64'sd8388607) total = 64'sd8388607;

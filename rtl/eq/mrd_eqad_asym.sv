@@ -1,39 +1,41 @@
-// Main-tap asymmetry for the timing loop: the energy of the X rows at the
-// tap after the centre minus that at the tap before it, taken from the set in
-// use by mrd_eq. Tap k weighs sample n + EQ_MAIN - k, so a positive value
-// means the taps lean toward earlier samples. The Y rows are left out because
-// a row shift or a guard rebuild may put their main tap off the centre on
-// purpose.
+// Main-tap asymmetry for the timing loop: the correlation of the main tap of
+// the X rows with the tap after it minus that with the tap before it, taken
+// from the set in use by mrd_eq. Tap k weighs sample n + EQ_MAIN - k, so a
+// positive value means the taps lean toward earlier samples. The Y rows are
+// left out because a row shift or a guard rebuild may put their main tap off
+// the centre on purpose.
 module mrd_eqad_asym
   import mrd_pkg::*;
   import mrd_eqad_pkg::*;
 (
     input  logic                           i_clk,
     input  mrd_tap_t    [EQ_TAP_COUNT-1:0] i_taps,
-    // A tap of 1.0 squared is 2^16, three cycles after i_taps
+    // A tap of 1.0 times a tap of 1.0 is 2^16, three cycles after i_taps
     output logic signed [      ASYM_W-1:0] o_asym
 );
 
-  localparam int unsigned SQ_W = 2 * TAP_W;
-  localparam int unsigned SUM_W = SQ_W + 3;
+  localparam int unsigned PROD_W = 2 * TAP_W + 1;
+  localparam int unsigned SUM_W = PROD_W + 3;
   localparam int unsigned ROWS = 2;
   localparam logic signed [ASYM_W-1:0] LIMIT_MAX = {1'b0, {(ASYM_W - 1) {1'b1}}};
   localparam logic signed [ASYM_W-1:0] LIMIT_MIN = {1'b1, {(ASYM_W - 1) {1'b0}}};
   localparam logic signed [SUM_W-1:0] OUT_MAX = SUM_W'(LIMIT_MAX);
   localparam logic signed [SUM_W-1:0] OUT_MIN = SUM_W'(LIMIT_MIN);
 
-  // Squares of the X taps either side of the centre (filters xx and xy)
-  logic [SQ_W-1:0] late_r [ROWS];
-  logic [SQ_W-1:0] early_r[ROWS];
+  // Re(centre* side) either side of the centre, filters xx and xy
+  logic signed [PROD_W-1:0] late_r [ROWS];
+  logic signed [PROD_W-1:0] early_r[ROWS];
 
   always_ff @(posedge i_clk) begin
     for (int f = 0; f < ROWS; f++) begin
+      mrd_tap_t centre;
       mrd_tap_t late;
       mrd_tap_t early;
-      late  = i_taps[f*EQ_TAPS+EQ_MAIN+1];
-      early = i_taps[f*EQ_TAPS+EQ_MAIN-1];
-      late_r[f]  <= SQ_W'(late.re) * SQ_W'(late.re) + SQ_W'(late.im) * SQ_W'(late.im);
-      early_r[f] <= SQ_W'(early.re) * SQ_W'(early.re) + SQ_W'(early.im) * SQ_W'(early.im);
+      centre = i_taps[f*EQ_TAPS+EQ_MAIN];
+      late   = i_taps[f*EQ_TAPS+EQ_MAIN+1];
+      early  = i_taps[f*EQ_TAPS+EQ_MAIN-1];
+      late_r[f] <= PROD_W'(centre.re) * PROD_W'(late.re) + PROD_W'(centre.im) * PROD_W'(late.im);
+      early_r[f] <= PROD_W'(centre.re) * PROD_W'(early.re) + PROD_W'(centre.im) * PROD_W'(early.im);
     end
   end
 
