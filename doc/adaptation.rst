@@ -213,8 +213,8 @@ both seeds tried (28 and 36), so the CMA lead of two shifts stays.
 The requirements set no rate of polarization rotation that the adaptation
 must follow. What it follows is fixed in updates, about one per 108 to 124
 cycles at every ``PARALLEL``, so per symbol it falls with the build size.
-The top-level ``adapt`` test (CMA at ``S`` = 6, decision-directed at 6 and
-then 7, a rotating Jones matrix, 13 dB QPSK and 20 dB 16QAM) tracks up to
+The top-level ``adapt`` test (decision-directed at ``S`` = 6 and then 7, a
+rotating Jones matrix, 13 dB QPSK and 20 dB 16QAM) tracks up to
 1.5e-7 rad per symbol at PARALLEL = 16 in both formats, which is 8 krad/s at
 53.125 GBd. At 2e-7 rad per symbol 16QAM misses its BER bound. At 128 a cycle
 carries eight times as many symbols, so the rate followed per symbol should

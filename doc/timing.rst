@@ -176,7 +176,10 @@ re-centres at the rate its own adaptation allows. Tap noise therefore cannot
 walk the centroid and the sampling point away together. When the equalizer
 is held off-centre, the lock point is where the detector's word error
 cancels ``e_asym``. For example, with the centroid held at 0.75 symbol the
-Mueller-Muller word error of QPSK must be +316.
+Mueller-Muller word error must be +316, and in the reference channel the
+lock point moves from 0.081 to 0.048 symbol in QPSK and to 0.052 in 16QAM.
+An equalizer that follows the sampling point and is pushed 0.6 symbol off
+comes back to within 0.02 (QPSK) and 0.03 symbol (16QAM) in 10,000 cycles.
 
 Loop filter
 -----------
