@@ -72,7 +72,9 @@ First review
        offset of 2 or -1 symbols corrected by the sequencer's requests, then
        frame lock and the BER bound). The two ``rows`` tests count the swap
        only when their poll sees the FRAME state before ROWS, which a swap
-       reported at once does not give, so they fail on that count.
+       reported at once does not give, so they fail on that count, and
+       ``top_adapt_rows_16qam`` ends at a BER of 1.1e-4 against its bound of
+       9.4e-5.
    * - R5
      - Mueller-Muller timing behind an adaptive equalizer has no restoring
        force, so phase and tap centroid drift together.
