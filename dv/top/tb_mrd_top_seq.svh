@@ -561,6 +561,34 @@ task automatic seq_check_monitors();
   if (value != 0) fail($sformatf("SLIPS 0x%08h after lock, expected none", value));
 endtask
 
+// Poll STATUS and SLIPS every frame until a state is reached or for a time,
+// reporting each change of state or count
+task automatic seq_watch_slips(int unsigned until_state, longint limit, output bit reached);
+  logic [31:0] status, slips, last_slips;
+  int unsigned state, last_state;
+  longint start;
+  start = cycle;
+  last_state = 99;
+  last_slips = '0;
+  reached = 1'b0;
+  while (cycle - start < limit) begin
+    read_status(status);
+    apb.read(ADDR_SLIPS, slips);
+    state = seq_state_of(status[15:12]);
+    if (state != last_state || slips != last_slips)
+      $display(
+          "cycle %0d: SEQ_STATE %0d, SLIPS X %0d Y %0d", cycle, state, slips[15:0], slips[31:16]
+      );
+    last_state = state;
+    last_slips = slips;
+    if (state == until_state) begin
+      reached = 1'b1;
+      return;
+    end
+    wait_cycles(FRAME_WORDS);
+  end
+endtask
+
 // The firmware bring-up with every impairment of the plant on, no taps loaded
 task automatic test_bringup();
   logic [31:0] status, irq_status, value;
@@ -568,28 +596,38 @@ task automatic test_bringup();
 
   traffic = 1'b1;
   wait_cycles(64);
-  seq_bringup_writes(format, 1'b1);
+  seq_bringup_writes(format, seq_joint);
   seq_wait_lock(3 * SEQ_ACQUIRE_CYCLES, ok);
   if (!ok) return;
   apb.read(ADDR_IRQ_STATUS, irq_status);
   if (!irq_status[IRQ_LOCK]) fail($sformatf("IRQ_STATUS 0x%02h without LOCK", irq_status));
-  // A missing JOINT is reported and the monitors are still read
-  seq_wait_states('{SEQ_JOINT}, 8192 + 64 * FRAME_WORDS, "JOINT", ok);
 
-  // Two EVM windows in tracking
-  wait_cycles(2 * (longint'(1) << 16) / PARALLEL + 2 * LATENCY);
+  // Data and slips from LOCK through ROTATE and JOINT, then two EVM windows
+  fec.arm(1'b1, 1'b0);
+  if (seq_joint) begin
+    seq_watch_slips(SEQ_JOINT, 8192 + 64 * FRAME_WORDS, ok);
+    if (!ok) fail("JOINT not reached after LOCK");
+  end
+  seq_watch_slips(99, 2 * (longint'(1) << 16) / PARALLEL + 2 * LATENCY, ok);
+  fec.disarm();
+  $display("from LOCK to the monitor reads: %0d bit errors, %0d rotations, %0d restored",
+           fec.bit_errors, fec.onsets, fec.restores);
   seq_check_monitors();
   apb.read(ADDR_LOL_COUNT, value);
   if (value != 0) fail($sformatf("LOL_COUNT %0d after bring-up", value));
 
+  fec.clear_results();
   fec.arm(1'b1, 1'b0);
   run_symbols(symbols, 1'b1);
   fec.disarm();
   check_checker(1'b1);
   check_ber(1.5, 1'b0);
   read_status(status);
-  if (!status[STATUS_LOCK] || seq_state_of(status[15:12]) != SEQ_JOINT || status[STATUS_SWAP])
-    fail($sformatf("STATUS 0x%08h at the end, expected LOCK in JOINT", status));
+  if (!status[STATUS_LOCK] || status[STATUS_SWAP] || seq_state_of(
+          status[15:12]
+      ) != (seq_joint ? SEQ_JOINT : SEQ_TRACK))
+    fail($sformatf(
+         "STATUS 0x%08h at the end, expected LOCK in %s", status, seq_joint ? "JOINT" : "TRACK"));
   seq_check_monitors();
   apb.read(ADDR_LOL_COUNT, value);
   if (value != 0) fail($sformatf("LOL_COUNT %0d at the end", value));
