@@ -109,7 +109,10 @@ between the blocks of a word, the floor and the interval rules
 The sequencer tests at the top start from the centre spike with the
 firmware writes of the bring-up and watch the sequence through STATUS, the
 counters and the events. Where a state lasts only a cycle or two, a test
-waits for the state that follows it rather than trying to catch it.
+waits for the state that follows it rather than trying to catch it. A
+restart puts the zero frequency in force at the next block boundary, so the
+tests read FREQ_EST one block and two words after it. The bring-up, restart
+and reset tests are also listed at 128 in ``dv/tests/list_long``.
 
 .. list-table::
    :header-rows: 1
@@ -139,6 +142,10 @@ waits for the state that follows it rather than trying to catch it.
    * - ``top_seq_rows``
      - Y one or two symbols late takes a row shift and locks with no
        offset.
+   * - ``top_seq_joint``
+     - In JOINT, a Y phase moved by 0.4 rad over 2,048 cycles returns the
+       sequencer to TRACK with LOCK kept, and it reaches JOINT again after a
+       new rotation, with error-free data, no slip and no count.
    * - ``top_seq_acquire``
      - ``CTRL.ACQUIRE`` cleared in CMA and in TRACK (IDLE in the next cycle,
        frame lock and data kept), ``ACTION.RESTART`` in IDLE keeping the
@@ -149,14 +156,16 @@ waits for the state that follows it rather than trying to catch it.
        the first cycle after it, the registers each reset clears, and the
        SETTLE time from the release.
    * - ``top_seq_irq``, ``top_seq_format_spread``
-     - LOCK, COMMIT_DONE and FORMAT_CHANGE from their sources, and a SPREAD
-       write just before an announced format boundary reaching carrier
-       recovery together with the format.
+     - LOCK, COMMIT_DONE and FORMAT_CHANGE from their sources with error-free
+       data across the change to 16QAM at 26 dB, and a SPREAD write just
+       before an announced format boundary reaching carrier recovery together
+       with the format.
    * - ``top_bringup_*``
      - The bring-up writes of the requirements with every plant impairment
-       on, LOCK and JOINT, then RESID_FREQ against the plant's residual after
-       the estimate, EVM_X and EVM_Y against the level power over the plant's
-       SNR (1.5 dB allowed above it), SLIPS and LOL_COUNT zero and the BER.
+       on, LOCK and JOINT, SLIPS and the data watched every frame from LOCK
+       on, then RESID_FREQ against the plant's residual after the estimate,
+       EVM_X and EVM_Y against the level power over the plant's SNR (1.5 dB
+       allowed above it), SLIPS and LOL_COUNT zero and the BER.
 
 Long runs
 ---------
@@ -288,13 +297,10 @@ Cases still open
    * - Part
      - Case
    * - bring-up
-     - The register sequence of the requirements from the centre spike with
-       every impairment on, reaching STATUS.LOCK and JOINT, with RESID_FREQ,
-       EVM and SLIPS checked against the plant (``top_bringup_*``, failing).
-   * - joint cost
-     - A Y phase moved 0.4 rad from X in joint mode falls back to
-       per-polarization cost and returns after a new rotation
-       (``top_seq_joint``, failing).
+     - The register sequence of the requirements in 16QAM with the Jones
+       matrix turning at 1e-7 rad per symbol counts slips between LOCK and
+       the first monitor reads (``top_bringup_16qam``, failing). QPSK
+       passes at 16. Neither has run at 128.
    * - monitors
      - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM at the top level,
        which takes far longer than a top-level run. These are covered in
