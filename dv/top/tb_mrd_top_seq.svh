@@ -579,7 +579,7 @@ task automatic seq_watch_slips(int unsigned until_state, longint limit, output b
     state = seq_state_of(status[15:12]);
     if (state != last_state || slips != last_slips)
       $display(
-          "cycle %0d: SEQ_STATE %0d, SLIPS X %0d Y %0d", cycle, state, slips[15:0], slips[31:16]
+          "cycle %0d: STATUS 0x%08h, SLIPS X %0d Y %0d", cycle, status, slips[15:0], slips[31:16]
       );
     last_state = state;
     last_slips = slips;
