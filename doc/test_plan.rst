@@ -297,10 +297,16 @@ Cases still open
    * - Part
      - Case
    * - bring-up
-     - The register sequence of the requirements in 16QAM with the Jones
-       matrix turning at 1e-7 rad per symbol counts slips between LOCK and
-       the first monitor reads (``top_bringup_16qam``, failing). QPSK
-       passes at 16. Neither has run at 128.
+     - In 16QAM with the Jones matrix turning at 1e-7 rad per symbol, SLIPS
+       already reads 2 (Y) in the first poll after LOCK, counted while the
+       outputs were framed in SPREAD and FRAME, and no slip follows in
+       tracking (``top_bringup_16qam``, failing). QPSK passes at 16. Neither
+       has run at 128.
+   * - restart
+     - After ``ACTION.RESTART`` in TRACK with ``EQ_CTRL.FREEZE`` set, FREQ_EST
+       still reads the old frequency in FREQ nine cycles later
+       (``top_seq_acquire``, failing). The restarts after a loss of lock, a
+       gap, a frame failure and a new ``CTRL.ACQUIRE`` read zero.
    * - monitors
      - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM at the top level,
        which takes far longer than a top-level run. These are covered in
