@@ -426,9 +426,12 @@ task automatic test_seq_format_spread();
     seq_cfg_watch = 1'b1;
 
     // The MODE write may launch a commit of its own, so COMMIT_DONE is cleared
-    // once that has left
+    // once that has left. At 128 that commit can end a few cycles before the
+    // write, so STATUS is read back to back rather than every POLL_CYCLES.
     seq_wait_until(write_cycle - 12);
-    wait_commit();
+    do read_status(status); while (status[STATUS_COMMIT_BUSY] && cycle < write_cycle);
+    if (status[STATUS_COMMIT_BUSY])
+      fail($sformatf("step %0d: a commit is still in flight at cycle %0d", step, cycle));
     apb.write(ADDR_IRQ_STATUS, 32'h1 << IRQ_COMMIT);
     seq_wait_until(write_cycle);
     apb.write(ADDR_SPREAD, spread_value);
