@@ -586,4 +586,8 @@ module mrd_top
   a_sof_with_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec_sof |-> o_dec_valid);
 
+  // The acquisition restart clears carrier recovery too
+  a_restart_with_cr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart |-> cr_restart);
+
 endmodule
