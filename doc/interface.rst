@@ -585,14 +585,15 @@ The *class* column says how a write takes effect:
      - status
      - 0
      -
-     - Confirmed quadrant slips, saturating.
+     - Confirmed quadrant slips, saturating. Counted in lock or with the
+       sequencer in IDLE (below).
    * - 0x094
      - PILOT_ERR
      - X [15:0], Y [31:16]
      - status
      - 0
      -
-     - Pilot errors, saturating.
+     - Pilot errors, saturating. Counted like SLIPS.
    * - 0x098
      - LOL_COUNT
      - [15:0]
@@ -643,7 +644,9 @@ all others zero).
 
 Counters saturate at their maximum. ``ACTION.COUNTER_CLEAR`` clears them. An
 event that lands in the same cycle as the clear is counted after it, so the
-counter reads one.
+counter reads one. With ``CTRL.ACQUIRE`` set, SLIPS and PILOT_ERR count only
+while ``STATUS.LOCK`` is set, and an event in any other state of the
+sequencer is dropped (:doc:`sequencer`). In IDLE they count every event.
 
 EVM_X and EVM_Y read the mean of ``re^2 + im^2`` of the slicer error (the
 symbol minus its decided level) over one window of exactly 2^EVM_LEN

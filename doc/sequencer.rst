@@ -477,6 +477,13 @@ table lists what each unit clears. Anything not listed is kept.
 The counters SLIPS, PILOT_ERR and LOL_COUNT are not cleared by a restart.
 They are cleared by ``ACTION.COUNTER_CLEAR`` and ``i_rst_n`` only.
 
+SLIPS and PILOT_ERR count only in IDLE, TRACK, ROTATE and JOINT. While the
+sequencer acquires, the equalizer and the NCO are still moving and the pilot
+logic corrects the quadrant of a carrier that has not settled, so those
+corrections say nothing about the link. Software that polls STATUS.LOCK and
+then reads SLIPS (the bring-up sequence) therefore sees only slips made in
+lock. The pilot-error windows of the loss-of-lock check see every error.
+
 We clear the loops rather than keep what they learned, because a loss of
 lock is just as likely to come from a loop that has run away (taps on a
 false solution, an integrator at the rail, a wrong estimate in the NCO) as

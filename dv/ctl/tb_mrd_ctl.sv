@@ -341,6 +341,7 @@ module tb_mrd_ctl;
     C_W1C_COLLIDE,
     C_CLEAR_COLLIDE,
     C_SATURATE,
+    C_COUNT_HELD,
     C_COMMIT_LOCKED,
     C_COMMIT_UNLOCKED,
     C_COMMIT_AFTER_FLIGHT,
@@ -1015,25 +1016,34 @@ module tb_mrd_ctl;
   endfunction
 
   // Monitors, counters and interrupt events of this cycle
-  function automatic void event_step(bit lock, bit [4:0] evm_log2);
+  function automatic void event_step(bit lock, bit [4:0] evm_log2, bit counting);
     bit lock_rise;
+    bit slip_x_on, slip_y_on;
+    bit [4:0] perr_x_on, perr_y_on;
     bit [7:0] events;
     longint limit;
 
-    // Counters, an increment in the clearing cycle counts after the clear
+    // Counters, an increment in the clearing cycle counts after the clear.
+    // With the sequencer out of IDLE, slips and pilot errors count in lock only.
+    slip_x_on = slip_x && counting;
+    slip_y_on = slip_y && counting;
+    perr_x_on = counting ? perr_x : 5'd0;
+    perr_y_on = counting ? perr_y : 5'd0;
+    if ((slip_x || slip_y || perr_x != 0 || perr_y != 0) && !counting) reached[C_COUNT_HELD]++;
     if (w_counter_clear) begin
-      if (slip_x || slip_y || perr_x != 0 || perr_y != 0 || q_loss) reached[C_CLEAR_COLLIDE]++;
-      m_slips_x = 16'(slip_x);
-      m_slips_y = 16'(slip_y);
-      m_perr_x  = 16'(perr_x);
-      m_perr_y  = 16'(perr_y);
+      if (slip_x_on || slip_y_on || perr_x_on != 0 || perr_y_on != 0 || q_loss)
+        reached[C_CLEAR_COLLIDE]++;
+      m_slips_x = 16'(slip_x_on);
+      m_slips_y = 16'(slip_y_on);
+      m_perr_x  = 16'(perr_x_on);
+      m_perr_y  = 16'(perr_y_on);
       m_lol     = 16'(q_loss);
     end else begin
-      if (m_slips_x == 16'hFFFF && slip_x) reached[C_SATURATE]++;
-      m_slips_x = sat16(longint'(m_slips_x) + longint'(slip_x));
-      m_slips_y = sat16(longint'(m_slips_y) + longint'(slip_y));
-      m_perr_x  = sat16(longint'(m_perr_x) + longint'(perr_x));
-      m_perr_y  = sat16(longint'(m_perr_y) + longint'(perr_y));
+      if (m_slips_x == 16'hFFFF && slip_x_on) reached[C_SATURATE]++;
+      m_slips_x = sat16(longint'(m_slips_x) + longint'(slip_x_on));
+      m_slips_y = sat16(longint'(m_slips_y) + longint'(slip_y_on));
+      m_perr_x  = sat16(longint'(m_perr_x) + longint'(perr_x_on));
+      m_perr_y  = sat16(longint'(m_perr_y) + longint'(perr_y_on));
       if (m_lol == 16'hFFFF && q_loss) reached[C_SEQ_LOL_SATURATE]++;
       m_lol = sat16(longint'(m_lol) + longint'(q_loss));
     end
@@ -1178,7 +1188,7 @@ module tb_mrd_ctl;
     evm_log2_now        = m_word[R_EVM_LEN][4:0];
     apb_step();
 
-    if (rst_n) event_step(lock_now, evm_log2_now);
+    if (rst_n) event_step(lock_now, evm_log2_now, lock_now || q_state == S_IDLE);
     seq_step(ctrl_now[0], eq_now[0], nco_now[0], mode_now[4], m_com_mode[0],
              int'(m_com_spread[3:0]));
     if (!rst_n) seq_reset();

@@ -107,7 +107,21 @@ module mrd_ctl_mon
   assign o_restart_req = action_wr && action[0];
   assign o_tap_load    = tap_load_r;
 
-  // Counters. An event in the clearing cycle counts after the clear.
+  // Counters. An event in the clearing cycle counts after the clear. While
+  // the sequencer acquires, the pilot logic corrects quadrants on a carrier
+  // that has not settled, so slips and pilot errors count only in lock then.
+  logic       count_on;
+  logic       slip_x;
+  logic       slip_y;
+  logic [4:0] pilot_err_x;
+  logic [4:0] pilot_err_y;
+
+  assign count_on    = i_lock || (i_seq_state == SEQ_IDLE);
+  assign slip_x      = i_slip_x && count_on;
+  assign slip_y      = i_slip_y && count_on;
+  assign pilot_err_x = count_on ? i_pilot_err_inc_x : '0;
+  assign pilot_err_y = count_on ? i_pilot_err_inc_y : '0;
+
   logic [COUNT_W-1:0] slips_x_r;
   logic [COUNT_W-1:0] slips_y_r;
   logic [COUNT_W-1:0] pilot_err_x_r;
@@ -122,16 +136,16 @@ module mrd_ctl_mon
       pilot_err_y_r <= '0;
       lol_r         <= '0;
     end else if (counter_clear) begin
-      slips_x_r     <= COUNT_W'(i_slip_x);
-      slips_y_r     <= COUNT_W'(i_slip_y);
-      pilot_err_x_r <= COUNT_W'(i_pilot_err_inc_x);
-      pilot_err_y_r <= COUNT_W'(i_pilot_err_inc_y);
+      slips_x_r     <= COUNT_W'(slip_x);
+      slips_y_r     <= COUNT_W'(slip_y);
+      pilot_err_x_r <= COUNT_W'(pilot_err_x);
+      pilot_err_y_r <= COUNT_W'(pilot_err_y);
       lol_r         <= COUNT_W'(i_loss);
     end else begin
-      slips_x_r     <= sat_add(slips_x_r, 5'(i_slip_x));
-      slips_y_r     <= sat_add(slips_y_r, 5'(i_slip_y));
-      pilot_err_x_r <= sat_add(pilot_err_x_r, i_pilot_err_inc_x);
-      pilot_err_y_r <= sat_add(pilot_err_y_r, i_pilot_err_inc_y);
+      slips_x_r     <= sat_add(slips_x_r, 5'(slip_x));
+      slips_y_r     <= sat_add(slips_y_r, 5'(slip_y));
+      pilot_err_x_r <= sat_add(pilot_err_x_r, pilot_err_x);
+      pilot_err_y_r <= sat_add(pilot_err_y_r, pilot_err_y);
       lol_r         <= sat_add(lol_r, 5'(i_loss));
     end
   end
