@@ -692,6 +692,11 @@ commit is in flight. A write while a commit is in flight updates the shadow
 and is committed at the first opportunity after the marker has left the
 pipeline.
 
+The commit is launched in the cycle in which the word that holds the boundary
+enters the ADC lanes. A write whose APB access phase ends in an earlier cycle
+joins that commit, and no further lead is needed. A write that ends in the
+launch cycle itself waits for the next commit.
+
 A format change is the exception. A written ``MODE.FORMAT`` that differs from
 the committed format is pending (``STATUS.FORMAT_PENDING``). With frame lock
 it commits at the start of the third frame after the frame in which the
