@@ -175,10 +175,21 @@ Interpolation
 -------------
 
 The neighbours ``L = P[(k-1) mod N]`` and ``R = P[(k+1) mod N]`` are read back
-from the last set. The larger one is used, ``R`` when ``R >= L``, with
-``σ = +1`` for ``R`` and ``σ = -1`` for ``L``. Call the chosen power ``Q``.
+from the last set, together with the complex bins ``A = X[k-1]``,
+``B = X[k]`` and ``C = X[k+1]`` of both polarizations. The side comes from
+the sign of::
+
+  S = sum over x and y of  Re[(A - C) * conj(2B - A - C)]
+
+``R`` is used when ``S >= 0``, with ``σ = +1``, and ``L`` otherwise, with
+``σ = -1``. Call the chosen power ``Q``. ``S`` is the numerator of
+Jacobsen's three-bin estimator summed over the polarizations. We use only
+its sign, so the rule needs no division. It is computed exactly from the
+22-bit bins (48-bit products), and it is settled long before the square root
+of the peak ends.
 For a tone between two bins of a rectangular window the magnitudes of the peak
-and of its larger neighbour are in the ratio :math:`(1-\delta) : \delta`, so::
+and of the neighbour on the side of the tone are in the ratio
+:math:`(1-\delta) : \delta`, so::
 
   mk = isqrt(P[k])          floor of the square root
   mn = isqrt(Q)
@@ -188,29 +199,44 @@ gives the fraction ``δ = σ q / 2^14`` of a bin (``q`` is at most 8192). The
 square roots (23 bits) and the quotient (14 bits) are computed bit by bit,
 one bit per cycle.
 
+The two neighbours are read on the first port of the FFT memory in two
+cycles, ``k-1`` then ``k+1``. Bin ``k`` is read on the second port in the
+cycle of the neighbour that lies in the other bank, ``k-1`` when ``k`` is odd
+and ``k+1`` when it is even, so the reads still take two cycles.
+
 Frequency word
 --------------
 
-The signed bin is ``ks = k`` for ``k < N/2`` and ``k - N`` otherwise. The
-fourth power puts the tone at four times the offset, so the offset is
-:math:`f = (k_s + \delta)/(4N)` turns per symbol, and the NCO word (turns per
-symbol times 2^24, as ``NCO_FREQ``) is::
+The signed bin is ``ks = k`` for ``k < N/2`` and ``ks = k - N`` for
+``k > N/2``. Bin ``N/2`` takes its sign from the side: ``ks = +N/2`` with
+``σ = -1`` and ``ks = -N/2`` with ``σ = +1``. The fourth power puts the tone
+at four times the offset, so the offset is :math:`f = (k_s + \delta)/(4N)`
+turns per symbol, and the NCO word (turns per symbol times 2^24, as
+``NCO_FREQ``) is::
 
   v = ks * 2^14 + σ*q
   F = rnd(v, n - 8)                     F = v when n = 8
 
-``F`` lies within ``±(2^21 + 2^(21-n))``, so the range of the estimator is
-±1/8 turn per symbol. An offset outside it aliases by a quarter turn per
-symbol, which the fourth power cannot tell apart. As an example, at
+Because ``q`` is at most 8192, ``|v|`` is at most ``N/2 * 2^14`` and ``F``
+lies within ``±2^21``, so the range of the estimator is ±1/8 turn per symbol
+at every size. An offset outside it aliases by a quarter turn per symbol,
+which the fourth power cannot tell apart. A tone within half a bin of the edge
+peaks at bin ``N/2`` from either side, and the side rule puts it on the
+right edge. Note that +1/8 and -1/8 are the same fourth-power tone, so an
+offset within the error of the estimate of an edge can come out at the other
+edge. As an example, at
 ``N`` = 1024 an offset of 1e-3 turns per symbol puts the tone at bin 4.096,
 so ``k`` = 4, ``R`` is chosen, ``q`` is close to 1573 and ``F`` is close to
 16777.
 
 For a noise-free tone the interpolation is exact up to the rounding of the
 fourth powers, the FFT and the square roots. The side is the weak point.
-When the tone sits within a few hundredths of a bin of the peak, the two
-neighbours differ by less than the noise, the wrong one can be chosen, and
-the estimate is then off by up to twice the true fraction.
+Taking the larger neighbour power instead of the sign of ``S`` fails
+whenever noise lifts the far neighbour over the near one, which happens well
+away from the bin centre with 16QAM. ``S`` still has the wrong sign when it
+is within the noise of zero, that is, when the tone sits within a few
+hundredths of a bin of the peak. The estimate is then off by twice the true
+fraction, which is small there.
 
 The estimate must be within 0.05 bin of the true offset for noise-free QPSK,
 and within one bin for 16QAM and for QPSK at 10 dB SNR. One bin is
@@ -232,8 +258,8 @@ an estimate starts is served by that estimate.
 
 The interval timer counts microseconds of the 415.04 MHz clock. A microsecond
 is 415 cycles, and every 25th microsecond is 416 cycles, so 25 µs are exactly
-10,376 cycles. The timer restarts at zero when an estimate starts and
-saturates at 65535. After ``i_rst_n`` it starts saturated, so setting
+10,376 cycles. The timer restarts at zero when an estimate starts or
+``i_restart`` is high, and saturates at 65535. After ``i_rst_n`` it starts saturated, so setting
 ``FEST.ENABLE`` starts an estimate at once, and estimates then start every
 ``FEST.INTERVAL_US`` microseconds, as long as no gap stretches a capture.
 A change of ``FEST.SIZE`` is taken at the start of the next estimate, and
@@ -271,6 +297,10 @@ Ports
    * - ``i_req``
      - 1
      - One-shot request from the sequencer (a pulse).
+   * - ``i_restart``
+     - 1
+     - Acquisition restart from the sequencer (``o_restart`` of mrd_ctl, a
+       pulse).
    * - ``o_busy``
      - 1
      - An estimate is running.
@@ -290,6 +320,29 @@ Ports
 With ``NCO_CTRL.MANUAL`` clear the NCO takes ``o_freq`` at ``o_valid`` and
 applies it at the next block boundary (:doc:`architecture`). ``FREQ_EST.FREQ``
 reads the frequency in force in the NCO.
+
+Restart and reset
+-----------------
+
+The sequencer pulses ``i_restart`` for one cycle when acquisition starts over
+(:doc:`sequencer`). The estimator acts on it in that cycle:
+
+* The estimate in progress is abandoned, whatever its phase (capture, load,
+  FFT or interpolation), and ``o_busy`` is low from the next cycle.
+* The abandoned estimate gives neither ``o_valid`` nor ``o_floor_event``,
+  even when its result would have come in the cycle after the restart. A
+  strobe in the restart cycle itself belongs to an estimate that ended before
+  it. It is still given, and the NCO drops it.
+* The pending request and a request in the restart cycle are dropped, and no
+  estimate starts in the restart cycle.
+* The interval timer starts again as at the start of an estimate, so with
+  ``FEST.ENABLE`` set the next periodic estimate starts ``FEST.INTERVAL_US``
+  microseconds after the restart cycle.
+* ``FREQ_EST.FLOOR`` and the last ``o_freq`` are kept.
+
+A request in the cycle after the restart starts a fresh capture, and its
+estimate takes the time given under Scheduling. The FFT memory is not
+cleared, because the load of the next estimate writes every address.
 
 ``i_rst_n`` returns the estimator to idle at once. An estimate in progress is
 abandoned with no strobe, the pending request is dropped, the interval timer is

@@ -104,18 +104,49 @@ def peak_in_order(power, n):
     return bin_
 
 
+def wrap(bins, N):
+    """A difference of bins taken into [-N/2, N/2)."""
+    return (bins + N / 2) % N - N / 2
+
+
 def isqrt(v):
     return math.isqrt(int(v))
 
 
-def word_from(power, k, n):
-    """NCO word from integer powers, exactly as the specification."""
+def side_sum(spec_x, spec_y, k):
+    """Sum over both polarizations of Re[(A - C) conj(2B - A - C)], A, B, C the bins k-1, k, k+1."""
+    N = len(spec_x)
+    total = 0
+    for spec in (spec_x, spec_y):
+        a, b, c = spec[(k - 1) % N], spec[k], spec[(k + 1) % N]
+        outer, curve = a - c, 2 * b - a - c
+        total += outer.real * curve.real + outer.imag * curve.imag
+    return total
+
+
+def side_margin(spec_x, spec_y, k, err):
+    """Largest change of side_sum when every bin moves by at most err."""
+    N = len(spec_x)
+    margin = 0.0
+    for spec in (spec_x, spec_y):
+        a, b, c = spec[(k - 1) % N], spec[k], spec[(k + 1) % N]
+        margin += abs(a - c) * 4 * err + 2 * err * abs(2 * b - a - c) + 8 * err * err
+    return margin
+
+
+def signed_bin(k, N, right):
+    """Bins above N/2 are negative, and N/2 itself goes by the side."""
+    return k - N if k > N // 2 or (k == N // 2 and right) else k
+
+
+def word_from(power, k, n, right):
+    """NCO word from integer powers and the side, exactly as the specification."""
     N = 1 << n
-    left, right = power[(k - 1) % N], power[(k + 1) % N]
-    sign, q_pow = (1, right) if right >= left else (-1, left)
+    left_pow, right_pow = power[(k - 1) % N], power[(k + 1) % N]
+    sign, q_pow = (1, right_pow) if right else (-1, left_pow)
     mk, mn = isqrt(power[k]), isqrt(q_pow)
     q = (mn << FRAC) // (mk + mn) if mk + mn else 0
-    ks = k if k < N // 2 else k - N
+    ks = signed_bin(k, N, right)
     v = (ks << FRAC) + sign * q
     return v if n == 8 else rnd(v, n - 8)
 
@@ -211,28 +242,44 @@ def check(est):
     if floor:
         return errs, note + " floor"
 
-    # Estimate: exact from the RTL powers, close to NumPy, close to the truth
-    want_word = word_from(p_rtl, peak_bin, n)
+    # Estimate: exact from the RTL spectrum, close to NumPy, close to the truth
+    exact_x_int = [complex(int(v.real), int(v.imag)) for v in got_x]
+    exact_y_int = [complex(int(v.real), int(v.imag)) for v in got_y]
+    side_rtl = int(side_sum(exact_x_int, exact_y_int, peak_bin).real) >= 0
+    want_word = word_from(p_rtl, peak_bin, n, side_rtl)
     if freq != want_word:
         errs.append(f"NCO word {freq}, the rule on the RTL spectrum gives {want_word}")
+    if abs(freq) > 1 << 21:
+        errs.append(f"NCO word {freq} outside the range of 1/8 turn per symbol")
     scale = 1 << (22 - n)
     got_bins = freq / scale
     left, right = p_ref[(ref_bin - 1) % N], p_ref[(ref_bin + 1) % N]
-    nb = right if right >= left else left
-    sign = 1 if right >= left else -1
+    side_ref = side_sum(ref_x, ref_y, ref_bin)
+    nb = right if side_ref >= 0 else left
+    sign = 1 if side_ref >= 0 else -1
     mk, mn = math.sqrt(p_ref[ref_bin]), math.sqrt(nb)
-    ks = ref_bin if ref_bin < N // 2 else ref_bin - N
+    ks = signed_bin(ref_bin, N, side_ref >= 0)
     ref_bins = ks + sign * mn / (mk + mn)
     tol = (math.sqrt(2) * bound + 1) / (mk + mn) + 2.0 ** (1 - FRAC) + 2.0 / scale
-    if abs(min(left, right) - max(left, right)) <= 4 * slack * (mk + mn):
-        tol += 2 * mn / (mk + mn)
-    if same_peak and abs(got_bins - ref_bins) > tol:
+    if abs(side_ref) <= side_margin(ref_x, ref_y, ref_bin, bound):
+        tol += 2 * max(math.sqrt(left), math.sqrt(right)) / (mk + min(math.sqrt(left), math.sqrt(right)))
+    if same_peak and abs(wrap(got_bins - ref_bins, N)) > tol:
         errs.append(f"estimate {got_bins:.4f} bins, NumPy {ref_bins:.4f} (tolerance {tol:.4f})")
+
+    # Against the truth, which only a tone within the limit of an edge may alias
     truth = est["f"] * 4 * N
-    miss = (got_bins - truth + N / 2) % N - N / 2
     limit = {"clean": TRUTH_CLEAN, "noisy": TRUTH_NOISY}.get(est["kind"])
+    miss = got_bins - truth
+    if N / 2 - abs(truth) <= (limit or 0.0):
+        miss = wrap(miss, N)
     if limit is not None and abs(miss) > limit:
         errs.append(f"estimate {got_bins:.4f} bins, true offset {truth:.4f} (limit {limit})")
+
+    # The same spectrum with the side of the larger neighbour power, for comparison
+    power_side = p_rtl[(peak_bin + 1) % N] >= p_rtl[(peak_bin - 1) % N]
+    power_bins = word_from(p_rtl, peak_bin, n, power_side) / scale
+    est["miss"] = miss
+    est["power_miss"] = wrap(power_bins - truth, N)
     return errs, note + f" miss {miss:+.4f} bin, {cycles} cycles"
 
 
@@ -254,6 +301,20 @@ def main():
         else:
             print(f"check_fest: ok   {tag}: {note}")
     print(f"check_fest: {len(estimates) - failed} of {len(estimates)} estimates pass")
+
+    # The side rule must do at least as well as the larger neighbour power,
+    # up to the rounding of the word
+    misses = [(e["miss"], e["power_miss"]) for e in estimates if "miss" in e and e["kind"] in ("clean", "noisy")]
+    if misses:
+        rms = math.sqrt(sum(m * m for m, _ in misses) / len(misses))
+        rms_power = math.sqrt(sum(p * p for _, p in misses) / len(misses))
+        worst = max(abs(m) for m, _ in misses)
+        worst_power = max(abs(p) for _, p in misses)
+        print(f"check_fest: miss rms {rms:.4f} worst {worst:.4f} bin, "
+              f"with the larger neighbour power rms {rms_power:.4f} worst {worst_power:.4f}")
+        if rms > rms_power + 2.0 ** (1 - FRAC) + 2.0 ** (9 - 22):
+            print("check_fest: FAIL the side rule misses more than the larger neighbour power")
+            failed += 1
     return 1 if failed else 0
 
 

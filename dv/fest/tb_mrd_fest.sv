@@ -20,6 +20,7 @@ module tb_mrd_fest;
   logic                       enable;
   logic        [    US_W-1:0] interval_us;
   logic                       req;
+  logic                       restart;
   logic                       busy;
   logic                       est_valid;
   logic signed [   NCO_W-1:0] est_freq;
@@ -43,6 +44,7 @@ module tb_mrd_fest;
       .i_enable     (enable),
       .i_interval_us(interval_us),
       .i_req        (req),
+      .i_restart    (restart),
       .o_busy       (busy),
       .o_valid      (est_valid),
       .o_freq       (est_freq),
@@ -204,10 +206,11 @@ module tb_mrd_fest;
   endtask
 
   // One requested estimate. Gaps (count of valid words before each invalid
-  // word) are applied during the capture. A reset can be given after
-  // reset_after cycles, in which case nothing may come out.
+  // word) are applied during the capture. A reset, or a restart when
+  // use_restart is set, can be given after reset_after cycles, in which case
+  // nothing may come out.
   task automatic run_estimate(input int size_code, input string kind, input int gaps[$],
-                              input int reset_after);
+                              input int reset_after, input bit use_restart = 1'b0);
     int words;
     int run;
     int gap_index;
@@ -260,7 +263,12 @@ module tb_mrd_fest;
         run = word_valid ? run + 1 : 0;
         since_gap = word_valid ? since_gap + 1 : 0;
       end
-      if (reset_after >= 0 && cycles == reset_after) begin
+      if (use_restart && cycles == reset_after - 1) req = 1'b1;
+      if (reset_after >= 0 && cycles == reset_after && use_restart) begin
+        abandon_by_restart();
+        done = 1'b1;
+      end
+      if (reset_after >= 0 && cycles == reset_after && !use_restart) begin
         rst_n = 1'b0;
         repeat (3) begin
           step(1'b1);
@@ -283,6 +291,68 @@ module tb_mrd_fest;
     log_words = 1'b0;
     logging   = 1'b0;
     if (reset_after < 0) estimates++;
+  endtask
+
+  // Restart pulse in this cycle. The request pending from the cycle before and
+  // a request in the restart cycle are both dropped, so nothing may start or
+  // come out afterwards.
+  task automatic abandon_by_restart();
+    restart = 1'b1;
+    req = 1'b1;
+    step(1'b1);
+    restart = 1'b0;
+    req = 1'b0;
+    if (busy) fail("busy in the cycle after the restart");
+    for (int i = 0; i < 8000; i++) begin
+      if (est_valid || floor_event) fail("result strobe after the restart");
+      if (busy) begin
+        fail("estimate started after the restart without a request");
+        break;
+      end
+      step(1'b1);
+    end
+  endtask
+
+  // The interval timer starts again at a restart, so the next periodic
+  // estimate starts a whole interval after the restart cycle
+  task automatic run_restart_timer(input logic [1:0] size_code, input int interval,
+                                   input int restart_after);
+    int rise;
+    int restart_cycle;
+    int expect_period;
+    int guard;
+    wait_idle();
+    size = size_code;
+    interval_us = US_W'(interval);
+    enable = 1'b1;
+    guard = 0;
+    while (!busy && guard < 1000000) begin
+      step(1'b1);
+      guard++;
+    end
+    repeat (restart_after) step(1'b1);
+    restart = 1'b1;
+    restart_cycle = cycle;
+    step(1'b1);
+    restart = 1'b0;
+    if (busy) fail("busy in the cycle after the restart");
+    rise  = -1;
+    guard = 0;
+    while (rise < 0 && guard < 1000000) begin
+      if (est_valid || floor_event) fail("result strobe after the restart");
+      step(1'b1);
+      guard++;
+      if (busy) rise = cycle;
+    end
+    enable = 1'b0;
+    expect_period = US_CYCLES * interval + interval / US_LONG_EVERY;
+    if (rise - 1 - restart_cycle != expect_period)
+      fail($sformatf(
+           "periodic estimate started %0d cycles after the restart, expected %0d",
+           rise - 1 - restart_cycle,
+           expect_period
+           ));
+    wait_idle();
   endtask
 
   // Periodic estimates: start-to-start time and estimate time against the interval
@@ -384,6 +454,7 @@ module tb_mrd_fest;
   initial begin
     rst_n = 1'b0;
     req = 1'b0;
+    restart = 1'b0;
     enable = 1'b0;
     size = 2'd2;
     interval_us = 16'd100;
@@ -470,6 +541,41 @@ module tb_mrd_fest;
           run_estimate(s, "reset", gaps_none, when);
           run_estimate(s, "clean", gaps_none, -1);
         end
+      end
+
+      // Within half a bin of either edge of the range, at every size
+      "edge": begin
+        for (int s = 0; s < 3; s++) begin
+          for (int i = 0; i < count; i++) begin
+            real depth;
+            depth = 0.5 * (real'(i) + real'($urandom) / 4294967296.0) / real'(count);
+            f_true = (i % 2 == 0) ? 0.125 - depth / real'(1024 << s) : -0.125 + depth / real'(1024 << s);
+            run_estimate(s, "clean", gaps_none, -1);
+          end
+        end
+      end
+
+      // Restart in the capture, in the FFT and in the last cycles of the
+      // interpolation, then a clean estimate, and the interval timer
+      "restart": begin
+        for (int i = 0; i < count; i++) begin
+          int s;
+          int words;
+          int total;
+          int when;
+          s = i % 3;
+          words = (256 << s) / PARALLEL;
+          total = words + (9 + s) * (128 << s) + 5 * (8 + s) + 81;
+          case (i % 3)
+            0: when = 1 + $urandom_range(words - 1);
+            1: when = words + (128 << s) + 1 + $urandom_range(4 * (128 << s));
+            default: when = total - 1 - $urandom_range(11);
+          endcase
+          f_true = -0.1 + 0.2 * real'($urandom) / 4294967296.0;
+          run_estimate(s, "reset", gaps_none, when, 1'b1);
+          run_estimate(s, "clean", gaps_none, -1);
+        end
+        for (int s = 0; s < 3; s++) run_restart_timer(2'(s), 8 << s, 100 + $urandom_range(1000));
       end
 
       // Interval timer

@@ -20,6 +20,7 @@ module mrd_fest
     input  logic                       i_enable,
     input  logic        [    US_W-1:0] i_interval_us,
     input  logic                       i_req,
+    input  logic                       i_restart,
     // Estimate
     output logic                       o_busy,
     output logic                       o_valid,
@@ -57,7 +58,7 @@ module mrd_fest
   assign us_tick = (us_mod_r == 5'(US_LONG_EVERY - 1)) ? (presc_r == PRESC_W'(US_CYCLES))
                                                      : (presc_r == PRESC_W'(US_CYCLES - 1));
 
-  assign start = (state_r == FEST_IDLE)
+  assign start = (state_r == FEST_IDLE) && !i_restart
       && (req_pend_r || i_req || (i_enable && (us_r >= i_interval_us)));
 
   always_ff @(posedge i_clk) begin
@@ -67,8 +68,8 @@ module mrd_fest
       us_mod_r   <= '0;
       req_pend_r <= 1'b0;
     end else begin
-      req_pend_r <= !start && (req_pend_r || i_req);
-      if (start) begin
+      req_pend_r <= !start && !i_restart && (req_pend_r || i_req);
+      if (start || i_restart) begin
         presc_r  <= PRESC_W'(1);
         us_r     <= '0;
         us_mod_r <= '0;
@@ -128,6 +129,7 @@ module mrd_fest
       FEST_INTERP:    if (interp_done) state_nxt = FEST_IDLE;
       default:        state_nxt = FEST_IDLE;
     endcase
+    if (i_restart) state_nxt = FEST_IDLE;
   end
 
   always_ff @(posedge i_clk) begin
@@ -215,6 +217,8 @@ module mrd_fest
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       load_v_r <= '0;
+    end else if (i_restart) begin
+      load_v_r <= '0;
     end else begin
       load_v_r <= {load_v_r[LOAD_LAT-2:0], load_issue};
     end
@@ -263,6 +267,10 @@ module mrd_fest
       bfly_v_r     <= '0;
       bfly_last_r  <= '0;
       bfly_first_r <= '0;
+    end else if (i_restart) begin
+      bfly_v_r     <= '0;
+      bfly_last_r  <= '0;
+      bfly_first_r <= '0;
     end else begin
       bfly_v_r     <= {bfly_v_r[BFLY_LAT-2:0], bfly_issue};
       bfly_last_r  <= {bfly_last_r[BFLY_LAT-2:0], bfly_issue && last_stage};
@@ -286,16 +294,31 @@ module mrd_fest
   logic [ADDR_W-1:0] nb_addr;
   logic [ADDR_W-1:0] size_mask;
   logic [NB_LAT-1:0] nb_v_r;
+  logic [NB_LAT-1:0] nb_left_r;
+  logic [NB_LAT-1:0] centre_v_r;
+  logic              centre_issue;
 
-  assign nb_issue  = state_r == FEST_NEIGHBOUR;
+  assign nb_issue = state_r == FEST_NEIGHBOUR;
   assign size_mask = (ADDR_W'(1) << stages) - 1'b1;
-  assign nb_addr   = (cnt_r == '0) ? (peak_bin - 1'b1) & size_mask : (peak_bin + 1'b1) & size_mask;
+  assign nb_addr = (cnt_r == '0) ? (peak_bin - 1'b1) & size_mask : (peak_bin + 1'b1) & size_mask;
+
+  // The peak bin itself is read on the second port next to the neighbour it
+  // shares no bank with, k-1 for an odd k and k+1 for an even one.
+  assign centre_issue = nb_issue && (peak_bin[0] == (cnt_r == '0));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      nb_v_r <= '0;
+      nb_v_r     <= '0;
+      nb_left_r  <= '0;
+      centre_v_r <= '0;
+    end else if (i_restart) begin
+      nb_v_r     <= '0;
+      nb_left_r  <= '0;
+      centre_v_r <= '0;
     end else begin
-      nb_v_r <= {nb_v_r[NB_LAT-2:0], nb_issue};
+      nb_v_r     <= {nb_v_r[NB_LAT-2:0], nb_issue};
+      nb_left_r  <= {nb_left_r[NB_LAT-2:0], nb_issue && cnt_r == '0};
+      centre_v_r <= {centre_v_r[NB_LAT-2:0], centre_issue};
     end
   end
 
@@ -328,8 +351,9 @@ module mrd_fest
       rd_en  = 2'b11;
     end else if (nb_issue) begin
       rd_set     = size_r[0];
-      rd_en      = 2'b01;
+      rd_en      = {centre_issue, 1'b1};
       rd_addr[0] = nb_addr;
+      rd_addr[1] = peak_bin;
     end
   end
 
@@ -418,9 +442,14 @@ module mrd_fest
   logic                        nb_valid;
   logic          [  POW_W-1:0] nb_pow;
 
+  mrd_fest_val_t               centre_x_r;
+  mrd_fest_val_t               centre_y_r;
+
   always_ff @(posedge i_clk) begin
-    nb_x_r <= rd_x[0];
-    nb_y_r <= rd_y[0];
+    nb_x_r     <= rd_x[0];
+    nb_y_r     <= rd_y[0];
+    centre_x_r <= rd_x[1];
+    centre_y_r <= rd_y[1];
   end
 
   assign peak_single = nb_v_r[NB_LAT-1];
@@ -446,6 +475,22 @@ module mrd_fest
       .o_single_pow  (nb_pow)
   );
 
+  // Side of the interpolation
+  logic side_right;
+
+  mrd_fest_side u_side (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_left    (nb_v_r[NB_LAT-1] && nb_left_r[NB_LAT-1]),
+      .i_right   (nb_v_r[NB_LAT-1] && !nb_left_r[NB_LAT-1]),
+      .i_centre  (centre_v_r[NB_LAT-1]),
+      .i_nb_x    (nb_x_r),
+      .i_nb_y    (nb_y_r),
+      .i_centre_x(centre_x_r),
+      .i_centre_y(centre_y_r),
+      .o_right   (side_right)
+  );
+
   // Interpolation and result
   logic                    interp_floor;
   logic signed [NCO_W-1:0] interp_freq;
@@ -454,12 +499,14 @@ module mrd_fest
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_start   (nb_issue && cnt_r == '0),
+      .i_restart (i_restart),
       .i_size    (size_r),
       .i_peak_pow(peak_pow),
       .i_peak_bin(peak_bin),
       .i_total   (total),
       .i_nb_valid(nb_valid),
       .i_nb_pow  (nb_pow),
+      .i_right   (side_right),
       .o_done    (interp_done),
       .o_floor   (interp_floor),
       .o_freq    (interp_freq)
@@ -471,9 +518,9 @@ module mrd_fest
       o_floor       <= 1'b0;
       o_floor_event <= 1'b0;
     end else begin
-      o_valid       <= interp_done && !interp_floor;
-      o_floor_event <= interp_done && interp_floor;
-      if (interp_done) o_floor <= interp_floor;
+      o_valid       <= interp_done && !interp_floor && !i_restart;
+      o_floor_event <= interp_done && interp_floor && !i_restart;
+      if (interp_done && !i_restart) o_floor <= interp_floor;
     end
   end
 
@@ -485,7 +532,7 @@ module mrd_fest
   // verilog_format: off
   a_bfly_every_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bfly_issue && cnt_r < half - 1'b1 |=> bfly_issue);
+      bfly_issue && cnt_r < half - 1'b1 && !i_restart |=> bfly_issue);
 
   a_capture_word_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -507,6 +554,14 @@ module mrd_fest
   a_load_read_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load_issue == $past(load_issue_nxt) && (!load_issue || pair_index == $past(pair_index_nxt)));
+
+  a_centre_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      nb_issue && cnt_r == COUNT_W'(NB_READS - 1) |-> $past(centre_issue) != centre_issue);
+
+  a_restart_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restart |=> !o_busy && !o_valid && !o_floor_event ##1 !o_valid && !o_floor_event);
 
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_valid && o_floor_event));

@@ -1,7 +1,7 @@
 // Floor test and peak interpolation. The two neighbour powers arrive one after
 // the other, then one bit-serial unit takes the square roots of the peak and
-// of its larger neighbour and the quotient of the fraction, one bit a cycle.
-// The fraction and the signed bin give the NCO word.
+// of the neighbour on the side given by mrd_fest_side, and the quotient of the
+// fraction, one bit a cycle. The fraction and the signed bin give the NCO word.
 module mrd_fest_interp
   import mrd_pkg::*;
   import mrd_fest_pkg::*;
@@ -9,12 +9,14 @@ module mrd_fest_interp
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic                      i_start,
+    input  logic                      i_restart,
     input  logic        [        1:0] i_size,
     input  logic        [  POW_W-1:0] i_peak_pow,
     input  logic        [ ADDR_W-1:0] i_peak_bin,
     input  logic        [TOTAL_W-1:0] i_total,
     input  logic                      i_nb_valid,
     input  logic        [  POW_W-1:0] i_nb_pow,
+    input  logic                      i_right,
     output logic                      o_done,
     output logic                      o_floor,
     output logic signed [  NCO_W-1:0] o_freq
@@ -45,7 +47,7 @@ module mrd_fest_interp
 
   // Operands
   logic [POW_W-1:0] left_r;
-  logic [POW_W-1:0] neighbour_r;
+  logic [POW_W-1:0] right_pow_r;
   logic right_r;
   logic floor_r;
   logic [1:0] size_r;
@@ -113,6 +115,9 @@ module mrd_fest_interp
     if (!i_rst_n) begin
       state_r <= IP_IDLE;
       iter_r  <= '0;
+    end else if (i_restart) begin
+      state_r <= IP_IDLE;
+      iter_r  <= '0;
     end else begin
       state_r <= state_nxt;
       iter_r  <= iter_nxt;
@@ -129,8 +134,7 @@ module mrd_fest_interp
       end
       IP_LEFT: left_r <= i_nb_pow;
       IP_RIGHT: begin
-        right_r     <= i_nb_pow >= left_r;
-        neighbour_r <= (i_nb_pow >= left_r) ? i_nb_pow : left_r;
+        right_pow_r <= i_nb_pow;
         radicand_r  <= RAD_W'(i_peak_pow);
         rem_r       <= '0;
         root_r      <= '0;
@@ -139,9 +143,11 @@ module mrd_fest_interp
         radicand_r <= radicand_r << 2;
         rem_r      <= (REM_W - 1)'(sqrt_take ? sqrt_rem - sqrt_trial : sqrt_rem);
         root_r     <= {root_r[ROOT_W-2:0], sqrt_take};
+        // The side is settled long before the peak root ends
         if (last_iter && state_r == IP_ROOT_PEAK) begin
+          right_r     <= i_right;
           root_peak_r <= {root_r[ROOT_W-2:0], sqrt_take};
-          radicand_r  <= RAD_W'(neighbour_r);
+          radicand_r  <= RAD_W'(i_right ? right_pow_r : left_r);
           rem_r       <= '0;
           root_r      <= '0;
         end
@@ -160,11 +166,19 @@ module mrd_fest_interp
   end
 
   // Signed bin and NCO word
-  logic signed [ BIN_W-1:0] bin_signed;
+  logic signed [BIN_W-1:0] bin_signed;
   logic signed [WORD_W-1:0] word;
   logic signed [WORD_W-1:0] word_half;
 
-  assign bin_signed = (bin_r >= (ADDR_W'(FEST_HALF_MAX >> 2) << size_r)) ? $signed(
+  logic [ADDR_W-1:0] half_bin;
+  logic upper_half;
+
+  // Bin N/2 counts as +N/2 when the tone leans left and as -N/2 when it leans
+  // right, so that a tone within half a bin of either edge stays on its own
+  // side of the range.
+  assign half_bin = ADDR_W'(FEST_HALF_MAX >> 2) << size_r;
+  assign upper_half = (bin_r > half_bin) || (bin_r == half_bin && right_r);
+  assign bin_signed = upper_half ? $signed(
       {1'b0, bin_r}
   ) - $signed(
       BIN_W'(FEST_N_MAX >> 2) << size_r
@@ -183,7 +197,7 @@ module mrd_fest_interp
       o_done  <= 1'b0;
       o_floor <= 1'b0;
     end else begin
-      o_done  <= (state_r == IP_WORD);
+      o_done  <= (state_r == IP_WORD) && !i_restart;
       o_floor <= floor_r;
     end
   end
@@ -194,13 +208,20 @@ module mrd_fest_interp
 
   // Assertions
   // verilog_format: off
-  a_neighbour_not_above_peak :
+  a_neighbours_not_above_peak :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == IP_ROOT_PEAK && iter_r == '0 |-> neighbour_r <= radicand_r[POW_W-1:0]);
+      state_r == IP_ROOT_PEAK && iter_r == '0
+          |-> left_r <= radicand_r[POW_W-1:0] && right_pow_r <= radicand_r[POW_W-1:0]);
 
   a_fraction_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == IP_WORD |-> quot_r <= FRAC_W'(FRAC_MAX));
+
+  a_word_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == IP_WORD
+          |-> word <= $signed(WORD_W'(half_bin) <<< FRAC_W)
+              && word >= -$signed(WORD_W'(half_bin) <<< FRAC_W));
   // verilog_format: on
 
 endmodule

@@ -231,6 +231,7 @@ module mrd_top
       .i_enable     (fest_cfg.enable),
       .i_interval_us(fest_cfg.interval_us),
       .i_req        (fest_req),
+      .i_restart    (restart),
       .o_busy       (fest_busy),
       .o_valid      (fest_valid),
       .o_freq       (fest_freq),
