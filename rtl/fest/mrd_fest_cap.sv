@@ -115,6 +115,12 @@ module mrd_fest_cap
         capture_r[g] == capture_r[0] && waddr_r[g] == waddr_r[0]);
   end
 
+  for (genvar g = 0; g < GROUPS; g++) begin : g_chk_next
+    a_capture_follows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        capture_r[g] == $past(i_rst_n && i_capture_next));
+  end
+
   a_no_read_on_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(capture_r[0] && |rd_hit_r));
 
