@@ -25,9 +25,10 @@ An estimate runs through five phases, one after the other:
    butterfly per cycle per polarization.
 4. Peak. The last stage adds the two power spectra as it writes them and
    tracks the peak and the total power.
-5. Interpolation. The two neighbours of the peak are read back, two square
-   roots and one division (all sequential, one bit per cycle) refine the peak,
-   and the result is either handed to the NCO or discarded under the floor.
+5. Interpolation. The peak and its two neighbours are read back, their
+   complex values pick the side of the peak, two square roots and one
+   division (all sequential, one bit per cycle) refine the peak, and the
+   result is either handed to the NCO or discarded under the floor.
 
 Both polarizations run in lockstep through the same address sequence, so the
 two FFTs share one controller and one twiddle table.
