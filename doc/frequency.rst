@@ -339,7 +339,7 @@ The sequencer pulses ``i_restart`` for one cycle when acquisition starts over
 * The interval timer starts again as at the start of an estimate, so with
   ``FEST.ENABLE`` set the next periodic estimate starts ``FEST.INTERVAL_US``
   microseconds after the restart cycle.
-* ``FREQ_EST.FLOOR`` and the last ``o_freq`` are kept.
+* ``FREQ_EST.FLOOR`` keeps the result of the last estimate that ended.
 
 A request in the cycle after the restart starts a fresh capture, and its
 estimate takes the time given under Scheduling. The FFT memory is not
