@@ -297,12 +297,15 @@ module tb_mrd_fest;
   // a request in the restart cycle are both dropped, so nothing may start or
   // come out afterwards.
   task automatic abandon_by_restart();
+    bit floor_before;
+    floor_before = est_floor;
     restart = 1'b1;
     req = 1'b1;
     step(1'b1);
     restart = 1'b0;
     req = 1'b0;
     if (busy) fail("busy in the cycle after the restart");
+    if (est_floor != floor_before) fail("FREQ_EST.FLOOR changed by the restart");
     for (int i = 0; i < 8000; i++) begin
       if (est_valid || floor_event) fail("result strobe after the restart");
       if (busy) begin
@@ -571,6 +574,12 @@ module tb_mrd_fest;
             1: when = words + (128 << s) + 1 + $urandom_range(4 * (128 << s));
             default: when = total - 1 - $urandom_range(11);
           endcase
+          // Every other restart comes with FREQ_EST.FLOOR set, which it keeps
+          if (i % 2 == 1) begin
+            zero_input = 1'b1;
+            run_estimate(s, "floor", gaps_none, -1);
+            zero_input = 1'b0;
+          end
           f_true = -0.1 + 0.2 * real'($urandom) / 4294967296.0;
           run_estimate(s, "reset", gaps_none, when, 1'b1);
           run_estimate(s, "clean", gaps_none, -1);
