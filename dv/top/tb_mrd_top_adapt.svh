@@ -7,6 +7,7 @@ localparam int unsigned CODE_LOG_CYCLES = 8192;
 
 // Sequencer states and settings of the bring-up
 localparam int unsigned ADAPT_CMA = 3;
+localparam int unsigned ADAPT_FILL = 6;
 localparam int unsigned ADAPT_FRAME = 7;
 localparam int unsigned ADAPT_ROWS = 8;
 localparam int unsigned ADAPT_TRACK = 9;
@@ -15,19 +16,20 @@ localparam int unsigned ADAPT_JOINT = 11;
 localparam logic [31:0] ADAPT_SBPS = 32'h0000_0026;
 localparam logic [31:0] ADAPT_SPREAD = 32'h0413_0239;
 localparam logic [31:0] ADAPT_FEST = 32'h0064_0012;
+localparam int unsigned ADAPT_MU_RESET = 6;
 // Settle, CMA, RDE, three estimates, the spread fill and 32 frames
-localparam longint ADAPT_ACQUIRE_CYCLES = 4096 + 32768 + 16384 + 3 * 16384 + 4096 +
+localparam longint ADAPT_ACQUIRE_CYCLES = 4096 + 65536 + 16384 + 3 * 16384 + 4096 +
     40 * FRAME_WORDS;
 
-// Phase lengths in cycles and step sizes
+// Phase lengths in cycles and step shifts S of each mode
 longint adapt_cma_cycles;
 longint adapt_rde_cycles;
 longint adapt_dd_cycles;
 longint adapt_dark_cycles;
-int unsigned adapt_mu_cma;
-int unsigned adapt_mu_rde;
-int unsigned adapt_mu_dd;
-int unsigned adapt_mu_track;
+int unsigned adapt_step_cma;
+int unsigned adapt_step_rde;
+int unsigned adapt_step_dd;
+int unsigned adapt_step_track;
 
 // Code and sampling monitor
 longint code_unwrapped;
@@ -39,6 +41,11 @@ longint timing_count;
 
 function automatic logic [31:0] eq_ctrl_value(int unsigned mode, int unsigned mu);
   return 32'hF000 | 32'(mu) << 8 | 32'(mode) << 4;
+endfunction
+
+// The blind modes step two and one shifts ahead of MU_SHIFT
+function automatic logic [31:0] eq_step_value(int unsigned mode, int unsigned step);
+  return eq_ctrl_value(mode, step + ((mode == 1) ? 2 : (mode == 2) ? 1 : 0));
 endfunction
 
 function automatic bit adapt_test(string name);
@@ -82,10 +89,10 @@ function automatic void setup_adapt_test(string name);
   adapt_rde_cycles = (format == FMT_16QAM) ? plusarg_int("RDE_CYCLES", 40000 * scale / 100) : 0;
   adapt_dd_cycles = plusarg_int("DD_CYCLES", 60000 * scale / 100);
   adapt_dark_cycles = plusarg_int("DARK_CYCLES", 30000 * scale / 100);
-  adapt_mu_cma = int'(plusarg_int("MU_CMA", 6));
-  adapt_mu_rde = int'(plusarg_int("MU_RDE", 7));
-  adapt_mu_dd = int'(plusarg_int("MU_DD", 6));
-  adapt_mu_track = int'(plusarg_int("MU_TRACK", 7));
+  adapt_step_cma = int'(plusarg_int("MU_CMA", 6));
+  adapt_step_rde = int'(plusarg_int("MU_RDE", 7));
+  adapt_step_dd = int'(plusarg_int("MU_DD", 6));
+  adapt_step_track = int'(plusarg_int("MU_TRACK", 7));
   if (!$test$plusargs("SYMBOLS=")) symbols = 32 * FRAME_LEN;
 
   // Y launch ahead of X, and the guard channel (-1 a dark Y launch, else a
@@ -203,6 +210,102 @@ task automatic check_main_taps(int y_shift = 0);
   end
 endtask
 
+// Tap window as reals, 1.0 = 2^18
+task automatic read_taps(output real tap_re[4][EQ_TAPS], output real tap_im[4][EQ_TAPS]);
+  logic [31:0] value;
+  for (int f = 0; f < 4; f++) begin
+    for (int k = 0; k < int'(EQ_TAPS); k++) begin
+      apb.read(ADDR_TAP_BASE + 12'(8 * (int'(EQ_TAPS) * f + k)), value);
+      tap_re[f][k] = real'(signed'(value)) / 262144.0;
+      apb.read(ADDR_TAP_BASE + 12'(8 * (int'(EQ_TAPS) * f + k) + 4), value);
+      tap_im[f][k] = real'(signed'(value)) / 262144.0;
+    end
+  end
+endtask
+
+function automatic real wrap_quarter(real angle);
+  return angle - PI / 2.0 * $floor(angle / (PI / 2.0) + 0.5);
+endfunction
+
+// Phase by which the Y output leads the X output, from the taps and the
+// plant's channel.  The channel is real apart from the Y launch phase (Jones
+// rotation, symmetric ISI), so the net response of output o to launch p is
+// the main-lag response of each row weighted by the Jones matrix.
+function automatic real output_xy_phase(real tap_re[4][EQ_TAPS], real tap_im[4][EQ_TAPS],
+                                        output bit same_launch);
+  real row_re[2][2], row_im[2][2], net_re, net_im, best, weight, c, s, jones[2][2];
+  real phase[2];
+  int main, launch[2];
+
+  c = $cos(plant.jones_angle);
+  s = $sin(plant.jones_angle);
+  jones = '{'{c, -s}, '{s, c}};
+  for (int o = 0; o < 2; o++) begin
+    best = -1.0;
+    main = 0;
+    for (int k = 0; k < int'(EQ_TAPS); k++) begin
+      weight = 0.0;
+      for (int r = 0; r < 2; r++) weight += tap_re[2*o+r][k] ** 2 + tap_im[2*o+r][k] ** 2;
+      if (weight > best) begin
+        best = weight;
+        main = k;
+      end
+    end
+    for (int r = 0; r < 2; r++) begin
+      row_re[o][r] = 0.0;
+      row_im[o][r] = 0.0;
+      for (int k = main - 1; k <= main + 1; k++) begin
+        if (k < 0 || k >= int'(EQ_TAPS)) continue;
+        weight = (k == main) ? 1.0 : plant.isi;
+        row_re[o][r] += weight * tap_re[2*o+r][k];
+        row_im[o][r] += weight * tap_im[2*o+r][k];
+      end
+    end
+
+    // Strongest launch polarization of this output
+    best = -1.0;
+    for (int p = 0; p < 2; p++) begin
+      net_re = row_re[o][0] * jones[0][p] + row_re[o][1] * jones[1][p];
+      net_im = row_im[o][0] * jones[0][p] + row_im[o][1] * jones[1][p];
+      if (net_re * net_re + net_im * net_im > best) begin
+        best = net_re * net_re + net_im * net_im;
+        launch[o] = p;
+        phase[o] = $atan2(net_im, net_re) + ((p == 1) ? plant.y_phase : 0.0);
+      end
+    end
+  end
+  same_launch = launch[0] == launch[1];
+  return phase[1] - phase[0];
+endfunction
+
+// Angle by which the Y rows turned from one tap set to the next
+function automatic real y_row_turn(real before_re[4][EQ_TAPS], real before_im[4][EQ_TAPS],
+                                   real after_re[4][EQ_TAPS], real after_im[4][EQ_TAPS]);
+  real sum_re, sum_im;
+  sum_re = 0.0;
+  sum_im = 0.0;
+  for (int f = 2; f < 4; f++) begin
+    for (int k = 0; k < int'(EQ_TAPS); k++) begin
+      sum_re += before_re[f][k] * after_re[f][k] + before_im[f][k] * after_im[f][k];
+      sum_im += before_re[f][k] * after_im[f][k] - before_im[f][k] * after_re[f][k];
+    end
+  end
+  return $atan2(sum_im, sum_re);
+endfunction
+
+// BER of the tracking run.  The run must also have compared at least half of
+// its data symbols, because check_ber takes whatever the checker saw.
+function automatic void check_adapt_ber(longint run);
+  real expected;
+  expected = 2.0 * real'(run) * (1.0 - 1.0 / real'(BLOCK_LEN));
+  $display("checker compared %0d of %0.0f data symbols", fec.compared_symbols, expected);
+  if (real'(fec.compared_symbols) < 0.5 * expected)
+    fail($sformatf(
+         "checker compared %0d data symbols, expected about %0.0f", fec.compared_symbols, expected
+         ));
+  check_ber(1.5, 1'b0);
+endfunction
+
 // STATUS and slicer EVM, for the log
 task automatic report_adapt_state();
   logic [31:0] status, evm_x, evm_y;
@@ -225,7 +328,7 @@ task automatic test_adapt(bit guard_case);
   apb.write(ADDR_NCO_FREQ, 32'h0);
   if (fest_setting != 0) apb.write(ADDR_FEST, fest_setting);
   apb.write(ADDR_FE_CTRL, fe_estimators ? FE_CTRL_DEFAULT : FE_CTRL_OFF);
-  apb.write(ADDR_EQ_CTRL, eq_ctrl_value(0, adapt_mu_cma));
+  apb.write(ADDR_EQ_CTRL, eq_ctrl_value(0, adapt_step_cma));
   apb.write(ADDR_TED_CTRL, TED_CTRL_LOOP);
   apb.write(ADDR_MODE, 32'(format));
   wait_status(32'h1 << STATUS_FORMAT | 32'h1 << STATUS_COMMIT_BUSY, 32'(format) << STATUS_FORMAT,
@@ -249,8 +352,8 @@ task automatic test_adapt(bit guard_case);
   if (code_unwrapped != held_code)
     fail($sformatf("o_pi_code moved by %0d in MODE 0", code_unwrapped - held_code));
 
-  $display("cycle %0d: CMA, MU_SHIFT %0d", cycle, adapt_mu_cma);
-  apb.write(ADDR_EQ_CTRL, eq_ctrl_value(1, adapt_mu_cma));
+  $display("cycle %0d: CMA, step shift %0d", cycle, adapt_step_cma);
+  apb.write(ADDR_EQ_CTRL, eq_step_value(1, adapt_step_cma));
   if (guard_case) begin
     wait_cycles(adapt_dark_cycles);
     apb.read(ADDR_IRQ_STATUS, irq_status);
@@ -262,17 +365,17 @@ task automatic test_adapt(bit guard_case);
   wait_cycles(adapt_cma_cycles);
   if (format == FMT_16QAM) begin
     report_adapt_state();
-    $display("cycle %0d: radius-directed, MU_SHIFT %0d", cycle, adapt_mu_rde);
-    apb.write(ADDR_EQ_CTRL, eq_ctrl_value(2, adapt_mu_rde));
+    $display("cycle %0d: radius-directed, step shift %0d", cycle, adapt_step_rde);
+    apb.write(ADDR_EQ_CTRL, eq_step_value(2, adapt_step_rde));
     wait_cycles(adapt_rde_cycles);
   end
   report_adapt_state();
-  $display("cycle %0d: decision-directed, MU_SHIFT %0d", cycle, adapt_mu_dd);
-  apb.write(ADDR_EQ_CTRL, eq_ctrl_value(3, adapt_mu_dd));
+  $display("cycle %0d: decision-directed, step shift %0d", cycle, adapt_step_dd);
+  apb.write(ADDR_EQ_CTRL, eq_step_value(3, adapt_step_dd));
   wait_cycles(adapt_dd_cycles);
   report_adapt_state();
-  $display("cycle %0d: decision-directed, MU_SHIFT %0d", cycle, adapt_mu_track);
-  apb.write(ADDR_EQ_CTRL, eq_ctrl_value(3, adapt_mu_track));
+  $display("cycle %0d: decision-directed, step shift %0d", cycle, adapt_step_track);
+  apb.write(ADDR_EQ_CTRL, eq_step_value(3, adapt_step_track));
 
   // Both outputs framed on two distinct polarizations.  Without the sequencer
   // a swap stays in the taps, and the pilot logic then reports it and holds
@@ -314,7 +417,7 @@ task automatic test_adapt(bit guard_case);
   check_code_rate();
   check_main_taps();
   check_checker(framed);
-  check_ber(1.5, 1'b0);
+  check_adapt_ber(symbols);
   if (framed) expect_quiet_counters(!error_free_expected());
   if (guard_case) begin
     apb.read(ADDR_IRQ_STATUS, irq_status);
@@ -327,7 +430,7 @@ endtask
 // Bring-up writes with the adaptation step sizes, then CTRL.ACQUIRE
 task automatic adapt_seq_start(bit joint);
   apb.write(ADDR_FE_CTRL, fe_estimators ? FE_CTRL_DEFAULT : FE_CTRL_OFF);
-  apb.write(ADDR_EQ_CTRL, eq_ctrl_value(0, adapt_mu_cma));
+  apb.write(ADDR_EQ_CTRL, eq_ctrl_value(0, ADAPT_MU_RESET));
   apb.write(ADDR_TED_CTRL, TED_CTRL_LOOP);
   apb.write(ADDR_MODE, 32'(format) | 32'(joint) << 4);
   apb.write(ADDR_SBPS, ADAPT_SBPS);
@@ -369,6 +472,10 @@ task automatic adapt_poll_state(output logic [31:0] status, output int unsigned 
     $display("cycle %0d: SEQ_STATE %0d (STATUS 0x%08h)", cycle, state, status);
     if (state == ADAPT_ROWS) begin
       adapt_rows_seen++;
+
+      // FRAME can end in the cycle after both outputs are framed, too soon
+      // to be polled.  The pilot report then still stands early in ROWS.
+      if (adapt_state_last != ADAPT_FRAME) adapt_frame_status = status;
       xy = int'(signed'(adapt_frame_status[23:16]));
       if (adapt_frame_status[STATUS_SWAP]) adapt_swaps_seen++;
       else adapt_offsets_seen.push_back(xy);
@@ -379,7 +486,8 @@ task automatic adapt_poll_state(output logic [31:0] status, output int unsigned 
   adapt_state_last = state;
 endtask
 
-// Poll until one of two states, finely from FRAME on so that every ROWS is seen
+// Poll until one of two states, finely from the spread fill on so that every
+// ROWS is seen early
 task automatic adapt_wait_state(int unsigned first, int unsigned second, longint limit, string what,
                                 output bit ok);
   logic [31:0] status;
@@ -393,7 +501,7 @@ task automatic adapt_wait_state(int unsigned first, int unsigned second, longint
       ok = 1'b1;
       return;
     end
-    wait_cycles((state >= ADAPT_FRAME) ? 8 : POLL_CYCLES);
+    wait_cycles((state >= ADAPT_FILL) ? 8 : POLL_CYCLES);
   end
   fail($sformatf("%s not reached within %0d cycles (STATUS 0x%08h)", what, limit, status));
 endtask
@@ -411,7 +519,7 @@ task automatic adapt_seq_tracking(int unsigned state, int y_shift);
   if (value != 0) fail($sformatf("LOL_COUNT %0d in acquisition, expected 0", value));
   if (irq_status[IRQ_LOSS]) fail("LOSS_OF_LOCK raised in acquisition");
 
-  apb.write(ADDR_EQ_CTRL, eq_ctrl_value(0, adapt_mu_track));
+  apb.write(ADDR_EQ_CTRL, eq_step_value(0, adapt_step_track));
   wait_cycles(4 * FRAME_WORDS);
   apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
   apb.write(ADDR_IRQ_STATUS, 32'hFF);
@@ -436,7 +544,7 @@ task automatic adapt_seq_tracking(int unsigned state, int y_shift);
   check_code_rate();
   check_main_taps(y_shift);
   check_checker(1'b1);
-  check_ber(1.5, 1'b0);
+  check_adapt_ber(symbols);
   expect_quiet_counters(!error_free_expected());
   read_status(status);
   if (status[STATUS_SWAP] || status[STATUS_SAME_POL] || status[23:16] != 0)
@@ -522,16 +630,37 @@ endtask
 
 // An X to Y carrier phase offset: TRACK, ROTATE, then joint cost
 task automatic test_adapt_joint();
-  bit ok;
+  real track_re[4][EQ_TAPS], track_im[4][EQ_TAPS], joint_re[4][EQ_TAPS], joint_im[4][EQ_TAPS];
+  real track_phase, joint_phase, turn;
+  bit ok, same_launch;
 
   adapt_clear_states();
   adapt_seq_start(1'b1);
   adapt_wait_state(ADAPT_TRACK, ADAPT_TRACK, 2 * ADAPT_ACQUIRE_CYCLES, "TRACK", ok);
   if (!ok) return;
+
+  // Y to X phase of the outputs in TRACK, well before the 4,096 cycles that
+  // the first measurement waits for
+  read_taps(track_re, track_im);
+  track_phase = output_xy_phase(track_re, track_im, same_launch);
+  $display("cycle %0d: outputs %.3f rad apart in TRACK (%.3f in a quarter turn)", cycle,
+           track_phase, wrap_quarter(track_phase));
+  if (same_launch) fail("both outputs on one launch polarization in TRACK");
   adapt_wait_state(ADAPT_ROTATE, ADAPT_ROTATE, 16384, "ROTATE", ok);
   if (!ok) return;
   adapt_wait_state(ADAPT_JOINT, ADAPT_JOINT, 1024, "JOINT", ok);
   if (!ok) return;
+
+  // The Y rows turned by the offset seen in TRACK, so the outputs agree
+  read_taps(joint_re, joint_im);
+  turn = y_row_turn(track_re, track_im, joint_re, joint_im);
+  joint_phase = output_xy_phase(joint_re, joint_im, same_launch);
+  $display("cycle %0d: Y rows turned %.3f rad, outputs %.3f rad apart in JOINT (%.3f)", cycle,
+           turn, joint_phase, wrap_quarter(joint_phase));
+  if (wrap_quarter(track_phase + turn) > 0.1 || wrap_quarter(track_phase + turn) < -0.1)
+    fail($sformatf("Y rows turned %.3f rad against an offset of %.3f rad", turn, track_phase));
+  if (wrap_quarter(joint_phase) > 0.1 || wrap_quarter(joint_phase) < -0.1)
+    fail($sformatf("outputs %.3f rad apart in JOINT, expected within 0.1", joint_phase));
 
   // The commit and the fallback window of JOINT
   wait_cycles(8192);
