@@ -158,6 +158,67 @@ waits for the state that follows it rather than trying to catch it.
        the estimate, EVM_X and EVM_Y against the level power over the plant's
        SNR (1.5 dB allowed above it), SLIPS and LOL_COUNT zero and the BER.
 
+The adaptation tests at the top start from the centre spike with every
+plant impairment of the traffic tests and a few more: ISI of 0.1, IQ skew of
+0.02 symbol, a Jones rotation turning at 2e-8 rad per symbol from 0.6 rad,
+the transmitter clock 10 ppm off, dfTs = 1e-4 and 0.5 MHz linewidth, at
+13 dB in QPSK and 20 dB in 16QAM. The first three groups below step
+EQ_CTRL through CMA (radius-directed in 16QAM) and decision-directed
+adaptation from the testbench. The others set ``CTRL.ACQUIRE`` after the
+bring-up writes and follow ``STATUS.SEQ_STATE``.
+Every test ends with a tracking run of 32 frames, which must show the
+following.
+
+* The timing code moving at the plant's clock offset within 10%, and the
+  plant's mean sampling error within 0.25 symbol.
+* The main tap of each output within one position of the centre (of the
+  centre less the corrected offset for Y).
+* No o_dec_valid, frame-mark, pilot-slot, symbol-shift or slip error in the
+  checker, at least half of the data symbols of the run compared, and a BER
+  within 1.5 dB of the AWGN figure at the plant's SNR (none when even a
+  1 dB penalty gives less than 0.01 expected errors).
+* SLIPS, PILOT_ERR and LOL_COUNT at zero, no POL_GUARD or LOSS_OF_LOCK
+  event, and STATUS with no swap, no shared polarization and offset 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``top_adapt_qpsk``, ``top_adapt_16qam``
+     - ``o_pi_code`` held in MODE 0, both outputs framed on different
+       polarizations with no offset after the adaptation phases, frame lock,
+       then the tracking run.
+   * - ``top_adapt_guard_*``
+     - The Y launch dark for the first 30,000 cycles of CMA, so both outputs
+       converge on X. POL_GUARD must be raised before the Y launch is lit,
+       and the run then acquires as above.
+   * - ``top_adapt_swap_qpsk``
+     - A Jones angle of 1.2 rad, which leaves the outputs swapped after CMA.
+       Without the sequencer the swap stays, so the data are compared
+       swapped and no frame lock is expected.
+   * - ``top_adapt_rows_*``
+     - A Jones angle of 1.2 or 1.3 rad and Y launched 2 symbols late or
+       1 early. Exactly one swap request is seen (for an angle between π/4
+       and 3π/4 modulo π), exactly one shift request with the plant's
+       offset, then TRACK and the tracking run.
+   * - ``top_adapt_seq_guard_*``
+     - The Y launch dark (16QAM) or a copy of X one symbol late (QPSK) in
+       CMA. POL_GUARD must come within 32,768 cycles of CMA, after which
+       the plant is restored and the sequencer reaches TRACK.
+   * - ``top_adapt_joint_*``
+     - The Y launch 0.5 rad ahead of X with ``MODE.JOINT_POL`` set. The
+       testbench finds the phase between the outputs from the taps and the
+       plant's channel in TRACK. Once the sequencer has passed ROTATE and
+       entered JOINT, the Y rows must have turned by minus that phase and
+       the outputs must agree, each within 0.1 rad modulo a quarter turn.
+       The tracking run is made in JOINT.
+
+``dv/tests/list`` runs these at 16 and ``top_adapt_qpsk_p128`` at 128.
+``dv/tests/list_long`` runs the rest at 128 and the acquisition at 50, -20
+and -50 ppm at 16.
+
 Long runs
 ---------
 
