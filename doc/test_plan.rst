@@ -356,6 +356,11 @@ Cases still open
      - A Y phase moved 0.4 rad from X in joint mode falls back to
        per-polarization cost and returns after a new rotation
        (``top_seq_joint``, failing).
+   * - adaptation
+     - In 16QAM the sampling point wanders 0.1 to 0.3 symbol from the
+       symbol centre while the equalizer adapts, and the BER of the tracking
+       run exceeds the 1.5 dB bound (``top_adapt_seq_guard_16qam`` and
+       ``top_adapt_rows_16qam``, failing). QPSK stays within 0.06 symbol.
    * - monitors
      - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM at the top level,
        which takes far longer than a top-level run. These are covered in
