@@ -164,8 +164,10 @@ plant impairment of the traffic tests and a few more: ISI of 0.1, IQ skew of
 the transmitter clock 10 ppm off, dfTs = 1e-4 and 0.5 MHz linewidth, at
 13 dB in QPSK and 20 dB in 16QAM. The first three groups below step
 EQ_CTRL through CMA (radius-directed in 16QAM) and decision-directed
-adaptation from the testbench. The others set ``CTRL.ACQUIRE`` after the
-bring-up writes and follow ``STATUS.SEQ_STATE``.
+adaptation from the testbench, with step shifts ``S`` of 6, 7, 6 and then 7
+for tracking (MU_SHIFT 8, 8, 6 and 7). The others set ``CTRL.ACQUIRE`` after
+the bring-up writes with the reset MU_SHIFT of 6 (CMA at ``S`` = 4) and
+follow ``STATUS.SEQ_STATE``.
 Every test ends with a tracking run of 32 frames, which must show the
 following.
 
@@ -357,10 +359,12 @@ Cases still open
        per-polarization cost and returns after a new rotation
        (``top_seq_joint``, failing).
    * - adaptation
-     - In 16QAM the sampling point wanders 0.1 to 0.3 symbol from the
-       symbol centre while the equalizer adapts, and the BER of the tracking
-       run exceeds the 1.5 dB bound (``top_adapt_seq_guard_16qam`` and
-       ``top_adapt_rows_16qam``, failing). QPSK stays within 0.06 symbol.
+     - In 16QAM under the sequencer, with CMA at the reset step, the
+       sampling point ends 0.12 and 0.22 symbol from the symbol centre and
+       the BER of the tracking run exceeds the 1.5 dB bound
+       (``top_adapt_seq_guard_16qam`` at 1.6e-4 and ``top_adapt_rows_16qam``
+       at 7.8e-3, failing). With CMA at ``S`` = 6 the 16QAM tests stay
+       within 0.09 symbol, and QPSK stays within 0.06 symbol in every test.
    * - monitors
      - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM at the top level,
        which takes far longer than a top-level run. These are covered in
