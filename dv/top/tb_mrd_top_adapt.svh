@@ -519,8 +519,10 @@ task automatic adapt_seq_tracking(int unsigned state, int y_shift);
   if (value != 0) fail($sformatf("LOL_COUNT %0d in acquisition, expected 0", value));
   if (irq_status[IRQ_LOSS]) fail("LOSS_OF_LOCK raised in acquisition");
 
+  // Decision-directed adaptation only starts in TRACK, so let it converge
+  // as long as the tests without the sequencer do before the BER is taken
   apb.write(ADDR_EQ_CTRL, eq_step_value(0, adapt_step_track));
-  wait_cycles(4 * FRAME_WORDS);
+  wait_cycles(adapt_dd_cycles);
   apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
   apb.write(ADDR_IRQ_STATUS, 32'hFF);
   fec.arm(1'b1, 1'b0);
