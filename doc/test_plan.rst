@@ -168,8 +168,9 @@ adaptation from the testbench, with step shifts ``S`` of 6, 7, 6 and then 7
 for tracking (MU_SHIFT 8, 8, 6 and 7). The others set ``CTRL.ACQUIRE`` after
 the bring-up writes with the reset MU_SHIFT of 6 (CMA at ``S`` = 4) and
 follow ``STATUS.SEQ_STATE``.
-Every test ends with a tracking run of 32 frames, which must show the
-following.
+Every test ends with a tracking run of 32 frames, taken in the sequencer
+tests after 60,000 cycles of decision-directed adaptation in TRACK, which
+must show the following.
 
 * The timing code moving at the plant's clock offset within 10%, and the
   plant's mean sampling error within 0.25 symbol.
