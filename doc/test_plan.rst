@@ -361,11 +361,14 @@ Cases still open
        (``top_seq_joint``, failing).
    * - adaptation
      - In 16QAM under the sequencer, with CMA at the reset step, the
-       sampling point ends 0.12 and 0.22 symbol from the symbol centre and
-       the BER of the tracking run exceeds the 1.5 dB bound
-       (``top_adapt_seq_guard_16qam`` at 1.6e-4 and ``top_adapt_rows_16qam``
-       at 7.8e-3, failing). With CMA at ``S`` = 6 the 16QAM tests stay
-       within 0.09 symbol, and QPSK stays within 0.06 symbol in every test.
+       sampling point ends 0.1 to 0.2 symbol from the symbol centre at 16.
+       ``top_adapt_rows_16qam`` loses lock in TRACK and restarts to CMA
+       during the decision-directed settling (failing). At 128 the 16QAM
+       guard test without the sequencer ends 0.16 symbol off with a BER of
+       2.8e-4 (``top_adapt_guard_16qam_p128``, failing), and
+       ``top_adapt_joint_16qam_p128`` failed its BER bound before the
+       settling was added and has not been run since. QPSK stays within
+       0.09 symbol in every test.
    * - monitors
      - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM at the top level,
        which takes far longer than a top-level run. These are covered in
