@@ -366,8 +366,9 @@ Cases still open
        during the decision-directed settling (failing). At 128 the 16QAM
        guard test without the sequencer ends 0.16 symbol off with a BER of
        2.8e-4 (``top_adapt_guard_16qam_p128``, failing), and
-       ``top_adapt_joint_16qam_p128`` failed its BER bound before the
-       settling was added and has not been run since. QPSK stays within
+       ``top_adapt_joint_16qam_p128`` and ``top_adapt_seq_guard_16qam_p128``
+       failed their BER bounds before the settling was added and have not
+       been run since. QPSK stays within
        0.09 symbol in every test.
    * - monitors
      - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM at the top level,
