@@ -209,6 +209,70 @@ and reset tests are also listed at 128 in ``dv/tests/list_long``.
        EVM_X and EVM_Y against the level power over the plant's SNR (1.5 dB
        allowed above it), SLIPS and LOL_COUNT zero and the BER.
 
+The adaptation tests at the top start from the centre spike with every
+plant impairment of the traffic tests and a few more: ISI of 0.1, IQ skew of
+0.02 symbol, a Jones rotation turning at 2e-8 rad per symbol from 0.6 rad,
+the transmitter clock 10 ppm off, dfTs = 1e-4 and 0.5 MHz linewidth, at
+13 dB in QPSK and 20 dB in 16QAM. The first three groups below step
+EQ_CTRL through CMA (radius-directed in 16QAM) and decision-directed
+adaptation from the testbench, with step shifts ``S`` of 6, 7, 6 and then 7
+for tracking (MU_SHIFT 8, 8, 6 and 7). The others set ``CTRL.ACQUIRE`` after
+the bring-up writes with the reset MU_SHIFT of 6 (CMA at ``S`` = 4) and
+follow ``STATUS.SEQ_STATE``.
+Every test ends with a tracking run of 32 frames, taken in the sequencer
+tests after 60,000 cycles of decision-directed adaptation in TRACK, which
+must show the following.
+
+* The timing code moving at the plant's clock offset within 10%, and the
+  plant's mean sampling error within 0.25 symbol.
+* The main tap of each output within one position of the centre (of the
+  centre less the corrected offset for Y).
+* No o_dec_valid, frame-mark, pilot-slot, symbol-shift or slip error in the
+  checker, at least half of the data symbols of the run compared, and a BER
+  within 1.5 dB of the AWGN figure at the plant's SNR (none when even a
+  1 dB penalty gives less than 0.01 expected errors).
+* SLIPS, PILOT_ERR and LOL_COUNT at zero, no POL_GUARD or LOSS_OF_LOCK
+  event, and STATUS with no swap, no shared polarization and offset 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``top_adapt_qpsk``, ``top_adapt_16qam``
+     - ``o_pi_code`` held in MODE 0, both outputs framed on different
+       polarizations with no offset after the adaptation phases, frame lock,
+       then the tracking run.
+   * - ``top_adapt_guard_*``
+     - The Y launch dark for the first 30,000 cycles of CMA, so both outputs
+       converge on X. POL_GUARD must be raised before the Y launch is lit,
+       and the run then acquires as above.
+   * - ``top_adapt_swap_qpsk``
+     - A Jones angle of 1.2 rad, which leaves the outputs swapped after CMA.
+       Without the sequencer the swap stays, so the data are compared
+       swapped and no frame lock is expected.
+   * - ``top_adapt_rows_*``
+     - A Jones angle of 1.2 or 1.3 rad and Y launched 2 symbols late or
+       1 early. Exactly one swap request is seen (for an angle between π/4
+       and 3π/4 modulo π), exactly one shift request with the plant's
+       offset, then TRACK and the tracking run.
+   * - ``top_adapt_seq_guard_*``
+     - The Y launch dark (16QAM) or a copy of X one symbol late (QPSK) in
+       CMA. POL_GUARD must come within 32,768 cycles of CMA, after which
+       the plant is restored and the sequencer reaches TRACK.
+   * - ``top_adapt_joint_*``
+     - The Y launch 0.5 rad ahead of X with ``MODE.JOINT_POL`` set. The
+       testbench finds the phase between the outputs from the taps and the
+       plant's channel in TRACK. Once the sequencer has passed ROTATE and
+       entered JOINT, the Y rows must have turned by minus that phase and
+       the outputs must agree, each within 0.1 rad modulo a quarter turn.
+       The tracking run is made in JOINT.
+
+``dv/tests/list`` runs these at 16 and ``top_adapt_qpsk_p128`` at 128.
+``dv/tests/list_long`` runs the rest at 128 and the acquisition at 50, -20
+and -50 ppm at 16.
+
 Long runs
 ---------
 
@@ -345,16 +409,26 @@ Cases still open
    * - Part
      - Case
    * - bring-up
-     - In 16QAM with the Jones matrix turning at 1e-7 rad per symbol, SLIPS
-       already reads 2 (Y) in the first poll after LOCK, counted while the
-       outputs were framed in SPREAD and FRAME, and no slip follows in
-       tracking (``top_bringup_16qam``, failing). QPSK passes at 16. Neither
-       has run at 128.
+     - In 16QAM at 128 with the Jones matrix turning, the sequencer counts
+       19 slips on each output in TRACK and loses lock about 1,000 cycles
+       after LOCK (``top_bringup_16qam_p128``, failing). At 16 both formats
+       pass, and QPSK passes at 128.
    * - restart
      - After ``ACTION.RESTART`` in TRACK with ``EQ_CTRL.FREEZE`` set, FREQ_EST
        still reads the old frequency in FREQ nine cycles later
        (``top_seq_acquire``, failing). The restarts after a loss of lock, a
        gap, a frame failure and a new ``CTRL.ACQUIRE`` read zero.
+   * - adaptation
+     - In 16QAM under the sequencer, with CMA at the reset step, the
+       sampling point ends 0.1 to 0.2 symbol from the symbol centre at 16.
+       ``top_adapt_rows_16qam`` loses lock in TRACK and restarts to CMA
+       during the decision-directed settling (failing). At 128 the 16QAM
+       guard test without the sequencer ends 0.16 symbol off with a BER of
+       2.8e-4 (``top_adapt_guard_16qam_p128``, failing), and
+       ``top_adapt_joint_16qam_p128`` and ``top_adapt_seq_guard_16qam_p128``
+       failed their BER bounds before the settling was added and have not
+       been run since. QPSK stays within
+       0.09 symbol in every test.
    * - monitors
      - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM at the top level,
        which takes far longer than a top-level run. These are covered in
