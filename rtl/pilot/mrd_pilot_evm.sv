@@ -32,22 +32,19 @@ module mrd_pilot_evm
     $error("mrd_pilot_evm: adder tree too short for PARALLEL");
   end
 
-  // Squares. Errors stay above -1024, so a square fits in 20 bits.
+  // Squares. Errors stay above -1024, so a square fits in 20 bits. Each
+  // symbol has its own instance, so synthesis maps one and reuses it.
   logic [1:0][TERMS-1:0][SQ_W-1:0] square_r;
   logic [STAGES:0] valid_r;
 
-  always_ff @(posedge i_clk) begin
-    for (int o = 0; o < 2; o++) begin
-      for (int k = 0; k < PARALLEL; k++) begin
-        // verilator lint_off UNUSEDSIGNAL
-        logic signed [2*CR_W-1:0] re_sq;
-        logic signed [2*CR_W-1:0] im_sq;
-        // verilator lint_on UNUSEDSIGNAL
-        re_sq = i_err[o][k].re * i_err[o][k].re;
-        im_sq = i_err[o][k].im * i_err[o][k].im;
-        square_r[o][2*k]   <= re_sq[SQ_W-1:0];
-        square_r[o][2*k+1] <= im_sq[SQ_W-1:0];
-      end
+  for (genvar o = 0; o < 2; o++) begin : g_square_pol
+    for (genvar k = 0; k < PARALLEL; k++) begin : g_square
+      mrd_pilot_evm_square u_square (
+          .i_clk  (i_clk),
+          .i_err  (i_err[o][k]),
+          .o_re_sq(square_r[o][2*k]),
+          .o_im_sq(square_r[o][2*k+1])
+      );
     end
   end
 
@@ -76,15 +73,24 @@ module mrd_pilot_evm
         assign term = g_stage[s-1].sum_r;
       end
 
-      // Two pair sums, then their sum
-      always_ff @(posedge i_clk) begin
-        for (int g = 0; g < N_OUT; g++) begin
-          logic [WAY-1:0][W_OUT-1:0] part;
-          for (int i = 0; i < WAY; i++) begin
-            part[i] = (WAY * g + i < N_IN) ? W_OUT'(term[WAY*g+i]) : '0;
+      for (genvar g = 0; g < N_OUT; g++) begin : g_add
+        logic [WAY-1:0][W_IN-1:0] part;
+
+        for (genvar i = 0; i < WAY; i++) begin : g_part
+          if (WAY * g + i < N_IN) begin : g_term
+            assign part[i] = term[WAY*g+i];
+          end else begin : g_pad
+            assign part[i] = '0;
           end
-          sum_r[g] <= (part[0] + part[1]) + (part[2] + part[3]);
         end
+
+        mrd_pilot_evm_add #(
+            .W_IN(W_IN)
+        ) u_add (
+            .i_clk (i_clk),
+            .i_term(part),
+            .o_sum (sum_r[g])
+        );
       end
     end
 

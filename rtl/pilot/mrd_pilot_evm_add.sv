@@ -1,0 +1,15 @@
+// Registered sum of four unsigned terms
+module mrd_pilot_evm_add #(
+    parameter  int unsigned W_IN  = 20,
+    localparam int unsigned W_OUT = W_IN + 2
+) (
+    input  logic                       i_clk,
+    input  logic [      3:0][W_IN-1:0] i_term,
+    output logic [W_OUT-1:0]           o_sum
+);
+
+  always_ff @(posedge i_clk) begin
+    o_sum <= (W_OUT'(i_term[0]) + W_OUT'(i_term[1])) + (W_OUT'(i_term[2]) + W_OUT'(i_term[3]));
+  end
+
+endmodule
