@@ -32,16 +32,6 @@ module mrd_fe_iq
   localparam int unsigned ORTHO_FRAC = COEF_W - 1;
   localparam logic signed [COEF_W-1:0] GAIN_ONE = COEF_W'(1 << GAIN_FRAC);
 
-  // Correction datapath
-  localparam int unsigned PROD_GAIN_W = COEF_W + Q_W;
-  localparam int unsigned PROD_CROSS_W = COEF_W + FE_W;
-  localparam int unsigned TOTAL_W = PROD_GAIN_W + 2;
-  localparam int unsigned OUT_DROP = GAIN_FRAC + FE_FRAC;
-  localparam int unsigned SCALED_W = TOTAL_W - OUT_DROP;
-  localparam logic signed [TOTAL_W-1:0] OUT_ROUND = TOTAL_W'(1 << (OUT_DROP - 1));
-  localparam logic signed [SCALED_W-1:0] OUT_MAX = SCALED_W'((1 << (FE_W - 1)) - 1);
-  localparam logic signed [SCALED_W-1:0] OUT_MIN = -SCALED_W'(1 << (FE_W - 1));
-
   // Estimator: eight slots per word, error scaled so that a full-scale product is 2^-shift
   localparam int unsigned EST_SLOTS = 8;
   localparam int unsigned SPACING = PARALLEL / EST_SLOTS;
@@ -65,10 +55,7 @@ module mrd_fe_iq
   logic signed [COEF_W-1:0] cross_word_r[INPUT_STAGE];
   logic signed [COEF_W-1:0] gain_use;
   logic signed [COEF_W-1:0] cross_use;
-  logic signed [PROD_GAIN_W-1:0] prod_gain_r[PARALLEL];
-  logic signed [PROD_CROSS_W-1:0] prod_cross_r[PARALLEL];
   logic signed [FE_W-1:0] inphase_r5[PARALLEL];
-  logic signed [FE_W-1:0] q_nxt[PARALLEL];
 
   logic [PHASE_W-1:0] phase_r;
   logic [UPDATE_LAT-1:0] upd_r;
@@ -113,35 +100,26 @@ module mrd_fe_iq
   assign gain_use  = gain_word_r[INPUT_STAGE-1];
   assign cross_use = cross_word_r[INPUT_STAGE-1];
 
-  // Products
+  // I lane delay
   always_ff @(posedge i_clk) begin
-    for (int j = 0; j < PARALLEL; j++) begin
-      prod_gain_r[j]  <= PROD_GAIN_W'(gain_use) * PROD_GAIN_W'(i_q[j]);
-      prod_cross_r[j] <= PROD_CROSS_W'(cross_use) * PROD_CROSS_W'(i_i[j]);
-    end
     inphase_r5 <= i_i;
-  end
-
-  // Difference, rounding and saturation
-  always_comb begin
-    logic signed [ TOTAL_W-1:0] total;
-    logic signed [SCALED_W-1:0] scaled;
-    for (int j = 0; j < PARALLEL; j++) begin
-      total  = TOTAL_W'(prod_gain_r[j]) - (TOTAL_W'(prod_cross_r[j]) <<< FE_FRAC) + OUT_ROUND;
-      scaled = SCALED_W'(total >>> OUT_DROP);
-      if (scaled > OUT_MAX) begin
-        q_nxt[j] = OUT_MAX[FE_W-1:0];
-      end else if (scaled < OUT_MIN) begin
-        q_nxt[j] = OUT_MIN[FE_W-1:0];
-      end else begin
-        q_nxt[j] = scaled[FE_W-1:0];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     o_i <= inphase_r5;
-    o_q <= q_nxt;
+  end
+
+  // Correction per slot, so synthesis maps one and reuses it
+  for (genvar j = 0; j < PARALLEL; j++) begin : g_slot
+    mrd_fe_iq_slot #(
+        .Q_W      (Q_W),
+        .COEF_W   (COEF_W),
+        .GAIN_FRAC(GAIN_FRAC)
+    ) u_slot (
+        .i_clk  (i_clk),
+        .i_gain (gain_use),
+        .i_cross(cross_use),
+        .i_i    (i_i[j]),
+        .i_q    (i_q[j]),
+        .o_q    (o_q[j])
+    );
   end
 
   // Estimator slot pick, rotating by one position each cycle

@@ -59,7 +59,6 @@ module mrd_fe_skew
   localparam int unsigned HALF_SCALE = 1 << (FE_W - 1);
   localparam int unsigned PROD_W = $clog2(HALF_SCALE * coef_peak() + 1) + 1;
   localparam int unsigned SUM_W = $clog2(HALF_SCALE * gain_peak() + 1) + 1;
-  localparam int unsigned FIR_W = SUM_W - DROP;
 
   typedef logic signed [COEF_W-1:0] coef_row_t[TAPS];
 
@@ -81,9 +80,6 @@ module mrd_fe_skew
   logic signed [FE_W-1:0] quadrature_r2[PARALLEL];
   logic signed [FE_W-1:0] tail_r[CENTER];
   logic signed [FE_W-1:0] ext[EXT_N];
-  logic signed [PROD_W-1:0] prod_r[PARALLEL][TAPS];
-  logic signed [FIR_W-1:0] fir[PARALLEL];
-  logic signed [Q_W-1:0] fir_fit[PARALLEL];
 
   // Coefficients of the word, kept in step with it
   assign index = $unsigned(i_code) + CODE_W'(CODES / 2);
@@ -114,53 +110,33 @@ module mrd_fe_skew
     end
   end
 
-  // Tap products
+  // I lane delay
   always_ff @(posedge i_clk) begin
     inphase_r3 <= inphase_r2;
-    for (int j = 0; j < PARALLEL; j++) begin
-      for (int k = 0; k < TAPS; k++) begin
-        prod_r[j][k] <= PROD_W'(ext[j+2*CENTER-k]) * PROD_W'(coef_r2[k]);
-      end
-    end
-  end
-
-  // Tap sum, floored to 2^-FE_FRAC of the output LSB
-  always_comb begin
-    logic signed [SUM_W-1:0] total;
-    for (int j = 0; j < PARALLEL; j++) begin
-      total = '0;
-      for (int k = 0; k < TAPS; k++) begin
-        total += SUM_W'(prod_r[j][k]);
-      end
-      fir[j] = total[SUM_W-1:DROP];
-    end
-  end
-
-  if (FIR_W > Q_W) begin : g_saturate
-    localparam logic signed [FIR_W-1:0] FIT_MAX = FIR_W'((1 << (Q_W - 1)) - 1);
-    localparam logic signed [FIR_W-1:0] FIT_MIN = -FIR_W'(1 << (Q_W - 1));
-    always_comb begin
-      for (int j = 0; j < PARALLEL; j++) begin
-        if (fir[j] > FIT_MAX) begin
-          fir_fit[j] = FIT_MAX[Q_W-1:0];
-        end else if (fir[j] < FIT_MIN) begin
-          fir_fit[j] = FIT_MIN[Q_W-1:0];
-        end else begin
-          fir_fit[j] = fir[j][Q_W-1:0];
-        end
-      end
-    end
-  end else begin : g_extend
-    always_comb begin
-      for (int j = 0; j < PARALLEL; j++) begin
-        fir_fit[j] = Q_W'(fir[j]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
     o_i <= inphase_r3;
-    o_q <= fir_fit;
+  end
+
+  // Filter per slot, so synthesis maps one and reuses it
+  for (genvar j = 0; j < PARALLEL; j++) begin : g_slot
+    logic signed [FE_W-1:0] window[TAPS];
+
+    for (genvar k = 0; k < TAPS; k++) begin : g_tap
+      assign window[k] = ext[j+2*CENTER-k];
+    end
+
+    mrd_fe_skew_slot #(
+        .TAPS  (TAPS),
+        .COEF_W(COEF_W),
+        .PROD_W(PROD_W),
+        .SUM_W (SUM_W),
+        .DROP  (DROP),
+        .Q_W   (Q_W)
+    ) u_slot (
+        .i_clk   (i_clk),
+        .i_sample(window),
+        .i_coef  (coef_r2),
+        .o_q     (o_q[j])
+    );
   end
 
   // Checks

@@ -1,0 +1,61 @@
+// Fractional-delay filter of one Q sample: tap products, then the sum
+// floored and saturated to Q_W bits
+module mrd_fe_skew_slot
+  import mrd_pkg::*;
+#(
+    parameter  int unsigned TAPS   = 7,
+    parameter  int unsigned COEF_W = 12,
+    parameter  int unsigned PROD_W = 21,
+    parameter  int unsigned SUM_W  = 22,
+    parameter  int unsigned DROP   = 6,
+    parameter  int unsigned Q_W    = FE_W + FE_FRAC + 1,
+    localparam int unsigned FIR_W  = SUM_W - DROP
+) (
+    input  logic                     i_clk,
+    input  logic signed [  FE_W-1:0] i_sample[TAPS],
+    input  logic signed [COEF_W-1:0] i_coef  [TAPS],
+    output logic signed [   Q_W-1:0] o_q
+);
+
+  logic signed [PROD_W-1:0] prod_r [TAPS];
+  logic signed [ FIR_W-1:0] fir;
+  logic signed [   Q_W-1:0] fir_fit;
+
+  // Tap products
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < TAPS; k++) begin
+      prod_r[k] <= PROD_W'(i_sample[k]) * PROD_W'(i_coef[k]);
+    end
+  end
+
+  // Tap sum, floored to 2^-FE_FRAC of the output LSB
+  always_comb begin
+    logic signed [SUM_W-1:0] total;
+    total = '0;
+    for (int k = 0; k < TAPS; k++) begin
+      total += SUM_W'(prod_r[k]);
+    end
+    fir = total[SUM_W-1:DROP];
+  end
+
+  if (FIR_W > Q_W) begin : g_saturate
+    localparam logic signed [FIR_W-1:0] FIT_MAX = FIR_W'((1 << (Q_W - 1)) - 1);
+    localparam logic signed [FIR_W-1:0] FIT_MIN = -FIR_W'(1 << (Q_W - 1));
+    always_comb begin
+      if (fir > FIT_MAX) begin
+        fir_fit = FIT_MAX[Q_W-1:0];
+      end else if (fir < FIT_MIN) begin
+        fir_fit = FIT_MIN[Q_W-1:0];
+      end else begin
+        fir_fit = fir[Q_W-1:0];
+      end
+    end
+  end else begin : g_extend
+    assign fir_fit = Q_W'(fir);
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_q <= fir_fit;
+  end
+
+endmodule
