@@ -112,24 +112,30 @@ First review
        route.
      - high
      - Such units are placed and routed as their repeated slice.
-     - ``make synth``: mrd_eq at 128 is 21.6 million cells and mrd_sbps 2.4
-       million. One equalizer output slot alone is 84,284 cells, so the
-       layout slice must be smaller than one slot. ``make pnr``: not run yet.
+     - ``make synth UNIT=mrd_eq`` and ``UNIT=mrd_eq_mac``: mrd_eq at 128 is
+       20.6 million cells and 2.56 mm² (18,944 cells of glue and 256 slices
+       of 80,301 cells), with +103 ps worst setup slack. mrd_sbps was 2.4
+       million cells in its last run. One equalizer output slot alone is
+       80,301 cells, so the layout slice must be smaller than one slot.
+       ``make pnr``: not run to completion on any unit.
    * - R11
      - An exponential spread average needs two chained carry-propagate adds
        per cycle at 128 (about 2.6 ns).
      - high
      - A running sum over a delay line with one multi-operand add per cycle.
-     - ``make synth UNIT=mrd_spread``: +982 ps worst slack at 128 before
-       placement, measured before the sums became complex. The new
-       normalization stage alone has +726 ps. The current unit has not been
-       synthesized whole.
+     - ``make synth UNIT=mrd_spread``: +854 ps worst setup slack at 128
+       before placement, 256,066 cells. The worst path runs from a
+       fourth-power output into the direction product of the sample stage,
+       and the normalization stage has +726 ps on its own.
    * - R12
      - A flat synthesis of the 128 build does not finish in usable time.
      - medium
      - Hierarchical synthesis, each unique module once.
-     - ``make synth``: every unit runs alone with a peak under 8 GB, but
-       mrd_sbps alone takes 1 h 45 min, so a full run takes hours.
+     - ``make synth UNIT=<unit>``: mrd_unwrap takes 11 minutes (it was
+       stopped after 75 minutes before its rotation was split into
+       one-symbol slots), mrd_eq_mac 11, mrd_spread 4.5 and mrd_ctl under
+       one. The largest peak is the timing of mrd_unwrap at 3.6 GB. mrd_sbps
+       still takes 1 h 45 min, so a run of every unit takes hours.
    * - R13
      - A mid-block gap at 16 or 32 delayed the block's estimate and broke the
        constant latency.
