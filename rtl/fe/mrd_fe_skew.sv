@@ -73,7 +73,6 @@ module mrd_fe_skew
   logic [CODE_W-1:0] index;
   coef_row_t coef_nxt;
   coef_row_t coef_r1;
-  coef_row_t coef_r2;
 
   logic signed [FE_W-1:0] inphase_r2[PARALLEL];
   logic signed [FE_W-1:0] inphase_r3[PARALLEL];
@@ -87,7 +86,6 @@ module mrd_fe_skew
 
   always_ff @(posedge i_clk) begin
     coef_r1 <= coef_nxt;
-    coef_r2 <= coef_r1;
   end
 
   // Look-ahead hold
@@ -134,7 +132,7 @@ module mrd_fe_skew
     ) u_slot (
         .i_clk   (i_clk),
         .i_sample(window),
-        .i_coef  (coef_r2),
+        .i_coef  (coef_r1),
         .o_q     (o_q[j])
     );
   end

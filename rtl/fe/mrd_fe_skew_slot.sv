@@ -1,5 +1,5 @@
-// Fractional-delay filter of one Q sample: tap products, then the sum
-// floored and saturated to Q_W bits
+// Fractional-delay filter of one Q sample: coefficient copy, tap products,
+// then the sum floored and saturated to Q_W bits
 module mrd_fe_skew_slot
   import mrd_pkg::*;
 #(
@@ -17,14 +17,21 @@ module mrd_fe_skew_slot
     output logic signed [   Q_W-1:0] o_q
 );
 
+  logic signed [COEF_W-1:0] coef_r [TAPS];
   logic signed [PROD_W-1:0] prod_r [TAPS];
   logic signed [ FIR_W-1:0] fir;
   logic signed [   Q_W-1:0] fir_fit;
 
+  // Each slot keeps its own copy of the coefficient row. One shared row
+  // register drove about 5,000 multiplier inputs and missed timing by 4 ns.
+  always_ff @(posedge i_clk) begin
+    coef_r <= i_coef;
+  end
+
   // Tap products
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < TAPS; k++) begin
-      prod_r[k] <= PROD_W'(i_sample[k]) * PROD_W'(i_coef[k]);
+      prod_r[k] <= PROD_W'(i_sample[k]) * PROD_W'(coef_r[k]);
     end
   end
 
