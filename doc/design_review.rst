@@ -114,8 +114,8 @@ First review
      - Such units are placed and routed as their repeated slice.
      - ``make synth UNIT=mrd_eq`` and ``UNIT=mrd_eq_mac``: mrd_eq at 128 is
        20.6 million cells and 2.56 mm² (18,944 cells of glue and 256 slices
-       of 80,301 cells), with +103 ps worst setup slack. mrd_sbps was 2.4
-       million cells in its last run. One equalizer output slot alone is
+       of 80,301 cells), with +103 ps worst setup slack. mrd_fe is 2.5
+       million cells (+186 ps) and mrd_sbps was 2.4 million in its last run. One equalizer output slot alone is
        80,301 cells, so the layout slice must be smaller than one slot.
        ``make pnr``: not run to completion on any unit.
    * - R11
@@ -133,9 +133,12 @@ First review
      - Hierarchical synthesis, each unique module once.
      - ``make synth UNIT=<unit>``: mrd_unwrap takes 11 minutes (it was
        stopped after 75 minutes before its rotation was split into
-       one-symbol slots), mrd_eq_mac 11, mrd_spread 4.5 and mrd_ctl under
-       one. The largest peak is the timing of mrd_unwrap at 3.6 GB. mrd_sbps
-       still takes 1 h 45 min, so a run of every unit takes hours.
+       one-symbol slots), mrd_fe 10, mrd_eq_mac 11, mrd_pilot 5.5,
+       mrd_spread 4.5 and mrd_ctl under one. mrd_fe and mrd_pilot have
+       their slot datapaths and the EVM sum in per-slot modules, because
+       the flat EVM sum alone held technology mapping for over 35 minutes.
+       The largest peak is the timing of mrd_fe at 6.9 GB. mrd_sbps still
+       takes 1 h 45 min, so a run of every unit takes hours.
    * - R13
      - A mid-block gap at 16 or 32 delayed the block's estimate and broke the
        constant latency.
