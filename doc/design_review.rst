@@ -115,8 +115,9 @@ First review
      - ``make synth UNIT=mrd_eq`` and ``UNIT=mrd_eq_mac``: mrd_eq at 128 is
        20.6 million cells and 2.56 mm² (18,944 cells of glue and 256 slices
        of 80,301 cells), with +103 ps worst setup slack. mrd_fe is 2.5
-       million cells (+186 ps) and mrd_sbps was 2.4 million in its last run. One equalizer output slot alone is
-       80,301 cells, so the layout slice must be smaller than one slot.
+       million cells (+186 ps) and mrd_sbps was 2.4 million in its last
+       run. One equalizer output slot alone is 80,301 cells, so the layout
+       slice must be smaller than one slot.
        ``make pnr``: not run to completion on any unit.
    * - R11
      - An exponential spread average needs two chained carry-propagate adds
