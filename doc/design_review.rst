@@ -118,7 +118,9 @@ First review
        million cells (+186 ps) and mrd_sbps was 2.4 million in its last
        run. One equalizer output slot alone is 80,301 cells, so the layout
        slice must be smaller than one slot.
-       ``make pnr``: not run to completion on any unit.
+       ``make pnr UNIT=mrd_ctl``: at 128 it reached detailed routing, with
+       +7.9 ps worst setup slack after global routing and 1,029 µm² at 43%
+       utilization, and was stopped there after 15 minutes.
    * - R11
      - An exponential spread average needs two chained carry-propagate adds
        per cycle at 128 (about 2.6 ns).
