@@ -339,9 +339,11 @@ endtask
 // The frequency in force, which a restart with NCO_CTRL.MANUAL clear sets to
 // zero until FREQ takes a new estimate. The zero takes effect at the next block
 // boundary of the look-ahead word, so we wait one block and two words first.
+// The zero is in force at the next block boundary of the look-ahead word, and
+// that word still has the NCO pipeline to pass, so we allow a block and eight words
 task automatic seq_expect_nco_cleared(string when);
   logic [31:0] value;
-  wait_cycles(BLOCK_LEN / PARALLEL + 2);
+  wait_cycles(BLOCK_LEN / PARALLEL + 8);
   apb.read(ADDR_FREQ_EST, value);
   if (value[23:0] != 0)
     fail($sformatf("%s: FREQ_EST 0x%08h in CMA, expected the frequency cleared", when, value));
