@@ -413,22 +413,12 @@ Cases still open
        19 slips on each output in TRACK and loses lock about 1,000 cycles
        after LOCK (``top_bringup_16qam_p128``, failing). At 16 both formats
        pass, and QPSK passes at 128.
-   * - restart
-     - After ``ACTION.RESTART`` in TRACK with ``EQ_CTRL.FREEZE`` set, FREQ_EST
-       still reads the old frequency in FREQ nine cycles later
-       (``top_seq_acquire``, failing). The restarts after a loss of lock, a
-       gap, a frame failure and a new ``CTRL.ACQUIRE`` read zero.
    * - adaptation
-     - In 16QAM under the sequencer, with CMA at the reset step, the
-       sampling point ends 0.1 to 0.2 symbol from the symbol centre at 16.
-       ``top_adapt_rows_16qam`` loses lock in TRACK and restarts to CMA
-       during the decision-directed settling (failing). At 128 the 16QAM
-       guard test without the sequencer ends 0.16 symbol off with a BER of
-       2.8e-4 (``top_adapt_guard_16qam_p128``, failing), and
-       ``top_adapt_joint_16qam_p128`` and ``top_adapt_seq_guard_16qam_p128``
-       failed their BER bounds before the settling was added and have not
-       been run since. QPSK stays within
-       0.09 symbol in every test.
+     - At 128 the 16QAM guard, row, sequencer-guard and joint tests ended
+       up to 0.16 symbol off the symbol centre with a BER of 1.8e-4 to
+       1.9e-3 (``top_adapt_*_16qam_p128``, failing). They ran before the
+       main-tap asymmetry became linear in the lean and have not been run
+       since. At 16 every adaptation test passes.
    * - monitors
      - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM at the top level,
        which takes far longer than a top-level run. These are covered in

@@ -46,24 +46,23 @@ The chain from ADC word to decision word runs end to end at every
 `PARALLEL`, with top-level tests at 16 and 128 in CI and at 32 and 64 in
 `make test-long`. The acquisition sequencer of `doc/sequencer.rst` drives the
 equalizer adaptation, the timing loop, the one-shot frequency estimate, the
-tap-row requests and the joint-polarization gate, and restarts on loss of
-lock. Top-level tests acquire from the centre-spike taps with a transmitter
-clock offset, ISI, IQ skew, a rotating Jones matrix, frequency offset and
-phase noise at 16 and 128 with the modes set over APB, and exercise the
-sequencer's states and loss-of-lock causes at 16. The full bring-up sequence
-of the requirements does not reach lock yet (see Known issues).
+tap-row requests and the joint-polarization gate, and restarts every loop on
+loss of lock. The bring-up sequence of the requirements (a few register
+writes, `CTRL.ACQUIRE`, a poll of `STATUS.LOCK`) reaches lock from the
+centre-spike taps with every plant impairment on in both formats at 16 and
+in QPSK at 128; 16QAM at 128 does not hold lock yet (see Known issues).
 
 | Unit | State |
 |---|---|
 | mrd_fe | built; unit test bit-exact on the datapath, statistical on the estimators |
 | mrd_eq | built; unit test bit-exact |
 | mrd_eqad | built with the X to Y phase measurement; unit tests of convergence, guard (lags -2 to +2), leakage, freeze, tap rows and rotation; top-level acquisition tests |
-| mrd_fest | built; unit test against a fixed-point FFT and NumPy; top-level acquisition, drift, split-word update, floor and interval tests |
+| mrd_fest | built; unit test against a fixed-point FFT and NumPy, range edges and restart; top-level acquisition, drift, split-word update, floor, interval and latency tests at 16 and 128 |
 | mrd_nco | built; unit test bit-exact |
 | mrd_sbps, mrd_spread, mrd_unwrap | built; unit and chain tests bit-exact against the reference model |
 | mrd_pilot | built; unit test against the pilot model and top-level tests |
 | mrd_ted | built; unit tests against a channel model to ±50 ppm; tracks the transmitter clock in the top-level acquisition tests |
-| mrd_ctl | built with the sequencer; unit test against a cycle model of the sequencer; top-level sequencer tests at 16 |
+| mrd_ctl | built with the sequencer; unit test against a cycle model of the sequencer; top-level sequencer and bring-up tests at 16, bring-up, restart and reset tests at 128 in `make test-long` |
 | mrd_top | built; top-level tests at every `PARALLEL` |
 
 ## Build and test
@@ -107,11 +106,14 @@ from `syn/config.mk`; it has not been run to completion on any unit.
 | Forced slips at every pilot position | data restored, no extra slip, at 16 and 128 | within two frames | `make test TEST=slip_sweep_p128` |
 | SBPS noise-free error, about 40,000 blocks per size | within the bound plus the input rounding angle | π/(4·2^M) | `make test TEST=cr_sbps_bound_p16` |
 | Quadrant steps at dfTs = ±1e-3, noise-free | only at true wraps | invariant | `make test TEST=cr_wrap_noise_free_p16` |
-| Frequency estimate, 40 offsets per case at 16 | worst 0.0066 bin (clean QPSK), 0.34 (QPSK 10 dB), 0.58 (clean 16QAM), 0.47 (16QAM 17 dB) | same peak as NumPy | `make test TEST=fest_sweep_qpsk_p16 PLUSARGS="+COUNT=40"` |
-| Timing loop after lock, 10 to 50 ppm, at 16 and 128 | mean error at most 0.006 symbol, peak 0.075; ±50 ppm acquired within 1,694 cycles at 128 | 0.025 mean, 0.1 peak | `make test FILTER=ted_` |
-| Acquisition from the centre spike, 10 ppm transmitter clock, ISI 0.1, Jones matrix turning 2e-8 rad/symbol | code rate within 1% of the clock offset, sampling error at most 0.06 symbol, BER 1.6e-5 (QPSK 13 dB) and 4.3e-5 (16QAM 20 dB) at 16, 2.9e-5 at 128 | BER within 1.5 dB of AWGN | `make test FILTER=top_adapt` |
+| Frequency estimate, 40 offsets per case at 16 | worst 0.0008 bin (clean QPSK), 0.13 (QPSK 10 dB), 0.12 (clean 16QAM), 0.26 (16QAM 17 dB) | same peak as NumPy | `make test TEST=fest_sweep_qpsk_p16 PLUSARGS="+COUNT=40"` and the other `fest_sweep_*` |
+| Estimate within half a bin of ±1/8 turn per symbol, 256, 512 and 1,024 points | worst 0.0020 bin at 16, 0.0013 at 128 | within range | `make test TEST=fest_edge_p16`, `fest_edge_p128` |
+| Timing loop after lock, 10 to 50 ppm, at 16 and 128 | mean error at most 0.015 symbol, peak 0.076; ±50 ppm acquired within 3,736 cycles at 128 | 0.025 mean, 0.1 peak | `make test FILTER=ted_` |
+| Acquisition from the centre spike, 10 ppm transmitter clock, ISI 0.1, Jones matrix turning 2e-8 rad/symbol | code rate within 1.1% of the clock offset; at 16 BER 1.2e-5 to 5.1e-5 (QPSK 13 dB) and 3.3e-5 to 4.7e-5 (16QAM 20 dB), sampling error at most 0.09 and 0.14 symbol; QPSK at 128 BER 2.5e-5 to 6.2e-5 | BER within 1.5 dB of AWGN | `make test FILTER=top_adapt`, `make test-long FILTER=top_adapt` |
+| Y rows turned before joint cost against the outputs' phase in TRACK | QPSK 0.536 rad apart, rows turned −0.549, −0.009 rad apart in JOINT; 16QAM 0.570, −0.573, 0.002 | within 0.1 rad | `make test TEST=top_adapt_joint_qpsk`, `top_adapt_joint_16qam` |
+| Bring-up sequence of the requirements, every impairment on | QPSK at 16: EVM 2,635 and 2,687 (bound 3,649), BER 8.6e-5 (bound 4.8e-4); 16QAM at 16: EVM 621 and 614 (bound 732), BER 1.6e-4 (bound 3.5e-4); QPSK at 128: EVM 3,296 and 3,336, BER 3.4e-4; SLIPS and LOL_COUNT 0 | lock, monitors as the plant | `make test TEST=top_bringup_qpsk`, `top_bringup_16qam`, `make test-long TEST=top_bringup_qpsk_p128` |
 | Frequency acquisition over ±0.124 turn per symbol, 1,024 points, at 16 | worst 0.003 bin (QPSK) and 0.135 bin (16QAM) noise-free, 0.015 (QPSK 10 dB), 0.024 (16QAM 19 dB) | 0.05 bin QPSK, 1 bin otherwise | `make test-long FILTER=top_fest_acquire` |
-| Slips with the estimator at INTERVAL_US = 100, 2^22 symbols, dfTs ±1e-3 drifting to ±1.42e-3, at 16 | none in either format (QPSK 9.8 dB, 16QAM 16.54 dB) | none | `make test-long FILTER=top_fest_slip` |
+| Slips with the estimator at INTERVAL_US = 100, 2^22 symbols per polarization, dfTs ±1e-3 drifting toward zero, 0.5 MHz, model SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none in either format at 16 and at 128 | none | `make slip-fest` |
 | False losses of lock and slips, 2^22 symbols at 16, dfTs = 1e-3 | none (QPSK 9.8 dB, 16QAM 16.5 dB) | none | `make false-lock` |
 | Formal proofs (APB completer, interrupt status, commit, RAM wrappers) | 9 of 9 proved | all | `make formal` |
 
@@ -120,120 +122,121 @@ UNIT=<unit>`):
 
 | Unit | Cells | Area (µm²) | Worst setup slack (ps) |
 |---|---:|---:|---:|
-| mrd_eq (glue and 256 slices, before the datapath reset was dropped) | 21,616,457 | 2,654,320 | +176 |
-| mrd_eq_mac slice (the same) | 84,284 | 10,333 | +176 |
-| mrd_eqad | 230,633 | 27,649 | +594 |
-| mrd_nco | 1,238,817 | 147,279 | +230 |
+| mrd_fe | 2,475,849 | 311,028 | +186 |
+| mrd_eq (glue and 256 slices) | 20,576,000 | 2,564,471 | +103 |
+| mrd_eq_mac slice | 80,301 | 9,991 | +103 |
+| mrd_eqad (before the restart and the new asymmetry) | 230,633 | 27,649 | +594 |
+| mrd_nco (before the restart) | 1,238,817 | 147,279 | +230 |
+| mrd_fest (RAM macros not counted) | 315,654 | 56,014 | +307 |
 | mrd_sbps | 2,410,324 | 325,101 | +205 |
-| mrd_spread (before the normalized average) | 295,056 | 37,468 | +982 |
-| mrd_fest (RAM macros not counted) | 297,405 | 53,687 | +553 |
-| mrd_ted | 51,152 | 6,526 | +511 |
-| mrd_ctl (before the sequencer) | 5,922 | 786 | +77 |
+| mrd_spread | 256,066 | 33,471 | +854 |
+| mrd_unwrap | 1,217,950 | 160,676 | +101 |
+| mrd_pilot | 591,364 | 71,532 | **−1,546** |
+| mrd_ted (before the restart and the new asymmetry) | 51,152 | 6,526 | +511 |
+| mrd_ctl | 7,484 | 951 | +4 |
 
-mrd_sbps took 1 h 45 min to synthesize. mrd_fe, mrd_unwrap and mrd_pilot have
-no figure yet (mrd_unwrap was stopped after 75 minutes in technology mapping,
-mrd_pilot ran out of memory on a loaded machine), and the spread and ctl
-figures are of their earlier versions.
+mrd_sbps took 1 h 45 min to synthesize, and the other units 1 to 11 minutes
+each. mrd_pilot fails timing (see Known issues).
 
 ## Known issues
 
 Each line is a failing test, a missed or unmeasured target, an unbuilt
 feature or a known weakness, with its reason.
 
-- The bring-up sequence of the requirements does not pass at the top, and
-  both tests are marked known. `top_bringup_16qam` never finds the frame with
-  the default MU_SHIFT of 10 and a 0.3 rad Jones angle (it locks with the
-  angle at 0). `top_bringup_qpsk` reaches LOCK and JOINT and reads FREQ_EST
-  within 2.2e-5 of the offset, but in JOINT its BER is 6.5e-3 against a bound
-  of 4.8e-4 at 12 dB and EVM reads 6,950 against an expected 2,589, which
-  fits the uncorrected X to Y offset below. The bring-up runs at 128 are in
-  `dv/tests/list_long` and have not been run.
-- At 128, `top_fest_drift_p128`, `top_fest_floor_p128`,
-  `top_fest_interval_p128` and `top_fest_split_p128` stop with "frame lock
-  not reached" after 768 cycles, a wait that the tests derive from the frame
-  length, and `top_seq_format_spread_p128` sees the SPREAD write reach
-  carrier recovery one frame (64 cycles) after the announced format
-  boundary, where doc/interface.rst asks for both at the boundary. They ran
-  for the first time at the end of this work and are marked known; the
-  cause of each is not yet found.
-- With the register defaults (MU_SHIFT = 10) the adaptation time constant is
-  about 0.43 ms, and the sequencer's CMA and RDE times (32,768 and 16,384
-  cycles) are not tuned on the plant; the top-level acquisition tests set
-  MU_SHIFT 6 and 7 over APB.
-- The X to Y phase measurement reads the slicer phase errors, which are near
-  zero with per-polarization cost, so the rotation before joint cost turns
-  the Y rows by about nothing. An offset then shows only in JOINT, where the
-  fallback returns to TRACK above 0.196 rad. The per-polarization carrier
-  angles should be added to the measurement. In 16QAM at the operating SNR
-  the reading also falls short of large offsets (0.28 rad for 0.5 rad at
-  16.5 dB). Rows R3 and S6 are tested in the ctl unit testbench only, and
-  `top_seq_joint` is marked known.
-- A restart clears carrier recovery and the pilot logic but not the
-  equalizer taps, the timing-loop integrator or the NCO frequency, which
-  have no restart input (doc/sequencer.rst).
-- `top_seq_frame_fail` fails: the test polls STATUS too slowly to see a FRAME
-  visit of one cycle; it should wait for the return to CMA. The
-  polarization-guard cause of a loss of lock cannot be isolated at the top,
-  because a loss of frame comes first.
-- Not reached in test time: saturation of SLIPS, PILOT_ERR, LOL_COUNT and
-  EVM at the top level. The units of EVM_X and EVM_Y are not stated in
-  doc/interface.rst.
-- The false-lock and estimator slip figures in the results were taken with
-  a build from before the last testbench and sequencer changes, by running
-  the list entries' simulations directly; the estimator slip runs used the
-  AWGN SNR of BER 1e-3 rather than the model's. `make slip-fest` has not run,
-  and none of these runs was made at 128.
-- The frequency estimator aliases an offset within half a bin of 1/8 turn
-  per symbol by a quarter turn, so the usable range is ±(1/8 − 1/(8N)), not
-  the ±1/8 of doc/frequency.rst (`top_fest_acquire_qpsk_edge_0p1249`, known).
-  When the first estimate lands just after frame lock during acquisition,
-  one slip per polarization is counted (`top_fest_acquire_qpsk_0p045`, seed
-  78, SLIPS 1/1 with error-free data).
-- mrd_fest at N = 256 discards about a quarter of 16QAM estimates at 17 dB
-  under the floor; SIZE 1 or 2 is meant for 16QAM. Its interpolation can take
-  the wrong neighbour near a bin centre (worst 0.47 bin measured). Its
-  capture buffer at 128 is 40,960 bits of flops in 64 small arrays, because
-  a macro buffer would need 20 macros of 256 bits to take a word per cycle
-  (doc/frequency.rst).
-- Timed alone with the unit IO budget, mrd_fest_bfly and mrd_fest_peak miss
-  by 93 and 157 ps from their inputs. Inside mrd_fest these inputs come from
-  registers and short selects, and the unit has +553 ps.
+- `top_bringup_16qam_p128` (`dv/tests/list_long`) fails: the sequencer
+  locks, counts 19 slips on each output in TRACK with the Jones matrix
+  turning, and loses lock about 1,000 cycles later, so it never reaches
+  JOINT. With the Jones matrix still it reaches JOINT with EVM_Y 883 against
+  a bound of 732. The cause is not found; the equalizer and timing-loop
+  designers found nothing in their units that explains it.
+- `top_seq_lol_frame_p128` (`dv/tests/list_long`, known) fails: at 128 the
+  sequencer stays in TRACK after the testbench corrupts six consecutive
+  start words, so no loss of lock, count or event follows. The same test
+  passes at 16. Whether the test's corruption misses the start words at 128
+  or the pilot logic misses the loss of frame is not found. The other
+  restart and reset tests at 128 (`top_seq_lol_gap_p128`,
+  `top_seq_acquire_p128`, `top_seq_reset_rst_p128`,
+  `top_seq_reset_preset_p128`) pass and stay in `dv/tests/list_long` for CI
+  time (2.5 to 4 minutes each).
+- `top_seq_false_lock_qpsk` (`dv/tests/list_long`) is still marked known
+  from an earlier build, where it failed on an assertion in its first
+  cycles; it has not been run on this build.
+- While the sequencer acquires, SLIPS and PILOT_ERR count only in TRACK,
+  ROTATE and JOINT (doc/interface.rst). Slips corrected before LOCK, which
+  the 16QAM bring-up at 16 and the QPSK bring-up at 128 see with the Jones
+  matrix turning, are therefore not counted. Neither run shows a slip in
+  tracking.
+- 16QAM adaptation at 128: the guard, row, sequencer-guard and joint tests
+  (`dv/tests/list_long`, known) exceeded the BER bound of about 9.4e-5
+  (1.8e-4 to 1.9e-3) with the sampling point up to 0.16 symbol off centre.
+  These figures were taken before the main-tap asymmetry of mrd_eqad became
+  linear in the lean (doc/timing.rst), which brought the runs at 16 within
+  0.03 symbol and all of them to a pass, and have not been taken again.
+- mrd_pilot fails timing at 128 by 1,546 ps before placement (`make synth
+  UNIT=mrd_pilot`, 1,265 failing endpoints). The path runs from a finished
+  slot search through the pick, the frame tracking and the alignment into
+  the ADC target table within one word, so a register cannot be added
+  without changing the frame behaviour against the reference model. It
+  needs a redesign of how a finished search reaches pick and track, within
+  at most three more cycles of latency. mrd_ctl meets timing by only 4 ps,
+  on a path from `i_frame_lock` straight to `o_ted_mode`.
+- `make pnr` has not completed on any unit. mrd_ctl at 128 passed placement
+  and clock-tree synthesis and had +7.9 ps after global routing when a
+  15-minute limit stopped it in detailed routing. One equalizer output slot
+  is 80,301 cells, so a layout slice must be smaller than one slot. A full
+  `make synth` takes hours because of mrd_sbps.
+- The synthesis figures of mrd_eqad, mrd_nco and mrd_ted are of their
+  versions before the restart inputs and the new asymmetry.
+- The BER gap (`make ber`), the slip run without the estimator (`make slip`)
+  and the false-lock run (`make false-lock`, at 16 only) were measured on
+  earlier builds with the same carrier recovery and pilot logic, and have
+  not been repeated on this one. The estimator slip runs of `make slip-fest`
+  used the model's SNRs of that earlier `make ber`.
+- In 16QAM with 10% to 15% invalid words, a residual frequency offset gives
+  bit errors at constant latency (`top_16qam_latency` with the estimator on,
+  `+FEST=00080010`, 137 errors), because blocks without valid symbols are
+  compensated with a held angle. No test in the lists runs this setting.
+  `top_qpsk_sweep_gaps` and `top_16qam_sweep_gaps` (`dv/tests/list_long`)
+  fail at 16 for the same reason, with decisions that match the model
+  exactly. In `dv/tests/list_long` the 16QAM BER tests and `top_bitexact_*`
+  at 32 have not been rerun and stay known.
+- The estimator's interpolation side can be wrong within a few hundredths
+  of a bin of a bin centre, where the error stays small (worst 0.26 bin at
+  16QAM 17 dB over 120 estimates at 16). At N = 256 it discards about a
+  quarter of 16QAM estimates at 17 dB under the floor; SIZE 1 or 2 is meant
+  for 16QAM. Its capture buffer at 128 is 40,960 bits of flops in 64 small
+  arrays, because a macro buffer would need 20 macros of 256 bits to take a
+  word per cycle (doc/frequency.rst). Timed alone with the unit IO budget,
+  mrd_fest_peak and mrd_fest_bfly miss by 388 and 93 ps from their inputs;
+  inside mrd_fest these inputs come from registers and the unit has
+  +307 ps.
 - The timing loop does not pull in 100 ppm at 128 within 8,000 cycles; its
   acquisition range is ±50 ppm. Mutant M057 (the reset value of a
   Mueller-Muller valid) survives `ted_qpsk_p16`, because the invalid-word
   check after reset runs in CMA mode only; it is marked known.
-- The Jones matrix at the top turns at 2e-8 rad per symbol, because the
-  specification gives no tracking rate. At 2e-7 rad per symbol a 16QAM
+- The Jones matrix at the top turns at 2e-8 rad per symbol in the
+  adaptation tests and up to 1e-7 in the bring-up tests; doc/adaptation.rst
+  states the rate the adaptation follows. At 2e-7 rad per symbol a 16QAM
   acquisition did not frame both outputs.
 - 16QAM at dfTs = 1e-3 and 0.5 MHz costs 0.86 dB in steady state with four
   sections (floating-point model 1.15e-4 at 19 dB against 2.5e-5 for AWGN);
   sixteen sections bring it to 7.3e-5. The noisy 16QAM test takes its bound
   from the floating-point model (doc/carrier_recovery.rst).
-- `top_qpsk_sweep_gaps` and `top_16qam_sweep_gaps` (dv/tests/list_long) fail
-  at 16: with 10% invalid words about a third of blocks are invalid and are
-  compensated with a held angle, so the sweep's AWGN allowance does not hold;
-  the decisions match the model exactly. In `dv/tests/list_long` the 16QAM
-  BER tests and `top_bitexact_*` at 32 have not been rerun and stay known.
-- `make ci` took 42 minutes on 8 cores in a clean clone (formal 57 s, lint
-  80 s, tests 1,517 s with the elaboration beside them, mutants 837 s), over
-  the 30-minute aim. The top-level testbench takes about 19 minutes to
-  compile at 16 and 23 at 128, because Verilator inlines every test task
-  into the process that calls it; each test group already runs in a process
-  of its own.
+- Not reached in test time: saturation of SLIPS, PILOT_ERR, LOL_COUNT and
+  EVM at the top level; `tb_mrd_ctl` checks it against literal values.
 - `make coverage` has not been run, so line and branch coverage are not
-  measured. `make pnr` has not been run on a unit; one equalizer output slot
-  is 84,284 cells, so a layout slice must be smaller than one slot.
-- The direction vote is wrong in about 1% of blocks at dfTs = 5e-4 in QPSK at
-  9.8 dB, in runs of tens of blocks; its length was chosen for 1e-3.
-- 16QAM with WINDOW = 8 can settle on a false SBPS minimum and slip (1/256 of
-  blocks have no inner or outer ring symbol); the sweep checks those steps
-  against the model only.
+  measured, and CI does not run it.
+- The direction vote is wrong in about 1% of blocks at dfTs = 5e-4 in QPSK
+  at 9.8 dB, in runs of tens of blocks; its length was chosen for 1e-3.
+- 16QAM with WINDOW = 8 can settle on a false SBPS minimum and slip (1/256
+  of blocks have no inner or outer ring symbol); the sweep checks those
+  steps against the model only.
 - The front-end loops are LMS on products rather than sign-LMS, and their
   speed scales with the signal power.
-- Mutant M006 (a saturation compare in the tap bank) is equal to
-  the original by reading, but its Yosys proof no longer finished in 10
-  minutes once the tap bank took the adaptation paths, so it is marked known
-  rather than proved.
+- Mutant M006 (a saturation compare in the tap bank) is equal to the
+  original by reading, but its Yosys proof no longer finished in 10 minutes
+  once the tap bank took the adaptation paths, so it is marked known rather
+  than proved.
 - Two mutants in the carrier recovery are waived as unobservable (a reset
   value overwritten by the first word, and a restart that clears state the
   reset already cleared). They are not proved equivalent.
