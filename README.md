@@ -69,7 +69,10 @@ in QPSK at 128; 16QAM at 128 does not hold lock yet (see Known issues).
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible and
 Python 3 with NumPy and SciPy. CI runs `bash .ci/run`, which installs what it
-needs and calls `make ci`.
+needs and calls `make ci`. A clean-clone
+`.ci/run` took 19 minutes on 8 cores (`make test` 1,133 s with formal,
+lint, elaboration and the mutants beside it at a lower priority); the
+top-level tests at 128 outside its set are in `dv/tests/list_long`.
 
 ```
 make lint       # Verilator -Wall and slang at PARALLEL 16 and 128
@@ -224,6 +227,15 @@ feature or a known weakness, with its reason.
   from the floating-point model (doc/carrier_recovery.rst).
 - Not reached in test time: saturation of SLIPS, PILOT_ERR, LOL_COUNT and
   EVM at the top level; `tb_mrd_ctl` checks it against literal values.
+- On 2 cores `make ci` would take about 75 minutes, judged from its total
+  CPU time of about 8,900 s (not run on 2 cores), which is over the
+  30-minute aim. Building the unit testbenches whose tests are short at -O0
+  is the next saving.
+- Nine small modules have no concurrent assertion at their end:
+  mrd_unwrap_slot, mrd_fest_pow4, mrd_eqad_asym, mrd_pilot_evm_add,
+  mrd_pilot_evm_square, mrd_pilot_pick, mrd_pilot_slicer, mrd_fe_skew_slot
+  and mrd_fe_iq_slot. Their outputs are checked through their parents' unit
+  tests only.
 - `make coverage` has not been run, so line and branch coverage are not
   measured, and CI does not run it.
 - The direction vote is wrong in about 1% of blocks at dfTs = 5e-4 in QPSK
