@@ -70,7 +70,7 @@ in QPSK at 128; 16QAM at 128 does not hold lock yet (see Known issues).
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible and
 Python 3 with NumPy and SciPy. CI runs `bash .ci/run`, which installs what it
 needs and calls `make ci`. A clean-clone
-`.ci/run` took 19 minutes on 8 cores (`make test` 1,133 s with formal,
+`.ci/run` took 21 minutes on 8 cores (`make test` 1,228 s with formal,
 lint, elaboration and the mutants beside it at a lower priority); the
 top-level tests at 128 outside its set are in `dv/tests/list_long`.
 
