@@ -15,6 +15,7 @@ rtl/gen/mrd_skew_pkg.sv
 // Common blocks
 rtl/common/mrd_ram_1p.sv
 rtl/common/mrd_ram_1r1w.sv
+rtl/common/mrd_trig_lookup.sv
 
 // Front end (rtl/fe)
 -f rtl/fe/fe.f

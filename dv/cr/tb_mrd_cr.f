@@ -3,6 +3,7 @@ dv/cr/cr_lint.vlt
 rtl/common/mrd_pkg.sv
 rtl/common/mrd_reg_pkg.sv
 rtl/gen/mrd_trig_pkg.sv
+rtl/common/mrd_trig_lookup.sv
 rtl/gen/mrd_acos_pkg.sv
 rtl/gen/mrd_rsqrt_pkg.sv
 rtl/gen/mrd_skew_pkg.sv

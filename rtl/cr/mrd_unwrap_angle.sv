@@ -99,7 +99,7 @@ module mrd_unwrap_angle
   logic signed [GROUPS-1:0][TRIG_W-1:0] sin_r;
 
   for (genvar g = 0; g < GROUPS; g++) begin : g_lookup
-    mrd_unwrap_lookup u_lookup (
+    mrd_trig_lookup u_lookup (
         .i_clk  (i_clk),
         .i_index(index_r[g]),
         .o_cos  (cos_r[g]),

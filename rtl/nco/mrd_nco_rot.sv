@@ -1,8 +1,6 @@
-// Derotation of one slot of both polarizations, stages 1 to 3: table lookup,
-// multiply-add with the rounding constant, then shift and clamp. The lookup
-// keeps only the first quadrant of the shared sine and cosine table and folds
-// the other three onto it by swapping and negating, which gives exactly the
-// entries of the full table.
+// Derotation of one slot of both polarizations, stages 1 to 3: table lookup
+// (mrd_trig_lookup), multiply-add with the rounding constant, then shift and
+// clamp.
 module mrd_nco_rot
   import mrd_pkg::*;
 (
@@ -19,28 +17,6 @@ module mrd_nco_rot
   localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(1) <<< (TRIG_FRAC - 1);
   localparam logic signed [RES_W-1:0] RES_MAX = RES_W'((1 << (SYM_W - 1)) - 1);
   localparam logic signed [RES_W-1:0] RES_MIN = -RES_W'(1 << (SYM_W - 1));
-  localparam int unsigned OFFSET_W = TRIG_ADDR_W - 2;
-  localparam int unsigned QUARTER = 1 << OFFSET_W;
-
-  typedef logic [TRIG_W-2:0] magnitude_t;
-  typedef magnitude_t [QUARTER-1:0] quarter_t;
-
-  // First quadrant of the shared table, 0 to 4096 without the sign bit
-  function automatic quarter_t quarter_cos();
-    for (int i = 0; i < QUARTER; i++) begin
-      quarter_cos[i] = magnitude_t'(mrd_trig_pkg::COS_TABLE[i]);
-    end
-  endfunction
-
-  function automatic quarter_t quarter_sin();
-    for (int i = 0; i < QUARTER; i++) begin
-      quarter_sin[i] = magnitude_t'(mrd_trig_pkg::SIN_TABLE[i]);
-    end
-  endfunction
-
-  localparam quarter_t COS_QUARTER = quarter_cos();
-  localparam quarter_t SIN_QUARTER = quarter_sin();
-
   function automatic logic signed [ACC_W-1:0] mul(input logic signed [SYM_W-1:0] a,
                                                   input logic signed [TRIG_W-1:0] c);
     return ACC_W'(a) * ACC_W'(c);
@@ -55,49 +31,21 @@ module mrd_nco_rot
   endfunction
 
   // Stage 1 lookup
-  logic signed [  TRIG_W-1:0] cos_nxt;
-  logic signed [  TRIG_W-1:0] sin_nxt;
-  logic signed [  TRIG_W-1:0] cos_r;
-  logic signed [  TRIG_W-1:0] sin_r;
-  mrd_sym_t                   x_r;
-  mrd_sym_t                   y_r;
+  logic signed [TRIG_W-1:0] cos_r;
+  logic signed [TRIG_W-1:0] sin_r;
+  mrd_sym_t                 x_r;
+  mrd_sym_t                 y_r;
 
-  logic        [         1:0] quadrant;
-  logic        [OFFSET_W-1:0] offset;
-  logic signed [  TRIG_W-1:0] cos_first;
-  logic signed [  TRIG_W-1:0] sin_first;
-
-  assign {quadrant, offset} = i_idx;
-  assign cos_first = $signed({1'b0, COS_QUARTER[offset]});
-  assign sin_first = $signed({1'b0, SIN_QUARTER[offset]});
-
-  // Angle q*pi/2 + a from cos a and sin a
-  always_comb begin
-    unique case (quadrant)
-      2'd0: begin
-        cos_nxt = cos_first;
-        sin_nxt = sin_first;
-      end
-      2'd1: begin
-        cos_nxt = -sin_first;
-        sin_nxt = cos_first;
-      end
-      2'd2: begin
-        cos_nxt = -cos_first;
-        sin_nxt = -sin_first;
-      end
-      default: begin
-        cos_nxt = sin_first;
-        sin_nxt = -cos_first;
-      end
-    endcase
-  end
+  mrd_trig_lookup u_lookup (
+      .i_clk  (i_clk),
+      .i_index(i_idx),
+      .o_cos  (cos_r),
+      .o_sin  (sin_r)
+  );
 
   always_ff @(posedge i_clk) begin
-    cos_r <= cos_nxt;
-    sin_r <= sin_nxt;
-    x_r   <= i_x;
-    y_r   <= i_y;
+    x_r <= i_x;
+    y_r <= i_y;
   end
 
   // Stage 2 multiply
@@ -133,9 +81,5 @@ module mrd_nco_rot
 
   a_table_norm :
   assert property (@(posedge i_clk) on_circle(i_idx));
-
-  a_fold_exact :
-  assert property (@(posedge i_clk)
-      cos_nxt == mrd_trig_pkg::COS_TABLE[i_idx] && sin_nxt == mrd_trig_pkg::SIN_TABLE[i_idx]);
 
 endmodule

@@ -1,8 +1,8 @@
-// Cosine and sine of one group's section angle, one cycle after the index.
-// We keep only the first quadrant of the shared table and fold the other
-// three onto it by swapping and negating, which gives exactly the entries of
-// the full table at a quarter of its size.
-module mrd_unwrap_lookup
+// Cosine and sine of a table index, one cycle after the index. We keep only
+// the first quadrant of the shared table and fold the other three onto it by
+// swapping and negating, which gives exactly the entries of the full table at
+// a quarter of its size.
+module mrd_trig_lookup
   import mrd_pkg::*;
 (
     input  logic                          i_clk,
@@ -77,7 +77,7 @@ module mrd_unwrap_lookup
   a_fold_exact :
   assert property (@(posedge i_clk)
       cos_nxt == mrd_trig_pkg::COS_TABLE[i_index] && sin_nxt == mrd_trig_pkg::SIN_TABLE[i_index])
-  else $error("mrd_unwrap_lookup: folded entry differs from the table at %0d", i_index);
+  else $error("mrd_trig_lookup: folded entry differs from the table at %0d", i_index);
 `endif
 
 endmodule
