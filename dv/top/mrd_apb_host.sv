@@ -55,63 +55,59 @@ module mrd_apb_host (
     do @(negedge i_clk); while (!reply_done);
   endtask
 
+  // One task per transfer kind; the public calls below differ only in the check
+  task automatic write_checked(input logic [11:0] addr, input logic [31:0] data,
+                               input logic [3:0] strobe, input check_e check);
+    request_write  = 1'b1;
+    request_addr   = addr;
+    request_data   = data;
+    request_strobe = strobe;
+    request_check  = check;
+    await_reply();
+  endtask
+
+  task automatic read_checked(input logic [11:0] addr, input check_e check,
+                              input logic [31:0] expected = '0, input string what = "");
+    request_write    = 1'b0;
+    request_addr     = addr;
+    request_check    = check;
+    request_expected = expected;
+    request_what     = what;
+    await_reply();
+  endtask
+
   // Call at a falling edge: the setup phase is the cycle that starts now, and
   // the task returns at the falling edge after the completing rising edge.
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
                           input logic [3:0] strobe, output logic [31:0] rdata, output bit slverr);
-    request_write  = write;
-    request_addr   = addr;
-    request_data   = data;
-    request_strobe = strobe;
-    request_check  = CHECK_NONE;
-    await_reply();
+    if (write) write_checked(addr, data, strobe, CHECK_NONE);
+    else read_checked(addr, CHECK_NONE);
     rdata  = reply_data;
     slverr = reply_slverr;
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data,
                        input logic [3:0] strobe = 4'hF);
-    request_write  = 1'b1;
-    request_addr   = addr;
-    request_data   = data;
-    request_strobe = strobe;
-    request_check  = CHECK_OKAY;
-    await_reply();
-  endtask
-
-  task automatic read(input logic [11:0] addr, output logic [31:0] data);
-    request_write = 1'b0;
-    request_addr  = addr;
-    request_check = CHECK_OKAY;
-    await_reply();
-    data = reply_data;
+    write_checked(addr, data, strobe, CHECK_OKAY);
   endtask
 
   task automatic write_error(input logic [11:0] addr, input logic [31:0] data,
                              input logic [3:0] strobe = 4'hF);
-    request_write  = 1'b1;
-    request_addr   = addr;
-    request_data   = data;
-    request_strobe = strobe;
-    request_check  = CHECK_ERROR;
-    await_reply();
+    write_checked(addr, data, strobe, CHECK_ERROR);
+  endtask
+
+  task automatic read(input logic [11:0] addr, output logic [31:0] data);
+    read_checked(addr, CHECK_OKAY);
+    data = reply_data;
   endtask
 
   task automatic read_error(input logic [11:0] addr);
-    request_write = 1'b0;
-    request_addr  = addr;
-    request_check = CHECK_ERROR;
-    await_reply();
+    read_checked(addr, CHECK_ERROR);
   endtask
 
   task automatic expect_read(input logic [11:0] addr, input logic [31:0] expected,
                              input string what = "");
-    request_write = 1'b0;
-    request_addr = addr;
-    request_check = CHECK_VALUE;
-    request_expected = expected;
-    request_what = what;
-    await_reply();
+    read_checked(addr, CHECK_VALUE, expected, what);
   endtask
 
   // Checks of a finished transfer, against the kind of call
