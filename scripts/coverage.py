@@ -7,8 +7,8 @@ each cover property.  A point of every instance of a module counts once: it is
 covered when any instance hit it.  Waived points (waiver file, one
 'path[:line[-line]]  reason' a line) leave the count; a waiver without a reason,
 or one that matches nothing, is an error.  Fails when line or branch coverage is
-under --min percent, when a cover point was never hit or none was read, or when
-nothing was read.
+under --min percent, when a cover point was never hit, none was read or one of the
+sources is in no build, or when nothing was read.
 """
 import argparse
 import re
@@ -58,6 +58,11 @@ def read_waivers(path):
     return waivers, errors
 
 
+def unit_of(file):
+    parts = file.split("/")
+    return "/".join(parts[:2]) if len(parts) > 2 else file
+
+
 def waived(waivers, file, line):
     for w in waivers:
         if w["file"] == file and w["low"] <= line <= w["high"]:
@@ -97,6 +102,8 @@ def main():
         kind = p.get("t", "")
         first = int(p.get("l", "0") or 0)
         if kind == "user" and (file.startswith(args.prefix) or file.startswith("dv/")):
+            if waived(waivers, file, first):
+                continue
             key = (file, first, p.get("o", ""))
             covers[key] = covers.get(key, 0) + p["count"]
             continue
@@ -110,6 +117,18 @@ def main():
             if not waived(waivers, file, first):
                 key = (first, p.get("n", ""), p.get("o", ""))
                 branches[file][key] = branches[file].get(key, False) or p["count"] > 0
+
+    # A cover property of the sources that no build elaborated cannot be hit
+    unbuilt = []
+    seen = {(file, line) for file, line, _ in covers}
+    for path in sorted(Path(".").glob(args.prefix + "**/*.sv")):
+        file = path.as_posix()
+        if file.startswith(args.skip):
+            continue
+        for num, text in enumerate(path.read_text(errors="replace").splitlines(), 1):
+            if re.search(r"\bcover\s+property\b", text.split("//", 1)[0]) and \
+                    (file, num) not in seen and not waived(waivers, file, num):
+                unbuilt.append((file, num))
 
     for w in waivers:
         if w["used"] == 0:
@@ -131,16 +150,41 @@ def main():
     line_pct, branch_pct = pct(total["lh"], total["lt"]), pct(total["bh"], total["bt"])
     print(f"{'total':44s} {total['lh']:5d}/{total['lt']:<5d}{line_pct:3.0f}% "
           f"{total['bh']:5d}/{total['bt']:<5d}{branch_pct:3.0f}%")
+
+    # Per unit directory, with the cover points of its RTL and of its testbench
+    units = defaultdict(lambda: [0, 0, 0, 0, 0, 0])
+    for file in set(lines) | set(branches):
+        row = units[unit_of(file)]
+        row[0] += sum(lines[file].values())
+        row[1] += len(lines[file])
+        row[2] += sum(branches[file].values())
+        row[3] += len(branches[file])
+    for (file, _, _), hits in covers.items():
+        row = units[unit_of(file)]
+        row[4] += hits > 0
+        row[5] += 1
+    print()
+    print(f"{'unit':20s} {'lines':>13s} {'branches':>13s} {'cover points':>13s}")
+    for unit in sorted(units):
+        lh, lt, bh, bt, ch, ct = units[unit]
+        low = " under" if (lt and pct(lh, lt) < args.min) or (bt and pct(bh, bt) < args.min) else ""
+        print(f"{unit:20s} {lh:5d}/{lt:<5d}{pct(lh, lt):3.0f}% {bh:5d}/{bt:<5d}{pct(bh, bt):3.0f}% "
+              f"{ch:5d}/{ct:<5d}{pct(ch, ct):3.0f}%{low}")
+    print()
     missed_covers = [k for k, v in covers.items() if v == 0]
-    print(f"cover points: {len(covers) - len(missed_covers)} of {len(covers)} hit")
+    print(f"cover points: {len(covers) - len(missed_covers)} of {len(covers)} hit, "
+          f"{len(unbuilt)} in no build")
     for file, line, name in sorted(missed_covers):
         print(f"  never hit: {file}:{line} {name}")
+    for file, line in unbuilt:
+        print(f"  in no build: {file}:{line}")
     for e in errors:
         print(f"coverage: {e}")
 
     checks = [("line coverage", total["lt"] > 0 and line_pct >= args.min),
               ("branch coverage", total["bt"] > 0 and branch_pct >= args.min),
-              ("cover points", bool(covers) and not missed_covers), ("waivers", not errors)]
+              ("cover points", bool(covers) and not missed_covers and not unbuilt),
+              ("waivers", not errors)]
     for name, ok in checks:
         print(f"{'PASS' if ok else 'FAIL'} {name}" + ("" if ok or name in ("cover points", "waivers")
                                                    else f" under {args.min:.0f}%"))
