@@ -30,6 +30,35 @@ ROOT = Path(__file__).resolve().parent.parent
 PLANT_VARS = ("DFTS", "LW", "SNR", "SEED", "FORMAT")
 WAIVERS = "rtl/lint_waivers.vlt"
 
+# g++ level of the model's fast code (Verilator's OPT_FAST, default -Os) per unit
+# testbench and PARALLEL.  A configuration is listed where its tests are short
+# enough that the CPU time saved in the build is more than the run time it adds,
+# judged from the build and run CPU times of make test.  The top level and the
+# long unit runs keep -Os.  -O1 builds took as long as -Os ones on these
+# testbenches, so -O0 is the only lower level used.
+OPT_FAST = {
+    ("tb_mrd_cr", 32): "-O0",
+    ("tb_mrd_cr", 128): "-O0",
+    ("tb_mrd_ctl", 16): "-O0",
+    ("tb_mrd_ctl", 64): "-O0",
+    ("tb_mrd_ctl", 128): "-O0",
+    ("tb_mrd_eq", 16): "-O0",
+    ("tb_mrd_eq", 128): "-O0",
+    ("tb_mrd_eqad", 16): "-O0",
+    ("tb_mrd_eqad", 128): "-O0",
+    ("tb_mrd_eqad_phase", 16): "-O0",
+    ("tb_mrd_fest", 16): "-O0",
+    ("tb_mrd_nco", 16): "-O0",
+    ("tb_mrd_pilot", 16): "-O0",
+    ("tb_mrd_sbps", 16): "-O0",
+    ("tb_mrd_sbps", 128): "-O0",
+    ("tb_mrd_spread", 16): "-O0",
+    ("tb_mrd_spread", 128): "-O0",
+    ("tb_mrd_ted_loop", 16): "-O0",
+    ("tb_mrd_unwrap", 16): "-O0",
+    ("tb_mrd_unwrap", 128): "-O0",
+}
+
 
 class Test:
     def __init__(self, name, top, flist, parallel, plusargs, defines, timeout, known, where):
@@ -124,7 +153,7 @@ def run_timed(cmd, log, timeout, env=None):
     return rc, time.time() - start, usage.ru_utime + usage.ru_stime
 
 
-def build(key, obj_dir, log_path, jobs, timeout, extra_flags):
+def build(key, obj_dir, log_path, jobs, timeout, extra_flags, opt_fast=""):
     top, flist, parallel, defines = key
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-j", str(jobs),
            "--x-assign", "unique", "--x-initial", "unique", "-Mdir", str(obj_dir), "-o", "sim",
@@ -132,6 +161,8 @@ def build(key, obj_dir, log_path, jobs, timeout, extra_flags):
     if Path(WAIVERS).exists():
         cmd.append(WAIVERS)
     cmd += extra_flags + list(defines) + ["-f", flist]
+    if opt_fast:
+        cmd += ["-MAKEFLAGS", f"OPT_FAST={opt_fast}"]
     obj_dir.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ)
     if "OBJCACHE" not in env and shutil.which("ccache"):
@@ -251,7 +282,8 @@ def main():
     ap.add_argument("--parallel", type=int, action="append", default=[],
                     help="run only the tests at this PARALLEL (repeatable)")
     ap.add_argument("--opt-fast", default="",
-                    help="g++ optimization of the model's fast code (Verilator's OPT_FAST, default -Os)")
+                    help="g++ optimization of the model's fast code for every build (default: the "
+                    "OPT_FAST table, else Verilator's -Os)")
     ap.add_argument("--history", default="",
                     help="results file whose CPU times order the runs (default: <build-dir>/results.json)")
     ap.add_argument("--coverage", action="store_true",
@@ -300,8 +332,6 @@ def main():
     logs = bdir / "logs"
     logs.mkdir(parents=True, exist_ok=True)
     extra = shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
-    if args.opt_fast:
-        extra += ["-MAKEFLAGS", f"OPT_FAST={args.opt_fast}"]
     coverage_dir = None
     if args.coverage:
         # Coverage counters keep some combinational loops from being split
@@ -319,7 +349,11 @@ def main():
     workers = max(1, min(len(keys), args.build_workers or args.jobs // 2))
     unit_jobs = max(1, args.jobs // workers)
     vjobs = {k: args.jobs if k[0] == "tb_mrd_top" else unit_jobs for k in keys}
-    names = {k: f"{k[0]}_p{k[2]}_" + hashlib.sha1(repr(k).encode()).hexdigest()[:8] for k in keys}
+    levels = {k: args.opt_fast or OPT_FAST.get((k[0], k[2]), "") for k in keys}
+    # The level is part of the folder name because make does not rebuild objects
+    # when only OPT_FAST changes
+    names = {k: f"{k[0]}_p{k[2]}_" + hashlib.sha1(repr(k + ((levels[k],) if levels[k] else ())).encode())
+             .hexdigest()[:8] for k in keys}
     if keys:
         print(f"building {len(keys)} configuration(s), {workers} at a time, -j {args.jobs} for "
               f"the top level and -j {unit_jobs} for units", flush=True)
@@ -330,12 +364,13 @@ def main():
     runner = Runner(max(1, args.jobs), history)
     with ThreadPoolExecutor(workers) as build_pool:
         build_futs = {build_pool.submit(build, k, bdir / "obj" / names[k], logs / f"build_{names[k]}.log",
-                                        vjobs[k], args.build_timeout, extra): k for k in keys}
+                                        vjobs[k], args.build_timeout, extra, levels[k]): k for k in keys}
         run_futs = []
         for bf in as_completed(build_futs):
             k = build_futs[bf]
             built[k], wall, cpu = bf.result()
-            builds[names[k]] = {"built": built[k], "seconds": round(wall, 1), "cpu_seconds": round(cpu, 1)}
+            builds[names[k]] = {"built": built[k], "seconds": round(wall, 1), "cpu_seconds": round(cpu, 1),
+                                "opt_fast": levels[k] or "-Os"}
             print(f"{'BUILT' if built[k] else 'BUILD-FAIL':10s} {names[k]:32s} {wall:6.1f}s "
                   f"{cpu:7.1f} CPU s  {logs / ('build_' + names[k] + '.log')}", flush=True)
             for t in tests:
