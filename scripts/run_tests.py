@@ -54,6 +54,7 @@ OPT_FAST = {
     ("tb_mrd_sbps", 128): "-O0",
     ("tb_mrd_spread", 16): "-O0",
     ("tb_mrd_spread", 128): "-O0",
+    ("tb_mrd_ted", 16): "-O0",
     ("tb_mrd_ted_loop", 16): "-O0",
     ("tb_mrd_unwrap", 16): "-O0",
     ("tb_mrd_unwrap", 128): "-O0",
