@@ -105,11 +105,14 @@ check-tables: ## Fail if rtl/gen/*.sv differ from a fresh generation
 # make test [TEST=name] [FILTER=substring] [DFTS= LW= SNR= SEED= FORMAT= PARALLEL=] [PLUSARGS="+A=1"]
 TEST_TIMEOUT ?= 600
 TEST_LONG_TIMEOUT ?= 3600
+# The top level at 128 took over 1800 s to build at -j 4 on a loaded 8-core machine,
+# and a 2-core runner can be slower still
+TEST_BUILD_TIMEOUT ?= 3600
 .PHONY: test mutants
 test: ## Build and run dv/tests/list (TEST=name runs one test)
 	@DFTS='$(DFTS)' LW='$(LW)' SNR='$(SNR)' SEED='$(SEED)' FORMAT='$(FORMAT)' PARALLEL='$(PARALLEL)' \
 	  $(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
-	  $(foreach t,$(TEST),--test $(t)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
+	  --build-timeout $(TEST_BUILD_TIMEOUT) $(foreach t,$(TEST),--test $(t)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
 
 # Coverage (outside CI): every test of dv/tests/list at COVERAGE_PARALLEL, built with
 # line, branch and cover-point counters, then scripts/coverage.py on rtl/
@@ -117,7 +120,8 @@ COVERAGE_PARALLEL ?= 16 32
 .PHONY: coverage
 coverage: ## Line and branch coverage of rtl/ and the cover points, over the tests at 16 and 32
 	@st=0; $(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/coverage --jobs $(NPROC) \
-	  --timeout $(TEST_LONG_TIMEOUT) --coverage $(foreach p,$(COVERAGE_PARALLEL),--parallel $(p)) || st=1; \
+	  --timeout $(TEST_LONG_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT) --coverage \
+	  $(foreach p,$(COVERAGE_PARALLEL),--parallel $(p)) || st=1; \
 	$(PYTHON) scripts/coverage.py --dat-dir $(BUILD)/coverage/coverage \
 	  --waivers dv/tests/coverage_waivers.txt --min 90 || st=1; exit $$st
 
