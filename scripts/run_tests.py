@@ -38,7 +38,6 @@ WAIVERS = "rtl/lint_waivers.vlt"
 # testbenches, so -O0 is the only lower level used.
 OPT_FAST = {
     ("tb_mrd_cr", 32): "-O0",
-    ("tb_mrd_cr", 128): "-O0",
     ("tb_mrd_ctl", 16): "-O0",
     ("tb_mrd_ctl", 64): "-O0",
     ("tb_mrd_ctl", 128): "-O0",
