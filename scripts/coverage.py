@@ -137,6 +137,9 @@ def main():
     def pct(hit, total):
         return 100.0 * hit / total if total else 100.0
 
+    def share(hit, total):
+        return f"{hit:5d}/{total:<5d}{pct(hit, total):3.0f}%" if total else f"{'-':>14s}"
+
     print(f"{'file':44s} {'lines':>13s} {'branches':>13s}")
     total = {"lh": 0, "lt": 0, "bh": 0, "bt": 0}
     for file in sorted(set(lines) | set(branches)):
@@ -168,8 +171,7 @@ def main():
     for unit in sorted(units):
         lh, lt, bh, bt, ch, ct = units[unit]
         low = " under" if (lt and pct(lh, lt) < args.min) or (bt and pct(bh, bt) < args.min) else ""
-        print(f"{unit:20s} {lh:5d}/{lt:<5d}{pct(lh, lt):3.0f}% {bh:5d}/{bt:<5d}{pct(bh, bt):3.0f}% "
-              f"{ch:5d}/{ct:<5d}{pct(ch, ct):3.0f}%{low}")
+        print(f"{unit:20s} {share(lh, lt)} {share(bh, bt)} {share(ch, ct)}{low}")
     print()
     missed_covers = [k for k, v in covers.items() if v == 0]
     print(f"cover points: {len(covers) - len(missed_covers)} of {len(covers)} hit, "
