@@ -79,6 +79,13 @@ The equalizer mode goes to mrd_eqad as ``EQ_CTRL.MODE`` would (0 hold, 1 CMA,
 joint gate is described under Joint polarization. Periodic estimates are those
 of ``FEST.ENABLE``, which reaches mrd_fest only where the table says so.
 
+The sequencer takes the committed format and AVG_LOG2 from the register that
+holds the committed set, so it sees a commit one cycle after ``o_cr_cfg``
+shows it. A format commit therefore moves the blind mode on ``o_eq_cfg`` and
+``o_ted_mode`` one cycle after the launch cycle, and the SPREAD count uses the
+new AVG_LOG2 from the cycle after the launch. Every output of the sequencer is
+decoded from registers only, with no path from an input port of mrd_ctl.
+
 .. list-table::
    :header-rows: 1
    :widths: 11 9 14 14 10 42

@@ -26,6 +26,8 @@ module fv_mrd_ctl_commit
   logic                     illegal;
   logic        [WORD_W-1:0] rdata;
   mrd_cr_cfg_t              cfg;
+  logic                     held_format;
+  logic        [       3:0] held_avg_log2;
   logic                     commit;
   logic        [       6:0] commit_slot;
   logic                     busy;
@@ -52,6 +54,8 @@ module fv_mrd_ctl_commit
       .i_joint_gate       (1'b1),
       .o_joint_pol        (),
       .o_cr_cfg           (cfg),
+      .o_held_format      (held_format),
+      .o_held_avg_log2    (held_avg_log2),
       .o_commit           (commit),
       .o_commit_slot      (commit_slot),
       .o_busy             (busy),
@@ -171,6 +175,10 @@ module fv_mrd_ctl_commit
       if (commit) begin
         f_one_in_flight : assert (flight_r == '0);
       end
+
+      // The sequencer's copy is the set in force before this cycle's commit
+      f_held :
+      assert (held_format == committed_r.format[0] && held_avg_log2 == committed_r.avg_log2);
 
       // No change without a marker, no marker without a change to commit
       if (!commit) begin

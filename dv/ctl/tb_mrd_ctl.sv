@@ -679,10 +679,8 @@ module tb_mrd_ctl;
   endfunction
 
   // Outputs of this cycle against the DUT
-  function automatic void seq_check(bit [31:0] eq_word, bit fest_enable_bit);
-    bit qam;
+  function automatic void seq_check(bit [31:0] eq_word, bit fest_enable_bit, bit qam);
     bit [1:0] mode, ted;
-    qam = cr_cfg.format == FMT_16QAM;
     mode = (eq_word[5:4] != 0) ? eq_word[5:4] : seq_mode(q_state, qam);
     ted = (eq_word[5:4] != 0) ? eq_word[5:4] : (q_state == S_RESTART || q_state == S_SETTLE) ?
         2'd1 : seq_mode(q_state, qam);
@@ -1104,8 +1102,8 @@ module tb_mrd_ctl;
 
   // One model cycle, sampled after the stimulus of the cycle has settled
   function automatic void step();
-    bit [31:0] view_now     [R_COUNT];
-    bit        view_exact   [R_COUNT];
+    bit [31:0] view_now      [R_COUNT];
+    bit        view_exact    [R_COUNT];
     bit        lock_now;
     bit [ 4:0] evm_log2_now;
     bit [31:0] ctrl_now;
@@ -1113,6 +1111,8 @@ module tb_mrd_ctl;
     bit [31:0] nco_now;
     bit [31:0] mode_now;
     bit [31:0] fest_now;
+    bit        qam_held;
+    int        avg_log2_held;
 
     cycle++;
 
@@ -1134,6 +1134,10 @@ module tb_mrd_ctl;
     // Resets act at once
     if (!preset_n) preset_model();
     if (!rst_n) rst_model();
+
+    // The sequencer sees the committed set of the cycle before
+    qam_held      = m_com_mode[0];
+    avg_log2_held = int'(m_com_spread[3:0]);
 
     if (preset_n) begin
       commit_step();
@@ -1167,7 +1171,7 @@ module tb_mrd_ctl;
     nco_now  = m_word[R_NCO_CTRL];
     mode_now = m_word[R_MODE];
     fest_now = m_word[R_FEST];
-    if (preset_n && rst_n) seq_check(eq_now, fest_now[4]);
+    if (preset_n && rst_n) seq_check(eq_now, fest_now[4], qam_held);
 
     if (preset_n && rst_n) begin
       check(irq == ((m_irq & m_word[R_IRQ_ENABLE][7:0]) != 0), $sformatf(
@@ -1189,8 +1193,7 @@ module tb_mrd_ctl;
     apb_step();
 
     if (rst_n) event_step(lock_now, evm_log2_now, lock_now || q_state == S_IDLE);
-    seq_step(ctrl_now[0], eq_now[0], nco_now[0], mode_now[4], m_com_mode[0],
-             int'(m_com_spread[3:0]));
+    seq_step(ctrl_now[0], eq_now[0], nco_now[0], mode_now[4], qam_held, avg_log2_held);
     if (!rst_n) seq_reset();
     if (err_valid) m_evm_quiet = 0;
     else m_evm_quiet++;
@@ -2305,6 +2308,37 @@ module tb_mrd_ctl;
           ));
     check(seq_state_now == 4'(S_FRAME), "FRAME after SPREAD");
     expect_seq_state(S_FRAME, "STATUS in FRAME");
+
+    // Format commits in FRAME: the blind mode follows one cycle after o_cr_cfg
+    for (int n = 0; n < 2; n++) begin
+      bit qam_new;
+      bit [1:0] old_mode, new_mode;
+      qam_new  = (n == 1);
+      old_mode = qam_new ? 2'd1 : 2'd2;
+      new_mode = qam_new ? 2'd2 : 2'd1;
+      wr(12'h020, 32'(qam_new));
+      spent = 0;
+      while (cr_cfg.format != mrd_format_e'(qam_new) && spent < 8) begin
+        @(negedge clk);
+        spent++;
+      end
+      check(commit && cr_cfg.format == mrd_format_e'(qam_new), "format committed in FRAME");
+      check(eq_cfg.mode == old_mode && ted_mode == old_mode, $sformatf(
+            "blind mode %0d and %0d in the launch cycle, expected %0d",
+            eq_cfg.mode,
+            ted_mode,
+            old_mode
+            ));
+      @(negedge clk);
+      check(eq_cfg.mode == new_mode && ted_mode == new_mode, $sformatf(
+            "blind mode %0d and %0d after the launch cycle, expected %0d",
+            eq_cfg.mode,
+            ted_mode,
+            new_mode
+            ));
+      settle_commits();
+    end
+    check(seq_state_now == 4'(S_FRAME), "FRAME kept over the format commits");
 
     // Swap, then a shift, each followed by ROWS and a restart
     framed_x = 1'b1;

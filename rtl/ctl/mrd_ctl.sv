@@ -169,15 +169,17 @@ module mrd_ctl
   );
 
   // Shadows and commit
-  logic [WORD_W-1:0] commit_rdata;
-  logic              commit_illegal;
-  logic              commit_busy;
-  logic              format_pending;
-  logic              format;
-  logic              commit_done;
-  logic              format_change;
-  logic              joint_gate;
-  logic              joint_pol;
+  logic        [WORD_W-1:0] commit_rdata;
+  logic                     commit_illegal;
+  logic                     commit_busy;
+  logic                     format_pending;
+  logic                     format;
+  logic                     commit_done;
+  logic                     format_change;
+  logic                     joint_gate;
+  logic                     joint_pol;
+  mrd_format_e              held_format;
+  logic        [       3:0] held_avg_log2;
 
   mrd_ctl_commit #(
       .PARALLEL(PARALLEL)
@@ -199,6 +201,8 @@ module mrd_ctl
       .i_joint_gate       (joint_gate),
       .o_joint_pol        (joint_pol),
       .o_cr_cfg           (o_cr_cfg),
+      .o_held_format      (held_format),
+      .o_held_avg_log2    (held_avg_log2),
       .o_commit           (o_commit),
       .o_commit_slot      (o_commit_slot),
       .o_busy             (commit_busy),
@@ -281,8 +285,8 @@ module mrd_ctl
       .i_nco_manual      (nco_cfg.manual),
       .i_fest_enable     (fest_cfg.enable),
       .i_joint_pol       (joint_pol),
-      .i_format          (o_cr_cfg.format == FMT_16QAM),
-      .i_avg_log2        (o_cr_cfg.avg_log2),
+      .i_format          (held_format == FMT_16QAM),
+      .i_avg_log2        (held_avg_log2),
       .i_adc_valid       (i_adc_valid),
       .i_fest_valid      (i_fest_valid),
       .i_fest_floor_event(i_fest_floor_event),

@@ -33,6 +33,8 @@ module mrd_ctl_commit
     output logic                      o_joint_pol,
     // Committed settings and marker
     output mrd_cr_cfg_t               o_cr_cfg,
+    output mrd_format_e               o_held_format,
+    output logic         [       3:0] o_held_avg_log2,
     output logic                      o_commit,
     output logic         [       6:0] o_commit_slot,
     // Status and events
@@ -205,10 +207,14 @@ module mrd_ctl_commit
   end
 
   // The new set is on o_cr_cfg in the launch cycle itself, together with the
-  // marker, so a datapath reset in that cycle adopts it.
-  assign o_cr_cfg      = launch ? cfg_next : committed_r;
-  assign o_commit      = launch;
-  assign o_commit_slot = i_frame_lock ? i_adc_sof_slot : 7'd0;
+  // marker, so a datapath reset in that cycle adopts it. The sequencer takes
+  // the registered set one cycle later instead, which keeps the frame inputs
+  // off its mode outputs.
+  assign o_cr_cfg        = launch ? cfg_next : committed_r;
+  assign o_commit        = launch;
+  assign o_commit_slot   = i_frame_lock ? i_adc_sof_slot : 7'd0;
+  assign o_held_format   = committed_r.format;
+  assign o_held_avg_log2 = committed_r.avg_log2;
 
   // Shadow writes
   logic mode_wr;
