@@ -180,12 +180,16 @@
 #define MRD_TED_CTRL_KI_SHIFT_MASK   0x00F00000u
 
 /* Monitors */
-#define MRD_EVM_LEN_LOG2_SHIFT  0
-#define MRD_EVM_LEN_LOG2_MASK   0x0000001Fu
-#define MRD_PAIR_X_SHIFT        0
-#define MRD_PAIR_X_MASK         0x0000FFFFu
-#define MRD_PAIR_Y_SHIFT        16
-#define MRD_PAIR_Y_MASK         0xFFFF0000u
+#define MRD_EVM_LEN_LOG2_SHIFT     0
+#define MRD_EVM_LEN_LOG2_MASK      0x0000001Fu
+#define MRD_EVM_VALUE_SHIFT        0
+#define MRD_EVM_VALUE_MASK         0x00FFFFFFu
+#define MRD_LOL_COUNT_VALUE_SHIFT  0
+#define MRD_LOL_COUNT_VALUE_MASK   0x0000FFFFu
+#define MRD_PAIR_X_SHIFT           0
+#define MRD_PAIR_X_MASK            0x0000FFFFu
+#define MRD_PAIR_Y_SHIFT           16
+#define MRD_PAIR_Y_MASK            0xFFFF0000u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define MRD_IRQ_LOCK           (1u << 0)

@@ -420,15 +420,16 @@ module tb_mrd_ctl;
   bit            m_format_flight;
   bit            m_announced;
   bit     [ 7:0] m_irq;
-  bit     [15:0] m_slips_x;
-  bit     [15:0] m_slips_y;
-  bit     [15:0] m_perr_x;
-  bit     [15:0] m_perr_y;
-  bit     [15:0] m_lol;
+  // Counters and EVM wide enough to saturate only at their register maxima
+  bit     [31:0] m_slips_x;
+  bit     [31:0] m_slips_y;
+  bit     [31:0] m_perr_x;
+  bit     [31:0] m_perr_y;
+  bit     [31:0] m_lol;
   bit     [15:0] m_resid_x;
   bit     [15:0] m_resid_y;
-  bit     [23:0] m_evm_x;
-  bit     [23:0] m_evm_y;
+  bit     [31:0] m_evm_x;
+  bit     [31:0] m_evm_y;
   longint        m_evm_sum_x;
   longint        m_evm_sum_y;
   longint        m_evm_cnt;
@@ -519,8 +520,17 @@ module tb_mrd_ctl;
     return cfg;
   endfunction
 
-  function automatic bit [15:0] sat16(longint value);
-    return (value > 65535) ? 16'hFFFF : 16'(value);
+  function automatic bit [31:0] saturate(longint value, bit [31:0] limit);
+    return (value > longint'(limit)) ? limit : 32'(value);
+  endfunction
+
+  // Register maxima, from the register table
+  function automatic bit [31:0] x_max(reg_e r);
+    return 32'(reg_mask[r][15:0]);
+  endfunction
+
+  function automatic bit [31:0] y_max(reg_e r);
+    return 32'(reg_mask[r][31:16]);
   endfunction
 
   // Commit rules
@@ -869,11 +879,11 @@ module tb_mrd_ctl;
       R_FE_IQ_X: return {fe_est_x.ortho, fe_est_x.gain};
       R_FE_IQ_Y: return {fe_est_y.ortho, fe_est_y.gain};
       R_RESID_FREQ: return {m_resid_y, m_resid_x};
-      R_EVM_X: return {8'd0, m_evm_x};
-      R_EVM_Y: return {8'd0, m_evm_y};
-      R_SLIPS: return {m_slips_y, m_slips_x};
-      R_PILOT_ERR: return {m_perr_y, m_perr_x};
-      R_LOL_COUNT: return {16'd0, m_lol};
+      R_EVM_X: return m_evm_x;
+      R_EVM_Y: return m_evm_y;
+      R_SLIPS: return {m_slips_y[15:0], m_slips_x[15:0]};
+      R_PILOT_ERR: return {m_perr_y[15:0], m_perr_x[15:0]};
+      R_LOL_COUNT: return m_lol;
       R_IRQ_STATUS: return {24'd0, m_irq};
       R_NONE, R_TAP: return 0;
       default: return m_word[r];
@@ -1031,19 +1041,19 @@ module tb_mrd_ctl;
     if (w_counter_clear) begin
       if (slip_x_on || slip_y_on || perr_x_on != 0 || perr_y_on != 0 || q_loss)
         reached[C_CLEAR_COLLIDE]++;
-      m_slips_x = 16'(slip_x_on);
-      m_slips_y = 16'(slip_y_on);
-      m_perr_x  = 16'(perr_x_on);
-      m_perr_y  = 16'(perr_y_on);
-      m_lol     = 16'(q_loss);
+      m_slips_x = 32'(slip_x_on);
+      m_slips_y = 32'(slip_y_on);
+      m_perr_x  = 32'(perr_x_on);
+      m_perr_y  = 32'(perr_y_on);
+      m_lol     = 32'(q_loss);
     end else begin
-      if (m_slips_x == 16'hFFFF && slip_x_on) reached[C_SATURATE]++;
-      m_slips_x = sat16(longint'(m_slips_x) + longint'(slip_x_on));
-      m_slips_y = sat16(longint'(m_slips_y) + longint'(slip_y_on));
-      m_perr_x  = sat16(longint'(m_perr_x) + longint'(perr_x_on));
-      m_perr_y  = sat16(longint'(m_perr_y) + longint'(perr_y_on));
-      if (m_lol == 16'hFFFF && q_loss) reached[C_SEQ_LOL_SATURATE]++;
-      m_lol = sat16(longint'(m_lol) + longint'(q_loss));
+      if (m_slips_x == x_max(R_SLIPS) && slip_x_on) reached[C_SATURATE]++;
+      m_slips_x = saturate(longint'(m_slips_x) + longint'(slip_x_on), x_max(R_SLIPS));
+      m_slips_y = saturate(longint'(m_slips_y) + longint'(slip_y_on), y_max(R_SLIPS));
+      m_perr_x  = saturate(longint'(m_perr_x) + longint'(perr_x_on), x_max(R_PILOT_ERR));
+      m_perr_y  = saturate(longint'(m_perr_y) + longint'(perr_y_on), y_max(R_PILOT_ERR));
+      if (m_lol == reg_mask[R_LOL_COUNT] && q_loss) reached[C_SEQ_LOL_SATURATE]++;
+      m_lol = saturate(longint'(m_lol) + longint'(q_loss), reg_mask[R_LOL_COUNT]);
     end
 
     // Newest spread, block 1 is the newer one
@@ -1069,11 +1079,10 @@ module tb_mrd_ctl;
       m_evm_sum_y += longint'(err_y);
       m_evm_cnt += longint'(err_count);
       if (m_evm_cnt >= limit) begin
-        m_evm_x = ((m_evm_sum_x >> evm_log2) > 64'hFF_FFFF) ? 24'hFF_FFFF :
-            24'(m_evm_sum_x >> evm_log2);
-        m_evm_y = ((m_evm_sum_y >> evm_log2) > 64'hFF_FFFF) ? 24'hFF_FFFF :
-            24'(m_evm_sum_y >> evm_log2);
-        if (m_evm_x == 24'hFF_FFFF || m_evm_y == 24'hFF_FFFF) reached[C_EVM_SATURATED]++;
+        m_evm_x = saturate(m_evm_sum_x >> evm_log2, reg_mask[R_EVM_X]);
+        m_evm_y = saturate(m_evm_sum_y >> evm_log2, reg_mask[R_EVM_Y]);
+        if (m_evm_x == reg_mask[R_EVM_X] || m_evm_y == reg_mask[R_EVM_Y])
+          reached[C_EVM_SATURATED]++;
         reached[C_EVM_PUBLISHED]++;
         m_evm_sum_x = 0;
         m_evm_sum_y = 0;
@@ -1452,8 +1461,7 @@ module tb_mrd_ctl;
     end
     foreach (reg_name[r]) begin
       if (r == R_NONE || r == R_TAP || r == R_ID || r == R_FE_DC_X || r == R_FE_DC_Y ||
-          r == R_FE_IQ_X || r == R_FE_IQ_Y || r == R_EVM_X || r == R_EVM_Y ||
-          r == R_LOL_COUNT || r == R_IRQ_ENABLE)
+          r == R_FE_IQ_X || r == R_FE_IQ_Y || r == R_IRQ_ENABLE)
         continue;
       check(tb_hdr_value(reg_name[r]) == reg_mask[r], $sformatf(
             "mrd_regs.h fields of %s are %h, expected %h",
@@ -1644,9 +1652,9 @@ module tb_mrd_ctl;
     loss   = 1'b1;
     perr_x = 5'd31;
     perr_y = 5'd17;
-    idle(65540);
-    expect_read(12'h090, 32'hFFFF_FFFF, "SLIPS saturated");
-    expect_read(12'h094, 32'hFFFF_FFFF, "PILOT_ERR saturated");
+    idle(int'(x_max(R_SLIPS) > y_max(R_SLIPS) ? x_max(R_SLIPS) : y_max(R_SLIPS)) + 5);
+    expect_read(12'h090, reg_mask[R_SLIPS], "SLIPS saturated");
+    expect_read(12'h094, reg_mask[R_PILOT_ERR], "PILOT_ERR saturated");
     rd(12'h098);
     check(last_rdata == 32'h0000_0000, "LOL_COUNT counts no loss of frame without CTRL.ACQUIRE");
     slip_x = 1'b0;
@@ -1692,7 +1700,7 @@ module tb_mrd_ctl;
     end
     err_valid = 1'b0;
     idle(4);
-    expect_read(12'h084, 32'h00FF_FFFF, "EVM_X saturated");
+    expect_read(12'h084, reg_mask[R_EVM_X], "EVM_X saturated");
     rd(12'h088);
     // Longest window with a saturated sum
     wr(12'h08C, 32'd20);
@@ -1703,7 +1711,7 @@ module tb_mrd_ctl;
     idle(4200);
     err_valid = 1'b0;
     idle(4);
-    expect_read(12'h084, 32'h00FF_FFFF, "EVM_X with a saturated window sum");
+    expect_read(12'h084, reg_mask[R_EVM_X], "EVM_X with a saturated window sum");
     expect_read(12'h088, 32'(((((1 << 20) + 254) / 255) * 256) >> 20),
                 "EVM_Y of the longest window");
     wr(12'h08C, 32'd16);
@@ -2698,9 +2706,9 @@ module tb_mrd_ctl;
     framed_y  = 1'b1;
     xy_offset = 8'sd7;
     wr(12'h010, 32'h1);
-    while (m_lol != 16'hFFFF) @(negedge clk);
+    while (m_lol != reg_mask[R_LOL_COUNT]) @(negedge clk);
     idle(40);
-    expect_lol(65535, "LOL_COUNT saturates");
+    expect_lol(int'(reg_mask[R_LOL_COUNT]), "LOL_COUNT saturates");
     wr(12'h010, 32'h0);
     quiet_inputs();
     wr(12'h018, 32'h2);
