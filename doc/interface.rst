@@ -697,6 +697,13 @@ enters the ADC lanes. A write whose APB access phase ends in an earlier cycle
 joins that commit, and no further lead is needed. A write that ends in the
 launch cycle itself waits for the next commit.
 
+Because the marker rides on the word that enters in the launch cycle,
+``o_commit``, ``o_commit_slot`` and ``o_cr_cfg`` are decoded in that cycle
+from the frame boundary that mrd_pilot gives for the ADC input. They are the
+only outputs of mrd_ctl, besides the APB completer and the tap window, with a
+combinational path from an input port. Registering them would need the
+boundary one cycle earlier from mrd_pilot.
+
 A format change is the exception. A written ``MODE.FORMAT`` that differs from
 the committed format is pending (``STATUS.FORMAT_PENDING``). With frame lock
 it commits at the start of the third frame after the frame in which the
