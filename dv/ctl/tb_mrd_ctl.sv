@@ -420,15 +420,16 @@ module tb_mrd_ctl;
   bit            m_format_flight;
   bit            m_announced;
   bit     [ 7:0] m_irq;
-  bit     [15:0] m_slips_x;
-  bit     [15:0] m_slips_y;
-  bit     [15:0] m_perr_x;
-  bit     [15:0] m_perr_y;
-  bit     [15:0] m_lol;
+  // Counters and EVM wide enough to saturate only at their register maxima
+  bit     [31:0] m_slips_x;
+  bit     [31:0] m_slips_y;
+  bit     [31:0] m_perr_x;
+  bit     [31:0] m_perr_y;
+  bit     [31:0] m_lol;
   bit     [15:0] m_resid_x;
   bit     [15:0] m_resid_y;
-  bit     [23:0] m_evm_x;
-  bit     [23:0] m_evm_y;
+  bit     [31:0] m_evm_x;
+  bit     [31:0] m_evm_y;
   longint        m_evm_sum_x;
   longint        m_evm_sum_y;
   longint        m_evm_cnt;
@@ -519,8 +520,17 @@ module tb_mrd_ctl;
     return cfg;
   endfunction
 
-  function automatic bit [15:0] sat16(longint value);
-    return (value > 65535) ? 16'hFFFF : 16'(value);
+  function automatic bit [31:0] saturate(longint value, bit [31:0] limit);
+    return (value > longint'(limit)) ? limit : 32'(value);
+  endfunction
+
+  // Register maxima, from the register table
+  function automatic bit [31:0] x_max(reg_e r);
+    return 32'(reg_mask[r][15:0]);
+  endfunction
+
+  function automatic bit [31:0] y_max(reg_e r);
+    return 32'(reg_mask[r][31:16]);
   endfunction
 
   // Commit rules
@@ -679,10 +689,8 @@ module tb_mrd_ctl;
   endfunction
 
   // Outputs of this cycle against the DUT
-  function automatic void seq_check(bit [31:0] eq_word, bit fest_enable_bit);
-    bit qam;
+  function automatic void seq_check(bit [31:0] eq_word, bit fest_enable_bit, bit qam);
     bit [1:0] mode, ted;
-    qam = cr_cfg.format == FMT_16QAM;
     mode = (eq_word[5:4] != 0) ? eq_word[5:4] : seq_mode(q_state, qam);
     ted = (eq_word[5:4] != 0) ? eq_word[5:4] : (q_state == S_RESTART || q_state == S_SETTLE) ?
         2'd1 : seq_mode(q_state, qam);
@@ -871,11 +879,11 @@ module tb_mrd_ctl;
       R_FE_IQ_X: return {fe_est_x.ortho, fe_est_x.gain};
       R_FE_IQ_Y: return {fe_est_y.ortho, fe_est_y.gain};
       R_RESID_FREQ: return {m_resid_y, m_resid_x};
-      R_EVM_X: return {8'd0, m_evm_x};
-      R_EVM_Y: return {8'd0, m_evm_y};
-      R_SLIPS: return {m_slips_y, m_slips_x};
-      R_PILOT_ERR: return {m_perr_y, m_perr_x};
-      R_LOL_COUNT: return {16'd0, m_lol};
+      R_EVM_X: return m_evm_x;
+      R_EVM_Y: return m_evm_y;
+      R_SLIPS: return {m_slips_y[15:0], m_slips_x[15:0]};
+      R_PILOT_ERR: return {m_perr_y[15:0], m_perr_x[15:0]};
+      R_LOL_COUNT: return m_lol;
       R_IRQ_STATUS: return {24'd0, m_irq};
       R_NONE, R_TAP: return 0;
       default: return m_word[r];
@@ -1033,19 +1041,19 @@ module tb_mrd_ctl;
     if (w_counter_clear) begin
       if (slip_x_on || slip_y_on || perr_x_on != 0 || perr_y_on != 0 || q_loss)
         reached[C_CLEAR_COLLIDE]++;
-      m_slips_x = 16'(slip_x_on);
-      m_slips_y = 16'(slip_y_on);
-      m_perr_x  = 16'(perr_x_on);
-      m_perr_y  = 16'(perr_y_on);
-      m_lol     = 16'(q_loss);
+      m_slips_x = 32'(slip_x_on);
+      m_slips_y = 32'(slip_y_on);
+      m_perr_x  = 32'(perr_x_on);
+      m_perr_y  = 32'(perr_y_on);
+      m_lol     = 32'(q_loss);
     end else begin
-      if (m_slips_x == 16'hFFFF && slip_x_on) reached[C_SATURATE]++;
-      m_slips_x = sat16(longint'(m_slips_x) + longint'(slip_x_on));
-      m_slips_y = sat16(longint'(m_slips_y) + longint'(slip_y_on));
-      m_perr_x  = sat16(longint'(m_perr_x) + longint'(perr_x_on));
-      m_perr_y  = sat16(longint'(m_perr_y) + longint'(perr_y_on));
-      if (m_lol == 16'hFFFF && q_loss) reached[C_SEQ_LOL_SATURATE]++;
-      m_lol = sat16(longint'(m_lol) + longint'(q_loss));
+      if (m_slips_x == x_max(R_SLIPS) && slip_x_on) reached[C_SATURATE]++;
+      m_slips_x = saturate(longint'(m_slips_x) + longint'(slip_x_on), x_max(R_SLIPS));
+      m_slips_y = saturate(longint'(m_slips_y) + longint'(slip_y_on), y_max(R_SLIPS));
+      m_perr_x  = saturate(longint'(m_perr_x) + longint'(perr_x_on), x_max(R_PILOT_ERR));
+      m_perr_y  = saturate(longint'(m_perr_y) + longint'(perr_y_on), y_max(R_PILOT_ERR));
+      if (m_lol == reg_mask[R_LOL_COUNT] && q_loss) reached[C_SEQ_LOL_SATURATE]++;
+      m_lol = saturate(longint'(m_lol) + longint'(q_loss), reg_mask[R_LOL_COUNT]);
     end
 
     // Newest spread, block 1 is the newer one
@@ -1071,11 +1079,10 @@ module tb_mrd_ctl;
       m_evm_sum_y += longint'(err_y);
       m_evm_cnt += longint'(err_count);
       if (m_evm_cnt >= limit) begin
-        m_evm_x = ((m_evm_sum_x >> evm_log2) > 64'hFF_FFFF) ? 24'hFF_FFFF :
-            24'(m_evm_sum_x >> evm_log2);
-        m_evm_y = ((m_evm_sum_y >> evm_log2) > 64'hFF_FFFF) ? 24'hFF_FFFF :
-            24'(m_evm_sum_y >> evm_log2);
-        if (m_evm_x == 24'hFF_FFFF || m_evm_y == 24'hFF_FFFF) reached[C_EVM_SATURATED]++;
+        m_evm_x = saturate(m_evm_sum_x >> evm_log2, reg_mask[R_EVM_X]);
+        m_evm_y = saturate(m_evm_sum_y >> evm_log2, reg_mask[R_EVM_Y]);
+        if (m_evm_x == reg_mask[R_EVM_X] || m_evm_y == reg_mask[R_EVM_Y])
+          reached[C_EVM_SATURATED]++;
         reached[C_EVM_PUBLISHED]++;
         m_evm_sum_x = 0;
         m_evm_sum_y = 0;
@@ -1104,8 +1111,8 @@ module tb_mrd_ctl;
 
   // One model cycle, sampled after the stimulus of the cycle has settled
   function automatic void step();
-    bit [31:0] view_now     [R_COUNT];
-    bit        view_exact   [R_COUNT];
+    bit [31:0] view_now      [R_COUNT];
+    bit        view_exact    [R_COUNT];
     bit        lock_now;
     bit [ 4:0] evm_log2_now;
     bit [31:0] ctrl_now;
@@ -1113,6 +1120,8 @@ module tb_mrd_ctl;
     bit [31:0] nco_now;
     bit [31:0] mode_now;
     bit [31:0] fest_now;
+    bit        qam_held;
+    int        avg_log2_held;
 
     cycle++;
 
@@ -1134,6 +1143,10 @@ module tb_mrd_ctl;
     // Resets act at once
     if (!preset_n) preset_model();
     if (!rst_n) rst_model();
+
+    // The sequencer sees the committed set of the cycle before
+    qam_held      = m_com_mode[0];
+    avg_log2_held = int'(m_com_spread[3:0]);
 
     if (preset_n) begin
       commit_step();
@@ -1167,7 +1180,7 @@ module tb_mrd_ctl;
     nco_now  = m_word[R_NCO_CTRL];
     mode_now = m_word[R_MODE];
     fest_now = m_word[R_FEST];
-    if (preset_n && rst_n) seq_check(eq_now, fest_now[4]);
+    if (preset_n && rst_n) seq_check(eq_now, fest_now[4], qam_held);
 
     if (preset_n && rst_n) begin
       check(irq == ((m_irq & m_word[R_IRQ_ENABLE][7:0]) != 0), $sformatf(
@@ -1189,8 +1202,7 @@ module tb_mrd_ctl;
     apb_step();
 
     if (rst_n) event_step(lock_now, evm_log2_now, lock_now || q_state == S_IDLE);
-    seq_step(ctrl_now[0], eq_now[0], nco_now[0], mode_now[4], m_com_mode[0],
-             int'(m_com_spread[3:0]));
+    seq_step(ctrl_now[0], eq_now[0], nco_now[0], mode_now[4], qam_held, avg_log2_held);
     if (!rst_n) seq_reset();
     if (err_valid) m_evm_quiet = 0;
     else m_evm_quiet++;
@@ -1449,8 +1461,7 @@ module tb_mrd_ctl;
     end
     foreach (reg_name[r]) begin
       if (r == R_NONE || r == R_TAP || r == R_ID || r == R_FE_DC_X || r == R_FE_DC_Y ||
-          r == R_FE_IQ_X || r == R_FE_IQ_Y || r == R_EVM_X || r == R_EVM_Y ||
-          r == R_LOL_COUNT || r == R_IRQ_ENABLE)
+          r == R_FE_IQ_X || r == R_FE_IQ_Y || r == R_IRQ_ENABLE)
         continue;
       check(tb_hdr_value(reg_name[r]) == reg_mask[r], $sformatf(
             "mrd_regs.h fields of %s are %h, expected %h",
@@ -1641,9 +1652,9 @@ module tb_mrd_ctl;
     loss   = 1'b1;
     perr_x = 5'd31;
     perr_y = 5'd17;
-    idle(65540);
-    expect_read(12'h090, 32'hFFFF_FFFF, "SLIPS saturated");
-    expect_read(12'h094, 32'hFFFF_FFFF, "PILOT_ERR saturated");
+    idle(int'(x_max(R_SLIPS) > y_max(R_SLIPS) ? x_max(R_SLIPS) : y_max(R_SLIPS)) + 5);
+    expect_read(12'h090, reg_mask[R_SLIPS], "SLIPS saturated");
+    expect_read(12'h094, reg_mask[R_PILOT_ERR], "PILOT_ERR saturated");
     rd(12'h098);
     check(last_rdata == 32'h0000_0000, "LOL_COUNT counts no loss of frame without CTRL.ACQUIRE");
     slip_x = 1'b0;
@@ -1689,7 +1700,7 @@ module tb_mrd_ctl;
     end
     err_valid = 1'b0;
     idle(4);
-    expect_read(12'h084, 32'h00FF_FFFF, "EVM_X saturated");
+    expect_read(12'h084, reg_mask[R_EVM_X], "EVM_X saturated");
     rd(12'h088);
     // Longest window with a saturated sum
     wr(12'h08C, 32'd20);
@@ -1700,7 +1711,7 @@ module tb_mrd_ctl;
     idle(4200);
     err_valid = 1'b0;
     idle(4);
-    expect_read(12'h084, 32'h00FF_FFFF, "EVM_X with a saturated window sum");
+    expect_read(12'h084, reg_mask[R_EVM_X], "EVM_X with a saturated window sum");
     expect_read(12'h088, 32'(((((1 << 20) + 254) / 255) * 256) >> 20),
                 "EVM_Y of the longest window");
     wr(12'h08C, 32'd16);
@@ -2306,6 +2317,37 @@ module tb_mrd_ctl;
     check(seq_state_now == 4'(S_FRAME), "FRAME after SPREAD");
     expect_seq_state(S_FRAME, "STATUS in FRAME");
 
+    // Format commits in FRAME: the blind mode follows one cycle after o_cr_cfg
+    for (int n = 0; n < 2; n++) begin
+      bit qam_new;
+      bit [1:0] old_mode, new_mode;
+      qam_new  = (n == 1);
+      old_mode = qam_new ? 2'd1 : 2'd2;
+      new_mode = qam_new ? 2'd2 : 2'd1;
+      wr(12'h020, 32'(qam_new));
+      spent = 0;
+      while (cr_cfg.format != mrd_format_e'(qam_new) && spent < 8) begin
+        @(negedge clk);
+        spent++;
+      end
+      check(commit && cr_cfg.format == mrd_format_e'(qam_new), "format committed in FRAME");
+      check(eq_cfg.mode == old_mode && ted_mode == old_mode, $sformatf(
+            "blind mode %0d and %0d in the launch cycle, expected %0d",
+            eq_cfg.mode,
+            ted_mode,
+            old_mode
+            ));
+      @(negedge clk);
+      check(eq_cfg.mode == new_mode && ted_mode == new_mode, $sformatf(
+            "blind mode %0d and %0d after the launch cycle, expected %0d",
+            eq_cfg.mode,
+            ted_mode,
+            new_mode
+            ));
+      settle_commits();
+    end
+    check(seq_state_now == 4'(S_FRAME), "FRAME kept over the format commits");
+
     // Swap, then a shift, each followed by ROWS and a restart
     framed_x = 1'b1;
     framed_y = 1'b1;
@@ -2664,9 +2706,9 @@ module tb_mrd_ctl;
     framed_y  = 1'b1;
     xy_offset = 8'sd7;
     wr(12'h010, 32'h1);
-    while (m_lol != 16'hFFFF) @(negedge clk);
+    while (m_lol != reg_mask[R_LOL_COUNT]) @(negedge clk);
     idle(40);
-    expect_lol(65535, "LOL_COUNT saturates");
+    expect_lol(int'(reg_mask[R_LOL_COUNT]), "LOL_COUNT saturates");
     wr(12'h010, 32'h0);
     quiet_inputs();
     wr(12'h018, 32'h2);
