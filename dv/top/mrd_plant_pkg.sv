@@ -247,6 +247,13 @@ package mrd_plant_pkg;
     real phase;
     longint jump_at[$];
     int jump_quarters[$];
+
+    // Jumps as applied, with the transmitted symbol of each polarization that
+    // took the first turned phase, and the jumps that came too late to apply
+    longint jump_done_at[$];
+    int jump_done_quarters[$];
+    mrd_tx_tag_t jump_done_tag[2][$];
+    int unsigned jumps_missed;
     local real delay_re[2][$];
     local real delay_im[2][$];
     local mrd_tx_tag_t delay_tag[2][$];
@@ -294,6 +301,7 @@ package mrd_plant_pkg;
       clock_ppm = 0.0;
       sample_phase = 0.0;
       index = 0;
+      jumps_missed = 0;
       phase = 2.0 * PI * rng.uniform();
       foreach (isi_re[p, i]) begin
         isi_re[p][i] = 0.0;
@@ -342,9 +350,13 @@ package mrd_plant_pkg;
       return (frame < 0) ? 0 : frame;
     endfunction
 
+    // Kept in order, so that a jump added behind a later one still applies
     function void add_jump(longint at, int quarters);
-      jump_at.push_back(at);
-      jump_quarters.push_back(quarters);
+      int slot;
+      slot = jump_at.size();
+      while (slot > 0 && jump_at[slot-1] > at) slot--;
+      jump_at.insert(slot, at);
+      jump_quarters.insert(slot, quarters);
     endfunction
 
     local function real noise_sigma();
@@ -449,7 +461,12 @@ package mrd_plant_pkg;
 
       // Laser phase: offset, drift, Wiener noise and forced jumps
       while (jump_at.size() > 0 && jump_at[0] <= index) begin
-        if (jump_at[0] == index) phase += real'(jump_quarters[0]) * PI / 2.0;
+        if (jump_at[0] == index) begin
+          phase += real'(jump_quarters[0]) * PI / 2.0;
+          jump_done_at.push_back(index);
+          jump_done_quarters.push_back(jump_quarters[0]);
+          for (int p = 0; p < 2; p++) jump_done_tag[p].push_back(isi_tag[p][1]);
+        end else jumps_missed++;
         void'(jump_at.pop_front());
         void'(jump_quarters.pop_front());
       end

@@ -644,13 +644,66 @@ endtask
 // ---------------------------------------------------------------- loss of lock
 
 // Seven pilots of a start word turned by a quarter: a missed start word
+localparam int unsigned SEQ_SPOIL_FIRST = 3;
+localparam int unsigned SEQ_SPOIL_PILOTS = 7;
+
 function automatic void seq_spoil_start_word(longint frame);
-  seq_rotate_pilots(frame, 3, 7);
+  seq_rotate_pilots(frame, SEQ_SPOIL_FIRST, SEQ_SPOIL_PILOTS);
+endfunction
+
+// Check from the plant's record of its jumps that the start words of frames
+// first to first + count - 1 of X had the spoiled pilots turned on both
+// polarizations, in frames that follow each other
+function automatic void seq_check_spoiled(longint first, int unsigned count);
+  bit on_sent, off_sent;
+  logic [19:0] on_frame, off_frame, before_frame;
+  logic [11:0] on_pos, off_pos;
+  int found;
+  longint frame;
+
+  if (plant.jumps_missed != 0)
+    fail($sformatf("%0d laser phase jumps were added too late to apply", plant.jumps_missed));
+  for (int i = 0; i < int'(count); i++) begin
+    frame = first + longint'(i);
+    found = -1;
+    for (int j = 0; j + 1 < plant.jump_done_at.size() && found < 0; j++)
+    if (plant.jump_done_at[j] == plant.adc_index(0, frame, SEQ_SPOIL_FIRST * BLOCK_LEN)) found = j;
+    if (found < 0) begin
+      fail($sformatf(
+           "start word of frame %0d: no jump applied at its pilot %0d", frame, SEQ_SPOIL_FIRST));
+      continue;
+    end
+    for (int p = 0; p < 2; p++) begin
+      on_sent = plant.jump_done_tag[p][found].sent;
+      on_frame = plant.jump_done_tag[p][found].frame;
+      on_pos = plant.jump_done_tag[p][found].pos;
+      off_sent = plant.jump_done_tag[p][found+1].sent;
+      off_frame = plant.jump_done_tag[p][found+1].frame;
+      off_pos = plant.jump_done_tag[p][found+1].pos;
+      before_frame = (found > 0) ? plant.jump_done_tag[p][found-1].frame : '0;
+      if (plant.jump_done_quarters[found] != 1 || plant.jump_done_quarters[found+1] != -1 ||
+          !on_sent || !off_sent || on_frame != off_frame ||
+          on_pos > 12'(SEQ_SPOIL_FIRST * BLOCK_LEN) ||
+          off_pos <= 12'((SEQ_SPOIL_FIRST + SEQ_SPOIL_PILOTS - 1) * BLOCK_LEN) ||
+          (i > 0 && on_frame != before_frame + 20'd1))
+        fail($sformatf(
+             "start word of frame %0d, polarization %0d: turned from frame %0d position %0d to frame %0d position %0d",
+             frame,
+             p,
+             on_frame,
+             on_pos,
+             off_frame,
+             off_pos
+             ));
+    end
+  end
+  $display("start words of frames %0d to %0d turned on both polarizations", first,
+           first + longint'(count) - 1);
 endfunction
 
 // Six missed start words in a row lose the frame, five do not
 task automatic test_seq_lol_frame();
-  longint first, loss_at, sixth;
+  longint first, next, loss_at, sixth;
   logic [31:0] status;
   bit ok;
 
@@ -665,17 +718,22 @@ task automatic test_seq_lol_frame();
   first = plant.frame_after(0, (cycle + 8) * PARALLEL) + 1;
   for (int i = 0; i < int'(SEQ_MISS_LIMIT) - 1; i++) seq_spoil_start_word(first + i);
   run_past(plant.adc_index(0, first + SEQ_MISS_LIMIT, 0), 1'b1);
+  seq_check_spoiled(first, SEQ_MISS_LIMIT - 1);
   read_status(status);
   if (!status[STATUS_LOCK] || !status[STATUS_FRAME_LOCK])
     fail($sformatf("STATUS 0x%08h after five missed start words", status));
   seq_expect_counters(0, 0, 0, "after five missed start words");
 
-  first = first + SEQ_MISS_LIMIT + 1;
+  // The plant runs ahead of the decisions by the latency, which is longer than
+  // a frame at 128, so the next run starts after the frame it is making
+  next  = plant.frame_after(0, (cycle + 8) * PARALLEL);
+  first = (next > first + SEQ_MISS_LIMIT + 1) ? next : first + SEQ_MISS_LIMIT + 1;
   for (int i = 0; i < int'(SEQ_MISS_LIMIT); i++) seq_spoil_start_word(first + i);
   sixth = seq_pilot_cycle(first + SEQ_MISS_LIMIT - 1, WORD_LEN - 1);
   run_past(plant.adc_index(0, first + SEQ_MISS_LIMIT - 2, FRAME_LEN - BLOCK_LEN), 1'b1);
   fec.disarm();
   seq_wait_loss(sixth - cycle + 4 * FRAME_WORDS, loss_at);
+  seq_check_spoiled(first, SEQ_MISS_LIMIT);
   if (loss_at < 0) fail("no loss of lock after six missed start words");
   else if (loss_at < sixth - 4 || loss_at > sixth + 32)
     fail($sformatf(
