@@ -152,9 +152,11 @@ The sequencer tests at the top start from the centre spike with the
 firmware writes of the bring-up and watch the sequence through STATUS, the
 counters and the events. Where a state lasts only a cycle or two, a test
 waits for the state that follows it rather than trying to catch it. A
-restart puts the zero frequency in force at the next block boundary, so the
-tests read FREQ_EST one block and two words after it. The bring-up, restart
-and reset tests are also listed at 128 in ``dv/tests/list_long``.
+restart puts the zero frequency in force at the next block boundary, and
+the NCO pipeline follows, so the tests read FREQ_EST one block and eight
+words after it. ``top_seq_format_spread`` and the QPSK bring-up also run at
+128 in ``dv/tests/list``, and the 16QAM bring-up, ``top_seq_acquire``, the
+reset tests and the frame and gap losses at 128 in ``dv/tests/list_long``.
 
 .. list-table::
    :header-rows: 1
@@ -165,7 +167,10 @@ and reset tests are also listed at 128 in ``dv/tests/list_long``.
    * - ``top_seq_lol_frame``
      - Five missed start words keep lock and six lose it at the sixth
        decision, with one count, LOSS_OF_LOCK, the NCO frequency cleared in
-       CMA and error-free data after the new lock.
+       CMA and error-free data after the new lock. A quarter turn of the
+       laser phase spoils pilots 3 to 9 of each start word, and the plant's
+       record of the symbols its jumps landed on shows every spoiled start
+       word turned on both polarizations in frames that follow each other.
    * - ``top_seq_lol_pilot``
      - Sixteen pilot errors of one output in a window keep lock and
        seventeen lose it, then a forced slip, SLIPS and the slip events, and

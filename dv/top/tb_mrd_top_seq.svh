@@ -337,10 +337,9 @@ task automatic seq_wait_loss(longint limit, output longint at);
 endtask
 
 // The frequency in force, which a restart with NCO_CTRL.MANUAL clear sets to
-// zero until FREQ takes a new estimate. The zero takes effect at the next block
-// boundary of the look-ahead word, so we wait one block and two words first.
-// The zero is in force at the next block boundary of the look-ahead word, and
-// that word still has the NCO pipeline to pass, so we allow a block and eight words
+// zero until FREQ takes a new estimate. The zero is in force at the next block
+// boundary of the look-ahead word, and that word still has the NCO pipeline to
+// pass, so we allow a block and eight words
 task automatic seq_expect_nco_cleared(string when);
   logic [31:0] value;
   wait_cycles(BLOCK_LEN / PARALLEL + 8);
