@@ -1601,6 +1601,8 @@ module tb_mrd_top;
     end
 
     finish_scoreboard();
+    if (plant.jumps_missed != 0)
+      fail($sformatf("%0d laser phase jumps were added behind the plant", plant.jumps_missed));
     if (apb.failures != 0)
       fail($sformatf("%0d APB failures, first: %s", apb.failures, apb.first_failure));
     $display(
