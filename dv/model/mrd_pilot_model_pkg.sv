@@ -125,6 +125,8 @@ package mrd_pilot_model_pkg;
     int misses;
     int run_c;
     int run_len;
+    bit run_crossed;
+    bit hunt_invalid;
 
     // Events of the word in progress
     bit slip;
@@ -140,6 +142,17 @@ package mrd_pilot_model_pkg;
     int words_missed;
     int words_found;
     int frames;
+
+    // Coverage of the limits and of the invalid-pilot rules
+    int words_found_one_off;
+    int announces_one_off;
+    int words_found_after_five;
+    int words_kept_by_invalid;
+    int runs_short;
+    int slips_across_word;
+    int run_skips;
+    int matches_blocked;
+    int timeouts_with_invalid;
 
     function new(int output_index);
       index   = output_index;
@@ -205,7 +218,8 @@ package mrd_pilot_model_pkg;
       state = ACQ_HUNT;
       pilot_q.delete();
       pilot_valid.delete();
-      hunt_pilots = 0;
+      hunt_pilots  = 0;
+      hunt_invalid = 1'b0;
     endfunction
 
     function void push_pilot(int q, bit valid);
@@ -236,6 +250,27 @@ package mrd_pilot_model_pkg;
       return count;
     endfunction
 
+    // As word_mismatches, with the invalid pilots counted
+    function int raw_mismatches(logic [2*WORD_LEN-1:0] word);
+      int count = 0;
+      for (int i = 0; i < WORD_LEN; i++)
+      if (((word_q[i] - word_c[i]) & 3) != word_quadrant(word, i)) count++;
+      return count;
+    endfunction
+
+    // A differential match that only an invalid pilot prevents
+    function bit blocked_match(logic [2*WORD_LEN-1:0] word);
+      if (pilot_q.size() < WORD_LEN || differential_match(word)) return 1'b0;
+      for (int i = 1; i < WORD_LEN; i++)
+      if (((pilot_q[i] - pilot_q[i-1]) & 3) != ((word_quadrant(
+              word, i
+          ) - word_quadrant(
+              word, i - 1
+          )) & 3))
+        return 1'b0;
+      return 1'b1;
+    endfunction
+
     function void end_search(longint n);
       int best = 0;
       for (int i = 1; i < BLOCK_LEN; i++) if (counts[i] > counts[best]) best = i;
@@ -251,6 +286,7 @@ package mrd_pilot_model_pkg;
     // Reference pilot of a framed output
     function void track(int q);
       if (((q - correction) & 3) == 0) begin
+        if (run_len == int'(SLIP_CONFIRM) - 1) runs_short++;
         err_inc += run_len;
         errors += run_len;
         run_len = 0;
@@ -259,16 +295,19 @@ package mrd_pilot_model_pkg;
       if (run_len > 0 && run_c == q) begin
         run_len++;
       end else begin
+        if (run_len == int'(SLIP_CONFIRM) - 1) runs_short++;
         err_inc += run_len;
         errors += run_len;
-        run_c   = q;
+        run_c = q;
         run_len = 1;
+        run_crossed = 1'b0;
       end
       if (run_len == int'(SLIP_CONFIRM)) begin
         log(0, $sformatf("slip, c %0d -> %0d", correction, q));
         correction = q;
         slip = 1'b1;
         slips++;
+        if (run_crossed) slips_across_word++;
         run_len = 0;
       end
     endfunction
@@ -285,10 +324,16 @@ package mrd_pilot_model_pkg;
           ),
           misses
           ));
+      if (run_len > 0) run_crossed = 1'b1;
       if (word_mismatches(start_word(pol)) <= WORD_ERRORS_MAX) begin
+        if (word_mismatches(start_word(pol)) == WORD_ERRORS_MAX) words_found_one_off++;
+        if (raw_mismatches(start_word(pol)) > WORD_ERRORS_MAX) words_kept_by_invalid++;
+        if (misses == int'(FRAME_MISS_LIMIT) - 1) words_found_after_five++;
         misses = 0;
         words_found++;
       end else if (word_mismatches(announce_word(pol)) <= WORD_ERRORS_MAX) begin
+        if (word_mismatches(announce_word(pol)) == WORD_ERRORS_MAX) announces_one_off++;
+        if (misses == int'(FRAME_MISS_LIMIT) - 1) words_found_after_five++;
         misses   = 0;
         announce = 1'b1;
         announces++;
@@ -316,6 +361,8 @@ package mrd_pilot_model_pkg;
           if (position == slot) begin
             push_pilot(q, valid);
             hunt_pilots++;
+            if (!valid) hunt_invalid = 1'b1;
+            if (blocked_match(START_WORD_X) || blocked_match(START_WORD_Y)) matches_blocked++;
             if (differential_match(START_WORD_X) || differential_match(START_WORD_Y)) begin
               pol = differential_match(START_WORD_X) ? POL_X : POL_Y;
               correction = (q - word_quadrant(start_word(pol), WORD_LEN - 1)) & 3;
@@ -323,6 +370,7 @@ package mrd_pilot_model_pkg;
               confirm_at = n + FRAME_SYMBOLS;
               log(n, $sformatf("HUNT -> CONFIRM, pol %0d c %0d", pol, correction));
             end else if (hunt_pilots >= HUNT_PILOTS) begin
+              if (hunt_invalid) timeouts_with_invalid++;
               enter_search(n);
             end
           end
@@ -331,6 +379,7 @@ package mrd_pilot_model_pkg;
           if (position == slot) begin
             push_pilot(q, valid);
             if (n == confirm_at) begin
+              if (blocked_match(start_word(pol))) matches_blocked++;
               if (differential_match(start_word(pol))) begin
                 state = ACQ_FRAMED;
                 frame_start = n + BLOCK_SYMBOLS - WORD_SYMBOLS;
@@ -358,6 +407,8 @@ package mrd_pilot_model_pkg;
               if (j == int'(WORD_LEN) - 1) check_word(n);
             end else if (valid) begin
               track(q);
+            end else if (run_len > 0) begin
+              run_skips++;
             end
           end
         end
@@ -391,6 +442,12 @@ package mrd_pilot_model_pkg;
     bit loss_of_frame;
     bit announce;
 
+    // For coverage: the output behind each event and the slot it sits in
+    bit lost_by[2];
+    int loss_slot;
+    bit announce_by[2];
+    int slip_slot[2];
+
     // Status after the word
     mrd_acq_e state[2];
     bit framed[2];
@@ -419,6 +476,7 @@ package mrd_pilot_model_pkg;
     int lock_losses;
     int losses_of_frame;
     int commits;
+    int commits_invalid;
     bit lock_before;
 
     function new(int unsigned symbols_per_word);
@@ -430,6 +488,7 @@ package mrd_pilot_model_pkg;
       lock_losses = 0;
       losses_of_frame = 0;
       commits = 0;
+      commits_invalid = 0;
       verbose = 0;
       reset(FMT_QPSK);
     endfunction
@@ -495,6 +554,7 @@ package mrd_pilot_model_pkg;
         if (side.commit && k == int'(side.commit_slot)) begin
           format = committed;
           commits++;
+          if (!side.valid) commits_invalid++;
         end
 
         // Decide and correct
@@ -533,8 +593,15 @@ package mrd_pilot_model_pkg;
         r.data[8*k+:8] = {nibble[1], nibble[0]};
 
         // Pilot state of both outputs, then a loss of frame from either
-        for (int o = 0; o < 2; o++) out[o].update(n, side.valid, level_re[o], level_im[o], q[o]);
+        for (int o = 0; o < 2; o++) begin
+          bit slipped = out[o].slip;
+          out[o].update(n, side.valid, level_re[o], level_im[o], q[o]);
+          if (out[o].slip && !slipped) r.slip_slot[o] = k;
+        end
         if (out[0].lost || out[1].lost) begin
+          r.lost_by[0] = out[0].lost;
+          r.lost_by[1] = out[1].lost;
+          r.loss_slot  = k;
           out[0].lose_frame(n);
           out[1].lose_frame(n);
           out[0].lost = 1'b0;
@@ -550,6 +617,7 @@ package mrd_pilot_model_pkg;
         r.err_inc[o] = out[o].err_inc;
         if (out[o].announce) begin
           r.announce = 1'b1;
+          r.announce_by[o] = 1'b1;
           announced.push_back(out[o].announce_target);
         end
         r.state[o] = out[o].state;

@@ -238,6 +238,12 @@ module tb_mrd_pilot;
   int edge_hunts = 0;
   int edge_misses = 0;
   int hunt_timeouts = 0;
+  int losses_by[3];
+  int loss_halves[2];
+  int slip_halves[2];
+  int announces_by[3];
+  int offset_signs[2];
+  int offset_wraps = 0;
 
   mrd_pilot_model model;
   mrd_pilot_result results[int];
@@ -463,6 +469,14 @@ module tb_mrd_pilot;
     if (r.swap) swaps_seen++;
     if (r.same_pol) same_pol_seen++;
     if (r.xy_offset != 0) offsets_seen++;
+    if (r.xy_offset != 0) offset_signs[(r.xy_offset>0)?0 : 1]++;
+    if (r.xy_offset > int'(BLOCK_LEN) / 2 || r.xy_offset < -int'(BLOCK_LEN) / 2) offset_wraps++;
+    if (r.loss_of_frame) begin
+      losses_by[int'(r.lost_by[1])*2+int'(r.lost_by[0])-1]++;
+      loss_halves[r.loss_slot/BLOCK_LEN%2]++;
+    end
+    if (r.announce) announces_by[int'(r.announce_by[1])*2+int'(r.announce_by[0])-1]++;
+    for (int o = 0; o < 2; o++) if (r.slip[o]) slip_halves[r.slip_slot[o]/BLOCK_LEN%2]++;
     if (r.slip[0] || r.slip[1] || r.loss_of_frame || r.announce || r.err_inc[0] > 0 ||
         r.err_inc[1] > 0)
       events_seen++;
@@ -541,6 +555,7 @@ module tb_mrd_pilot;
   longint switch_at = -1;
   mrd_format_e switch_format = FMT_QPSK;
   frame_word_e frame_kind[longint];
+  int word_pols[longint];
   damage_t damage[longint];
   bit drop_word;
   slip_plan_t slip_plans[longint];
@@ -555,7 +570,9 @@ module tb_mrd_pilot;
   real sigma = 0.0;
   longint line_of[2];
 
-  function automatic frame_word_e kind_of(longint frame);
+  // A frame word other than the start word goes on the polarizations of its mask, both by default
+  function automatic frame_word_e kind_of(longint frame, int pol);
+    if (word_pols.exists(frame) && ((word_pols[frame] >> pol) & 1) == 0) return WORD_START;
     return frame_kind.exists(frame) ? frame_kind[frame] : WORD_START;
   endfunction
 
@@ -566,7 +583,7 @@ module tb_mrd_pilot;
     if (position % BLOCK_SYMBOLS != 0) return data_point(format);
     if (j >= int'(WORD_LEN)) return corner(0, format);
     case (kind_of(
-        index / FRAME_SYMBOLS
+        index / FRAME_SYMBOLS, pol
     ))
       WORD_ANNOUNCE: q = word_quadrant(announce_word(pol), j);
       WORD_CORRUPT: q = int'($urandom_range(3));
@@ -649,10 +666,16 @@ module tb_mrd_pilot;
   int slip_percent = 0;
   int burst_percent = 0;
   int bursts_planned = 0;
+  int slips_planned = 0;
   bit corrupt_done = 1'b0;
   int episode_losses = 0;
   bit announce_done = 1'b0;
   int restart_at = -1;
+  int loss_count = 0;
+  int announce_count = 0;
+  int offset_count = 0;
+  int offset_kind = 0;
+  bit hunt_drop_done = 1'b0;
 
   function automatic void start_episode(episode_e kind);
     episode = kind;
@@ -666,11 +689,13 @@ module tb_mrd_pilot;
     gap_permille = (kind == EP_GAPS) ? 40 : 3;
     slip_percent = (kind == EP_PLAIN || kind == EP_NOISE) ? 40 : 10;
     burst_percent = (kind == EP_PLAIN || kind == EP_NOISE || kind == EP_GAPS) ? 50 : 0;
-    if (kind == EP_SEARCH_EDGE || kind == EP_WORD_ERRORS || kind == EP_RESUME_EDGE) begin
+    if (kind == EP_SEARCH_EDGE || kind == EP_WORD_ERRORS || kind == EP_RESUME_EDGE ||
+        kind == EP_LOSS) begin
       gap_permille = 0;
       slip_percent = 0;
     end
     frame_kind.delete();
+    word_pols.delete();
     damage.delete();
     slip_plans.delete();
     burst_plans.delete();
@@ -679,6 +704,7 @@ module tb_mrd_pilot;
     resume_done = 1'b0;
     hunt_seen = 1'b0;
     timeout_seen = 1'b0;
+    hunt_drop_done = 1'b0;
     switch_at = -1;
     commit_line = -1;
 
@@ -698,8 +724,9 @@ module tb_mrd_pilot;
         source_pol[1] = POL_X;
       end
       EP_OFFSET: begin
-        if ($urandom_range(1) != 0) delay[1] = 1;
-        else delay[0] = 1;
+        offset_kind = offset_count % 4;
+        offset_count++;
+        delay[offset_kind%2] = 1;
       end
       EP_SAME_POL: begin
         source_pol[1] = int'($urandom_range(1));
@@ -725,8 +752,8 @@ module tb_mrd_pilot;
         ) == 0)
       sigma = (tx_format == FMT_QPSK) ? 40.0 * uniform() : 20.0 * uniform();
     if (kind == EP_RESUME_EDGE) episode_budget = 4 * ACQUIRE_FRAMES * FRAME_WORDS;
-    else if (kind == EP_LOSS || kind == EP_WORD_ERRORS || kind == EP_SEARCH_EDGE ||
-             kind == EP_HUNT_TIMEOUT)
+    else if (kind == EP_LOSS) episode_budget = 4 * ACQUIRE_FRAMES * FRAME_WORDS;
+    else if (kind == EP_WORD_ERRORS || kind == EP_SEARCH_EDGE || kind == EP_HUNT_TIMEOUT)
       episode_budget = 3 * ACQUIRE_FRAMES * FRAME_WORDS;
     else episode_budget = (ACQUIRE_FRAMES + 2 * TRACK_FRAMES + 4) * FRAME_WORDS;
   endfunction
@@ -739,6 +766,14 @@ module tb_mrd_pilot;
       plan.pilot = ($urandom_range(3) == 0) ? int'($urandom_range(WORD_LEN - 1, 1)) :
           int'($urandom_range(FRAME_BLOCKS - 1, WORD_LEN));
       plan.delta = int'($urandom_range(3, 1));
+
+      // Every fourth slip starts its run in the last pilots of a frame, so the
+      // run goes on past the next start word
+      if (slips_planned % 4 == 0) begin
+        plan.output_index = slips_planned / 4 % 2;
+        plan.pilot = int'($urandom_range(FRAME_BLOCKS - 1, FRAME_BLOCKS - SLIP_CONFIRM + 1));
+      end
+      slips_planned++;
       slip_plans[frame] = plan;
     end else if ($urandom_range(99) < burst_percent) begin
       burst_plan_t burst;
@@ -748,13 +783,36 @@ module tb_mrd_pilot;
       burst.length[1] = int'($urandom_range(SLIP_CONFIRM + 1));
       burst.delta[0] = int'($urandom_range(3, 1));
       burst.delta[1] = (burst.delta[0] + int'($urandom_range(2, 1))) % 4;
+
+      // Every fourth burst stops one pilot short of a slip
+      if (bursts_planned % 4 == 0) begin
+        burst.output_index = bursts_planned / 4 % 2;
+        burst.length[0] = int'(SLIP_CONFIRM) - 1;
+      end
       burst_plans[frame] = burst;
       bursts_planned++;
     end
+    // A start word seen in HUNT with one of its pilots in an invalid word
+    if (episode == EP_GAPS && !hunt_drop_done && model.out[0].state == ACQ_HUNT && !damage.exists(
+            frame
+        )) begin
+      damage_t d = '{turned: '0, dropped: '0};
+      d.dropped[$urandom_range(WORD_LEN-1)] = 1'b1;
+      damage[frame] = d;
+      hunt_drop_done = 1'b1;
+    end
+    // The announce frame and the one before it carry no forced slip, so the
+    // word is found
     if (lock_cycle >= 0 && episode == EP_ANNOUNCE && !announce_done &&
-        now - lock_cycle > FRAME_WORDS) begin
+        now - lock_cycle > FRAME_WORDS && !slip_plans.exists(
+            frame - 1
+        )) begin
+      slip_plans.delete(frame);
       announce_done = 1'b1;
       frame_kind[frame] = WORD_ANNOUNCE;
+      word_pols[frame] = announce_count % 3 + 1;
+      if (announce_count % 2 != 0) damage[frame] = make_damage(DAMAGE_ONE_TURNED);
+      announce_count++;
       switch_at = (frame + longint'(ANNOUNCE_LEAD)) * FRAME_SYMBOLS;
       switch_format = (tx_format == FMT_QPSK) ? FMT_16QAM : FMT_QPSK;
       commit_line = switch_at;
@@ -770,10 +828,23 @@ module tb_mrd_pilot;
       damage_runs[damage_kind]++;
       for (int f = 0; f < CORRUPT_FRAMES; f++) damage[frame+longint'(f)] = make_damage(damage_kind);
     end
-    if (lock_cycle >= 0 && (episode == EP_LOSS || episode == EP_RESUME_EDGE) && !corrupt_done &&
+    if (lock_cycle >= 0 && episode == EP_RESUME_EDGE && !corrupt_done &&
         now - lock_cycle > FRAME_WORDS) begin
       corrupt_done = 1'b1;
       for (int f = 0; f < CORRUPT_FRAMES; f++) frame_kind[frame+longint'(f)] = WORD_CORRUPT;
+    end
+
+    // One start word short of the limit, one good word, then past the limit,
+    // on both polarizations or on one
+    if (lock_cycle >= 0 && episode == EP_LOSS && !corrupt_done && now - lock_cycle > FRAME_WORDS)
+    begin
+      corrupt_done = 1'b1;
+      for (int f = 0; f < int'(FRAME_MISS_LIMIT) + CORRUPT_FRAMES; f++) begin
+        if (f == int'(FRAME_MISS_LIMIT) - 1) continue;
+        frame_kind[frame+longint'(f)] = WORD_CORRUPT;
+        word_pols[frame+longint'(f)]  = (loss_count % 3 == 0) ? 3 : loss_count % 3;
+      end
+      loss_count++;
     end
   endfunction
 
@@ -1172,6 +1243,11 @@ module tb_mrd_pilot;
         end
       endcase
 
+      // Offset episodes: half of them with the undelayed output at slot 63,
+      // so the slot difference wraps
+      if (kind == EP_OFFSET && offset_kind >= 2)
+        line += floor_mod(model.symbol - line - BLOCK_SYMBOLS + 1, BLOCK_SYMBOLS);
+
       // The receiver takes the transmitter's format at once
       if (kind != EP_SEARCH_EDGE && (kind == EP_NOISE || $urandom_range(3) != 0)) begin
         committed = tx_format;
@@ -1217,6 +1293,37 @@ module tb_mrd_pilot;
       if (damage_runs[d] == 0) fail($sformatf("word damage pattern %0d not run", d));
       if (edge_hunts == 0 || edge_misses == 0) fail("steered searches did not give both outcomes");
       if (hunt_timeouts == 0) fail("no HUNT timeout");
+      for (int o = 0; o < 2; o++) begin
+        if (model.out[o].words_found_after_five == 0)
+          fail($sformatf("output %0d: no start word found after five misses", o));
+        if (model.out[o].words_found_one_off == 0)
+          fail($sformatf("output %0d: no start word found with one mismatch", o));
+        if (model.out[o].runs_short == 0)
+          fail($sformatf("output %0d: no run of %0d pilots", o, SLIP_CONFIRM - 1));
+      end
+      if (losses_by[0] == 0 || losses_by[1] == 0)
+        fail("loss of frame not seen from each output alone");
+      if (PARALLEL > BLOCK_LEN && (loss_halves[0] == 0 || loss_halves[1] == 0))
+        fail("loss of frame not seen at both pilots of a word");
+      if (PARALLEL > BLOCK_LEN && (slip_halves[0] == 0 || slip_halves[1] == 0))
+        fail("slip not seen at both pilots of a word");
+      if (announces_by[0] == 0 || announces_by[1] == 0)
+        fail("announce word not seen on each output alone");
+      if (model.out[0].announces_one_off + model.out[1].announces_one_off == 0)
+        fail("no announce word found with one mismatch");
+      if (model.out[0].slips_across_word + model.out[1].slips_across_word == 0)
+        fail("no slip confirmed across a start word");
+      if (offset_signs[0] == 0 || offset_signs[1] == 0 || offset_wraps == 0)
+        fail("slot offset not seen positive, negative and wrapped");
+      if (model.out[0].words_kept_by_invalid + model.out[1].words_kept_by_invalid == 0)
+        fail("no start word kept by leaving out an invalid pilot");
+      if (model.out[0].run_skips + model.out[1].run_skips == 0)
+        fail("no invalid reference pilot inside a run");
+      if (model.out[0].matches_blocked + model.out[1].matches_blocked == 0)
+        fail("no start word match prevented by an invalid pilot");
+      if (model.out[0].timeouts_with_invalid + model.out[1].timeouts_with_invalid == 0)
+        fail("no HUNT timeout with invalid pilots");
+      if (model.commits_invalid == 0) fail("no commit marker in an invalid word");
     end
 
     $display("tb_mrd_pilot: %0d words, %0d symbols, %0d slicer values, %0d error sums compared",
@@ -1238,6 +1345,28 @@ module tb_mrd_pilot;
         damage_runs[3]);
     $display("tb_mrd_pilot: resumed searches at the threshold to HUNT: late %0d, next %0d",
              resume_hunts[RESUME_LATE], resume_hunts[RESUME_NEXT]);
+    $display(
+        "tb_mrd_pilot: losses by x %0d y %0d both %0d, at pilots %0d %0d; slips at pilots %0d %0d; announces by x %0d y %0d both %0d",
+        losses_by[0], losses_by[1], losses_by[2], loss_halves[0], loss_halves[1], slip_halves[0],
+        slip_halves[1], announces_by[0], announces_by[1], announces_by[2]);
+    $display(
+        "tb_mrd_pilot: offsets positive %0d negative %0d wrapped %0d; commits in invalid words %0d",
+        offset_signs[0], offset_signs[1], offset_wraps, model.commits_invalid);
+    for (int o = 0; o < 2; o++)
+    $display(
+        "tb_mrd_pilot: output %0d: found after five misses %0d, one off %0d (announce %0d), kept by invalid %0d, runs of %0d %0d, slips across the word %0d, run skips %0d, blocked matches %0d, timeouts with invalid %0d",
+        o,
+        model.out[o].words_found_after_five,
+        model.out[o].words_found_one_off,
+        model.out[o].announces_one_off,
+        model.out[o].words_kept_by_invalid,
+        SLIP_CONFIRM - 1,
+        model.out[o].runs_short,
+        model.out[o].slips_across_word,
+        model.out[o].run_skips,
+        model.out[o].matches_blocked,
+        model.out[o].timeouts_with_invalid
+    );
     if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
     else if (symbols_compared == 0 || status_compared == 0 || slicer_compared == 0)
       $display("TEST FAILED: nothing compared");
