@@ -64,7 +64,19 @@ Unit tests
    * - ``tb_mrd_pilot``
      - ``pilot_*``
      - Decision words, pilot flags, frame marker, slips, pilot errors, lock
-       states and the ADC-side projection bit-exact against the pilot model.
+       states and the ADC-side projection bit-exact against the pilot model
+       in every cycle. A full run at 16 or 128 must also reach each limit
+       from both sides. Five missed start words and a found one keep the
+       frame and six lose it, caused by each output alone and by both, and
+       at 128 at either pilot of a word. Runs of seven turned reference
+       pilots end as pilot errors and runs of eight slip, also across a
+       start word. Start and announce words are found with one mismatch,
+       and announce words on each output alone. Invalid pilots must block a
+       start-word match, count toward a HUNT time-out, be skipped inside a
+       run and be left out of a start-word comparison, and a commit marker
+       must arrive in an invalid word. Swap, same polarization and slot
+       offsets that are positive, negative and wrapped past half a block
+       are reported.
        ``pilot_resume_*`` steers the slot count of a resumed search exactly
        to its threshold.
    * - ``tb_mrd_ctl``
