@@ -153,6 +153,7 @@ package mrd_pilot_model_pkg;
     int run_skips;
     int matches_blocked;
     int timeouts_with_invalid;
+    int words_at_hunt_entry;
 
     function new(int output_index);
       index   = output_index;
@@ -365,6 +366,7 @@ package mrd_pilot_model_pkg;
             if (blocked_match(START_WORD_X) || blocked_match(START_WORD_Y)) matches_blocked++;
             if (differential_match(START_WORD_X) || differential_match(START_WORD_Y)) begin
               pol = differential_match(START_WORD_X) ? POL_X : POL_Y;
+              if (hunt_pilots == int'(WORD_LEN)) words_at_hunt_entry++;
               correction = (q - word_quadrant(start_word(pol), WORD_LEN - 1)) & 3;
               state = ACQ_CONFIRM;
               confirm_at = n + FRAME_SYMBOLS;
@@ -466,6 +468,7 @@ package mrd_pilot_model_pkg;
   class mrd_pilot_model;
     int unsigned parallel;
     int unsigned ahead;
+    int unsigned status_delay;
     longint symbol;
     mrd_format_e format;
     mrd_pilot_output out[2];
@@ -482,6 +485,7 @@ package mrd_pilot_model_pkg;
     function new(int unsigned symbols_per_word);
       parallel = symbols_per_word;
       ahead = lat_to_pilot(parallel);
+      status_delay = 1;
       for (int o = 0; o < 2; o++) out[o] = new(o);
       format = FMT_QPSK;
       lock_gains = 0;
@@ -637,10 +641,10 @@ package mrd_pilot_model_pkg;
       return r;
     endfunction
 
-    // The ADC word of the next cycle reaches the pilot input D words after
-    // the word of the next cycle here, so it is word_index() + ahead.
+    // The ADC-side frame leaves status_delay cycles after its word, with the
+    // ADC word of that cycle, which reaches the pilot input ahead words later.
     function void project(mrd_pilot_result r);
-      longint first = (word_index() + longint'(ahead)) * longint'(parallel);
+      longint first = (r.word + longint'(status_delay) + longint'(ahead)) * longint'(parallel);
       longint offset;
       r.adc_sof = 1'b0;
       r.adc_sof_slot = 0;

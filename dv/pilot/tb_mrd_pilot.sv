@@ -660,6 +660,7 @@ module tb_mrd_pilot;
   longint steer_first = -1;
   longint steer_last = -1;
   int pilot_slot = 0;
+  int resume_pilot = 0;
   bit hunt_seen = 1'b0;
   bit timeout_seen = 1'b0;
   mrd_cr_sym_t sent[2][BLOCK_LEN];
@@ -895,6 +896,7 @@ module tb_mrd_pilot;
     endcase
     pilot_slot = (edge_target[1] == edge_target[0] && edge_slot[1] < edge_slot[0]) ?
         edge_slot[1] : edge_slot[0];
+    resume_pilot = ($urandom_range(1) == 0) ? 0 : int'($urandom_range(FRAME_BLOCKS - 1));
     steer_first = block_ceil(model.symbol);
     steer_last = steer_first + longint'(SEARCH_BLOCKS) * BLOCK_SYMBOLS - 1;
   endfunction
@@ -931,6 +933,7 @@ module tb_mrd_pilot;
     edge_target = '{SEARCH_WIN, -1};
     edge_first = '{(resume_kind == RESUME_LATE) ? SEARCH_BLOCKS - SEARCH_WIN : SEARCH_BLOCKS, 0};
     pilot_slot = edge_slot[0];
+    resume_pilot = ($urandom_range(1) == 0) ? 0 : int'($urandom_range(FRAME_BLOCKS - 1));
     steer_first = block_ceil(m + 1);
     steer_last = steer_first +
         longint'((resume_kind == RESUME_LATE) ? 1 : 2) * longint'(SEARCH_BLOCKS) * BLOCK_SYMBOLS - 1;
@@ -1045,10 +1048,8 @@ module tb_mrd_pilot;
       // The line resumes after a steered search with its pilots at the chosen slot
       if (steer_first >= 0 && n == steer_last + 1)
         line = longint'($urandom_range(
-            1000
-        )) * FRAME_SYMBOLS + longint'($urandom_range(
-            63
-        )) * BLOCK_SYMBOLS + (BLOCK_SYMBOLS - longint'(pilot_slot)) % BLOCK_SYMBOLS;
+            1000, 1
+        )) * FRAME_SYMBOLS + longint'(resume_pilot) * BLOCK_SYMBOLS - longint'(pilot_slot);
       next_symbol(received);
       if (steer_first >= 0 && n <= steer_last && (episode != EP_RESUME_EDGE || n >= steer_first))
       begin
@@ -1197,6 +1198,7 @@ module tb_mrd_pilot;
     $display("tb_mrd_pilot: PARALLEL=%0d SEED=%0d EPISODES=%0d", PARALLEL, seed, episodes);
     watchdog_limit = episodes * 3 * ACQUIRE_FRAMES * FRAME_WORDS + 1000;
     model = new(PARALLEL);
+    model.status_delay = LAT_STATUS;
     model.verbose = trace;
 
     rst_n = 1'b0;
@@ -1319,6 +1321,8 @@ module tb_mrd_pilot;
         fail("no start word kept by leaving out an invalid pilot");
       if (model.out[0].run_skips + model.out[1].run_skips == 0)
         fail("no invalid reference pilot inside a run");
+      if (model.out[0].words_at_hunt_entry == 0 || model.out[1].words_at_hunt_entry == 0)
+        fail("no start word matched by the first 16 pilots of a HUNT");
       if (model.out[0].matches_blocked + model.out[1].matches_blocked == 0)
         fail("no start word match prevented by an invalid pilot");
       if (model.out[0].timeouts_with_invalid + model.out[1].timeouts_with_invalid == 0)
@@ -1354,8 +1358,9 @@ module tb_mrd_pilot;
         offset_signs[0], offset_signs[1], offset_wraps, model.commits_invalid);
     for (int o = 0; o < 2; o++)
     $display(
-        "tb_mrd_pilot: output %0d: found after five misses %0d, one off %0d (announce %0d), kept by invalid %0d, runs of %0d %0d, slips across the word %0d, run skips %0d, blocked matches %0d, timeouts with invalid %0d",
+        "tb_mrd_pilot: output %0d: matched at HUNT entry %0d, found after five misses %0d, one off %0d (announce %0d), kept by invalid %0d, runs of %0d %0d, slips across the word %0d, run skips %0d, blocked matches %0d, timeouts with invalid %0d",
         o,
+        model.out[o].words_at_hunt_entry,
         model.out[o].words_found_after_five,
         model.out[o].words_found_one_off,
         model.out[o].announces_one_off,
