@@ -1,10 +1,10 @@
 // Slicer, frame alignment, quadrant correction and Gray demapping. The word
-// at the pilot input is sliced, and its pilots step both trackers and slot
-// searches in the same cycle, so a state change reaches the next word at once.
-// The decisions then wait three cycles while the word plan is spread to a
-// correction per slot. HUNT starts right after the last block of a search even
-// though the winner is known two cycles later, because the pilots that pass in
-// between are picked back from the decisions still in flight.
+// at the pilot input is sliced and registered, and the slot searches and
+// trackers work on stage one, where the pilots of a word step both trackers
+// in the same cycle, so a state change reaches the next word at once. The
+// word plan then spreads to a correction per slot in stage two. A search
+// result enters HUNT one word after it arrives, and the pilots that passed
+// since the search ended are picked back from the decisions still in flight.
 module mrd_pilot
   import mrd_pkg::*;
   import mrd_pilot_pkg::*;
@@ -41,7 +41,7 @@ module mrd_pilot
     output logic        [          31:0] o_err_sq_x,
     output logic        [          31:0] o_err_sq_y,
     output logic        [           7:0] o_err_count,
-    // Status after every pilot of the word on i_x one cycle earlier. Pilot
+    // Status after every pilot of the word on i_x two cycles earlier. Pilot
     // marks, o_dec_sof and corrections use the state before each pilot.
     output logic                         o_framed_x,
     output logic                         o_framed_y,
@@ -50,7 +50,7 @@ module mrd_pilot
     output logic                         o_swap,
     output logic                         o_same_pol,
     output logic signed [           7:0] o_xy_offset,
-    // Events of the pilots of the word on i_x one cycle earlier
+    // Events of the pilots of the word on i_x two cycles earlier
     output logic                         o_slip_x,
     output logic                         o_slip_y,
     output logic        [ ERR_INC_W-1:0] o_pilot_err_inc_x,
@@ -68,7 +68,6 @@ module mrd_pilot
   localparam int unsigned BPW = blocks_per_word(PARALLEL);
   localparam int unsigned WPB = words_per_block(PARALLEL);
   localparam int unsigned WORD_W = (WPB > 1) ? $clog2(WPB) : 1;
-  localparam int unsigned REPLAY = 3 * BPW - 1;
   localparam int unsigned WC_W = SUPER_W - SEL_W;
   localparam int unsigned X = 0;
   localparam int unsigned Y = 1;
@@ -119,32 +118,47 @@ module mrd_pilot
     mrd_pilot_slicer #(
         .PARALLEL(PARALLEL)
     ) u_slicer (
-        .i_sym(sym[o]),
-        .i_qam(qam),
-        .o_dec(dec[o]),
-        .o_err(err[o])
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_sym  (sym[o]),
+        .i_qam  (qam),
+        .o_dec  (dec[o]),
+        .o_err  (err[o])
     );
   end
 
-  // Stage one
+  // Stage one. Acquisition leaves reset one cycle after the input, when the
+  // first word reaches this stage.
   logic                                     valid_s1_r;
   mrd_dec_t    [         1:0][PARALLEL-1:0] dec_s1_r;
   logic        [PARALLEL-1:0]               qam_s1_r;
   mrd_cr_sym_t [         1:0][PARALLEL-1:0] err_s1_r;
+  logic                                     rst_s1_n_r;
+  logic                                     acq_rst_n;
+  logic                                     restart_s1_r;
+  logic        [    WC_W-1:0]               word_count_s1_r;
+  logic        [  WORD_W-1:0]               word_s1;
 
   always_ff @(posedge i_clk) begin
     dec_s1_r <= dec;
     qam_s1_r <= qam;
     err_s1_r <= err;
+    rst_s1_n_r <= i_rst_n;
+    word_count_s1_r <= word_count_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_s1_r <= 1'b0;
+      valid_s1_r   <= 1'b0;
+      restart_s1_r <= 1'b0;
     end else begin
-      valid_s1_r <= i_side.valid;
+      valid_s1_r   <= i_side.valid;
+      restart_s1_r <= i_restart;
     end
   end
+
+  assign acq_rst_n = i_rst_n && rst_s1_n_r;
+  assign word_s1 = (WPB > 1) ? WORD_W'(word_count_s1_r) : '0;
 
   assign o_slc_valid = valid_s1_r;
   assign o_slc_err_x = err_s1_r[X];
@@ -178,12 +192,12 @@ module mrd_pilot
         .PARALLEL(PARALLEL)
     ) u_search (
         .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_valid      (i_side.valid),
-        .i_dec        (dec[o]),
-        .i_qam        (qam),
-        .i_word       (word),
-        .i_restart    (i_restart),
+        .i_rst_n      (acq_rst_n),
+        .i_valid      (valid_s1_r),
+        .i_dec        (dec_s1_r[o]),
+        .i_qam        (qam_s1_r),
+        .i_word       (word_s1),
+        .i_restart    (restart_s1_r),
         .i_enter      (enter[o]),
         .i_enter_slot (enter_slot[o]),
         .i_stop       (stop[o]),
@@ -193,16 +207,40 @@ module mrd_pilot
     );
   end
 
+  // HUNT entries. A result is dropped when its output restarts or enters
+  // SEARCH in the word where it arrives.
+  logic [1:0]              hunt_r;
+  logic [1:0][PHASE_W-1:0] hunt_slot_r;
+  logic [1:0][PHASE_W-1:0] pick_slot_r;
+  logic [1:0][PHASE_W-1:0] pick_slot;
+
+  always_ff @(posedge i_clk) begin
+    if (!acq_rst_n) begin
+      hunt_r <= '0;
+    end else begin
+      hunt_r <= found & ~enter & ~{2{restart_s1_r}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hunt_slot_r <= found_slot;
+    pick_slot_r <= pick_slot;
+  end
+
+  for (genvar o = 0; o < 2; o++) begin : g_pick_slot
+    assign pick_slot[o] = found[o] ? found_slot[o] : pick_slot_r[o];
+  end
+
   // Pilot picks
-  logic       [1:0][PHASE_W-1:0]               track_slot;
-  logic       [1:0]                            back_valid;
-  logic       [1:0][        1:0][PARALLEL-1:0] back_re_sign;
-  logic       [1:0][        1:0][PARALLEL-1:0] back_im_sign;
-  logic       [1:0][    BPW-1:0]               present;
-  logic       [1:0][    BPW-1:0][  SLOT_W-1:0] slot;
-  mrd_pilot_t [1:0][    BPW-1:0]               pilot;
-  logic       [1:0][ REPLAY-1:0]               replay_present;
-  mrd_pilot_t [1:0][ REPLAY-1:0]               replay;
+  logic        [1:0]                           back_valid;
+  logic        [1:0][       2:0][PARALLEL-1:0] back_re_sign;
+  logic        [1:0][       2:0][PARALLEL-1:0] back_im_sign;
+  logic        [1:0][   BPW-1:0]               present;
+  logic        [1:0][   BPW-1:0][  SLOT_W-1:0] slot;
+  mrd_pilot_t  [1:0][   BPW-1:0]               pilot;
+  mrd_window_t [1:0]                           hunt_window;
+  logic        [1:0][HUNT_W-1:0]               hunt_count;
+  logic                                        split_valid;
 
   for (genvar o = 0; o < 2; o++) begin : g_pick
     logic [PARALLEL-1:0] re_sign;
@@ -220,21 +258,24 @@ module mrd_pilot
     mrd_pilot_pick #(
         .PARALLEL(PARALLEL)
     ) u_pick (
-        .i_word          (word),
-        .i_slot          (found[o] ? found_slot[o] : track_slot[o]),
-        .i_valid         (i_side.valid),
-        .i_re_sign       (re_sign),
-        .i_im_sign       (im_sign),
-        .i_found_slot    (found_slot[o]),
-        .i_found_split   (found_split[o]),
-        .i_back_valid    ({back_valid, valid_s1_r}),
-        .i_back_re_sign  ({back_re_sign[1][o], back_re_sign[0][o], s1_re_sign}),
-        .i_back_im_sign  ({back_im_sign[1][o], back_im_sign[0][o], s1_im_sign}),
-        .o_present       (present[o]),
-        .o_slot          (slot[o]),
-        .o_pilot         (pilot[o]),
-        .o_replay_present(replay_present[o]),
-        .o_replay        (replay[o])
+        .i_clk         (i_clk),
+        .i_rst_n       (acq_rst_n),
+        .i_word        (word),
+        .i_slot        (pick_slot[o]),
+        .i_valid       (i_side.valid),
+        .i_re_sign     (re_sign),
+        .i_im_sign     (im_sign),
+        .i_found       (found[o]),
+        .i_found_slot  (found_slot[o]),
+        .i_found_split (found_split[o]),
+        .i_back_valid  ({split_valid, back_valid, valid_s1_r}),
+        .i_back_re_sign({back_re_sign[o], s1_re_sign}),
+        .i_back_im_sign({back_im_sign[o], s1_im_sign}),
+        .o_present     (present[o]),
+        .o_slot        (slot[o]),
+        .o_pilot       (pilot[o]),
+        .o_hunt_window (hunt_window[o]),
+        .o_hunt_count  (hunt_count[o])
     );
   end
 
@@ -256,40 +297,39 @@ module mrd_pilot
   mrd_pilot_align #(
       .PARALLEL(PARALLEL)
   ) u_align (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_restart       (i_restart),
-      .i_word_count    (word_count_r),
-      .i_hunt          (found),
-      .i_hunt_slot     (found_slot),
-      .i_replay_present(replay_present),
-      .i_replay        (replay),
-      .i_present       (present),
-      .i_slot          (slot),
-      .i_pilot         (pilot),
-      .o_slot          (track_slot),
-      .o_enter         (enter),
-      .o_enter_slot    (enter_slot),
-      .o_stop          (stop),
-      .o_corr_start    (corr_start),
-      .o_seg           (seg),
-      .o_loss          (loss),
-      .o_loss_slot     (loss_slot),
-      .o_mark          (mark),
-      .o_sof           (sof),
-      .o_origin_set    (origin_set),
-      .o_origin_symbol (origin_symbol),
-      .o_sched         (sched),
-      .o_sched_symbol  (sched_symbol),
-      .o_framed        (framed),
-      .o_frame_lock    (o_frame_lock),
-      .o_swap          (o_swap),
-      .o_same_pol      (o_same_pol),
-      .o_xy_offset     (o_xy_offset),
-      .o_slip          (slip),
-      .o_err_inc       (err_inc),
-      .o_loss_of_frame (o_loss_of_frame),
-      .o_announce      (o_announce)
+      .i_clk          (i_clk),
+      .i_rst_n        (acq_rst_n),
+      .i_restart      (restart_s1_r),
+      .i_word_count   (word_count_s1_r),
+      .i_hunt         (hunt_r),
+      .i_hunt_slot    (hunt_slot_r),
+      .i_hunt_window  (hunt_window),
+      .i_hunt_count   (hunt_count),
+      .i_present      (present),
+      .i_slot         (slot),
+      .i_pilot        (pilot),
+      .o_enter        (enter),
+      .o_enter_slot   (enter_slot),
+      .o_stop         (stop),
+      .o_corr_start   (corr_start),
+      .o_seg          (seg),
+      .o_loss         (loss),
+      .o_loss_slot    (loss_slot),
+      .o_mark         (mark),
+      .o_sof          (sof),
+      .o_origin_set   (origin_set),
+      .o_origin_symbol(origin_symbol),
+      .o_sched        (sched),
+      .o_sched_symbol (sched_symbol),
+      .o_framed       (framed),
+      .o_frame_lock   (o_frame_lock),
+      .o_swap         (o_swap),
+      .o_same_pol     (o_same_pol),
+      .o_xy_offset    (o_xy_offset),
+      .o_slip         (slip),
+      .o_err_inc      (err_inc),
+      .o_loss_of_frame(o_loss_of_frame),
+      .o_announce     (o_announce)
   );
 
   assign o_framed_x = framed[X];
@@ -317,6 +357,7 @@ module mrd_pilot
       .o_back_valid  (back_valid),
       .o_back_re_sign(back_re_sign),
       .o_back_im_sign(back_im_sign),
+      .o_split_valid (split_valid),
       .o_dec_valid   (o_dec_valid),
       .o_dec_data    (o_dec_data),
       .o_dec_pilot   (o_dec_pilot),
@@ -369,17 +410,18 @@ module mrd_pilot
   ))
   else $error("mrd_pilot: o_dec_valid is not the input valid delayed by LAT_PILOT");
 
+  // Status leaves two cycles after its word
   a_pilot_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec_pilot != '0 |-> $past(
-      o_frame_lock, LAT_PILOT
-  ) || $past(
       o_frame_lock, LAT_PILOT - 1
+  ) || $past(
+      o_frame_lock, LAT_PILOT - 2
   ))
   else $error("mrd_pilot: pilot marks without frame lock");
 
   a_sof_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec_sof |-> $past(
-      o_frame_lock, LAT_PILOT
+      o_frame_lock, LAT_PILOT - 1
   ))
   else $error("mrd_pilot: start of frame without frame lock");
 `endif

@@ -1,8 +1,11 @@
 // Frame starts of output X projected to the ADC input. The frame is fixed in
-// the symbol count once X is framed, so the word D cycles ahead is checked
-// against its origin. An announce keeps the first symbol of the third frame
-// after its own as a target until the projection passes it, so a target set
-// before frame lock still marks its frame once lock is there.
+// the symbol count once X has found its start word, so the word D cycles ahead
+// is checked against its origin. An announce keeps the first symbol of the
+// third frame after its own as a target until the projection passes it, so a
+// target set before frame lock still marks its frame once lock is there. The
+// origin and the new targets are registered on the way in, which is safe
+// because X needs a frame to go from its first start word to FRAMED and a
+// target lies more than two frames ahead.
 module mrd_pilot_adc
   import mrd_pkg::*;
   import mrd_pilot_pkg::*;
@@ -13,13 +16,16 @@ module mrd_pilot_adc
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
+    // Word count at the pilot input
     input  logic [   WC_W-1:0]              i_word_count,
     // Frame lock from the state registers
     input  logic                            i_lock,
+    // Start word of X found, with the pilot's symbol, one cycle after the pilot input
     input  logic                            i_origin_set,
     input  logic [FRAME_W-1:0]              i_origin_symbol,
     input  logic                            i_restart,
-    // Announce found at a pilot of each output, with the pilot's symbol
+    // Announce found at a pilot of each output, with the pilot's symbol, one
+    // cycle after the pilot input
     input  logic [        1:0]              i_sched,
     input  logic [        1:0][SUPER_W-1:0] i_sched_symbol,
     output logic                            o_adc_sof,
@@ -30,11 +36,32 @@ module mrd_pilot_adc
   localparam int unsigned AHEAD = lat_to_pilot(PARALLEL) + 1;
   localparam int unsigned FRAME_WORDS_W = FRAME_W - SEL_W;
 
+  // Inputs from the trackers. A restart drops the targets of the words before it.
+  logic                            origin_set_r;
+  logic [FRAME_W-1:0]              origin_symbol_r;
+  logic [        1:0]              sched_r;
+  logic [        1:0][SUPER_W-1:0] sched_symbol_r;
+
+  always_ff @(posedge i_clk) begin
+    origin_symbol_r <= i_origin_symbol;
+    sched_symbol_r  <= i_sched_symbol;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      origin_set_r <= 1'b0;
+      sched_r      <= '0;
+    end else begin
+      origin_set_r <= i_origin_set;
+      sched_r      <= i_restart ? '0 : i_sched;
+    end
+  end
+
   // Origin, the first symbol of a frame of X
   logic [FRAME_W-1:0] origin_r;
   logic [FRAME_W-1:0] origin_nxt;
 
-  assign origin_nxt = i_origin_set ? i_origin_symbol - FRAME_W'(WORD_SPAN) : origin_r;
+  assign origin_nxt = origin_set_r ? origin_symbol_r - FRAME_W'(WORD_SPAN) : origin_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -72,8 +99,8 @@ module mrd_pilot_adc
       hit_start |= hit[e] && start_nxt && (target_r[e][SEL_W-1:0] == origin_nxt[SEL_W-1:0]);
     end
     for (int o = 0; o < 2; o++) begin
-      sched_target[o] = i_sched_symbol[o] + TARGET_AHEAD;
-      sched_new[o] = i_sched[o];
+      sched_target[o] = sched_symbol_r[o] + TARGET_AHEAD;
+      sched_new[o] = sched_r[o];
       for (int e = 0; e < TARGETS; e++) begin
         if (target_valid_r[e] && target_r[e] == sched_target[o]) sched_new[o] = 1'b0;
       end

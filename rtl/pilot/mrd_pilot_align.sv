@@ -9,24 +9,21 @@ module mrd_pilot_align
 #(
     parameter  int unsigned PARALLEL = 128,
     localparam int unsigned BPW      = blocks_per_word(PARALLEL),
-    localparam int unsigned REPLAY   = 3 * BPW - 1,
     localparam int unsigned WC_W     = SUPER_W - $clog2(PARALLEL)
 ) (
     input  logic                                                 i_clk,
     input  logic                                                 i_rst_n,
     input  logic                                                 i_restart,
-    // Word count at the pilot input
+    // Word count of the pilots
     input  logic        [   WC_W-1:0]                            i_word_count,
     // Per output, X first
     input  logic        [        1:0]                            i_hunt,
     input  logic        [        1:0][  PHASE_W-1:0]             i_hunt_slot,
-    input  logic        [        1:0][   REPLAY-1:0]             i_replay_present,
-    input  mrd_pilot_t  [        1:0][   REPLAY-1:0]             i_replay,
+    input  mrd_window_t [        1:0]                            i_hunt_window,
+    input  logic        [        1:0][   HUNT_W-1:0]             i_hunt_count,
     input  logic        [        1:0][      BPW-1:0]             i_present,
     input  logic        [        1:0][      BPW-1:0][SLOT_W-1:0] i_slot,
     input  mrd_pilot_t  [        1:0][      BPW-1:0]             i_pilot,
-    // Pilot slot of each output, from the state registers
-    output logic        [        1:0][  PHASE_W-1:0]             o_slot,
     // To the searches, same cycle
     output logic        [        1:0]                            o_enter,
     output logic        [        1:0][   SLOT_W-1:0]             o_enter_slot,
@@ -38,7 +35,8 @@ module mrd_pilot_align
     output logic        [ SLOT_W-1:0]                            o_loss_slot,
     output logic        [    BPW-1:0]                            o_mark,
     output logic        [    BPW-1:0]                            o_sof,
-    // Frame origin of X and announce schedule, same cycle
+    // Frame origin of X, set when X finds its start word, and announce
+    // schedule, same cycle
     output logic                                                 o_origin_set,
     output logic        [FRAME_W-1:0]                            o_origin_symbol,
     output logic        [        1:0]                            o_sched,
@@ -83,52 +81,71 @@ module mrd_pilot_align
     mrd_pilot_track #(
         .PARALLEL(PARALLEL)
     ) u_track (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_restart       (i_restart),
-        .i_hunt          (i_hunt[o]),
-        .i_hunt_slot     (i_hunt_slot[o]),
-        .i_replay_present(i_replay_present[o]),
-        .i_replay        (i_replay[o]),
-        .i_present       (i_present[o]),
-        .i_drop          (drop[o]),
-        .i_pilot         (i_pilot[o]),
-        .i_loss          (loss),
-        .o_state         (state[o]),
-        .o_start         (start[o]),
-        .o_after         (after[o]),
-        .o_loss          (own_loss[o]),
-        .o_event         (pilot_event[o]),
-        .o_stop          (o_stop[o])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_restart    (i_restart),
+        .i_hunt       (i_hunt[o]),
+        .i_hunt_slot  (i_hunt_slot[o]),
+        .i_hunt_window(i_hunt_window[o]),
+        .i_hunt_count (i_hunt_count[o]),
+        .i_present    (i_present[o]),
+        .i_drop       (drop[o]),
+        .i_pilot      (i_pilot[o]),
+        .i_loss       (loss),
+        .o_state      (state[o]),
+        .o_start      (start[o]),
+        .o_after      (after[o]),
+        .o_loss       (own_loss[o]),
+        .o_event      (pilot_event[o]),
+        .o_stop       (o_stop[o])
     );
-
-    assign o_slot[o] = state[o].slot;
   end
 
-  // First loss of frame in the word
-  logic [1:0]             out_loss;
-  logic [1:0][SLOT_W-1:0] out_loss_slot;
+  // First loss of frame in the word. The slot comparisons only need the
+  // pilot slots, so they are made before the losses are known and the losses
+  // only select.
+  logic [    1:0][BPW-1:0]               first;
+  logic [BPW-1:0][BPW-1:0]               x_first;
+  logic [    1:0][BPW-1:0][1:0][BPW-1:0] after_slot;
+  logic [    1:0][BPW-1:0]               chosen;
+  logic                                  x_wins;
 
   always_comb begin
     for (int o = 0; o < 2; o++) begin
-      out_loss[o] = 1'b0;
-      out_loss_slot[o] = '0;
-      for (int b = BPW - 1; b >= 0; b--) begin
-        if (own_loss[o][b]) begin
-          out_loss[o] = 1'b1;
-          out_loss_slot[o] = i_slot[o][b];
+      for (int b = 0; b < BPW; b++) begin
+        first[o][b] = own_loss[o][b];
+        for (int e = 0; e < b; e++) first[o][b] &= !own_loss[o][e];
+        for (int o2 = 0; o2 < 2; o2++) begin
+          for (int b2 = 0; b2 < BPW; b2++) begin
+            after_slot[o][b][o2][b2] = i_slot[o][b] > i_slot[o2][b2];
+          end
         end
       end
     end
-    loss = |out_loss;
-    if (out_loss[0] && (!out_loss[1] || out_loss_slot[0] <= out_loss_slot[1])) begin
-      loss_slot = out_loss_slot[0];
-    end else begin
-      loss_slot = out_loss_slot[1];
+    for (int bx = 0; bx < BPW; bx++) begin
+      for (int by = 0; by < BPW; by++) x_first[bx][by] = i_slot[0][bx] <= i_slot[1][by];
+    end
+    x_wins = |own_loss[0] && !(|own_loss[1]);
+    for (int bx = 0; bx < BPW; bx++) begin
+      for (int by = 0; by < BPW; by++) x_wins |= first[0][bx] && first[1][by] && x_first[bx][by];
+    end
+    for (int b = 0; b < BPW; b++) begin
+      chosen[0][b] = first[0][b] && x_wins;
+      chosen[1][b] = first[1][b] && !x_wins;
+    end
+    loss = |own_loss;
+    loss_slot = '0;
+    for (int o = 0; o < 2; o++) begin
+      for (int b = 0; b < BPW; b++) begin
+        if (chosen[o][b]) loss_slot |= i_slot[o][b];
+      end
     end
     for (int o = 0; o < 2; o++) begin
       for (int b = 0; b < BPW; b++) begin
-        drop[o][b] = loss && (i_slot[o][b] > loss_slot);
+        drop[o][b] = 1'b0;
+        for (int o2 = 0; o2 < 2; o2++) begin
+          for (int b2 = 0; b2 < BPW; b2++) drop[o][b] |= chosen[o2][b2] && after_slot[o][b][o2][b2];
+        end
       end
     end
   end
@@ -205,7 +222,7 @@ module mrd_pilot_align
     o_sched = '0;
     o_sched_symbol = '0;
     for (int b = 0; b < BPW; b++) begin
-      if (pilot_event[0][b].framed) begin
+      if (pilot_event[0][b].acquire) begin
         o_origin_set = 1'b1;
         o_origin_symbol = FRAME_W'(symbol(i_word_count, i_slot[0][b][SEL_W-1:0]));
       end

@@ -1,7 +1,7 @@
 // Corrected Gray decisions. The word plan from the trackers is spread to a
 // correction per slot, each decision is turned back by its correction with a
-// swap and a negate, and marked pilots are cleared. The raw decisions of the
-// two middle stages also serve the HUNT replay.
+// swap and a negate, and marked pilots are cleared. The raw signs of stages
+// two to four also serve the HUNT replay.
 module mrd_pilot_demap
   import mrd_pkg::*;
   import mrd_pilot_pkg::*;
@@ -16,16 +16,18 @@ module mrd_pilot_demap
     input  logic                                                  i_valid,
     input  mrd_dec_t [           1:0][PARALLEL-1:0]               i_dec,
     input  logic     [  PARALLEL-1:0]                             i_qam,
+    // Word plan, two cycles after the pilot input
     input  logic     [           1:0][         1:0]               i_corr_start,
     input  mrd_seg_t [           1:0][     BPW-1:0]               i_seg,
     input  logic                                                  i_loss,
     input  logic     [    SLOT_W-1:0]                             i_loss_slot,
     input  logic     [       BPW-1:0]                             i_mark,
     input  logic     [       BPW-1:0]                             i_sof,
-    // Signs two and three cycles after the pilot input, both outputs
+    // Signs two, three and four cycles after the pilot input, per output
     output logic     [           1:0]                             o_back_valid,
-    output logic     [           1:0][         1:0][PARALLEL-1:0] o_back_re_sign,
-    output logic     [           1:0][         1:0][PARALLEL-1:0] o_back_im_sign,
+    output logic     [           1:0][         2:0][PARALLEL-1:0] o_back_re_sign,
+    output logic     [           1:0][         2:0][PARALLEL-1:0] o_back_im_sign,
+    output logic                                                  o_split_valid,
     // Four cycles after the pilot input
     output logic                                                  o_dec_valid,
     output logic     [8*PARALLEL-1:0]                             o_dec_data,
@@ -63,36 +65,21 @@ module mrd_pilot_demap
     return qam ? turned : {2'b00, turned.re_sign, turned.im_sign};
   endfunction
 
-  // Stage two: hold the plan
+  // Stage two
   logic                                  valid_s2_r;
   mrd_dec_t [         1:0][PARALLEL-1:0] dec_s2_r;
   logic     [PARALLEL-1:0]               qam_s2_r;
-  logic     [         1:0][         1:0] corr_start_s2_r;
-  mrd_seg_t [         1:0][     BPW-1:0] seg_s2_r;
-  logic                                  loss_s2_r;
-  logic     [  SLOT_W-1:0]               loss_slot_s2_r;
-  logic     [     BPW-1:0]               mark_s2_r;
-  logic     [     BPW-1:0]               sof_s2_r;
 
   always_ff @(posedge i_clk) begin
     dec_s2_r <= i_dec;
     qam_s2_r <= i_qam;
-    corr_start_s2_r <= i_corr_start;
-    seg_s2_r <= i_seg;
-    loss_slot_s2_r <= i_loss_slot;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_s2_r <= 1'b0;
-      loss_s2_r  <= 1'b0;
-      mark_s2_r  <= '0;
-      sof_s2_r   <= '0;
     end else begin
       valid_s2_r <= i_valid;
-      loss_s2_r  <= i_loss;
-      mark_s2_r  <= i_mark;
-      sof_s2_r   <= i_sof;
     end
   end
 
@@ -105,25 +92,25 @@ module mrd_pilot_demap
   always_comb begin
     for (int k = 0; k < PARALLEL; k++) begin
       for (int o = 0; o < 2; o++) begin
-        corr_nxt[o][k] = corr_start_s2_r[o];
+        corr_nxt[o][k] = i_corr_start[o];
         for (int b = 0; b < BPW; b++) begin
-          if (seg_s2_r[o][b].present && SLOT_W'(k) > seg_s2_r[o][b].slot) begin
-            corr_nxt[o][k] = seg_s2_r[o][b].corr;
+          if (i_seg[o][b].present && SLOT_W'(k) > i_seg[o][b].slot) begin
+            corr_nxt[o][k] = i_seg[o][b].corr;
           end
         end
-        if (loss_s2_r && SLOT_W'(k) > loss_slot_s2_r) corr_nxt[o][k] = '0;
+        if (i_loss && SLOT_W'(k) > i_loss_slot) corr_nxt[o][k] = '0;
       end
       pilot_nxt[k] = 1'b0;
       for (int b = 0; b < BPW; b++) begin
-        pilot_nxt[k] |= mark_s2_r[b] && (seg_s2_r[0][b].slot == SLOT_W'(k));
+        pilot_nxt[k] |= i_mark[b] && (i_seg[0][b].slot == SLOT_W'(k));
       end
     end
     sof_nxt = 1'b0;
     sof_slot_nxt = '0;
     for (int b = 0; b < BPW; b++) begin
-      if (sof_s2_r[b]) begin
+      if (i_sof[b]) begin
         sof_nxt = 1'b1;
-        sof_slot_nxt = seg_s2_r[0][b].slot[SEL_W-1:0];
+        sof_slot_nxt = i_seg[0][b].slot[SEL_W-1:0];
       end
     end
   end
@@ -157,15 +144,39 @@ module mrd_pilot_demap
   end
 
   // Replay taps
-  assign o_back_valid = {valid_s3_r, valid_s2_r};
+  logic [1:0][PARALLEL-1:0] re_sign_s4_r;
+  logic [1:0][PARALLEL-1:0] im_sign_s4_r;
+  logic                     valid_s4_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int o = 0; o < 2; o++) begin
+      for (int k = 0; k < PARALLEL; k++) begin
+        re_sign_s4_r[o][k] <= dec_s3_r[o][k].re_sign;
+        im_sign_s4_r[o][k] <= dec_s3_r[o][k].im_sign;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_s4_r <= 1'b0;
+    end else begin
+      valid_s4_r <= valid_s3_r;
+    end
+  end
+
+  assign o_back_valid  = {valid_s3_r, valid_s2_r};
+  assign o_split_valid = valid_s4_r;
 
   for (genvar o = 0; o < 2; o++) begin : g_back
     for (genvar k = 0; k < PARALLEL; k++) begin : g_slot
-      assign o_back_re_sign[0][o][k] = dec_s2_r[o][k].re_sign;
-      assign o_back_im_sign[0][o][k] = dec_s2_r[o][k].im_sign;
-      assign o_back_re_sign[1][o][k] = dec_s3_r[o][k].re_sign;
-      assign o_back_im_sign[1][o][k] = dec_s3_r[o][k].im_sign;
+      assign o_back_re_sign[o][0][k] = dec_s2_r[o][k].re_sign;
+      assign o_back_im_sign[o][0][k] = dec_s2_r[o][k].im_sign;
+      assign o_back_re_sign[o][1][k] = dec_s3_r[o][k].re_sign;
+      assign o_back_im_sign[o][1][k] = dec_s3_r[o][k].im_sign;
     end
+    assign o_back_re_sign[o][2] = re_sign_s4_r[o];
+    assign o_back_im_sign[o][2] = im_sign_s4_r[o];
   end
 
   // Gray map

@@ -58,8 +58,16 @@ package mrd_pilot_pkg;
 
   typedef mrd_pilot_t [WORD_LEN-1:0] mrd_window_t;
 
-  // Acquisition state of one output. The window holds the last 16 pilots,
-  // the newest at the top.
+  // Word checks of the window that ends at a pilot, per polarization (X
+  // first) and for the close matches per correction
+  typedef struct packed {
+    logic [1:0]      match;
+    logic [1:0][1:0] acquire_corr;
+    logic [1:0][3:0] start_close;
+    logic [1:0][3:0] announce_close;
+  } mrd_check_t;
+
+  // Acquisition state of one output. The pilot window is kept beside it.
   typedef struct packed {
     mrd_acq_e           state;
     logic [PHASE_W-1:0] slot;
@@ -67,7 +75,6 @@ package mrd_pilot_pkg;
     logic [1:0]         corr;
     logic [INDEX_W-1:0] index;
     logic [HUNT_W-1:0]  hunt_count;
-    mrd_window_t        window;
     logic [RUN_W-1:0]   run_len;
     logic [1:0]         run_corr;
     logic [MISS_W-1:0]  misses;
@@ -128,6 +135,27 @@ package mrd_pilot_pkg;
       miss[i] = window[i].valid && (window[i].quad - word_quad(word, i) != corr);
     end
     return (miss & (miss - 1'b1)) == '0;
+  endfunction
+
+  // The oldest pilot drops out
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic mrd_window_t shift_in(mrd_window_t window, mrd_pilot_t pilot);
+    return {pilot, window[WORD_LEN-1:1]};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic mrd_check_t window_check(mrd_window_t window);
+    mrd_check_t check;
+    for (int pol = 0; pol < 2; pol++) begin
+      check.match[pol] = word_match(window, start_word(1'(pol)));
+      check.acquire_corr[pol] = window[WORD_LEN-1].quad -
+          word_quad(start_word(1'(pol)), WORD_LEN - 1);
+      for (int c = 0; c < 4; c++) begin
+        check.start_close[pol][c] = word_close(window, start_word(1'(pol)), 2'(c));
+        check.announce_close[pol][c] = word_close(window, announce_word(1'(pol)), 2'(c));
+      end
+    end
+    return check;
   endfunction
 
 endpackage

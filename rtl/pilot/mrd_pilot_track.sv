@@ -1,26 +1,27 @@
 // Acquisition and tracking state of one equalizer output. The pilots of a
 // word (two at 128) go through the same step one after the other, so a start
-// word found at the first one already has the second pilot in CONFIRM. A
-// search result enters HUNT at the start of the word, and the pilots that
-// passed while the winner was being chosen are loaded into the window first.
-// A loss of frame on either output resets the state after the first loss slot,
-// and events of later pilots in the word are dropped.
+// word found at the first one already has the second pilot in CONFIRM. The
+// pilot window runs beside the state and its word checks are made for every
+// pilot before the steps, so the steps only select. A HUNT that has taken
+// fewer than 16 pilots cannot match, which stands for the cleared window.
+// A loss of frame on either output resets the state after the first loss
+// slot, and events of later pilots in the word are dropped.
 module mrd_pilot_track
   import mrd_pkg::*;
   import mrd_pilot_pkg::*;
 #(
     parameter  int unsigned PARALLEL = 128,
-    localparam int unsigned BPW      = blocks_per_word(PARALLEL),
-    localparam int unsigned REPLAY   = 3 * BPW - 1
+    localparam int unsigned BPW      = blocks_per_word(PARALLEL)
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_restart,
-    // Search result, enters HUNT before the first pilot of this word
+    // Search result, enters HUNT before the first pilot of this word with
+    // the pilots that passed since the search ended
     input  logic                        i_hunt,
     input  logic          [PHASE_W-1:0] i_hunt_slot,
-    input  logic          [ REPLAY-1:0] i_replay_present,
-    input  mrd_pilot_t    [ REPLAY-1:0] i_replay,
+    input  mrd_window_t                 i_hunt_window,
+    input  logic          [ HUNT_W-1:0] i_hunt_count,
     // Pilots of this word in slot order
     input  logic          [    BPW-1:0] i_present,
     input  logic          [    BPW-1:0] i_drop,
@@ -35,17 +36,11 @@ module mrd_pilot_track
 );
 
   localparam logic [HUNT_W-1:0] HUNT_LAST = HUNT_W'(HUNT_LIMIT - 1);
+  localparam logic [HUNT_W-1:0] HUNT_FULL = HUNT_W'(WORD_LEN - 1);
   localparam logic [INDEX_W-1:0] INDEX_LAST_WORD = INDEX_W'(WORD_LEN - 1);
   localparam logic [INDEX_W-1:0] INDEX_FIRST_REF = INDEX_W'(WORD_LEN);
   localparam logic [MISS_W-1:0] MISS_LAST = MISS_W'(FRAME_MISS_LIMIT - 1);
   localparam logic [RUN_W:0] RUN_SLIP = (RUN_W + 1)'(SLIP_CONFIRM);
-
-  // The oldest pilot drops out
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic mrd_window_t shift_in(mrd_window_t window, mrd_pilot_t pilot);
-    return {pilot, window[WORD_LEN-1:1]};
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   function automatic mrd_track_t lost(mrd_track_t s);
     mrd_track_t n;
@@ -59,20 +54,12 @@ module mrd_pilot_track
   endfunction
 
   function automatic mrd_track_t hunt_load(mrd_track_t s, logic [PHASE_W-1:0] slot,
-                                           logic [REPLAY-1:0] present,
-                                           mrd_pilot_t [REPLAY-1:0] replay);
+                                           logic [HUNT_W-1:0] count);
     mrd_track_t n;
     n            = s;
     n.state      = ACQ_HUNT;
     n.slot       = slot;
-    n.window     = '0;
-    n.hunt_count = '0;
-    for (int r = 0; r < REPLAY; r++) begin
-      if (present[r]) begin
-        n.window     = shift_in(n.window, replay[r]);
-        n.hunt_count = n.hunt_count + 1'b1;
-      end
-    end
+    n.hunt_count = count;
     return n;
   endfunction
 
@@ -82,22 +69,19 @@ module mrd_pilot_track
   } step_t;
 
   // One pilot
-  function automatic step_t step(mrd_track_t s, mrd_pilot_t pilot);
+  function automatic step_t step(mrd_track_t s, mrd_pilot_t pilot, mrd_check_t check);
     mrd_track_t n;
     mrd_track_ev_t ev;
-    mrd_window_t window;
     logic [RUN_W:0] grown;
-    n = s;
+    n  = s;
     ev = '0;
-    window = shift_in(s.window, pilot);
     case (s.state)
       ACQ_HUNT: begin
-        n.window = window;
         n.hunt_count = s.hunt_count + 1'b1;
-        if (word_match(window, START_WORD_X) || word_match(window, START_WORD_Y)) begin
+        if (s.hunt_count >= HUNT_FULL && check.match != '0) begin
           n.state = ACQ_CONFIRM;
-          n.pol = !word_match(window, START_WORD_X);
-          n.corr = pilot.quad - word_quad(start_word(n.pol), WORD_LEN - 1);
+          n.pol = !check.match[0];
+          n.corr = check.acquire_corr[!check.match[0]];
           n.index = INDEX_FIRST_REF;
           ev.acquire = 1'b1;
         end else if (s.hunt_count == HUNT_LAST) begin
@@ -106,10 +90,9 @@ module mrd_pilot_track
         end
       end
       ACQ_CONFIRM: begin
-        n.window = window;
-        n.index  = s.index + 1'b1;
+        n.index = s.index + 1'b1;
         if (s.index == INDEX_LAST_WORD) begin
-          if (word_match(window, start_word(s.pol))) begin
+          if (check.match[s.pol]) begin
             n.state    = ACQ_FRAMED;
             n.misses   = '0;
             n.run_len  = '0;
@@ -117,18 +100,16 @@ module mrd_pilot_track
             ev.framed  = 1'b1;
           end else begin
             n.state      = ACQ_HUNT;
-            n.window     = '0;
             n.hunt_count = '0;
           end
         end
       end
       ACQ_FRAMED: begin
-        n.window = window;
-        n.index  = s.index + 1'b1;
+        n.index = s.index + 1'b1;
         if (s.index == INDEX_LAST_WORD) begin
-          if (word_close(window, start_word(s.pol), s.corr)) begin
+          if (check.start_close[s.pol][s.corr]) begin
             n.misses = '0;
-          end else if (word_close(window, announce_word(s.pol), s.corr)) begin
+          end else if (check.announce_close[s.pol][s.corr]) begin
             n.misses = '0;
             ev.announce = 1'b1;
           end else if (s.misses == MISS_LAST) begin
@@ -165,6 +146,26 @@ module mrd_pilot_track
     return '{state: n, ev: ev};
   endfunction
 
+  // Pilot window and its word checks, ahead of the steps
+  mrd_window_t           window_r;
+  mrd_window_t [  BPW:0] window;
+  mrd_check_t  [BPW-1:0] check;
+
+  assign window[0] = i_hunt ? i_hunt_window : window_r;
+
+  for (genvar b = 0; b < BPW; b++) begin : g_window
+    assign window[b+1] = i_present[b] ? shift_in(window[b], i_pilot[b]) : window[b];
+    assign check[b] = window_check(window[b+1]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      window_r <= '0;
+    end else begin
+      window_r <= window[BPW];
+    end
+  end
+
   // Chain over the pilots of the word
   mrd_track_t state_r;
   mrd_track_t start;
@@ -175,7 +176,7 @@ module mrd_pilot_track
     if (i_restart) begin
       start = '0;
     end else if (i_hunt) begin
-      start = hunt_load(state_r, i_hunt_slot, i_replay_present, i_replay);
+      start = hunt_load(state_r, i_hunt_slot, i_hunt_count);
     end else begin
       start = state_r;
     end
@@ -187,7 +188,7 @@ module mrd_pilot_track
     chain[0] = start;
     for (int b = 0; b < BPW; b++) begin
       step_t result;
-      result = step(walk, i_pilot[b]);
+      result = step(walk, i_pilot[b], check[b]);
       if (i_present[b]) begin
         walk = result.state;
         raw_event[b] = result.ev;
