@@ -23,4 +23,14 @@ module mrd_pilot_evm_square
     o_im_sq <= im_sq[SQ_W-1:0];
   end
 
+  // Assertions
+`ifndef SYNTHESIS
+  localparam logic signed [CR_W-1:0] ERR_MIN = {1'b1, {(CR_W - 1) {1'b0}}};
+
+  a_square_fits :
+  assert property (@(posedge i_clk) i_err.re != ERR_MIN && i_err.im != ERR_MIN |->
+      re_sq[2*CR_W-1:SQ_W] == '0 && im_sq[2*CR_W-1:SQ_W] == '0)
+  else $error("mrd_pilot_evm_square: square wider than the output");
+`endif
+
 endmodule
