@@ -105,84 +105,84 @@ module mrd_pilot_search
     BASE_STASH
   } base_e;
 
+  // The run values assume no SEARCH entry in this word. An entry comes late
+  // from the trackers, so it only selects at the end.
   mrd_search_e                       mode_r;
+  mrd_search_e                       mode_run;
   mrd_search_e                       mode_nxt;
   logic        [SEARCH_BLOCKS_W-1:0] blocks_r;
+  logic        [SEARCH_BLOCKS_W-1:0] blocks_run;
   logic        [SEARCH_BLOCKS_W-1:0] blocks_nxt;
   base_e                             base;
   logic        [            BPW-1:0] take;
+  logic                              update_run;
   logic                              update;
+  logic                              ended_run;
   logic                              ended;
+  logic                              split_run;
   logic                              split;
+  logic                              enter;
+  logic                              enter_update;
+
+  assign enter = i_enter && !i_restart;
 
   if (BPW == 2) begin : g_ctl_two
     logic stash_use_r;
-    logic stash_use_nxt;
+    logic stash_run;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         stash_use_r <= 1'b0;
       end else begin
-        stash_use_r <= stash_use_nxt;
+        stash_use_r <= !enter && stash_run;
       end
     end
 
     always_comb begin
-      mode_nxt = mode_r;
-      blocks_nxt = blocks_r;
-      stash_use_nxt = 1'b0;
+      mode_run = mode_r;
+      blocks_run = blocks_r;
+      stash_run = 1'b0;
       base = BASE_KEEP;
       take = '0;
-      update = 1'b0;
-      ended = 1'b0;
-      split = 1'b0;
+      update_run = 1'b0;
+      ended_run = 1'b0;
+      split_run = 1'b0;
       if (i_restart) begin
-        update = 1'b1;
+        update_run = 1'b1;
         base = BASE_ZERO;
         take = 2'b11;
-        mode_nxt = SRCH_ACTIVE;
-        blocks_nxt = 2;
-      end else if (i_enter) begin
-        // Entered in the first block: the search starts with the second
-        if (!i_enter_slot[SLOT_W-1]) begin
-          update = 1'b1;
-          base = BASE_ZERO;
-          take = 2'b10;
-          mode_nxt = SRCH_ACTIVE;
-          blocks_nxt = 1;
-        end else begin
-          mode_nxt = SRCH_ARMED;
-        end
+        mode_run = SRCH_ACTIVE;
+        blocks_run = 2;
       end else if (i_stop) begin
-        mode_nxt = SRCH_IDLE;
+        mode_run = SRCH_IDLE;
       end else if (stash_use_r) begin
-        update = 1'b1;
+        update_run = 1'b1;
         base = BASE_STASH;
         take = 2'b11;
-        blocks_nxt = 3;
+        blocks_run = 3;
       end else begin
         case (mode_r)
           SRCH_ARMED: begin
-            update = 1'b1;
+            update_run = 1'b1;
             base = BASE_ZERO;
             take = 2'b11;
-            mode_nxt = SRCH_ACTIVE;
-            blocks_nxt = 2;
+            mode_run = SRCH_ACTIVE;
+            blocks_run = 2;
           end
           SRCH_ACTIVE: begin
-            update = 1'b1;
+            update_run = 1'b1;
             if (blocks_r == BLOCKS_LAST) begin
               take = 2'b01;
-              ended = 1'b1;
-              split = 1'b1;
-              stash_use_nxt = 1'b1;
+              ended_run = 1'b1;
+              split_run = 1'b1;
+              stash_run = 1'b1;
             end else begin
               take = 2'b11;
               if (blocks_r == BLOCKS_LAST - 1'b1) begin
-                ended = 1'b1;
-                mode_nxt = SRCH_ARMED;
+                ended_run = 1'b1;
+                mode_run  = SRCH_ARMED;
               end else begin
-                blocks_nxt = blocks_r + SEARCH_BLOCKS_W'(2);
+                blocks_run = blocks_r + SEARCH_BLOCKS_W'(2);
               end
             end
           end
@@ -190,6 +190,11 @@ module mrd_pilot_search
         endcase
       end
     end
+
+    // Entered in the first block: the search starts with the second
+    assign enter_update = !i_enter_slot[SLOT_W-1];
+    assign mode_nxt = !enter ? mode_run : enter_update ? SRCH_ACTIVE : SRCH_ARMED;
+    assign blocks_nxt = !enter ? blocks_run : enter_update ? SEARCH_BLOCKS_W'(1) : blocks_r;
   end else begin : g_ctl_one
     logic first;
     logic last;
@@ -198,37 +203,45 @@ module mrd_pilot_search
     assign last  = i_word == WORD_W'(WPB - 1);
 
     always_comb begin
-      mode_nxt = mode_r;
-      blocks_nxt = blocks_r;
+      mode_run = mode_r;
+      blocks_run = blocks_r;
       base = BASE_KEEP;
       take = '0;
-      update = 1'b0;
-      ended = 1'b0;
-      split = 1'b0;
-      if ((i_restart || (mode_r == SRCH_ARMED && !i_enter && !i_stop)) && first) begin
-        update = 1'b1;
+      update_run = 1'b0;
+      ended_run = 1'b0;
+      split_run = 1'b0;
+      if ((i_restart || (mode_r == SRCH_ARMED && !i_stop)) && first) begin
+        update_run = 1'b1;
         base = BASE_ZERO;
         take = 1'b1;
-        mode_nxt = SRCH_ACTIVE;
-        blocks_nxt = last ? 1 : 0;
-      end else if (i_restart || i_enter) begin
-        mode_nxt = SRCH_ARMED;
+        mode_run = SRCH_ACTIVE;
+        blocks_run = last ? 1 : 0;
+      end else if (i_restart) begin
+        mode_run = SRCH_ARMED;
       end else if (i_stop) begin
-        mode_nxt = SRCH_IDLE;
+        mode_run = SRCH_IDLE;
       end else if (mode_r == SRCH_ACTIVE) begin
-        update = 1'b1;
-        take   = 1'b1;
+        update_run = 1'b1;
+        take = 1'b1;
         if (last) begin
           if (blocks_r == BLOCKS_LAST) begin
-            ended = 1'b1;
-            mode_nxt = SRCH_ARMED;
+            ended_run = 1'b1;
+            mode_run  = SRCH_ARMED;
           end else begin
-            blocks_nxt = blocks_r + 1'b1;
+            blocks_run = blocks_r + 1'b1;
           end
         end
       end
     end
+
+    assign enter_update = 1'b0;
+    assign mode_nxt = enter ? SRCH_ARMED : mode_run;
+    assign blocks_nxt = enter ? blocks_r : blocks_run;
   end
+
+  assign update = enter ? enter_update : update_run;
+  assign ended  = !enter && ended_run;
+  assign split  = !enter && split_run;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -242,6 +255,7 @@ module mrd_pilot_search
 
   // Counters
   logic [BLOCK_LEN-1:0][COUNT_W-1:0] count_r;
+  logic [BLOCK_LEN-1:0][COUNT_W-1:0] count_run;
   logic [BLOCK_LEN-1:0][COUNT_W-1:0] count_nxt;
   logic [BLOCK_LEN-1:0]              stash;
   logic                              end_r;
@@ -262,11 +276,13 @@ module mrd_pilot_search
   always_comb begin
     for (int k = 0; k < BLOCK_LEN; k++) begin
       case (base)
-        BASE_ZERO: count_nxt[k] = '0;
-        BASE_STASH: count_nxt[k] = COUNT_W'(stash[k]);
-        default: count_nxt[k] = count_r[k];
+        BASE_ZERO: count_run[k] = '0;
+        BASE_STASH: count_run[k] = COUNT_W'(stash[k]);
+        default: count_run[k] = count_r[k];
       endcase
-      for (int b = 0; b < BPW; b++) count_nxt[k] += COUNT_W'(take[b] && inc[b][k]);
+      for (int b = 0; b < BPW; b++) count_run[k] += COUNT_W'(take[b] && inc[b][k]);
+      // A first-block entry counts the second block alone
+      count_nxt[k] = enter ? COUNT_W'(inc[BPW-1][k]) : count_run[k];
     end
   end
 
