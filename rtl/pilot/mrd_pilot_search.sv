@@ -337,6 +337,39 @@ module mrd_pilot_search
   a_end_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ended |-> mode_r == SRCH_ACTIVE)
   else $error("mrd_pilot_search: search ended while not active");
+
+  // Block parts taken since the search started, counted apart from blocks_r
+  int unsigned taken_r;
+  int unsigned taken_nxt;
+
+  always_comb begin
+    taken_nxt = taken_r;
+    if (enter) begin
+      taken_nxt = 32'(enter_update);
+    end else if (update_run) begin
+      case (base)
+        BASE_ZERO: taken_nxt = 0;
+        BASE_STASH: taken_nxt = 1;
+        default: ;
+      endcase
+      taken_nxt += 32'($countones(take));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) taken_r <= 0;
+    else taken_r <= taken_nxt;
+  end
+
+  a_search_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ended |-> taken_nxt == SEARCH_BLOCKS * WPB)
+  else $error("mrd_pilot_search: search of the wrong length");
+
+  a_split_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ended |-> split == (BPW == 2 && take == BPW'(1)))
+  else $error("mrd_pilot_search: split flag off the block where the search ended");
 `endif
 
 endmodule
