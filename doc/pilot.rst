@@ -143,6 +143,37 @@ word will hold the first symbol of a frame, using the X output's frame. The
 same signal carries ``o_adc_sof_announced`` when that frame is the third one
 after a frame whose announce word was found.
 
+Output timing
+-------------
+
+Every output is fixed in time against the word at the pilot input, counted in
+cycles after the cycle in which that word is on ``i_x`` and ``i_y``. The status
+outputs show the state after every pilot of their word, and the events cover
+the pilots of their word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outputs
+     - Cycles after the word
+   * - ``o_slc_valid``, ``o_slc_level_x/y``, ``o_slc_err_x/y``
+     - 1
+   * - ``o_framed_x/y``, ``o_frame_lock``, ``o_swap``, ``o_same_pol``,
+       ``o_xy_offset``
+     - 2
+   * - ``o_slip_x/y``, ``o_pilot_err_inc_x/y``, ``o_loss_of_frame``,
+       ``o_announce``
+     - 2
+   * - ``o_dec_valid``, ``o_dec_data``, ``o_dec_pilot``, ``o_dec_sof``,
+       ``o_dec_sof_slot``
+     - ``LAT_PILOT`` (4)
+   * - ``o_err_sq_valid``, ``o_err_sq_x/y``, ``o_err_count``
+     - 6
+
+``o_adc_sof``, ``o_adc_sof_slot`` and ``o_adc_sof_announced`` describe the ADC
+word of their own cycle and are raised only while ``o_frame_lock`` is set in
+that cycle, so they follow the frame lock of the word two cycles back.
+
 Choice of limits
 ----------------
 
