@@ -433,7 +433,8 @@ module mrd_pilot
   c_loss_of_frame :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_loss_of_frame);
 
+  // Frame lock excludes a swap, so the swap is covered with both outputs framed
   c_swap :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_frame_lock && o_swap);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_framed_x && o_framed_y && o_swap);
 
 endmodule
