@@ -249,13 +249,6 @@ module tb_mrd_pilot;
   mrd_pilot_result results[int];
   bit reset_cycles[int];
 
-  // X frame start after each word, and the announce targets known after the
-  // word two cycles back, for the ADC-side frame
-  longint x_frame_start[int];
-  bit announce_targets[longint];
-  bit targets_before[longint];
-  bit targets_before2[longint];
-
   function automatic void fail(string message);
     errors++;
     if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: %s", now, message);
@@ -400,10 +393,7 @@ module tb_mrd_pilot;
   task automatic check_status();
     int c = now - LAT_STATUS;
     mrd_pilot_result r;
-    longint first;
-    longint offset;
     bit exp_adc_sof;
-    bit exp_announced;
     if (!results.exists(c) || cleared(c, now)) begin
       if ({framed_x, framed_y, frame_lock, swap, same_pol, slip_x, slip_y, loss_of_frame,
            announce, adc_sof} !== '0 || xy_offset !== '0 || pilot_err_inc_x !== '0 ||
@@ -452,25 +442,20 @@ module tb_mrd_pilot;
            r.loss_of_frame,
            r.announce
            ));
-    // The ADC word of this cycle reaches the pilot input AHEAD cycles later,
-    // and o_adc_sof goes with the frame lock of this cycle
-    first = (r.word + longint'(LAT_STATUS) + longint'(AHEAD)) * longint'(PARALLEL);
-    offset = r.frame_lock ? floor_mod(x_frame_start[c] - first, longint'(FRAME_LEN)) : 0;
-    exp_adc_sof = r.frame_lock && offset < longint'(PARALLEL);
-    exp_announced = exp_adc_sof && targets_before2.exists(first + offset);
+    exp_adc_sof = r.adc_sof && r.frame_lock;
     if (adc_sof !== exp_adc_sof) begin
       fail($sformatf("word %0d: o_adc_sof %b, expected %b", r.word, adc_sof, exp_adc_sof));
     end else if (exp_adc_sof) begin
       adc_sofs_seen++;
-      if (exp_announced) adc_announced_seen++;
-      if (adc_sof_slot !== SEL_W'(offset) || adc_sof_announced !== exp_announced)
+      if (r.adc_sof_announced) adc_announced_seen++;
+      if (adc_sof_slot !== SEL_W'(r.adc_sof_slot) || adc_sof_announced !== r.adc_sof_announced)
         fail($sformatf(
              "word %0d: o_adc_sof_slot %0d announced %b, expected %0d %b",
              r.word,
              adc_sof_slot,
              adc_sof_announced,
-             offset,
-             exp_announced
+             r.adc_sof_slot,
+             r.adc_sof_announced
              ));
     end
 
@@ -1004,9 +989,6 @@ module tb_mrd_pilot;
     if (hold_preset) committed = FMT_QPSK;
     format_in = committed;
     model.reset(committed);
-    announce_targets.delete();
-    targets_before.delete();
-    targets_before2.delete();
     if (hold_preset) model.preset();
     reset_cycles[now] = 1'b1;
     @(negedge clk);
@@ -1127,12 +1109,6 @@ module tb_mrd_pilot;
           preset_pulse
       );
     r = model.push_word(side_in, word_x, word_y, committed, restart_pulse);
-    targets_before2 = targets_before;
-    targets_before = announce_targets;
-    if (restart_pulse) announce_targets.delete();
-    for (int o = 0; o < 2; o++)
-      if (model.out[o].announce) announce_targets[model.out[o].announce_target] = 1'b1;
-    x_frame_start[now] = model.out[0].frame_start;
     if (preset_pulse) begin
       model.preset();
       committed = FMT_QPSK;
@@ -1181,7 +1157,6 @@ module tb_mrd_pilot;
         );
     end
     if (results.exists(now - 16)) results.delete(now - 16);
-    if (x_frame_start.exists(now - 16)) x_frame_start.delete(now - 16);
 
     if (r.frame_lock && lock_cycle < 0) begin
       lock_cycle = now;
