@@ -337,7 +337,8 @@ because the counters make the simulations about three times slower.
    * - ``mrd_fest.c_estimate``, ``c_floor``
      - An estimate is delivered, and one is discarded under the floor.
    * - ``mrd_pilot.c_slip``, ``c_loss_of_frame``, ``c_swap``
-     - A confirmed slip, a loss of frame, and frame lock with swapped outputs.
+     - A confirmed slip, a loss of frame, and both outputs framed on each
+       other's start word (frame lock excludes a swap).
 
 Formal proofs
 -------------

@@ -485,7 +485,7 @@ package mrd_pilot_model_pkg;
     function new(int unsigned symbols_per_word);
       parallel = symbols_per_word;
       ahead = lat_to_pilot(parallel);
-      status_delay = 1;
+      status_delay = 2;
       for (int o = 0; o < 2; o++) out[o] = new(o);
       format = FMT_QPSK;
       lock_gains = 0;
