@@ -519,9 +519,10 @@ module mrd_eqad
 
   // Asymmetry
   mrd_eqad_asym u_asym (
-      .i_clk (i_clk),
-      .i_taps(o_taps),
-      .o_asym(o_asym)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_taps (o_taps),
+      .o_asym (o_asym)
   );
 
   // Assertions

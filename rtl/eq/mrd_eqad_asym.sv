@@ -9,6 +9,7 @@ module mrd_eqad_asym
   import mrd_eqad_pkg::*;
 (
     input  logic                           i_clk,
+    input  logic                           i_rst_n,
     input  mrd_tap_t    [EQ_TAP_COUNT-1:0] i_taps,
     // A tap of 1.0 times a tap of 1.0 is 2^16, three cycles after i_taps
     output logic signed [      ASYM_W-1:0] o_asym
@@ -58,5 +59,32 @@ module mrd_eqad_asym
   end
 
   assign o_asym = asym_r;
+
+  // Assertions
+
+  // The lean of the X rows from the taps themselves, summed at full width
+  function automatic logic signed [SUM_W-1:0] lean(mrd_tap_t [EQ_TAP_COUNT-1:0] taps);
+    logic signed [SUM_W-1:0] sum;
+    sum = '0;
+    for (int f = 0; f < ROWS; f++) begin
+      mrd_tap_t centre;
+      mrd_tap_t late;
+      mrd_tap_t early;
+      centre = taps[f*EQ_TAPS+EQ_MAIN];
+      late   = taps[f*EQ_TAPS+EQ_MAIN+1];
+      early  = taps[f*EQ_TAPS+EQ_MAIN-1];
+      sum += SUM_W'(centre.re) * (SUM_W'(late.re) - SUM_W'(early.re));
+      sum += SUM_W'(centre.im) * (SUM_W'(late.im) - SUM_W'(early.im));
+    end
+    return sum;
+  endfunction
+
+  a_follows_taps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n, 3
+  ) |-> o_asym == ASYM_W'(lean(
+      $past(i_taps, 3)
+  ) >>> (ASYM_SHIFT - 1)))
+  else $error("mrd_eqad_asym: o_asym does not follow the X rows of three cycles before");
 
 endmodule
