@@ -2,12 +2,12 @@ Equalizer adaptation
 ====================
 
 mrd_eqad holds the 44 complex taps of mrd_eq at 20 bits (1.0 = 2^18) and
-adapts them with one block update at a time. An update captures four
-positions of one word together with their input windows, waits for the
-errors of those positions, steps every tap once and hands the new set to
-mrd_eq. The next capture is taken only after that hand-over, so every
-gradient is computed with the taps that produced it. This page gives the
-exact rules. Named constants are those of ``rtl/common/mrd_pkg.sv`` and
+adapts them with one block update at a time. An update captures one position
+in four of a word together with their input windows, waits for the errors of
+those positions, steps every tap once and hands the new set to mrd_eq. The
+next capture is taken only after that hand-over, so every gradient is
+computed with the taps that produced it. This page gives the exact rules.
+Named constants are those of ``rtl/common/mrd_pkg.sv`` and
 ``rtl/eq/mrd_eqad_pkg.sv``.
 
 Tap ``k`` of filter ``f`` weighs sample ``n + 5 - k`` of its input, so an
@@ -27,32 +27,44 @@ Update schedule
 An update runs through these steps, and only one is ever in flight.
 
 1. *Capture*. On the first valid word entering mrd_eq, the 11-sample
-   windows of both input polarizations are registered at four capture slots
-   ``s_p = 5 + floor((PARALLEL - 11) p / 3)`` for ``p`` = 0 to 3. The window
-   of a slot and its neighbours two either side lie in the same word.
+   windows of both input polarizations are registered at ``L = PARALLEL /
+   4`` capture slots ``s_p = 5 + floor((PARALLEL - 11) p / (L - 1))`` for
+   ``p`` = 0 to ``L - 1``. The window of a slot lies in the word, and so do
+   its two neighbours on either side, which the guard reads at four of the
+   positions (``g (L - 1) / 3`` for ``g`` = 0 to 3, rounded down).
 
    .. list-table::
       :header-rows: 1
 
       * - PARALLEL
+        - Positions ``L``
         - Capture slots
+        - Guard positions
         - Slicer delay ``D``
       * - 16
+        - 4
         - 5, 6, 8, 10
+        - all four
         - 44
       * - 32
-        - 5, 12, 19, 26
+        - 8
+        - 5, 8, 11, 14, ..., 26
+        - 0, 2, 4, 7
         - 42
       * - 64
-        - 5, 22, 39, 56
+        - 16
+        - 5, 8, 12, 15, ..., 58
+        - 0, 5, 10, 15
         - 41
       * - 128
-        - 5, 44, 83, 122
+        - 32
+        - 5, 8, 12, 16, ..., 122
+        - 0, 10, 20, 31
         - 41
 
 2. *Outputs*. ``LAT_EQ`` cycles later the equalizer outputs of the same
-   word are registered at the same slots (and Y at the two slots either side
-   for the guard).
+   word are registered at the same slots, and Y also at the two slots either
+   side of the four guard positions.
 3. *Errors*. The slicer error of the word arrives ``D = LAT_NCO +
    lat_cr(PARALLEL) + 1`` cycles after its equalizer output. Every update
    waits for that cycle, whatever the mode, so the schedule is the same in
@@ -114,41 +126,114 @@ Step and leakage
 ----------------
 
 For tap ``k`` of filter ``f`` (output ``o``, input ``i``) the gradient is
-summed over the four positions with the window sample of that tap:
+summed over the ``L`` positions with the window sample of that tap:
 
 .. math::
 
-   g_f[k] = \sum_{p=0}^{3} e_{o,p}\, \overline{s_{i,p}[10-k]}
+   g_f[k] = \sum_{p=0}^{L-1} e_{o,p}\, \overline{s_{i,p}[10-k]}
 
-where ``s[j]`` is sample ``s_p - 5 + j``. Products are exact and the sum has
-26 bits. Each working tap (real and imaginary part alike) then becomes
+where ``s[j]`` is sample ``s_p - 5 + j``. Products are exact, and the sum has
+26 bits at 16 and 28 at 128. The walk takes a quarter of the positions in
+each of its four cycles per column, so it has the same length at every
+``PARALLEL``. Each working tap (real and imaginary part alike) then becomes
 
 .. code-block:: text
 
    h <- sat20(h - (g >>> S) - (h >>> LEAK_SHIFT))
 
 where the step shift ``S`` is MU_SHIFT - 2 in CMA, MU_SHIFT - 1 in
-radius-directed mode and MU_SHIFT in decision-directed mode, and never below
-0. The mode is the one latched at the capture. Both shifts are arithmetic, so leakage takes one LSB more from a negative
-tap than from the positive tap of the same size. FREEZE stops new steps (a
-capture in flight finishes without a step), and so does a change of MODE
-between the capture and the step. A register write to a tap wins over the
-adaptation in the same cycle. A host should set MODE to 0 or FREEZE before
-loading taps, because a step in flight overwrites the taps it walks.
+radius-directed mode and MU_SHIFT in decision-directed mode, never below 0,
+and then ``B = log2(L / 4)`` more in CMA (0 at 16, 3 at 128).
+The mode is the one latched at the capture. Both shifts are arithmetic, so
+leakage takes one LSB more from a negative tap than from the positive tap of
+the same size. FREEZE stops new steps (a capture in flight finishes without a
+step), and so does a change of MODE between the capture and the step. A
+register write to a tap wins over the adaptation in the same cycle. A host
+should set MODE to 0 or FREEZE before loading taps, because a step in flight
+overwrites the taps it walks.
 
-Stability
----------
+Stability and PARALLEL
+----------------------
 
-In tap units the update is block LMS with step ``μ = 2^-(18 + S)`` over four
-positions. Because each capture uses the taps of the previous
-update, the loop has no gradient delay at any ``PARALLEL``, and the waiting
-of step 3 only sets the update rate. The mean update is stable for
-``4 μ tr(R) < 2``, where ``R`` is the correlation of the 22 inputs of one
-output. At the nominal input power (|s|^2 of 40,960 per sample) that is
-``μ < 5.5e-7`` or ``S`` ≥ 3, and ``S`` ≥ 4 with the largest CMA gain (2.25
-on the outer 16QAM ring). The time constant of the slowest mode at the
-nominal power is about ``2^(18 + S) / 163,840`` updates, 26 updates (2,800
-cycles) at ``S`` = 4 and 102 updates (11,000 cycles) at 6.
+In normalized units (input power 1 per sample) the update is block LMS with
+a step of ``μ = 40,960 / 2^(18 + S)`` per position, 2.4e-3 at ``S`` = 6.
+Because each capture uses the taps of the previous update, the loop has no
+gradient delay at any ``PARALLEL``, and the waiting of step 3 only sets the
+update rate. These quantities depend on ``PARALLEL``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - At 16
+     - At 128
+     - Why
+   * - Cycles per update
+     - 108 to 124
+     - 105 to 121
+     - The wait and the walk are counted in cycles.
+   * - Symbols per update
+     - about 1,900
+     - about 15,000
+     - A word carries ``PARALLEL`` symbols.
+   * - Positions per update ``L``
+     - 4
+     - 32
+     - One position in four symbols of the captured word.
+   * - Gain per update, radius-directed and decision-directed
+     - ``4 μ``
+     - ``32 μ``
+     - The step per position is kept.
+   * - Gain per update, CMA
+     - ``4 μ``
+     - ``4 μ``
+     - The sum is scaled by ``2^-B``.
+
+A mode of eigenvalue ``λ`` decays by ``L μ λ`` per update. With four
+positions at every ``PARALLEL`` the decay per symbol would fall eightfold
+from 16 to 128, and so would the rate of polarization rotation that the
+taps follow. At 128 the decision-directed time constant at ``S`` = 6 would
+be about 100 updates, or 1.5 million symbols, and a Jones matrix turning at
+1e-7 rad per symbol would leave the taps about 0.15 rad behind, which is
+crosstalk near -17 dB. ``eqad_track_16qam_p128`` below shows it. With four
+positions at 128 its outputs ended radius-directed adaptation at -9.4 and
+-8.2 dB and decision-directed adaptation at 0 dB on one polarization, while
+``eqad_track_16qam_p16`` passes. With the rule below they end at -15.3 and
+-15.2 dB and at -15.6 dB on both outputs, against a floor of -16.5 dB.
+
+Radius-directed and decision-directed adaptation therefore keep ``μ`` per
+position and sum one position in four symbols, so their gain per symbol,
+and with it the time constant in symbols (about 200,000 at ``S`` = 6 in
+decision-directed mode), is the same at every ``PARALLEL``. The excess MSE
+of block LMS is about ``μ tr(R) / 2`` whatever ``L`` is, because a longer sum
+raises the gain and averages the gradient noise by the same factor, so the
+noise of the taps does not grow either. It is 0.12 dB at ``S`` = 6 with
+``tr(R)`` = 22 inputs of power 1. The update is stable in the mean square for
+about ``μ g (L λmax + tr(R)) < 2``, where ``g`` is the gain of the error
+(1 in decision-directed mode and up to 2.25 on the outer 16QAM ring).
+With ``λmax`` below 2 for the channels of the tests, that is 0.21 at ``S`` =
+6 and ``L`` = 32 in decision-directed mode, 0.84 at ``S`` = 4, the largest
+decision-directed step that a test uses, and 0.95 in radius-directed mode at
+the reset value (``S`` = 5).
+
+CMA keeps the gain per update instead. It starts from the centre spike and
+needs the largest stable step, which the table below found with four
+positions. At ``S`` = 4 and ``L`` = 32 the product above would be 1.9, at the
+limit. The sequencer's CMA time is counted in cycles, so it holds the same
+number of updates at every ``PARALLEL``, and the scaled sum keeps both the
+table and that time valid. The longer sum only lowers the gradient noise. The CMA time
+constant at nominal power is about ``2^(18 + S) / 163,840`` updates, 26
+updates (2,800 cycles) at ``S`` = 4.
+
+The timing loop of :doc:`timing` runs once per word with eight detector
+pairs and the same gains at every ``PARALLEL``. Its proportional gain of about
+0.009 per word gives it a time constant near 110 words, while the slowest
+decision-directed mode of the taps at ``S`` = 6 takes about 1,600 cycles at 128
+and 12,000 at 16. The taps therefore always move more than ten times slower
+than the sampling phase, and the main-tap asymmetry, which changes only at a
+hand-over, reaches the loop as a slowly varying offset. A clock offset moves
+the phase eight times more per word at 128 (0.33 codes per word at 10 ppm),
+and the loop's integrator holds that rate without help from the taps.
 
 Step sizes
 ----------
@@ -211,21 +296,19 @@ in by decision-directed adaptation). At 2^-5 and 2^-6 16QAM still fails in
 both seeds tried (28 and 36), so the CMA lead of two shifts stays.
 
 The requirements set no rate of polarization rotation that the adaptation
-must follow. What it follows is fixed in updates, about one per 108 to 124
-cycles at every ``PARALLEL``, so per symbol it falls with the build size.
-The top-level ``adapt`` test (decision-directed at ``S`` = 6 and then 7, a
-rotating Jones matrix, 13 dB QPSK and 20 dB 16QAM) tracks up to
+must follow. The top-level ``adapt`` test (decision-directed at ``S`` = 6 and
+then 7, a rotating Jones matrix, 13 dB QPSK and 20 dB 16QAM) tracks up to
 1.5e-7 rad per symbol at PARALLEL = 16 in both formats, which is 8 krad/s at
-53.125 GBd. At 2e-7 rad per symbol 16QAM misses its BER bound. At 128 a cycle
-carries eight times as many symbols, so the rate followed per symbol should
-be about eight times lower (about 1 krad/s). That figure has not been
-measured.
+53.125 GBd. At 2e-7 rad per symbol 16QAM misses its BER bound. Because
+decision-directed adaptation has the same gain per symbol at every
+``PARALLEL``, the same rate should hold at 128, where the top-level 16QAM
+tests turn the Jones matrix by 2e-8 rad per symbol and the bring-up by 1e-7.
 
 Polarization guard
 ------------------
 
-The guard sums, over 64 captures (256 positions), the powers ``Px``, ``Py``
-of the two outputs and the correlations
+The guard sums, over 64 captures of its four positions (256 positions), the
+powers ``Px``, ``Py`` of the two outputs and the correlations
 
 .. math::
 
@@ -613,9 +696,14 @@ delay with the largest correlation, and its complex gain sets the MSE.
        in 16QAM), within 4.5 dB after radius-directed adaptation and within
        1.5 dB at the end, on different polarizations. The guard may fire while
        blind but not once decision-directed.
+   * - ``track``
+     - The ``bringup`` test with the Jones angle turning by 1e-7 rad per
+       symbol from 0.3 rad (``eqad_track_16qam_p16`` and
+       ``eqad_track_16qam_p128``), with the same criteria.
 
 The steps in this table are ``S``. ``CMA_CYCLES`` and ``MU_CMA`` set
-other CMA times and steps for measurements such as the table above.
+other CMA times and steps for measurements such as the table above, and
+``JONES_RATE`` turns the Jones angle by that many radians per symbol.
 
 ``dv/eq/tb_mrd_eqad.sv`` checks the tap window, LOAD and the rounding against
 a model in every cycle, with random EQ_CTRL values and a restart about one

@@ -153,9 +153,29 @@ module tb_mrd_eqad_loop;
   real skew_q_prev[2];
   longint unsigned symbol = 0;
 
+  // Jones angle and its change per symbol, with the phases fixed
+  real jones_angle = 0.0;
+  real jones_rate = 0.0;
+  real jones_alpha = 0.0;
+  real jones_beta = 0.0;
+
+  // [[c e^ja, -s e^-jb], [s e^jb, c e^-ja]]
+  function automatic void set_jones(real theta);
+    real c = $cos(theta);
+    real s = $sin(theta);
+    jones_re[0][0] = c * $cos(jones_alpha);
+    jones_im[0][0] = c * $sin(jones_alpha);
+    jones_re[0][1] = -s * $cos(jones_beta);
+    jones_im[0][1] = s * $sin(jones_beta);
+    jones_re[1][0] = s * $cos(jones_beta);
+    jones_im[1][0] = s * $sin(jones_beta);
+    jones_re[1][1] = c * $cos(jones_alpha);
+    jones_im[1][1] = -c * $sin(jones_alpha);
+  endfunction
+
   task automatic make_channel(real isi, real jones_theta);
-    real alpha = 2.0 * PI * uniform();
-    real beta = 2.0 * PI * uniform();
+    jones_alpha = 2.0 * PI * uniform();
+    jones_beta  = 2.0 * PI * uniform();
     for (int p = 0; p < 2; p++) begin
       isi_re[p][0]   = isi * (uniform() - 0.5);
       isi_im[p][0]   = isi * (uniform() - 0.5);
@@ -165,15 +185,8 @@ module tb_mrd_eqad_loop;
       isi_im[p][2]   = isi * (uniform() - 0.5);
       skew_q_prev[p] = 0.0;
     end
-    // [[c e^ja, -s e^-jb], [s e^jb, c e^-ja]]
-    jones_re[0][0] = $cos(jones_theta) * $cos(alpha);
-    jones_im[0][0] = $cos(jones_theta) * $sin(alpha);
-    jones_re[0][1] = -$sin(jones_theta) * $cos(beta);
-    jones_im[0][1] = $sin(jones_theta) * $sin(beta);
-    jones_re[1][0] = $sin(jones_theta) * $cos(beta);
-    jones_im[1][0] = $sin(jones_theta) * $sin(beta);
-    jones_re[1][1] = $cos(jones_theta) * $cos(alpha);
-    jones_im[1][1] = -$cos(jones_theta) * $sin(alpha);
+    jones_angle = jones_theta;
+    set_jones(jones_angle);
   endtask
 
   function automatic real level_of(int unsigned bits);
@@ -216,6 +229,10 @@ module tb_mrd_eqad_loop;
             u_im[p] += isi_re[p][i] * tx_im[p][last-i] + isi_im[p][i] * tx_re[p][last-i];
           end
         end
+      end
+      if (jones_rate != 0.0) begin
+        jones_angle += jones_rate;
+        set_jones(jones_angle);
       end
       c = $cos(freq * real'(symbol));
       s = $sin(freq * real'(symbol));
@@ -1181,6 +1198,7 @@ module tb_mrd_eqad_loop;
     if (!$value$plusargs("SKEW=%f", skew)) skew = skew;
     if (!$value$plusargs("JONES=%f", bringup_jones)) bringup_jones = bringup_jones;
     if (!$value$plusargs("ISI=%f", bringup_isi)) bringup_isi = bringup_isi;
+    if (!$value$plusargs("JONES_RATE=%f", jones_rate)) jones_rate = 0.0;
     // Symbol energy over twice the noise variance per component
     noise_sigma = $sqrt(
         (qam ? 10.0 * real'(QAM_S * QAM_S) : 2.0 * real'(QPSK_LEVEL * QPSK_LEVEL)) / (2.0 * $pow(

@@ -59,6 +59,7 @@ module mrd_eqad
     output logic signed              [      ASYM_W-1:0] o_asym
 );
 
+  localparam int unsigned POSITIONS = capture_positions(PARALLEL);
   localparam int unsigned TAKE_AT = LAT_EQ + SLC_DELAY;
   localparam int unsigned COUNT_W = $clog2(TAKE_AT + 2);
   localparam logic [EQ_FILTERS-1:0] ALL_ROWS = '1;
@@ -290,7 +291,8 @@ module mrd_eqad
   mrd_fe_sym_t [POSITIONS-1:0][EQ_TAPS-1:0] win_x;
   mrd_fe_sym_t [POSITIONS-1:0][EQ_TAPS-1:0] win_y;
   mrd_sym_t [POSITIONS-1:0] out_x;
-  mrd_sym_t [POSITIONS-1:0][GUARD_LAGS-1:0] out_y;
+  mrd_sym_t [POSITIONS-1:0] out_y;
+  mrd_sym_t [GUARD_POSITIONS-1:0][GUARD_LAGS-1:0] guard_y;
 
   mrd_eqad_capture #(
       .PARALLEL(PARALLEL)
@@ -306,6 +308,7 @@ module mrd_eqad
       .o_win_y    (win_y),
       .o_out_x    (out_x),
       .o_out_y    (out_y),
+      .o_guard_y  (guard_y),
       .o_out_valid(out_valid)
   );
 
@@ -337,7 +340,7 @@ module mrd_eqad
         .i_start    (out_valid),
         .i_mode     (mode_r),
         .i_qam      (qam_r),
-        .i_y        (out_y[p][GUARD_REACH]),
+        .i_y        (out_y[p]),
         .i_slc_take (slc_take),
         .i_slc_level(i_slc_level_y[SLOT]),
         .i_slc_err  (i_slc_err_y[SLOT]),
@@ -361,10 +364,15 @@ module mrd_eqad
 
   assign errors_ready = fresh_r && !out_valid && (&ready);
 
-  // Gradient and step, with the lead of the blind modes
+  // Gradient and step. CMA steps on the gradient scaled to four positions,
+  // so that its gain per update, which acquisition from the spike depends on,
+  // is the same at every PARALLEL. The other modes keep the step per position
+  // and so the gain per symbol with which they follow the channel.
+  localparam int unsigned CMA_SCALE_SHIFT = $clog2(POSITIONS / CMA_POSITIONS);
+
   logic step_done_pulse;
   logic [3:0] lead;
-  logic [3:0] step_shift;
+  logic [4:0] step_shift;
 
   always_comb begin
     unique case (mode_r)
@@ -372,10 +380,13 @@ module mrd_eqad
       EQ_MODE_RDE: lead = 4'(RDE_STEP_LEAD);
       default:     lead = 4'd0;
     endcase
-    step_shift = (i_cfg.mu_shift > lead) ? i_cfg.mu_shift - lead : 4'd0;
+    step_shift = 5'((i_cfg.mu_shift > lead) ? i_cfg.mu_shift - lead : 4'd0);
+    if (mode_r == EQ_MODE_CMA) step_shift = step_shift + 5'(CMA_SCALE_SHIFT);
   end
 
-  mrd_eqad_step u_step (
+  mrd_eqad_step #(
+      .POSITIONS(POSITIONS)
+  ) u_step (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_start     (step_start),
@@ -436,13 +447,19 @@ module mrd_eqad
 
   assign guard_clear = !adapt || rebuild;
 
+  mrd_sym_t [GUARD_POSITIONS-1:0] guard_x;
+
+  for (genvar g = 0; g < GUARD_POSITIONS; g++) begin : g_guard_pick
+    assign guard_x[g] = out_x[guard_position(PARALLEL, g)];
+  end
+
   mrd_eqad_guard u_guard (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(guard_clear),
       .i_take (out_valid),
-      .i_out_x(out_x),
-      .i_out_y(out_y),
+      .i_out_x(guard_x),
+      .i_out_y(guard_y),
       .o_hit  (guard_hit)
   );
 

@@ -7,17 +7,17 @@ module mrd_eqad_guard
   import mrd_pkg::*;
   import mrd_eqad_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
     // Restarts the sums
-    input  logic                                     i_clear,
-    input  logic                                     i_take,
-    input  mrd_sym_t [POSITIONS-1:0]                 i_out_x,
-    input  mrd_sym_t [POSITIONS-1:0][GUARD_LAGS-1:0] i_out_y,
-    output logic                                     o_hit
+    input  logic                                           i_clear,
+    input  logic                                           i_take,
+    input  mrd_sym_t [GUARD_POSITIONS-1:0]                 i_out_x,
+    input  mrd_sym_t [GUARD_POSITIONS-1:0][GUARD_LAGS-1:0] i_out_y,
+    output logic                                           o_hit
 );
 
-  localparam int unsigned POS_W = $clog2(POSITIONS);
+  localparam int unsigned POS_W = $clog2(GUARD_POSITIONS);
   localparam int unsigned COUNT_W = $clog2(GUARD_CAPTURES + 1);
   localparam int unsigned LAG_W = $clog2(GUARD_LAGS + 1);
   localparam int unsigned PROD_W = 2 * SYM_W;
@@ -53,7 +53,7 @@ module mrd_eqad_guard
   logic pairs_done;
   logic hit_nxt;
 
-  assign pairs_done = (pos_r == POS_W'(POSITIONS - 1)) && (pair_lag_r == LAG_W'(GUARD_LAGS - 1));
+  assign pairs_done = (pos_r == POS_W'(GUARD_POSITIONS - 1)) && (pair_lag_r == LAG_W'(GUARD_LAGS - 1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin

@@ -9,8 +9,11 @@ package mrd_eqad_pkg;
     EQ_MODE_DD  = 2'd3
   } mrd_eq_mode_e;
 
-  // Capture
-  localparam int unsigned POSITIONS = 4;
+  // Capture. The guard sums four of the positions at every PARALLEL.
+  localparam int unsigned GUARD_POSITIONS = 4;
+  localparam int unsigned SYMBOLS_PER_POSITION = 4;
+  // CMA steps on the gradient scaled to this many positions
+  localparam int unsigned CMA_POSITIONS = 4;
   localparam int unsigned GUARD_LAGS = 5;
   localparam int unsigned GUARD_REACH = (GUARD_LAGS - 1) / 2;
 
@@ -71,10 +74,20 @@ package mrd_eqad_pkg;
   localparam int unsigned ASYM_W = 24;
   localparam int unsigned ASYM_SHIFT = 4;
 
+  // Positions of one update, one per four symbols of the word
+  function automatic int unsigned capture_positions(int unsigned parallel);
+    return parallel / SYMBOLS_PER_POSITION;
+  endfunction
+
   // Slot of capture position p. Its input window and its two neighbours on
   // either side at the output all lie in the same word.
   function automatic int unsigned capture_slot(int unsigned parallel, int unsigned p);
-    return EQ_MAIN + ((parallel - EQ_TAPS) * p) / (POSITIONS - 1);
+    return EQ_MAIN + ((parallel - EQ_TAPS) * p) / (capture_positions(parallel) - 1);
+  endfunction
+
+  // Capture position summed by the guard as its position g
+  function automatic int unsigned guard_position(int unsigned parallel, int unsigned g);
+    return (capture_positions(parallel) - 1) * g / (GUARD_POSITIONS - 1);
   endfunction
 
   // Slot of phase position p, spread evenly over the word
