@@ -49,18 +49,22 @@ module mrd_eqad_capture
     end
   end
 
-  // Windows
-  mrd_fe_sym_t [POSITIONS-1:0][EQ_TAPS-1:0] win_x_r;
-  mrd_fe_sym_t [POSITIONS-1:0][EQ_TAPS-1:0] win_y_r;
+  // Windows. The first and last windows reach the ends of the word, so we
+  // register the whole word once and take the overlapping windows from it.
+  mrd_fe_sym_t [PARALLEL-1:0] word_x_r;
+  mrd_fe_sym_t [PARALLEL-1:0] word_y_r;
 
   always_ff @(posedge i_clk) begin
     if (i_take) begin
-      for (int p = 0; p < POSITIONS; p++) begin
-        for (int j = 0; j < EQ_TAPS; j++) begin
-          win_x_r[p][j] <= i_x[capture_slot(PARALLEL, p)-EQ_MAIN+j];
-          win_y_r[p][j] <= i_y[capture_slot(PARALLEL, p)-EQ_MAIN+j];
-        end
-      end
+      word_x_r <= i_x;
+      word_y_r <= i_y;
+    end
+  end
+
+  for (genvar p = 0; p < POSITIONS; p++) begin : g_window
+    for (genvar j = 0; j < EQ_TAPS; j++) begin : g_sample
+      assign o_win_x[p][j] = word_x_r[capture_slot(PARALLEL, p)-EQ_MAIN+j];
+      assign o_win_y[p][j] = word_y_r[capture_slot(PARALLEL, p)-EQ_MAIN+j];
     end
   end
 
@@ -93,8 +97,6 @@ module mrd_eqad_capture
     end
   end
 
-  assign o_win_x     = win_x_r;
-  assign o_win_y     = win_y_r;
   assign o_out_x     = out_x_r;
   assign o_out_y     = out_y_r;
   assign o_guard_y   = guard_y_r;
