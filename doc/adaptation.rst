@@ -199,7 +199,14 @@ crosstalk near -17 dB. ``eqad_track_16qam_p128`` below shows it. With four
 positions at 128 its outputs ended radius-directed adaptation at -9.4 and
 -8.2 dB and decision-directed adaptation at 0 dB on one polarization, while
 ``eqad_track_16qam_p16`` passes. With the rule below they end at -15.3 and
--15.2 dB and at -15.6 dB on both outputs, against a floor of -16.5 dB.
+-15.2 dB and at -15.6 dB on both outputs, against a floor of -16.5 dB. At the
+top level (``make test-long``) the 16QAM tests at 128 then pass with BER
+2.5e-5 to 3.6e-5 against a bound of 9.4e-5 (``top_adapt_16qam_p128``,
+``top_adapt_guard_16qam_p128``, ``top_adapt_rows_16qam_p128``,
+``top_adapt_seq_guard_16qam_p128`` and ``top_adapt_joint_16qam_p128``, Jones
+matrix turning at 2e-8 rad per symbol), and ``top_bringup_16qam_p128`` (1e-7
+rad per symbol) locks with no slip and EVM 592 and 602 against a bound of
+732.
 
 Radius-directed and decision-directed adaptation therefore keep ``μ`` per
 position and sum one position in four symbols, so their gain per symbol,
@@ -301,8 +308,9 @@ then 7, a rotating Jones matrix, 13 dB QPSK and 20 dB 16QAM) tracks up to
 1.5e-7 rad per symbol at PARALLEL = 16 in both formats, which is 8 krad/s at
 53.125 GBd. At 2e-7 rad per symbol 16QAM misses its BER bound. Because
 decision-directed adaptation has the same gain per symbol at every
-``PARALLEL``, the same rate should hold at 128, where the top-level 16QAM
-tests turn the Jones matrix by 2e-8 rad per symbol and the bring-up by 1e-7.
+``PARALLEL``, the same rate should hold at 128. There the bring-up at 1e-7
+rad per symbol passes (``top_bringup_16qam_p128``), and higher rates have not
+been run.
 
 Polarization guard
 ------------------
