@@ -101,6 +101,7 @@ localparam int unsigned SEQ_CMA_CYCLES = 65536;
 localparam int unsigned SEQ_RDE_CYCLES = 16384;
 localparam int unsigned SEQ_PILOT_LIMIT = 16;
 localparam int unsigned SEQ_MISS_LIMIT = 6;
+localparam int unsigned SEQ_DD_SETTLE_CYCLES = 8192;
 // One acquisition: settle, CMA, RDE, three estimates, the spread fill and 32 frames
 localparam longint SEQ_ACQUIRE_CYCLES = SEQ_SETTLE_CYCLES + SEQ_CMA_CYCLES + SEQ_RDE_CYCLES +
     3 * 16384 + 4096 + 40 * FRAME_WORDS;
@@ -117,14 +118,15 @@ bit seq_joint;
 function automatic void setup_seq_test(string name);
   seq_joint = plusarg_int("JOINT_POL", (name == "bringup" || name == "seq_joint") ? 1 : 0) != 0;
   if (name == "bringup") begin
-    // Every impairment at once, the Jones matrix turning slowly
+    // Every impairment at once, the Jones matrix turning by the same angle per
+    // word at every PARALLEL, because the adaptation follows it per update
     plant.dfts = plusarg_real("DFTS", 5.0e-4);
     plant.linewidth = plusarg_real("LW", 0.5e6);
     plant.isi = plusarg_real("ISI", 0.05);
     plant.skew = plusarg_real("SKEW", 0.02);
     plant.jones = JONES_ROTATE;
     plant.jones_angle = plusarg_real("JONES_ANGLE", 0.3);
-    plant.jones_rate = plusarg_real("JONES_RATE", 1.0e-7);
+    plant.jones_rate = plusarg_real("JONES_RATE", 1.0e-7 * 16.0 / real'(PARALLEL));
     plant.clock_ppm = plusarg_real("PPM", 10.0);
     plant.sample_phase = plusarg_real("SAMPLE_PHASE", 0.3);
     snr_db = plusarg_real("SNR", (format == FMT_16QAM) ? 19.0 : 12.0);
@@ -609,13 +611,16 @@ task automatic test_bringup();
   apb.read(ADDR_IRQ_STATUS, irq_status);
   if (!irq_status[IRQ_LOCK]) fail($sformatf("IRQ_STATUS 0x%02h without LOCK", irq_status));
 
-  // Data and slips from LOCK through ROTATE and JOINT, then two EVM windows
+  // Data and slips from LOCK through ROTATE and JOINT, then 8,192 cycles
+  // more. Decision-directed adaptation converges in updates, which take as
+  // many cycles at every PARALLEL, so the wait is in cycles, two EVM windows
+  // at 16 and sixteen at 128.
   fec.arm(1'b1, 1'b0);
   if (seq_joint) begin
     seq_watch_slips(SEQ_JOINT, 8192 + 64 * FRAME_WORDS, ok);
     if (!ok) fail("JOINT not reached after LOCK");
   end
-  seq_watch_slips(99, 2 * (longint'(1) << 16) / PARALLEL + 2 * LATENCY, ok);
+  seq_watch_slips(99, SEQ_DD_SETTLE_CYCLES + 2 * LATENCY, ok);
   fec.disarm();
   $display("from LOCK to the monitor reads: %0d bit errors, %0d rotations, %0d restored",
            fec.bit_errors, fec.onsets, fec.restores);
