@@ -272,9 +272,12 @@ must show the following.
        the outputs must agree, each within 0.1 rad modulo a quarter turn.
        The tracking run is made in JOINT.
 
-``dv/tests/list`` runs these at 16 and ``top_adapt_qpsk_p128`` at 128.
-``dv/tests/list_long`` runs the rest at 128 and the acquisition at 50, -20
-and -50 ppm at 16.
+``dv/tests/list`` runs these at 16 and ``top_adapt_joint_16qam_p128`` at
+128. ``dv/tests/list_long`` runs the rest at 128 and the acquisition at 50,
+-20 and -50 ppm at 16. ``top_adapt_16qam_rate_p128`` there turns the Jones
+matrix at 2e-8 rad per symbol at 128, eight times the default and close to
+the rate that :doc:`adaptation` expects the adaptation to follow at that
+size.
 
 Long runs
 ---------
@@ -416,12 +419,6 @@ Cases still open
        19 slips on each output in TRACK and loses lock about 1,000 cycles
        after LOCK (``top_bringup_16qam_p128``, failing). At 16 both formats
        pass, and QPSK passes at 128.
-   * - adaptation
-     - At 128 the 16QAM guard, row, sequencer-guard and joint tests ended
-       up to 0.16 symbol off the symbol centre with a BER of 1.8e-4 to
-       1.9e-3 (``top_adapt_*_16qam_p128``, failing). They ran before the
-       main-tap asymmetry became linear in the lean and have not been run
-       since. At 16 every adaptation test passes.
    * - monitors
      - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM at the top level,
        which takes far longer than a top-level run. These are covered in
