@@ -414,11 +414,6 @@ Cases still open
 
    * - Part
      - Case
-   * - bring-up
-     - In 16QAM at 128 with the Jones matrix turning, the sequencer counts
-       19 slips on each output in TRACK and loses lock about 1,000 cycles
-       after LOCK (``top_bringup_16qam_p128``, failing). At 16 both formats
-       pass, and QPSK passes at 128.
    * - monitors
      - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM at the top level,
        which takes far longer than a top-level run. These are covered in
