@@ -204,10 +204,12 @@ and reset tests are also listed at 128 in ``dv/tests/list_long``.
        with the format.
    * - ``top_bringup_*``
      - The bring-up writes of the requirements with every plant impairment
-       on, LOCK and JOINT, SLIPS and the data watched every frame from LOCK
-       to 8,192 cycles after JOINT, then RESID_FREQ against the plant's residual after the estimate,
-       EVM_X and EVM_Y against the level power over the plant's SNR (1.5 dB
-       allowed above it), SLIPS and LOL_COUNT zero and the BER.
+       on (the Jones matrix turning by 1.6e-6 rad per word, which is 1e-7
+       rad per symbol at 16), LOCK and JOINT, SLIPS and the data watched
+       every frame from LOCK to 8,192 cycles after JOINT, then RESID_FREQ
+       against the plant's residual after the estimate, EVM_X and EVM_Y
+       against the level power over the plant's SNR (1.5 dB allowed above
+       it), SLIPS and LOL_COUNT zero and the BER.
 
 The adaptation tests at the top start from the centre spike with every
 plant impairment of the traffic tests and a few more: ISI of 0.1, IQ skew of
