@@ -221,8 +221,8 @@ reset tests and the frame and gap losses at 128 in ``dv/tests/list_long``.
        with the format.
    * - ``top_bringup_*``
      - The bring-up writes of the requirements with every plant impairment
-       on (the Jones matrix turning by 1.6e-6 rad per word, which is 1e-7
-       rad per symbol at 16), LOCK and JOINT, SLIPS and the data watched
+       on (the Jones matrix turning by 1e-7 rad per symbol at every
+       ``PARALLEL``), LOCK and JOINT, SLIPS and the data watched
        every frame from LOCK to 8,192 cycles after JOINT, then RESID_FREQ
        against the plant's residual after the estimate, EVM_X and EVM_Y
        against the level power over the plant's SNR (1.5 dB allowed above
@@ -230,12 +230,11 @@ reset tests and the frame and gap losses at 128 in ``dv/tests/list_long``.
 
 The adaptation tests at the top start from the centre spike with every
 plant impairment of the traffic tests and a few more: ISI of 0.1, IQ skew of
-0.02 symbol, a Jones rotation turning by 3.2e-7 rad per word from 0.6 rad,
+0.02 symbol, a Jones rotation turning by 2e-8 rad per symbol from 0.6 rad,
 the transmitter clock 10 ppm off, dfTs = 1e-4 and 0.5 MHz linewidth, at
-13 dB in QPSK and 20 dB in 16QAM. The Jones rate is set per word (2e-8 rad
-per symbol at 16 and 2.5e-9 at 128), because the adaptation follows a
-rotation at a rate per update and an update takes about as many cycles at
-every PARALLEL. The first three groups below step
+13 dB in QPSK and 20 dB in 16QAM. The Jones rate per symbol is the same at
+every ``PARALLEL``, because radius-directed and decision-directed adaptation
+keep their gain per symbol (:doc:`adaptation`). The first three groups below step
 EQ_CTRL through CMA (radius-directed in 16QAM) and decision-directed
 adaptation from the testbench, with step shifts ``S`` of 6, 7, 6 and then 7
 for tracking (MU_SHIFT 8, 8, 6 and 7). The others set ``CTRL.ACQUIRE`` after
@@ -293,10 +292,7 @@ must show the following.
 
 ``dv/tests/list`` runs these at 16 and ``top_adapt_joint_16qam_p128`` at
 128. ``dv/tests/list_long`` runs the rest at 128 and the acquisition at 50,
--20 and -50 ppm at 16. ``top_adapt_16qam_rate_p128`` there turns the Jones
-matrix at 2e-8 rad per symbol at 128, eight times the default and close to
-the rate that :doc:`adaptation` expects the adaptation to follow at that
-size.
+-20 and -50 ppm at 16.
 
 Long runs
 ---------

@@ -77,10 +77,7 @@ function automatic void setup_adapt_test(string name);
   plant.skew = skew;
   plant.jones = JONES_ROTATE;
   plant.jones_angle = plusarg_real("JONES_ANGLE", (name == "adapt_rows") ? 1.2 : 0.6);
-  // The adaptation follows a rotation at a rate per update, and an update
-  // takes about as many cycles at every PARALLEL, so the default turns by the
-  // same angle per word as 2e-8 rad per symbol does at 16.
-  plant.jones_rate = plusarg_real("JONES_RATE", 2.0e-8 * 16.0 / real'(PARALLEL));
+  plant.jones_rate = plusarg_real("JONES_RATE", 2.0e-8);
   plant.clock_ppm = plusarg_real("PPM", 10.0);
   plant.sample_phase = plusarg_real("SAMPLE_PHASE", real'(seed * 389 % 1000) / 1000.0 - 0.5);
   fe_estimators = plusarg_int("FE_EST", 1) != 0;

@@ -118,15 +118,14 @@ bit seq_joint;
 function automatic void setup_seq_test(string name);
   seq_joint = plusarg_int("JOINT_POL", (name == "bringup" || name == "seq_joint") ? 1 : 0) != 0;
   if (name == "bringup") begin
-    // Every impairment at once, the Jones matrix turning by the same angle per
-    // word at every PARALLEL, because the adaptation follows it per update
+    // Every impairment at once
     plant.dfts = plusarg_real("DFTS", 5.0e-4);
     plant.linewidth = plusarg_real("LW", 0.5e6);
     plant.isi = plusarg_real("ISI", 0.05);
     plant.skew = plusarg_real("SKEW", 0.02);
     plant.jones = JONES_ROTATE;
     plant.jones_angle = plusarg_real("JONES_ANGLE", 0.3);
-    plant.jones_rate = plusarg_real("JONES_RATE", 1.0e-7 * 16.0 / real'(PARALLEL));
+    plant.jones_rate = plusarg_real("JONES_RATE", 1.0e-7);
     plant.clock_ppm = plusarg_real("PPM", 10.0);
     plant.sample_phase = plusarg_real("SAMPLE_PHASE", 0.3);
     snr_db = plusarg_real("SNR", (format == FMT_16QAM) ? 19.0 : 12.0);
