@@ -77,7 +77,7 @@ lint: ## Verilator -Wall and slang on each built unit top (PARALLEL 16 and 128) 
 	$(call run_jobs,lint,$(LINT_JOBS))
 
 lint-one:
-	@log=$(call job_log,lint); \
+	@mkdir -p $(BUILD)/lint; log=$(call job_log,lint); \
 	if { verilator --lint-only -Wall $(WAIVERS) -f $(RTL_F) --top-module $(job_top) $(addprefix -G,$(job_params)) \
 	     && slang -f $(RTL_F) --top $(job_top) $(foreach p,$(job_params),-G $(p)) $(SLANG_FLAGS); } > $$log 2>&1; \
 	then echo "# RESULT: PASS" >> $$log; echo "PASS lint $(JOB)"; \
@@ -87,7 +87,7 @@ elab: ## Yosys read_slang, hierarchy -check, proc; fails on latches and check -a
 	$(call run_jobs,elab,$(ELAB_JOBS))
 
 elab-one:
-	@log=$(call job_log,elab); start=$$(date +%s); \
+	@mkdir -p $(BUILD)/elab; log=$(call job_log,elab); start=$$(date +%s); \
 	timeout $(ELAB_TIMEOUT) yosys -q -l $$log -p '$(ELAB_YS)' > /dev/null 2>&1 && rc=0 || rc=$$?; \
 	if [ $$rc -eq 0 ]; then echo "# RESULT: PASS" >> $$log; echo "PASS elab $(JOB) ($$(( $$(date +%s) - start ))s)"; \
 	else why=""; [ $$rc -eq 124 ] && why=" (timed out after $(ELAB_TIMEOUT) s)"; \
