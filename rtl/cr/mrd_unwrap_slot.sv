@@ -40,4 +40,36 @@ module mrd_unwrap_slot
     o_rot.im <= CR_W'(sum_im >>> TRIG_FRAC);
   end
 
+  // Assertions
+`ifndef SYNTHESIS
+  // A rotor inside the unit circle (one table step of slack) cannot grow the
+  // symbol by more than the rounding, about 0.9 in magnitude. The L1 norm of
+  // the input stands in for its magnitude in the squared bound.
+  logic [1:0] sva_age;
+  initial sva_age = '0;
+  always @(posedge i_clk) if (sva_age != 2'd2) sva_age <= sva_age + 1'b1;
+
+  logic rotor_inside;
+  int   in_bound;
+  int   out_square;
+
+  always_comb begin
+    int re, im, cosine, sine;
+    re = int'(i_sym.re);
+    im = int'(i_sym.im);
+    cosine = int'(i_cos);
+    sine = int'(i_sin);
+    rotor_inside = cosine * cosine + sine * sine <= (2 ** TRIG_FRAC + 1) ** 2;
+    in_bound = re * re + im * im + 2 * ((re < 0 ? -re : re) + (im < 0 ? -im : im)) + 1;
+    out_square = int'(o_rot.re) * int'(o_rot.re) + int'(o_rot.im) * int'(o_rot.im);
+  end
+
+  // verilog_format: off
+  a_no_growth :
+  assert property (@(posedge i_clk) sva_age == 2'd2 && $past(rotor_inside, 2) |->
+      out_square <= $past(in_bound, 2))
+  else $error("mrd_unwrap_slot: rotated symbol grew from %0d to %0d", $past(in_bound, 2), out_square);
+  // verilog_format: on
+`endif
+
 endmodule

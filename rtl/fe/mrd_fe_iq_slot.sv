@@ -52,4 +52,34 @@ module mrd_fe_iq_slot
     o_q <= q_nxt;
   end
 
+  // Assertions
+`ifndef SYNTHESIS
+  // Unit gain and no cross term pass Q, rounded half up to FE_W and saturated
+  localparam logic signed [COEF_W-1:0] GAIN_ONE = COEF_W'(1 << GAIN_FRAC);
+  localparam int PASS_MAX = (1 << (FE_W - 1)) - 1;
+  localparam int PASS_MIN = -(1 << (FE_W - 1));
+
+  logic [1:0] sva_age;
+  initial sva_age = '0;
+  always @(posedge i_clk) if (sva_age != 2'd2) sva_age <= sva_age + 1'b1;
+
+  logic bypass;
+  int   pass_q;
+
+  assign bypass = i_gain == GAIN_ONE && i_cross == '0;
+
+  always_comb begin
+    pass_q = (int'(i_q) + (1 << (FE_FRAC - 1))) >>> FE_FRAC;
+    if (pass_q > PASS_MAX) pass_q = PASS_MAX;
+    if (pass_q < PASS_MIN) pass_q = PASS_MIN;
+  end
+
+  // verilog_format: off
+  a_bypass :
+  assert property (@(posedge i_clk) sva_age == 2'd2 && $past(bypass, 2) |->
+      int'(o_q) == $past(pass_q, 2))
+  else $error("mrd_fe_iq_slot: bypass gave %0d, expected %0d", o_q, $past(pass_q, 2));
+  // verilog_format: on
+`endif
+
 endmodule

@@ -65,4 +65,35 @@ module mrd_fe_skew_slot
     o_q <= fir_fit;
   end
 
+  // Assertions
+`ifndef SYNTHESIS
+  // The unity row (centre tap 2^(DROP+FE_FRAC), the rest zero) passes the
+  // centre sample with FE_FRAC fraction bits
+  localparam int unsigned CENTER = TAPS / 2;
+  localparam logic signed [COEF_W-1:0] UNITY = COEF_W'(1 << (DROP + FE_FRAC));
+
+  logic [1:0] sva_age;
+  initial sva_age = '0;
+  always @(posedge i_clk) if (sva_age != 2'd3) sva_age <= sva_age + 1'b1;
+
+  logic unity_row;
+  logic signed [FE_W-1:0] center_sample;
+
+  assign center_sample = i_sample[CENTER];
+
+  always_comb begin
+    unity_row = 1'b1;
+    for (int k = 0; k < TAPS; k++) begin
+      if (i_coef[k] != ((k == CENTER) ? UNITY : '0)) unity_row = 1'b0;
+    end
+  end
+
+  // verilog_format: off
+  a_unity_pass :
+  assert property (@(posedge i_clk) sva_age == 2'd3 && $past(unity_row, 3) |->
+      o_q == (Q_W'($past(center_sample, 2)) <<< FE_FRAC))
+  else $error("mrd_fe_skew_slot: unity row gave %0d for sample %0d", o_q, $past(center_sample, 2));
+  // verilog_format: on
+`endif
+
 endmodule

@@ -56,4 +56,26 @@ module mrd_fest_pow4
     o_val.im <= FFT_W'(cross2_r <<< 1);
   end
 
+  // Assertions
+`ifndef SYNTHESIS
+  // A symbol on an axis or a diagonal has a real fourth power, never negative
+  // from an axis and never positive from a diagonal
+  logic [2:0] sva_age;
+  initial sva_age = '0;
+  always @(posedge i_clk) if (sva_age != 3'd4) sva_age <= sva_age + 1'b1;
+
+  logic on_axis;
+  logic on_diagonal;
+
+  assign on_axis = i_sym.re == '0 || i_sym.im == '0;
+  assign on_diagonal = int'(i_sym.re) == int'(i_sym.im) || int'(i_sym.re) == -int'(i_sym.im);
+
+  // verilog_format: off
+  a_real_power :
+  assert property (@(posedge i_clk) sva_age == 3'd4 && $past(on_axis || on_diagonal, 4) |->
+      o_val.im == '0 && ($past(on_axis, 4) ? o_val.re >= 0 : o_val.re <= 0))
+  else $error("mrd_fest_pow4: fourth power %0d + j%0d of an axis or diagonal symbol", o_val.re, o_val.im);
+  // verilog_format: on
+`endif
+
 endmodule
