@@ -10,14 +10,15 @@ mode prove
 abc pdr
 
 [script]
-w4_d5: read_slang --ignore-assertions mrd_ram_1p.sv --top mrd_ram_1p -G WIDTH=4 -G DEPTH=5
+w4_d5: read_slang --ignore-assertions mrd_ram_pkg.sv mrd_ram_1p.sv --top mrd_ram_1p -G WIDTH=4 -G DEPTH=5
 w4_d5: read_slang -D FORMAL fv_mrd_ram_track.sv fv_mrd_ram_1p.sv --top fv_mrd_ram_1p -G WIDTH=4 -G DEPTH=5
-w4_d8: read_slang --ignore-assertions mrd_ram_1p.sv --top mrd_ram_1p -G WIDTH=4 -G DEPTH=8
+w4_d8: read_slang --ignore-assertions mrd_ram_pkg.sv mrd_ram_1p.sv --top mrd_ram_1p -G WIDTH=4 -G DEPTH=8
 w4_d8: read_slang -D FORMAL fv_mrd_ram_track.sv fv_mrd_ram_1p.sv --top fv_mrd_ram_1p -G WIDTH=4 -G DEPTH=8
 prep -top fv_mrd_ram_1p
 memory_map
 
 [files]
+../rtl/common/mrd_ram_pkg.sv
 fv_mrd_ram_track.sv
 ../rtl/common/mrd_ram_1p.sv
 fv_mrd_ram_1p.sv

@@ -5,6 +5,7 @@
 // Shared packages
 rtl/common/mrd_pkg.sv
 rtl/common/mrd_reg_pkg.sv
+rtl/common/mrd_ram_pkg.sv
 
 // Generated tables (scripts/gen_tables.py)
 rtl/gen/mrd_trig_pkg.sv

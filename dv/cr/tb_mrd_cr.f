@@ -7,6 +7,7 @@ rtl/common/mrd_trig_lookup.sv
 rtl/gen/mrd_acos_pkg.sv
 rtl/gen/mrd_rsqrt_pkg.sv
 rtl/gen/mrd_skew_pkg.sv
+rtl/common/mrd_ram_pkg.sv
 rtl/common/mrd_ram_1r1w.sv
 rtl/cr/mrd_cr_cfg.sv
 -f rtl/cr/sbps.f

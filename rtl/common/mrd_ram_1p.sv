@@ -1,18 +1,20 @@
 // Single-port RAM wrapper, one cycle read latency.
 //
-// o_rdata holds the word read at the previous i_en && !i_we cycle; a write
-// does not change it.  Simulation and arrays of 4,096 bits or less use a
-// behavioural array (flops after synthesis).  Under `SYNTHESIS, arrays over
-// 4,096 bits are tiled with ASAP7 fakeram macros ($FLOW_HOME/platforms/asap7,
-// pins clk ce_in we_in addr_in wd_in rd_out, no write mask).  pick_macro()
+// o_rdata holds the word read at the previous i_en && !i_we cycle; a write does
+// not change it. Simulation and arrays of 4,096 bits or less use a behavioural
+// array (flops after synthesis). Under `SYNTHESIS, arrays over 4,096 bits are
+// tiled with ASAP7 fakeram macros ($FLOW_HOME/platforms/asap7, pins clk ce_in
+// we_in addr_in wd_in rd_out, no write mask). ram_macro() of mrd_ram_pkg
 // chooses the macro that minimises tiles x (macro bits + 4,096), where tiles =
-// width tiles x depth tiles.  Examples (depth x width): 256x64 -> 1 x 1
+// width tiles x depth tiles. Examples (depth x width): 256x64 -> 1 x 1
 // fakeram_256x64; 64x160 -> 1 x 1 fakeram7_64x256; 2048x39 -> 1 x 1
 // fakeram7_2048x39; 1024x20 -> 1 x 4 fakeram7_256x32; 300x100 -> 2 x 3
-// fakeram7_128x64.  The macro modules are not in the repository: lint and elab
+// fakeram7_128x64. The macro modules are not in the repository: lint and elab
 // do not compile the `SYNTHESIS branch; the flow reads the macros from
 // ADDITIONAL_LIBS (syn/config.mk).
-module mrd_ram_1p #(
+module mrd_ram_1p
+  import mrd_ram_pkg::*;
+#(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64
 ) (
@@ -24,43 +26,17 @@ module mrd_ram_1p #(
     output logic [        WIDTH-1:0] o_rdata
 );
 
-`ifdef SYNTHESIS
-  // Macro list: {depth, width}; index order is the case order below
-  localparam int unsigned NMACRO = 15;
-  typedef int unsigned dim_t[NMACRO];
-  localparam dim_t MDEPTH = '{128, 2048, 256, 256, 256, 64, 64, 64, 64, 256, 256, 32, 512, 64, 64};
-  localparam dim_t MWIDTH = '{64, 39, 256, 32, 34, 21, 25, 256, 28, 128, 64, 46, 8, 20, 22};
-
-  function automatic int unsigned pick_macro(int unsigned w, int unsigned d);
-    int unsigned best = 0;
-    int unsigned best_cost = '1;
-    for (int unsigned m = 0; m < NMACRO; m++) begin
-      int unsigned tiles = ((w + MWIDTH[m] - 1) / MWIDTH[m]) * ((d + MDEPTH[m] - 1) / MDEPTH[m]);
-      int unsigned cost = tiles * (MWIDTH[m] * MDEPTH[m] + 4096);
-      if (cost < best_cost) begin
-        best_cost = cost;
-        best = m;
-      end
-    end
-    return best;
-  endfunction
-`endif
-
-  // Arrays of 4,096 bits or less stay flops
-`ifdef SYNTHESIS
-  localparam bit USE_MACRO = WIDTH * DEPTH > 4096;
-`else
-  localparam bit USE_MACRO = 1'b0;
-`endif
+  localparam bit USE_MACRO = ram_use_macro(WIDTH, DEPTH);
 
   if (USE_MACRO) begin : g_macro
 `ifdef SYNTHESIS
-    localparam int unsigned M = pick_macro(WIDTH, DEPTH);
-    localparam int unsigned MW = MWIDTH[M];
-    localparam int unsigned MD = MDEPTH[M];
+    localparam bit REGFILE = 1'b0;
+    localparam int unsigned M = ram_macro(REGFILE, WIDTH, DEPTH);
+    localparam int unsigned MW = ram_macro_width(REGFILE, MACRO_W'(M));
+    localparam int unsigned MD = ram_macro_depth(REGFILE, MACRO_W'(M));
     localparam int unsigned MAW = $clog2(MD);
-    localparam int unsigned WT = (WIDTH + MW - 1) / MW;
-    localparam int unsigned DT = (DEPTH + MD - 1) / MD;
+    localparam int unsigned WT = ram_tiles(WIDTH, MW);
+    localparam int unsigned DT = ram_tiles(DEPTH, MD);
     localparam int unsigned TW = (DT > 1) ? $clog2(DT) : 1;
 
     logic [MAW+TW-1:0] addr_pad;

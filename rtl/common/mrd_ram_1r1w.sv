@@ -6,13 +6,15 @@
 // synthesis).  Under `SYNTHESIS, arrays over 4,096 bits are tiled with ASAP7
 // fakeregfile macros ($FLOW_HOME/platforms/asap7, pins rclk ren_in raddr_in
 // rdata_out wclk wen_in waddr_in wdata_in wmask_in; the mask is tied to ones).
-// pick_macro() chooses the macro that minimises tiles x (macro bits + 4,096),
+// ram_macro() of mrd_ram_pkg chooses the macro that minimises tiles x (macro bits + 4,096),
 // where tiles = width tiles x depth tiles.  Examples (depth x width): 128x64 ->
 // 1 x 1 fakeregfile_128x64; 64x128 -> 2 x 1 fakeregfile_64x64; 32x92 -> 2 x 1
 // fakeregfile_32x46; 256x40 -> 1 x 2 fakeregfile_128x64.  The macro modules
 // are not in the repository: lint and elab do not compile the `SYNTHESIS
 // branch; the flow reads the macros from ADDITIONAL_LIBS (syn/config.mk).
-module mrd_ram_1r1w #(
+module mrd_ram_1r1w
+  import mrd_ram_pkg::*;
+#(
     parameter int unsigned WIDTH = 32,
     parameter int unsigned DEPTH = 64
 ) (
@@ -27,43 +29,17 @@ module mrd_ram_1r1w #(
     output logic [        WIDTH-1:0] o_rdata
 );
 
-`ifdef SYNTHESIS
-  // Macro list: {depth, width}; index order is the case order below
-  localparam int unsigned NMACRO = 3;
-  typedef int unsigned dim_t[NMACRO];
-  localparam dim_t MDEPTH = '{128, 32, 64};
-  localparam dim_t MWIDTH = '{64, 46, 64};
-
-  function automatic int unsigned pick_macro(int unsigned w, int unsigned d);
-    int unsigned best = 0;
-    int unsigned best_cost = '1;
-    for (int unsigned m = 0; m < NMACRO; m++) begin
-      int unsigned tiles = ((w + MWIDTH[m] - 1) / MWIDTH[m]) * ((d + MDEPTH[m] - 1) / MDEPTH[m]);
-      int unsigned cost = tiles * (MWIDTH[m] * MDEPTH[m] + 4096);
-      if (cost < best_cost) begin
-        best_cost = cost;
-        best = m;
-      end
-    end
-    return best;
-  endfunction
-`endif
-
-  // Arrays of 4,096 bits or less stay flops
-`ifdef SYNTHESIS
-  localparam bit USE_MACRO = WIDTH * DEPTH > 4096;
-`else
-  localparam bit USE_MACRO = 1'b0;
-`endif
+  localparam bit USE_MACRO = ram_use_macro(WIDTH, DEPTH);
 
   if (USE_MACRO) begin : g_macro
 `ifdef SYNTHESIS
-    localparam int unsigned M = pick_macro(WIDTH, DEPTH);
-    localparam int unsigned MW = MWIDTH[M];
-    localparam int unsigned MD = MDEPTH[M];
+    localparam bit REGFILE = 1'b1;
+    localparam int unsigned M = ram_macro(REGFILE, WIDTH, DEPTH);
+    localparam int unsigned MW = ram_macro_width(REGFILE, MACRO_W'(M));
+    localparam int unsigned MD = ram_macro_depth(REGFILE, MACRO_W'(M));
     localparam int unsigned MAW = $clog2(MD);
-    localparam int unsigned WT = (WIDTH + MW - 1) / MW;
-    localparam int unsigned DT = (DEPTH + MD - 1) / MD;
+    localparam int unsigned WT = ram_tiles(WIDTH, MW);
+    localparam int unsigned DT = ram_tiles(DEPTH, MD);
     localparam int unsigned TW = (DT > 1) ? $clog2(DT) : 1;
 
     logic [MAW+TW-1:0] waddr_pad;
