@@ -201,7 +201,7 @@ ci: ## check-tables format-check test formal lint elab mutants, then one 'N pass
 # mrd_eq is run without its mrd_eq_mac, which is run as a one-slot slice
 # (PARALLEL 1) and counted 2*PARALLEL times in the summary.
 FLOW_HOME ?= /opt/orfs/flow
-SYN_UNITS ?= mrd_fe mrd_eq mrd_eq_mac mrd_eqad mrd_nco mrd_sbps mrd_spread mrd_unwrap mrd_pilot mrd_ctl
+SYN_UNITS ?= mrd_fe mrd_eq mrd_eq_mac mrd_eqad mrd_nco mrd_fest mrd_sbps mrd_spread mrd_unwrap mrd_pilot mrd_ted mrd_ctl
 SYN_JOBS ?= 2
 SYN_UNIT = $(or $(UNIT),mrd_nco)
 SYN_P = $(or $(PARALLEL),128)
