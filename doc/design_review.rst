@@ -135,9 +135,16 @@ First review
        million cells (+186 ps) and mrd_sbps was 2.4 million in its last
        run. One equalizer output slot alone is 80,301 cells, so the layout
        slice must be smaller than one slot.
-       ``make pnr UNIT=mrd_ctl``: at 128 it reached detailed routing, with
-       +7.9 ps worst setup slack after global routing and 1,029 µm² at 43%
-       utilization, and was stopped there after 15 minutes.
+       ``make pnr UNIT=mrd_ctl``: at 128, run without a time limit, it
+       passed placement, clock-tree synthesis and global routing (1,031 µm²
+       at 43% utilization, +11.5 ps worst setup slack at the slow corner and
+       +1.8 ps worst hold slack at the fast corner after global routing, no
+       setup, hold, slew or capacitance violations). The first pass of
+       detailed routing left 2,018 DRC violations after 28 minutes, mostly
+       end-of-line keep-out and recheck markers on M2 and M3, and the router
+       was then killed by the kernel's out-of-memory handler at 3.4 GB, 50
+       minutes into detailed routing, while the shared machine was short of
+       memory. No figure after detailed routing or at finish exists yet.
    * - R11
      - An exponential spread average needs two chained carry-propagate adds
        per cycle at 128 (about 2.6 ns).
