@@ -135,9 +135,16 @@ First review
        million cells (+186 ps) and mrd_sbps was 2.4 million in its last
        run. One equalizer output slot alone is 80,301 cells, so the layout
        slice must be smaller than one slot.
-       ``make pnr UNIT=mrd_ctl``: at 128 it reached detailed routing, with
-       +7.9 ps worst setup slack after global routing and 1,029 µm² at 43%
-       utilization, and was stopped there after 15 minutes.
+       ``make pnr UNIT=mrd_ctl``: at 128, run without a time limit, it
+       passed placement, clock-tree synthesis and global routing (1,031 µm²
+       at 43% utilization, +11.5 ps worst setup slack at the slow corner and
+       +1.8 ps worst hold slack at the fast corner after global routing, no
+       setup, hold, slew or capacitance violations). The first pass of
+       detailed routing left 2,018 DRC violations after 28 minutes, mostly
+       end-of-line keep-out and recheck markers on M2 and M3, and the router
+       was then killed by the kernel's out-of-memory handler at 3.4 GB, 50
+       minutes into detailed routing, while the shared machine was short of
+       memory. No figure after detailed routing or at finish exists yet.
    * - R11
      - An exponential spread average needs two chained carry-propagate adds
        per cycle at 128 (about 2.6 ns).
@@ -154,8 +161,9 @@ First review
      - ``make synth UNIT=<unit>``: mrd_unwrap takes 11 minutes (it was
        stopped after 75 minutes before its rotation was split into
        one-symbol slots), mrd_fe 10, mrd_eq_mac 11, mrd_pilot 5.5,
-       mrd_spread 4.5 and mrd_ctl under one. mrd_fe and mrd_pilot have
-       their slot datapaths and the EVM sum in per-slot modules, because
+       mrd_spread 4.5 and mrd_ctl under one. On a shared, loaded machine
+       mrd_eqad took 15 minutes (+696 ps) and mrd_ted 7.4 (+561 ps).
+       mrd_fe and mrd_pilot have their slot datapaths and the EVM sum in per-slot modules, because
        the flat EVM sum alone held technology mapping for over 35 minutes.
        The largest peak is the timing of mrd_fe at 6.9 GB. mrd_sbps still
        takes 1 h 45 min, so a run of every unit takes hours.
