@@ -16,10 +16,6 @@ package mrd_pkg;
     return (parallel >= BLOCK_LEN) ? 1 : BLOCK_LEN / parallel;
   endfunction
 
-  function automatic int unsigned sbps_engines(int unsigned parallel);
-    return 2 * blocks_per_word(parallel);
-  endfunction
-
   // Sample and symbol widths
   localparam int unsigned ADC_W = 8;
   localparam int unsigned FE_W = 10;
@@ -225,10 +221,6 @@ package mrd_pkg;
 
   function automatic int unsigned window_len(logic [1:0] code);
     return 8 << code;
-  endfunction
-
-  function automatic int unsigned sections_num(logic [2:0] code);
-    return 1 << code;
   endfunction
 
 endpackage
