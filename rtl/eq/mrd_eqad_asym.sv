@@ -62,8 +62,9 @@ module mrd_eqad_asym
 
   // Assertions
 
-  // The lean of the X rows from the taps themselves, summed at full width
-  function automatic logic signed [SUM_W-1:0] lean(mrd_tap_t [EQ_TAP_COUNT-1:0] taps);
+  // The lean of the X rows from the taps themselves, summed at full width,
+  // scaled and clamped like o_asym
+  function automatic logic signed [ASYM_W-1:0] lean(mrd_tap_t [EQ_TAP_COUNT-1:0] taps);
     logic signed [SUM_W-1:0] sum;
     sum = '0;
     for (int f = 0; f < ROWS; f++) begin
@@ -76,15 +77,18 @@ module mrd_eqad_asym
       sum += SUM_W'(centre.re) * (SUM_W'(late.re) - SUM_W'(early.re));
       sum += SUM_W'(centre.im) * (SUM_W'(late.im) - SUM_W'(early.im));
     end
-    return sum;
+    sum = sum >>> (ASYM_SHIFT - 1);
+    if (sum > OUT_MAX) return LIMIT_MAX;
+    if (sum < OUT_MIN) return LIMIT_MIN;
+    return sum[ASYM_W-1:0];
   endfunction
 
+  // The pipeline holds no reset, so the check waits until it has been
+  // filled from taps taken out of reset
   a_follows_taps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n, 3
-  ) |-> o_asym == ASYM_W'(lean(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n [* 4] |-> o_asym == lean(
       $past(i_taps, 3)
-  ) >>> (ASYM_SHIFT - 1)))
+  ))
   else $error("mrd_eqad_asym: o_asym does not follow the X rows of three cycles before");
 
 endmodule
