@@ -50,19 +50,19 @@ tap-row requests and the joint-polarization gate, and restarts every loop on
 loss of lock. The bring-up sequence of the requirements (a few register
 writes, `CTRL.ACQUIRE`, a poll of `STATUS.LOCK`) reaches lock from the
 centre-spike taps with every plant impairment on in both formats at 16 and
-in QPSK at 128; 16QAM at 128 does not hold lock yet (see Known issues).
+at 128.
 
 | Unit | State |
 |---|---|
 | mrd_fe | built; unit test bit-exact on the datapath, statistical on the estimators |
 | mrd_eq | built; unit test bit-exact |
-| mrd_eqad | built with the X to Y phase measurement; unit tests of convergence, guard (lags -2 to +2), leakage, freeze, tap rows and rotation; top-level acquisition tests |
+| mrd_eqad | built with the X to Y phase measurement; unit tests of convergence, tracking of a turning Jones matrix, guard (lags -2 to +2), leakage, freeze, tap rows and rotation; top-level acquisition tests at 16 and 128 |
 | mrd_fest | built; unit test against a fixed-point FFT and NumPy, range edges and restart; top-level acquisition, drift, split-word update, floor, interval and latency tests at 16 and 128 |
 | mrd_nco | built; unit test bit-exact |
 | mrd_sbps, mrd_spread, mrd_unwrap | built; unit and chain tests bit-exact against the reference model |
-| mrd_pilot | built; unit test against the pilot model and top-level tests |
+| mrd_pilot | built; unit test against the pilot model at 16 and 128 with every rule stimulated on purpose, and top-level tests |
 | mrd_ted | built; unit tests against a channel model to ±50 ppm; tracks the transmitter clock in the top-level acquisition tests |
-| mrd_ctl | built with the sequencer; unit test against a cycle model of the sequencer; top-level sequencer and bring-up tests at 16, bring-up, restart and reset tests at 128 in `make test-long` |
+| mrd_ctl | built with the sequencer; unit test against a cycle model of the sequencer; top-level sequencer and bring-up tests at 16 and 128 (bring-up at 128 in CI, restart and reset at 128 in `make test-long`) |
 | mrd_top | built; top-level tests at every `PARALLEL` |
 
 ## Build and test
@@ -112,9 +112,9 @@ from `syn/config.mk`; it has not been run to completion on any unit.
 | Frequency estimate, 40 offsets per case at 16 | worst 0.0008 bin (clean QPSK), 0.13 (QPSK 10 dB), 0.12 (clean 16QAM), 0.26 (16QAM 17 dB) | same peak as NumPy | `make test TEST=fest_sweep_qpsk_p16 PLUSARGS="+COUNT=40"` and the other `fest_sweep_*` |
 | Estimate within half a bin of ±1/8 turn per symbol, 256, 512 and 1,024 points | worst 0.0020 bin at 16, 0.0013 at 128 | within range | `make test TEST=fest_edge_p16`, `fest_edge_p128` |
 | Timing loop after lock, 10 to 50 ppm, at 16 and 128 | mean error at most 0.015 symbol, peak 0.076; ±50 ppm acquired within 3,736 cycles at 128 | 0.025 mean, 0.1 peak | `make test FILTER=ted_` |
-| Acquisition from the centre spike, 10 ppm transmitter clock, ISI 0.1, Jones matrix turning 2e-8 rad/symbol | code rate within 1.1% of the clock offset; at 16 BER 1.2e-5 to 5.1e-5 (QPSK 13 dB) and 3.3e-5 to 4.7e-5 (16QAM 20 dB), sampling error at most 0.09 and 0.14 symbol; QPSK at 128 BER 2.5e-5 to 6.2e-5 | BER within 1.5 dB of AWGN | `make test FILTER=top_adapt`, `make test-long FILTER=top_adapt` |
+| Acquisition from the centre spike, 10 ppm transmitter clock, ISI 0.1, Jones matrix turning 2e-8 rad/symbol | code rate within 1.1% of the clock offset; at 16 BER 1.2e-5 to 5.1e-5 (QPSK 13 dB) and 3.3e-5 to 4.7e-5 (16QAM 20 dB), sampling error at most 0.09 and 0.14 symbol; at 128 BER 1.9e-6 to 2.7e-5 (QPSK) and 2.5e-5 to 3.6e-5 (16QAM), sampling error mean within 0.008 symbol | BER within 1.5 dB of AWGN | `make test FILTER=top_adapt`, `make test-long FILTER=top_adapt` |
 | Y rows turned before joint cost against the outputs' phase in TRACK | QPSK 0.536 rad apart, rows turned −0.549, −0.009 rad apart in JOINT; 16QAM 0.570, −0.573, 0.002 | within 0.1 rad | `make test TEST=top_adapt_joint_qpsk`, `top_adapt_joint_16qam` |
-| Bring-up sequence of the requirements, every impairment on | QPSK at 16: EVM 2,635 and 2,687 (bound 3,649), BER 8.6e-5 (bound 4.8e-4); 16QAM at 16: EVM 621 and 614 (bound 732), BER 1.6e-4 (bound 3.5e-4); QPSK at 128: EVM 3,296 and 3,336, BER 3.4e-4; SLIPS and LOL_COUNT 0 | lock, monitors as the plant | `make test TEST=top_bringup_qpsk`, `top_bringup_16qam`, `make test-long TEST=top_bringup_qpsk_p128` |
+| Bring-up sequence of the requirements, every impairment on | QPSK at 16: EVM 2,635 and 2,687 (bound 3,649), BER 8.6e-5 (bound 4.8e-4); 16QAM at 16: EVM 621 and 614 (bound 732), BER 1.6e-4 (bound 3.5e-4); QPSK at 128: EVM 2,628 and 2,645, BER 8.6e-5; 16QAM at 128: EVM 609 and 602, BER 1.1e-4; SLIPS and LOL_COUNT 0 | lock, monitors as the plant | `make test TEST=top_bringup_qpsk`, `top_bringup_16qam`, `top_bringup_qpsk_p128`, `top_bringup_16qam_p128` |
 | Frequency acquisition over ±0.124 turn per symbol, 1,024 points, at 16 | worst 0.003 bin (QPSK) and 0.135 bin (16QAM) noise-free, 0.015 (QPSK 10 dB), 0.024 (16QAM 19 dB) | 0.05 bin QPSK, 1 bin otherwise | `make test-long FILTER=top_fest_acquire` |
 | Slips with the estimator at INTERVAL_US = 100, 2^22 symbols per polarization, dfTs ±1e-3 drifting toward zero, 0.5 MHz, model SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none in either format at 16 and at 128 | none | `make slip-fest` |
 | False losses of lock and slips, 2^22 symbols at 16, dfTs = 1e-3 | none (QPSK 9.8 dB, 16QAM 16.5 dB) | none | `make false-lock` |
@@ -128,64 +128,37 @@ UNIT=<unit>`):
 | mrd_fe | 2,475,849 | 311,028 | +186 |
 | mrd_eq (glue and 256 slices) | 20,576,000 | 2,564,471 | +103 |
 | mrd_eq_mac slice | 80,301 | 9,991 | +103 |
-| mrd_eqad (before the restart and the new asymmetry) | 230,633 | 27,649 | +594 |
-| mrd_nco (before the restart) | 1,238,817 | 147,279 | +230 |
+| mrd_eqad (before the capture of PARALLEL/4 positions) | 223,681 | 26,794 | +696 |
+| mrd_nco | 1,228,873 | 146,949 | +226 |
 | mrd_fest (RAM macros not counted) | 315,654 | 56,014 | +307 |
 | mrd_sbps | 2,410,324 | 325,101 | +205 |
 | mrd_spread | 256,066 | 33,471 | +854 |
 | mrd_unwrap | 1,217,950 | 160,676 | +101 |
-| mrd_pilot | 591,364 | 71,532 | **−1,546** |
-| mrd_ted (before the restart and the new asymmetry) | 51,152 | 6,526 | +511 |
-| mrd_ctl | 7,484 | 951 | +4 |
+| mrd_pilot | 595,997 | 72,123 | +484 |
+| mrd_ted | 51,239 | 6,544 | +561 |
+| mrd_ctl | 7,588 | 958 | +126 |
 
-mrd_sbps took 1 h 45 min to synthesize, and the other units 1 to 11 minutes
-each. mrd_pilot fails timing (see Known issues).
+Every unit meets timing. mrd_sbps took 1 h 45 min to synthesize, and the
+other units 1 to 15 minutes each.
 
 ## Known issues
 
 Each line is a failing test, a missed or unmeasured target, an unbuilt
 feature or a known weakness, with its reason.
 
-- `top_bringup_16qam_p128` (`dv/tests/list_long`) fails: the sequencer
-  locks, counts 19 slips on each output in TRACK with the Jones matrix
-  turning, and loses lock about 1,000 cycles later, so it never reaches
-  JOINT. With the Jones matrix still it reaches JOINT with EVM_Y 883 against
-  a bound of 732. The cause is not found; the equalizer and timing-loop
-  designers found nothing in their units that explains it.
-- `top_seq_lol_frame_p128` (`dv/tests/list_long`, known) fails: at 128 the
-  sequencer stays in TRACK after the testbench corrupts six consecutive
-  start words, so no loss of lock, count or event follows. The same test
-  passes at 16. Whether the test's corruption misses the start words at 128
-  or the pilot logic misses the loss of frame is not found. The other
-  restart and reset tests at 128 (`top_seq_lol_gap_p128`,
-  `top_seq_acquire_p128`, `top_seq_reset_rst_p128`,
-  `top_seq_reset_preset_p128`) pass and stay in `dv/tests/list_long` for CI
-  time (2.5 to 4 minutes each).
-- `top_seq_false_lock_qpsk` (`dv/tests/list_long`) is still marked known
-  from an earlier build, where it failed on an assertion in its first
-  cycles; it has not been run on this build.
 - While the sequencer acquires, SLIPS and PILOT_ERR count only in TRACK,
   ROTATE and JOINT (doc/interface.rst). Slips corrected before LOCK, which
   the 16QAM bring-up at 16 and the QPSK bring-up at 128 see with the Jones
   matrix turning, are therefore not counted. Neither run shows a slip in
   tracking.
-- 16QAM adaptation at 128: the guard, row, sequencer-guard and joint tests
-  (`dv/tests/list_long`, known) exceeded the BER bound of about 9.4e-5
-  (1.8e-4 to 1.9e-3) with the sampling point up to 0.16 symbol off centre.
-  These figures were taken before the main-tap asymmetry of mrd_eqad became
-  linear in the lean (doc/timing.rst), which brought the runs at 16 within
-  0.03 symbol and all of them to a pass, and have not been taken again.
-- mrd_pilot fails timing at 128 by 1,546 ps before placement (`make synth
-  UNIT=mrd_pilot`, 1,265 failing endpoints). The path runs from a finished
-  slot search through the pick, the frame tracking and the alignment into
-  the ADC target table within one word, so a register cannot be added
-  without changing the frame behaviour against the reference model. It
-  needs a redesign of how a finished search reaches pick and track, within
-  at most three more cycles of latency. mrd_ctl meets timing by only 4 ps,
-  on a path from `i_frame_lock` straight to `o_ted_mode`.
-- `make pnr` has not completed on any unit. mrd_ctl at 128 passed placement
-  and clock-tree synthesis and had +7.9 ps after global routing when a
-  15-minute limit stopped it in detailed routing. One equalizer output slot
+- `make pnr` has not completed on any unit. mrd_ctl at 128, run with no
+  time limit, passed placement, clock-tree synthesis and global routing
+  (+11.5 ps setup, +1.8 ps hold), left 2,018 DRC violations after the first
+  detailed-routing pass (28 minutes) and was killed by the kernel for lack
+  of memory 50 minutes into detailed routing, on a machine shared with
+  other builds. mrd_ctl still has input-to-output paths through the commit
+  marker and settings, the APB completer and the tap window (doc/interface.rst,
+  Commit); the worst is +126 ps before placement. One equalizer output slot
   is 80,301 cells, so a layout slice must be smaller than one slot. A full
   `make synth` takes hours because of mrd_sbps.
 - The synthesis figures of mrd_eqad, mrd_nco and mrd_ted are of their
@@ -218,26 +191,31 @@ feature or a known weakness, with its reason.
   Mueller-Muller valid) survives `ted_qpsk_p16`, because the invalid-word
   check after reset runs in CMA mode only; it is marked known.
 - The Jones matrix at the top turns at 2e-8 rad per symbol in the
-  adaptation tests and up to 1e-7 in the bring-up tests; doc/adaptation.rst
-  states the rate the adaptation follows. At 2e-7 rad per symbol a 16QAM
-  acquisition did not frame both outputs.
+  adaptation tests and 1e-7 in the bring-up tests at every `PARALLEL`.
+  Radius-directed and decision-directed adaptation keep their gain per
+  symbol at every `PARALLEL` (doc/adaptation.rst), but rates above 1e-7 rad
+  per symbol have not been run at 128. At 16, 2e-7 rad per symbol makes 16QAM
+  miss its BER bound. Fast polarization tracking is later work in the
+  requirements.
 - 16QAM at dfTs = 1e-3 and 0.5 MHz costs 0.86 dB in steady state with four
   sections (floating-point model 1.15e-4 at 19 dB against 2.5e-5 for AWGN);
   sixteen sections bring it to 7.3e-5. The noisy 16QAM test takes its bound
   from the floating-point model (doc/carrier_recovery.rst).
 - Not reached in test time: saturation of SLIPS, PILOT_ERR, LOL_COUNT and
-  EVM at the top level; `tb_mrd_ctl` checks it against literal values.
-- On 2 cores `make ci` would take about 75 minutes, judged from its total
-  CPU time of about 8,900 s (not run on 2 cores), which is over the
-  30-minute aim. Building the unit testbenches whose tests are short at -O0
-  is the next saving.
-- Nine small modules have no concurrent assertion at their end:
-  mrd_unwrap_slot, mrd_fest_pow4, mrd_eqad_asym, mrd_pilot_evm_add,
-  mrd_pilot_evm_square, mrd_pilot_pick, mrd_pilot_slicer, mrd_fe_skew_slot
-  and mrd_fe_iq_slot. Their outputs are checked through their parents' unit
-  tests only.
-- `make coverage` has not been run, so line and branch coverage are not
-  measured, and CI does not run it.
+  EVM at the top level. `tb_mrd_ctl` checks it at the unit level, with the
+  maxima taken from its register table.
+- On 2 cores `make ci` would take about 75 minutes, judged from about
+  9,100 CPU s measured step by step (not run on 2 cores). The mutants (about
+  2,900 s) and the unit testbench builds (about 2,100 s) are the largest
+  parts. Unit testbenches whose tests are short are already built at -O0
+  (the OPT_FAST table of `scripts/run_tests.py`).
+- `make coverage` (not in CI) gave 99% of lines and 96% of branches of
+  `rtl/` over 130 tests at 16 and 32, and 10 of 11 cover points, on the
+  build before the pilot retiming. It failed then on two cover points:
+  `c_swap` of mrd_pilot, whose condition could never hold and has been
+  replaced by both outputs framed on each other's start word, and
+  `c_two_steps` of mrd_unwrap_chain, which exists only at 64 and 128 and is
+  now waived with that reason. It has not been run again since.
 - The direction vote is wrong in about 1% of blocks at dfTs = 5e-4 in QPSK
   at 9.8 dB, in runs of tens of blocks; its length was chosen for 1e-3.
 - 16QAM with WINDOW = 8 can settle on a false SBPS minimum and slip (1/256
