@@ -225,8 +225,8 @@ Second review
      - Loss of frame after six consecutive misses (:doc:`pilot`).
      - ``pilot_*`` (loss after six corrupted start words), ``top_seq_lol_frame``
        (five misses keep lock, the sixth loses it), ``top_seq_false_lock_*``
-       (``make false-lock``: no false loss over 2^22 symbols at 16 in QPSK at
-       9.8 dB and 16QAM at 16.5 dB, on an earlier build).
+       (``make false-lock``: no false loss over 2^22 symbols at 16 and 128 in
+       QPSK at 9.8 dB and 16QAM at 16.5 dB).
    * - S3
      - At 128 the announce word is decoded about 62 cycles after its frame
        enters, after the next frame has already started carrier recovery.
@@ -241,8 +241,7 @@ Second review
      - Eight consecutive reference pilots must agree, and they are not
        counted as pilot errors once confirmed.
      - ``slip_sweep``, ``pilot_*`` and ``top_seq_false_lock_*`` (no false
-       slip over 2^22 symbols at 16 at the BER 1e-3 point, on an earlier
-       build).
+       slip over 2^22 symbols at 16 and 128 at the BER 1e-3 point).
    * - S5
      - Committing a larger AVG_LOG2 under traffic left the running sum
        divided by the new length, a spread of about 0.36 rad at zero

@@ -103,8 +103,8 @@ from `syn/config.mk`; it has not been run to completion on any unit.
 | Figure | Value | Target | Measured by |
 |---|---|---|---|
 | Latency L at 16, 32, 64, 128 | 61, 59, 58, 58 cycles, constant in every tested setting and sweep step | at most 64 | `make test TEST=top_qpsk_latency_p128`, `make test-long` |
-| BER gap to the floating-point model at BER 1e-3, 2^20 symbols a point | QPSK 0.00 dB, 16QAM 0.00 dB, at 16 and at 128 | 0.2 dB | `make ber` |
-| Cycle slips over 2^22 symbols per polarization, dfTs = ±1e-3, 0.5 MHz, SNR of BER 1e-3 | none in either format, at 16 and at 128 | none | `make slip` |
+| BER gap to the floating-point model at BER 1e-3, 2^20 symbols a point | QPSK 0.00 dB, 16QAM 0.00 dB, at 16 and at 128 (RTL at BER 1e-3: QPSK 9.95 dB, 16QAM 16.88 dB at 16 and 16.89 dB at 128) | 0.2 dB | `make ber` |
+| Cycle slips over 2^22 symbols per polarization, dfTs = ±1e-3, 0.5 MHz, SNR of BER 1e-3 | none in either format, at 16 and at 128 (about 4.13 million symbols per run counted after lock) | none | `make slip` |
 | Spread at zero residual, AVG_LOG2 = 9, QPSK 9.8 dB and 16QAM 16.5 dB | every spread below the 0.1 rad deadzone at 16, 64 and 128 | deadzone engages | `make test TEST=cr_deadzone_zero_residual_p128` |
 | Forced slips at every pilot position | data restored, no extra slip, at 16 and 128 | within two frames | `make test TEST=slip_sweep_p128` |
 | SBPS noise-free error, about 40,000 blocks per size | within the bound plus the input rounding angle | π/(4·2^M) | `make test TEST=cr_sbps_bound_p16` |
@@ -117,7 +117,7 @@ from `syn/config.mk`; it has not been run to completion on any unit.
 | Bring-up sequence of the requirements, every impairment on | QPSK at 16: EVM 2,635 and 2,687 (bound 3,649), BER 8.6e-5 (bound 4.8e-4); 16QAM at 16: EVM 621 and 614 (bound 732), BER 1.6e-4 (bound 3.5e-4); QPSK at 128: EVM 2,628 and 2,645, BER 8.6e-5; 16QAM at 128: EVM 609 and 602, BER 1.1e-4; SLIPS and LOL_COUNT 0 | lock, monitors as the plant | `make test TEST=top_bringup_qpsk`, `top_bringup_16qam`, `top_bringup_qpsk_p128`, `top_bringup_16qam_p128` |
 | Frequency acquisition over ±0.124 turn per symbol, 1,024 points, at 16 | worst 0.003 bin (QPSK) and 0.135 bin (16QAM) noise-free, 0.015 (QPSK 10 dB), 0.024 (16QAM 19 dB) | 0.05 bin QPSK, 1 bin otherwise | `make test-long FILTER=top_fest_acquire` |
 | Slips with the estimator at INTERVAL_US = 100, 2^22 symbols per polarization, dfTs ±1e-3 drifting toward zero, 0.5 MHz, model SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none in either format at 16 and at 128 | none | `make slip-fest` |
-| False losses of lock and slips, 2^22 symbols at 16, dfTs = 1e-3 | none (QPSK 9.8 dB, 16QAM 16.5 dB) | none | `make false-lock` |
+| False losses of lock and slips, 2^22 symbols, dfTs = 1e-3 | none at 16 and at 128 (QPSK 9.8 dB, BER 1.5e-3; 16QAM 16.5 dB, BER 2.5e-3 at 16 and 2.3e-3 at 128) | none | `make false-lock`, `make false-lock PARALLEL=128` |
 | Formal proofs (APB completer, interrupt status, commit, RAM wrappers) | 9 of 9 proved | all | `make formal` |
 
 Synthesis at 128 before placement, slow corner, 2.409 ns (`make synth
@@ -163,11 +163,8 @@ feature or a known weakness, with its reason.
   `make synth` takes hours because of mrd_sbps.
 - The synthesis figures of mrd_eqad, mrd_nco and mrd_ted are of their
   versions before the restart inputs and the new asymmetry.
-- The BER gap (`make ber`), the slip run without the estimator (`make slip`)
-  and the false-lock run (`make false-lock`, at 16 only) were measured on
-  earlier builds with the same carrier recovery and pilot logic, and have
-  not been repeated on this one. The estimator slip runs of `make slip-fest`
-  used the model's SNRs of that earlier `make ber`.
+- The estimator slip runs of `make slip-fest` were last run on the build
+  before the pilot retiming and the adaptation change.
 - In 16QAM with 10% to 15% invalid words, a residual frequency offset gives
   bit errors at constant latency (`top_16qam_latency` with the estimator on,
   `+FEST=00080010`, 137 errors), because blocks without valid symbols are
