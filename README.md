@@ -224,6 +224,14 @@ feature or a known weakness, with its reason.
   original by reading, but its Yosys proof no longer finished in 10 minutes
   once the tap bank took the adaptation paths, so it is marked known rather
   than proved.
+- Mutant M142 (the order of the step walk in mrd_eqad_step) is proved
+  equivalent only with four positions an update, as at 16; at 128 it
+  reorders the positions and has not been run against a test there.
+- The floating-point model sends only the output that lost its frame back to
+  HUNT, where doc/pilot.rst sends both outputs to SEARCH. It matters only if
+  a loss of frame happens inside a `make ber` run, and none has.
+- When a testbench build times out, `scripts/run_tests.py` records it with
+  0 CPU s in its timing table.
 - Two mutants in the carrier recovery are waived as unobservable (a reset
   value overwritten by the first word, and a restart that clears state the
   reset already cleared). They are not proved equivalent.
