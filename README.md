@@ -70,8 +70,9 @@ at 128.
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible and
 Python 3 with NumPy and SciPy. CI runs `bash .ci/run`, which installs what it
 needs and calls `make ci`. A clean-clone
-`.ci/run` took 21 minutes on 8 cores (`make test` 1,228 s with formal,
-lint, elaboration and the mutants beside it at a lower priority); the
+`.ci/run` took 26 minutes on 8 cores while a synthesis run shared the
+machine (`make test` 1,542 s with formal, lint, elaboration and the mutants
+beside it at a lower priority); the
 top-level tests at 128 outside its set are in `dv/tests/list_long`.
 
 ```
@@ -128,7 +129,7 @@ UNIT=<unit>`):
 | mrd_fe | 2,475,849 | 311,028 | +186 |
 | mrd_eq (glue and 256 slices) | 20,576,000 | 2,564,471 | +103 |
 | mrd_eq_mac slice | 80,301 | 9,991 | +103 |
-| mrd_eqad (before the capture of PARALLEL/4 positions) | 223,681 | 26,794 | +696 |
+| mrd_eqad | 993,742 | 119,134 | +653 |
 | mrd_nco | 1,228,873 | 146,949 | +226 |
 | mrd_fest (RAM macros not counted) | 315,654 | 56,014 | +307 |
 | mrd_sbps | 2,410,324 | 325,101 | +205 |
@@ -138,8 +139,11 @@ UNIT=<unit>`):
 | mrd_ted | 51,239 | 6,544 | +561 |
 | mrd_ctl | 7,588 | 958 | +126 |
 
-Every unit meets timing. mrd_sbps took 1 h 45 min to synthesize, and the
-other units 1 to 15 minutes each.
+Every unit meets timing. mrd_eqad grew from 223,681 cells to 993,742 when
+an update at 128 came to take 32 positions of the word (64 error units and a
+32-position step), which keeps its tracking per symbol equal to that at 16.
+mrd_sbps took 1 h 45 min to synthesize, and the other units 1 to 32 minutes
+each on a shared machine.
 
 ## Known issues
 
