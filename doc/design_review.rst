@@ -162,7 +162,8 @@ First review
        stopped after 75 minutes before its rotation was split into
        one-symbol slots), mrd_fe 10, mrd_eq_mac 11, mrd_pilot 5.5,
        mrd_spread 4.5 and mrd_ctl under one. On a shared, loaded machine
-       mrd_eqad took 15 minutes (+696 ps) and mrd_ted 7.4 (+561 ps).
+       mrd_eqad took 32 minutes (+653 ps, 993,742 cells with the 32-position
+       capture at 128) and mrd_ted 7.4 (+561 ps).
        mrd_fe and mrd_pilot have their slot datapaths and the EVM sum in per-slot modules, because
        the flat EVM sum alone held technology mapping for over 35 minutes.
        The largest peak is the timing of mrd_fe at 6.9 GB. mrd_sbps still
