@@ -165,10 +165,9 @@ feature or a known weakness, with its reason.
   Commit); the worst is +126 ps before placement. One equalizer output slot
   is 80,301 cells, so a layout slice must be smaller than one slot. A full
   `make synth` takes hours because of mrd_sbps.
-- The synthesis figures of mrd_fe, mrd_eq, mrd_fest, mrd_sbps, mrd_spread and
-  mrd_unwrap are of their last runs; since then only end-of-module
-  assertions (left out of synthesis) and the shared RAM package have
-  changed in them.
+- The synthesis figures of mrd_fe, mrd_eq, mrd_fest, mrd_sbps and mrd_spread
+  are of earlier runs. Since then they have changed only by end-of-module
+  assertions and by the RAM package that both RAM wrappers now share.
 - The estimator slip runs of `make slip-fest` were last run on the build
   before the pilot retiming and the adaptation change.
 - In 16QAM with 10% to 15% invalid words, a residual frequency offset gives
