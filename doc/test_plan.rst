@@ -166,9 +166,9 @@ counters and the events. Where a state lasts only a cycle or two, a test
 waits for the state that follows it rather than trying to catch it. A
 restart puts the zero frequency in force at the next block boundary, and
 the NCO pipeline follows, so the tests read FREQ_EST one block and eight
-words after it. ``top_seq_format_spread`` and the QPSK bring-up also run at
-128 in ``dv/tests/list``, and the 16QAM bring-up, ``top_seq_acquire``, the
-reset tests and the frame and gap losses at 128 in ``dv/tests/list_long``.
+words after it. ``top_seq_format_spread`` and both bring-ups also run at 128 in
+``dv/tests/list``, and every other ``top_seq_`` test runs at 128 in
+``dv/tests/list_long``.
 
 .. list-table::
    :header-rows: 1

@@ -150,6 +150,17 @@ each on a shared machine.
 Each line is a failing test, a missed or unmeasured target, an unbuilt
 feature or a known weakness, with its reason.
 
+- Three sequencer tests fail at 128 (`dv/tests/list_long`, known) and pass
+  at 16. `top_seq_joint_p128`: the sequencer stays in JOINT after the Y
+  phase is moved, so the joint-polarization fallback of design review S6 is
+  not shown at 128; the cause is not found. `top_seq_frame_fail_p128`:
+  XY_OFFSET reads -56 where the plant delays Y by 8 symbols; whether the
+  design or the test's reading of the offset at 128 is at fault is not
+  found. `top_seq_lol_pilot_p128`: the test cannot place its pilot errors
+  inside one pilot-error window, because it knows the LOCK cycle only to
+  within about 34 cycles from its APB polling, which is longer than the
+  32-cycle window at 128, so the loss on the pilot-error rate is not shown
+  at 128 (a test fault). The other sequencer tests pass at 128.
 - While the sequencer acquires, SLIPS and PILOT_ERR count only in TRACK,
   ROTATE and JOINT (doc/interface.rst). Slips corrected before LOCK, which
   the 16QAM bring-up at 16 and the QPSK bring-up at 128 see with the Jones
@@ -176,8 +187,7 @@ feature or a known weakness, with its reason.
   compensated with a held angle. No test in the lists runs this setting.
   `top_qpsk_sweep_gaps` and `top_16qam_sweep_gaps` (`dv/tests/list_long`)
   fail at 16 for the same reason, with decisions that match the model
-  exactly. In `dv/tests/list_long` the 16QAM BER tests and `top_bitexact_*`
-  at 32 have not been rerun and stay known.
+  exactly.
 - The estimator's interpolation side can be wrong within a few hundredths
   of a bin of a bin centre, where the error stays small (worst 0.26 bin at
   16QAM 17 dB over 120 estimates at 16). At N = 256 it discards about a
