@@ -160,7 +160,9 @@ feature or a known weakness, with its reason.
   inside one pilot-error window, because it knows the LOCK cycle only to
   within about 34 cycles from its APB polling, which is longer than the
   32-cycle window at 128, so the loss on the pilot-error rate is not shown
-  at 128 (a test fault). The other sequencer tests pass at 128.
+  at 128 (a test fault). The last two fail the same way on the build before
+  the pilot retiming and the adaptation change. The other sequencer tests
+  pass at 128.
 - While the sequencer acquires, SLIPS and PILOT_ERR count only in TRACK,
   ROTATE and JOINT (doc/interface.rst). Slips corrected before LOCK, which
   the 16QAM bring-up at 16 and the QPSK bring-up at 128 see with the Jones
