@@ -163,6 +163,10 @@ feature or a known weakness, with its reason.
   at 128 (a test fault). The last two fail the same way on the build before
   the pilot retiming and the adaptation change. The other sequencer tests
   pass at 128.
+- `top_valid_gap_p128` (`dv/tests/list_long`, known) stops with the
+  sequencer still in SETTLE after the test has waited 3,072 cycles for lock.
+  The test counts its wait in frames, which are 8 times shorter at 128 than
+  at 16, while the sequencer counts its phases in cycles.
 - While the sequencer acquires, SLIPS and PILOT_ERR count only in TRACK,
   ROTATE and JOINT (doc/interface.rst). Slips corrected before LOCK, which
   the 16QAM bring-up at 16 and the QPSK bring-up at 128 see with the Jones
