@@ -449,12 +449,7 @@ Any other level gives 0. The format is read from the levels themselves, so a
 window that spans a format change is still measured correctly.
 
 The exact sums ``S_x`` and ``S_y`` are taken over 1,024 valid words, which is
-4,096 symbols per polarization, and then
-
-.. code-block:: text
-
-   phase_x  = sat16((S_x + 2^17) >>> 18)
-   phase_y  = sat16((S_y + 2^17) >>> 18)
+4,096 symbols per polarization. Only their difference leaves the unit.
 
 The angle part comes from the SBPS outputs (``i_blk``, ``i_est_valid``,
 ``i_phi_x``, ``i_phi_y``, the estimates that mrd_unwrap applies). The
@@ -475,7 +470,7 @@ where ``wrap14`` keeps the low 14 bits as a signed number, so the result
 lies in [-8,192, 8,192), a quarter turn. The constellation is the same after
 a quarter turn, so nothing is lost.
 
-The three results are registered with a one-cycle ``o_valid``, nine cycles
+The result is registered with a one-cycle ``o_valid``, nine cycles
 after the last word of the window, and held until the next result. Windows
 follow each other without a gap, so at full rate a result comes every 1,024
 cycles (2.5 µs). The angle part of the next window starts five cycles after
@@ -540,9 +535,6 @@ left for the slicer part to see in JOINT.
    * - ``o_valid``
      - 1
      - One-cycle pulse with a new result.
-   * - ``o_phase_x``, ``o_phase_y``
-     - 16
-     - Mean carrier phase error of each output, ``2π / 2^16`` units.
    * - ``o_xy_phase``
      - 16
      - Phase by which Y leads X, in [-8,192, 8,192), for ``i_rot_angle``.
@@ -740,11 +732,9 @@ beyond an eighth of a turn wrap.
      - Pass criteria
    * - ``phase``
      - Every result equals the testbench's model of the fixed-point rule
-       exactly, and ``phase_x`` and ``phase_y`` are within 1.5 LSB of the
-       exact mean of ``u``. ``xy_phase`` is within 0.012 rad of θ modulo a
-       quarter turn and each output within 0.012 rad of minus its angle,
-       except that with joint cost in 16QAM at ±0.5 rad the reading may fall
-       short of θ by up to 15%.
+       exactly, and ``xy_phase`` is within 0.012 rad of θ modulo a quarter
+       turn, except that with joint cost in 16QAM at ±0.5 rad the reading
+       may fall short of θ by up to 15%.
    * - ``phase_*_low``
      - Per-polarization cost only, at 16.5 dB (16QAM, PARALLEL 16) and 9.8 dB
        (QPSK, PARALLEL 128), with the same criteria and no allowance.

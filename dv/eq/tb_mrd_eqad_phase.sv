@@ -29,8 +29,6 @@ module tb_mrd_eqad_phase;
   logic signed [BPW-1:0][ANGLE_W-1:0] est_phi_x = '0;
   logic signed [BPW-1:0][ANGLE_W-1:0] est_phi_y = '0;
   logic out_valid;
-  logic signed [ANGLE_W-1:0] phase_x;
-  logic signed [ANGLE_W-1:0] phase_y;
   logic signed [ANGLE_W-1:0] xy_phase;
 
   initial begin
@@ -54,8 +52,6 @@ module tb_mrd_eqad_phase;
       .i_phi_x      (est_phi_x),
       .i_phi_y      (est_phi_y),
       .o_valid      (out_valid),
-      .o_phase_x    (phase_x),
-      .o_phase_y    (phase_y),
       .o_xy_phase   (xy_phase)
   );
 
@@ -112,19 +108,11 @@ module tb_mrd_eqad_phase;
     return (c < 0) ? -rounded : rounded;
   endfunction
 
-  // Model sums per polarization: fixed point, and the phase error in radians
+  // Model sums per polarization
   longint sum_fixed[2];
-  real sum_real[2];
   int words_taken;
   int windows = 0;
-  typedef struct {
-    int  x;
-    int  y;
-    int  xy;
-    real real_x;
-    real real_y;
-  } result_t;
-  result_t expected[$];
+  int expected[$];
 
   // Block angle differences as driven, one entry per cycle with every block
   // estimated, and the first cycle whose estimates count for the window
@@ -166,13 +154,6 @@ module tb_mrd_eqad_phase;
     return wrap_quarter((sum + (longint'(1) <<< 17)) >>> 18);
   endfunction
 
-  function automatic int model_mean(longint sum);
-    longint value = (sum + (longint'(1) <<< 17)) >>> 18;
-    if (value > 32767) return 32767;
-    if (value < -32768) return -32768;
-    return int'(value);
-  endfunction
-
   // One slicer symbol of a polarization turned by phi
   task automatic symbol(real phi, output mrd_cr_sym_t level, output mrd_cr_sym_t err);
     int  s_re = level_of($urandom_range(3));
@@ -195,7 +176,6 @@ module tb_mrd_eqad_phase;
     int e_re = int'(err.re);
     int e_im = int'(err.im);
     sum_fixed[q] += longint'(e_re) * coef(l_im, l_re) - longint'(e_im) * coef(l_re, l_im);
-    sum_real[q] -= real'(e_im * l_re - e_re * l_im) / real'(l_re * l_re + l_im * l_im);
   endfunction
 
   // Elsewhere the word holds slicer outputs with large random errors, which
@@ -277,21 +257,14 @@ module tb_mrd_eqad_phase;
     est_phi_y = ay;
     if (valid) words_taken++;
     if (words_taken == WORDS) begin
-      result_t r;
       bit complete;
       longint angle_term = model_angle_term(complete);
       if (!complete) fail("the testbench gave too few block estimates in a window");
-      r.x = model_mean(sum_fixed[0]);
-      r.y = model_mean(sum_fixed[1]);
-      r.xy = model_quarter(sum_fixed[0] - sum_fixed[1] + angle_term);
+      expected.push_back(model_quarter(sum_fixed[0] - sum_fixed[1] + angle_term));
       // Estimates in the five cycles after the last word fall between windows
       window_start = drive_cycle + 6;
       estimates.delete();
-      r.real_x = sum_real[0] / real'(WORDS * POSITIONS);
-      r.real_y = sum_real[1] / real'(WORDS * POSITIONS);
-      expected.push_back(r);
       sum_fixed   = '{0, 0};
-      sum_real    = '{0.0, 0.0};
       words_taken = 0;
       windows++;
     end
@@ -303,10 +276,6 @@ module tb_mrd_eqad_phase;
   real theta_now;
   real phi_x_now;
   real phi_y_now;
-
-  function automatic real magnitude(real value);
-    return (value < 0.0) ? -value : value;
-  endfunction
 
   // Reading minus offset, modulo a quarter turn
   function automatic real quarter_error(real got, real want);
@@ -324,9 +293,7 @@ module tb_mrd_eqad_phase;
     forever begin
       @(posedge clk);
       if (rst_n && out_valid) begin
-        result_t r;
-        automatic real got_x = real'(phase_x) * ANGLE_UNIT;
-        automatic real got_y = real'(phase_y) * ANGLE_UNIT;
+        int want;
         automatic real got_xy = real'(xy_phase) * ANGLE_UNIT;
         automatic real limit = 0.012;
         automatic real short_by = 0.0;
@@ -334,37 +301,13 @@ module tb_mrd_eqad_phase;
         if (expected.size() == 0) begin
           fail("a result without a full window");
         end else begin
-          r = expected.pop_front();
-          if (int'(phase_x) != r.x || int'(phase_y) != r.y || int'(xy_phase) != r.xy) begin
-            fail($sformatf(
-                 "result %0d: got x %0d y %0d xy %0d, model x %0d y %0d xy %0d",
-                 results,
-                 phase_x,
-                 phase_y,
-                 xy_phase,
-                 r.x,
-                 r.y,
-                 r.xy
-                 ));
-          end
-          // Rounding and the phase constants keep the means within 1.5 LSB
-          if (!near(
-                  got_x, r.real_x, -1.5 * ANGLE_UNIT, 1.5 * ANGLE_UNIT
-              ) || !near(
-                  got_y, r.real_y, -1.5 * ANGLE_UNIT, 1.5 * ANGLE_UNIT
-              )) begin
-            fail($sformatf(
-                 "result %0d: means %0d and %0d, exact %f and %f rad",
-                 results,
-                 phase_x,
-                 phase_y,
-                 r.real_x,
-                 r.real_y
-                 ));
+          want = expected.pop_front();
+          if (int'(xy_phase) != want) begin
+            fail($sformatf("result %0d: got xy %0d, model xy %0d", results, xy_phase, want));
           end
         end
-        $display("%s offset %0.3f rad: xy %0d (%0.4f rad), x %0d, y %0d",
-                 joint ? "joint" : "per-pol", theta_now, xy_phase, got_xy, phase_x, phase_y);
+        $display("%s offset %0.3f rad: xy %0d (%0.4f rad)", joint ? "joint" : "per-pol", theta_now,
+                 xy_phase, got_xy);
         // With joint cost the slicer carries the whole offset. In 16QAM the
         // corners leave their decision regions near 0.25 rad from the
         // carrier, and wrong decisions pull the reading toward zero.
@@ -382,32 +325,6 @@ module tb_mrd_eqad_phase;
                joint ? "joint" : "per-polarization",
                theta_now,
                got_xy
-               ));
-        end
-        if (!near(
-                got_x,
-                -phi_x_now,
-                -limit - short_by * magnitude(
-                    phi_x_now
-                ),
-                limit + short_by * magnitude(
-                    phi_x_now)
-            ) || !near(
-                got_y,
-                -phi_y_now,
-                -limit - short_by * magnitude(
-                    phi_y_now
-                ),
-                limit + short_by * magnitude(
-                    phi_y_now)
-            )) begin
-          fail($sformatf(
-               "offset %0.3f rad: polarization phases %0.4f and %0.4f, want %0.4f and %0.4f",
-               theta_now,
-               got_x,
-               got_y,
-               -phi_x_now,
-               -phi_y_now
                ));
         end
       end
@@ -444,7 +361,6 @@ module tb_mrd_eqad_phase;
     @(negedge clk);
     clear = 1'b0;
     sum_fixed = '{0, 0};
-    sum_real = '{0.0, 0.0};
     words_taken = 0;
     windows = 0;
     estimates.delete();

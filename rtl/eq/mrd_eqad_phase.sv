@@ -28,8 +28,6 @@ module mrd_eqad_phase
     input  logic signed [     BPW-1:0][ANGLE_W-1:0] i_phi_x,
     input  logic signed [     BPW-1:0][ANGLE_W-1:0] i_phi_y,
     output logic                                    o_valid,
-    output logic signed [ ANGLE_W-1:0]              o_phase_x,
-    output logic signed [ ANGLE_W-1:0]              o_phase_y,
     output logic signed [ ANGLE_W-1:0]              o_xy_phase
 );
 
@@ -41,8 +39,6 @@ module mrd_eqad_phase
   localparam int unsigned MEAN_SHIFT = PHASE_WORDS_LOG2 + $clog2(PHASE_POSITIONS) + PHASE_COEF_FRAC;
   localparam int unsigned COUNT_W = PHASE_WORDS_LOG2;
   localparam logic signed [ACC_W-1:0] ROUND_HALF = ACC_W'(2 ** (MEAN_SHIFT - 1));
-  localparam logic signed [ACC_W-1:0] ANGLE_MAX = ACC_W'((2 ** (ANGLE_W - 1)) - 1);
-  localparam logic signed [ACC_W-1:0] ANGLE_MIN = -ACC_W'(2 ** (ANGLE_W - 1));
 
   typedef logic signed [PHASE_COEF_W:0] coef_t;
   typedef logic signed [QUARTER_W-1:0] quarter_t;
@@ -257,44 +253,27 @@ module mrd_eqad_phase
     if (done_r[1]) xy_total_r <= diff_r + angle_term_r;
   end
 
-  // Means, rounded and saturated
-  function automatic logic signed [ANGLE_W-1:0] mean(logic signed [ACC_W-1:0] sum);
-    logic signed [ACC_W-1:0] value;
-    value = (sum + ROUND_HALF) >>> MEAN_SHIFT;
-    if (value > ANGLE_MAX) return ANGLE_MAX[ANGLE_W-1:0];
-    if (value < ANGLE_MIN) return ANGLE_MIN[ANGLE_W-1:0];
-    return value[ANGLE_W-1:0];
-  endfunction
-
   // Rounded and wrapped to [-1/8, 1/8) turn
   function automatic logic signed [ANGLE_W-1:0] quarter_mean(logic signed [ACC_W-1:0] sum);
     return ANGLE_W'(quarter_t'((sum + ROUND_HALF) >>> MEAN_SHIFT));
   endfunction
 
   logic valid_out_r;
-  logic signed [ANGLE_W-1:0] phase_x_r;
-  logic signed [ANGLE_W-1:0] phase_y_r;
   logic signed [ANGLE_W-1:0] xy_phase_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_out_r <= 1'b0;
-      phase_x_r   <= '0;
-      phase_y_r   <= '0;
       xy_phase_r  <= '0;
     end else begin
       valid_out_r <= done_r[2] && angle_ok_r && !i_clear;
       if (done_r[2] && angle_ok_r && !i_clear) begin
-        phase_x_r  <= mean(total_r[0]);
-        phase_y_r  <= mean(total_r[1]);
         xy_phase_r <= quarter_mean(xy_total_r);
       end
     end
   end
 
   assign o_valid    = valid_out_r;
-  assign o_phase_x  = phase_x_r;
-  assign o_phase_y  = phase_y_r;
   assign o_xy_phase = xy_phase_r;
 
   // Assertions

@@ -133,10 +133,6 @@ module mrd_top
   // X to Y phase, for the sequencer
   logic xy_phase_valid;
   logic signed [ANGLE_W-1:0] xy_phase;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [ANGLE_W-1:0] pol_phase_x;
-  logic signed [ANGLE_W-1:0] pol_phase_y;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   mrd_eqad #(
       .PARALLEL(PARALLEL)
@@ -190,8 +186,6 @@ module mrd_top
       .i_phi_x      (phi_x),
       .i_phi_y      (phi_y),
       .o_valid      (xy_phase_valid),
-      .o_phase_x    (pol_phase_x),
-      .o_phase_y    (pol_phase_y),
       .o_xy_phase   (xy_phase)
   );
 
