@@ -9,7 +9,15 @@ module mrd_ctl_seq
   import mrd_reg_pkg::*;
   import mrd_ctl_pkg::*;
 #(
-    parameter int unsigned PARALLEL = 128
+    parameter int unsigned PARALLEL = 128,
+    // State times in cycles, lowered only by the formal harness
+    parameter int unsigned SETTLE_CYCLES = SEQ_SETTLE_CYCLES,
+    parameter int unsigned CMA_CYCLES = SEQ_CMA_CYCLES,
+    parameter int unsigned RDE_CYCLES = SEQ_RDE_CYCLES,
+    parameter int unsigned FEST_TIMEOUT = SEQ_FEST_TIMEOUT,
+    parameter int unsigned FRAME_TIMEOUT = SEQ_FRAME_TIMEOUT_FRAMES * (FRAME_LEN / PARALLEL),
+    parameter int unsigned ROWS_CYCLES = SEQ_ROWS_CYCLES,
+    parameter int unsigned ROTATE_CYCLES = SEQ_ROTATE_CYCLES
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -60,10 +68,9 @@ module mrd_ctl_seq
 );
 
   localparam int unsigned FRAME_CYCLES = FRAME_LEN / PARALLEL;
-  localparam int unsigned FRAME_TIMEOUT = SEQ_FRAME_TIMEOUT_FRAMES * FRAME_CYCLES;
   localparam int unsigned PARALLEL_LOG2 = $clog2(PARALLEL);
   localparam int unsigned WINDOW_W = $clog2(FRAME_CYCLES);
-  localparam int unsigned SETTLE_W = $clog2(SEQ_SETTLE_CYCLES + 1);
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
   localparam int unsigned ERR_W = 6;
   localparam int unsigned ROWS_W = $clog2(SEQ_ROW_REQUESTS + 1);
   localparam int unsigned DISCARD_W = $clog2(SEQ_FEST_DISCARDS + 1);
@@ -83,7 +90,7 @@ module mrd_ctl_seq
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       settle_r <= '0;
-    end else if (settle_r != SETTLE_W'(SEQ_SETTLE_CYCLES)) begin
+    end else if (settle_r != SETTLE_W'(SETTLE_CYCLES)) begin
       settle_r <= settle_r + 1'b1;
     end
   end
@@ -144,7 +151,7 @@ module mrd_ctl_seq
   assign fest_retry = (state_r == SEQ_FREQ) && i_fest_floor_event &&
       (discards_r != DISCARD_W'(SEQ_FEST_DISCARDS - 1));
   assign fest_fail = (state_r == SEQ_FREQ) && !i_fest_valid &&
-      (i_fest_floor_event ? !fest_retry : (timer_r == timer_t'(SEQ_FEST_TIMEOUT - 1)));
+      (i_fest_floor_event ? !fest_retry : (timer_r == timer_t'(FEST_TIMEOUT - 1)));
 
   // Row requests in FRAME
   logic        [ROWS_W-1:0] rows_r;
@@ -191,15 +198,15 @@ module mrd_ctl_seq
       SEQ_IDLE:    state_nxt = SEQ_RESTART;
       SEQ_RESTART: state_nxt = SEQ_SETTLE;
       SEQ_SETTLE: begin
-        if (settle_r == SETTLE_W'(SEQ_SETTLE_CYCLES)) state_nxt = SEQ_CMA;
+        if (settle_r == SETTLE_W'(SETTLE_CYCLES)) state_nxt = SEQ_CMA;
       end
       SEQ_CMA: begin
-        if (i_eq_freeze || timer_r == timer_t'(SEQ_CMA_CYCLES - 1)) begin
+        if (i_eq_freeze || timer_r == timer_t'(CMA_CYCLES - 1)) begin
           state_nxt = blind_rde ? SEQ_RDE : SEQ_FREQ;
         end
       end
       SEQ_RDE: begin
-        if (i_eq_freeze || timer_r == timer_t'(SEQ_RDE_CYCLES - 1)) state_nxt = SEQ_FREQ;
+        if (i_eq_freeze || timer_r == timer_t'(RDE_CYCLES - 1)) state_nxt = SEQ_FREQ;
       end
       SEQ_FREQ: begin
         if (i_nco_manual || i_fest_valid) state_nxt = SEQ_SPREAD;
@@ -214,14 +221,14 @@ module mrd_ctl_seq
         else if (rows_fail || timer_r == timer_t'(FRAME_TIMEOUT - 1)) fail = 1'b1;
       end
       SEQ_ROWS: begin
-        if (timer_r == timer_t'(SEQ_ROWS_CYCLES - 1)) state_nxt = SEQ_SPREAD;
+        if (timer_r == timer_t'(ROWS_CYCLES - 1)) state_nxt = SEQ_SPREAD;
       end
       SEQ_TRACK: begin
         if (rotate_go) state_nxt = SEQ_ROTATE;
       end
       SEQ_ROTATE: begin
         if (!i_joint_pol) state_nxt = SEQ_TRACK;
-        else if (timer_r == timer_t'(SEQ_ROTATE_CYCLES - 1)) state_nxt = SEQ_JOINT;
+        else if (timer_r == timer_t'(ROTATE_CYCLES - 1)) state_nxt = SEQ_JOINT;
       end
       SEQ_JOINT: begin
         if (!i_joint_pol || fallback) state_nxt = SEQ_TRACK;
@@ -325,7 +332,7 @@ module mrd_ctl_seq
   assign o_lock = locked;
   assign o_loss = loss_r;
   assign o_restart = (state_r == SEQ_RESTART);
-  assign o_rows_restart = (state_r == SEQ_ROWS) && (timer_r == timer_t'(SEQ_ROWS_CYCLES - 1));
+  assign o_rows_restart = (state_r == SEQ_ROWS) && (timer_r == timer_t'(ROWS_CYCLES - 1));
   assign o_eq_mode = (i_eq_mode != EQ_MODE_HOLD) ? i_eq_mode : seq_mode;
   assign o_ted_mode = (i_eq_mode != EQ_MODE_HOLD) ? i_eq_mode : ted_seq_mode;
   assign o_ted_freeze = settling;
@@ -395,6 +402,111 @@ module mrd_ctl_seq
   a_rows_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == SEQ_ROWS |-> rows_r != '0)
   else $error("mrd_ctl_seq: ROWS entered without counting the request");
+
+  a_idle_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_IDLE && i_acquire |=> state_r != SEQ_IDLE)
+  else $error("mrd_ctl_seq: IDLE held with CTRL.ACQUIRE set");
+
+  // A visit of SETTLE from the release of i_rst_n starts in its second cycle
+  a_settle_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEQ_SETTLE) [* SETTLE_CYCLES - 1] |=> state_r != SEQ_SETTLE)
+  else $error("mrd_ctl_seq: SETTLE held past the settle time");
+
+  a_cma_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEQ_CMA) [* CMA_CYCLES] |=> state_r != SEQ_CMA)
+  else $error("mrd_ctl_seq: CMA held past its time");
+
+  a_rde_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEQ_RDE) [* RDE_CYCLES] |=> state_r != SEQ_RDE)
+  else $error("mrd_ctl_seq: RDE held past its time");
+
+  a_frozen_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEQ_CMA || state_r == SEQ_RDE) && i_eq_freeze |=> state_r != $past(
+      state_r
+  ))
+  else $error("mrd_ctl_seq: CMA or RDE held with EQ_CTRL.FREEZE");
+
+  a_freq_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEQ_FREQ && !i_fest_floor_event) [* FEST_TIMEOUT] |=> state_r != SEQ_FREQ)
+  else $error("mrd_ctl_seq: FREQ held past the estimate time-out");
+
+  a_freq_discards :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_FREQ && i_fest_floor_event &&
+      discards_r == DISCARD_W'(SEQ_FEST_DISCARDS - 1) |=> state_r != SEQ_FREQ)
+  else $error("mrd_ctl_seq: FREQ held after the last discarded estimate");
+
+  a_manual_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_FREQ && i_nco_manual |=> state_r != SEQ_FREQ)
+  else $error("mrd_ctl_seq: FREQ held with NCO_CTRL.MANUAL");
+
+  a_spread_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_SPREAD && timer_r >= spread_len - 1'b1 && !spread_again
+      |=> state_r != SEQ_SPREAD)
+  else $error("mrd_ctl_seq: SPREAD held past the spread length");
+
+  a_frame_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEQ_FRAME) [* FRAME_TIMEOUT] |=> state_r != SEQ_FRAME)
+  else $error("mrd_ctl_seq: FRAME held past its time-out");
+
+  a_rows_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEQ_ROWS) [* ROWS_CYCLES] |=> state_r != SEQ_ROWS)
+  else $error("mrd_ctl_seq: ROWS held past its time");
+
+  a_rotate_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEQ_ROTATE) [* ROTATE_CYCLES] |=> state_r != SEQ_ROTATE)
+  else $error("mrd_ctl_seq: ROTATE held past its time");
+
+  // Failures restart and count once
+  a_lock_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lock && i_acquire &&
+      (i_loss_of_frame || !i_frame_lock || !i_adc_valid || err_over || i_pol_guard)
+      |=> state_r == SEQ_RESTART && o_loss)
+  else $error("mrd_ctl_seq: loss of lock not restarted and counted");
+
+  a_fest_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEQ_FREQ && !i_fest_floor_event && !i_fest_valid && !i_nco_manual)
+      [* FEST_TIMEOUT] ##0 i_acquire |=> state_r == SEQ_RESTART && o_loss)
+  else $error("mrd_ctl_seq: estimate time-out not restarted and counted");
+
+  a_fest_discarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == SEQ_FREQ && i_fest_floor_event && !i_fest_valid && !i_nco_manual &&
+      discards_r == DISCARD_W'(SEQ_FEST_DISCARDS - 1) && i_acquire
+      |=> state_r == SEQ_RESTART && o_loss)
+  else $error("mrd_ctl_seq: last discarded estimate not restarted and counted");
+
+  a_frame_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == SEQ_FRAME && !i_frame_lock && !swap_go && !shift_go) [* FRAME_TIMEOUT] ##0
+      i_acquire |=> state_r == SEQ_RESTART && o_loss)
+  else $error("mrd_ctl_seq: frame time-out not restarted and counted");
+
+  a_rows_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rows_fail && i_acquire |=> state_r == SEQ_RESTART && o_loss)
+  else $error("mrd_ctl_seq: refused row request not restarted and counted");
+
+  a_loss_from_failure :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loss |-> $past(fail && i_acquire))
+  else $error("mrd_ctl_seq: loss of lock counted without a failure");
+
+  a_loss_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_loss |=> !o_loss)
+  else $error("mrd_ctl_seq: one failure counted twice");
 
   a_gate_closed_acquiring :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
