@@ -327,6 +327,14 @@ module mrd_ctl_commit
       o_commit && defer |-> i_adc_sof_announced && i_adc_sof)
   else $error("mrd_ctl_commit: commit made ahead of an announced format boundary");
 
+  // Written from the announce word on, without the internal defer flag
+  a_held_for_announced :
+  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+      i_frame_lock && i_announce |->
+      (!(o_commit && format_pending && !i_force_format) || i_adc_sof_announced) until
+      (!i_frame_lock || (i_adc_sof_announced && !i_announce)))
+  else $error("mrd_ctl_commit: commit made between an announce word and its boundary");
+
   a_deferred_together :
   assert property (@(posedge i_clk) disable iff (!i_preset_n)
       o_commit && defer |-> o_cr_cfg.format == mode_r.format)

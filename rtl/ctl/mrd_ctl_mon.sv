@@ -254,4 +254,20 @@ module mrd_ctl_mon
       (lol_r == '1) && !counter_clear |=> lol_r == '1)
   else $error("mrd_ctl_mon: LOL_COUNT wrapped");
 
+  a_lol_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !counter_clear && lol_r != '1 |=> lol_r == $past(
+      lol_r
+  ) + COUNT_W'($past(
+      i_loss
+  )))
+  else $error("mrd_ctl_mon: LOL_COUNT did not count the restart");
+
+  a_lol_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      counter_clear |=> lol_r == COUNT_W'($past(
+      i_loss
+  )))
+  else $error("mrd_ctl_mon: LOL_COUNT not cleared");
+
 endmodule
