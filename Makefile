@@ -253,7 +253,8 @@ pnr: ## OpenROAD flow of UNIT through PNR_TARGET (default finish)
 # make formal [FORMAL=mrd_ctl_apb]   SymbiYosys proofs of formal/*.sby, one job at a time
 # A job is <sby file>[:<task>]; anything but PASS (a counterexample, an unknown,
 # a time-out or a missing tool) fails.
-FORMAL_JOBS ?= mrd_ctl_apb mrd_ctl_irq mrd_ctl_commit mrd_ram_1p:w4_d5 mrd_ram_1p:w4_d8 \
+FORMAL_JOBS ?= mrd_ctl_apb mrd_ctl_irq mrd_ctl_commit mrd_ctl_seq:progress mrd_ctl_seq:count \
+               mrd_ctl_seq:spread_commit mrd_ram_1p:w4_d5 mrd_ram_1p:w4_d8 \
                mrd_ram_1r1w:w4_d6 mrd_ram_1r1w:w4_d8 mrd_ram_macro:ram_1p_w20_d512 \
                mrd_ram_macro:ram_1r1w_w80_d64
 FORMAL_TIMEOUT ?= 1800

@@ -207,8 +207,11 @@ module fv_mrd_ctl_commit
         if (i_frame_lock) begin
           f_on_boundary : assert (i_adc_sof);
         end
+        // Once an announce word has fixed the boundary of a format change,
+        // no commit is made ahead of it
         if (announced && pending && i_frame_lock && !i_force_format) begin
           f_wait_announced : assert (i_adc_sof_announced);
+          f_with_format : assert (cfg.format == shadow_r.format);
         end
       end
 
