@@ -15,37 +15,37 @@ module fv_mrd_ctl_seq
     parameter int unsigned ROTATE_CYCLES = 3,
     parameter int unsigned AVG_LOG2_LIMIT = AVG_LOG2_MAX
 ) (
-    input logic                            i_clk,
-    input logic                            i_rst_n,
+    input logic                       i_clk,
+    input logic                       i_rst_n,
     // Registers
-    input mrd_ctl_reg_e                    i_sel,
-    input logic                            i_wr,
-    input logic         [      WORD_W-1:0] i_wdata,
-    input logic         [      STRB_W-1:0] i_strb,
-    input logic                            i_acquire,
-    input logic                            i_eq_freeze,
-    input logic         [             1:0] i_eq_mode,
-    input logic                            i_nco_manual,
-    input logic                            i_fest_enable,
-    input logic                            i_joint_pol,
-    input logic                            i_format,
-    input logic         [             3:0] i_avg_log2,
+    input mrd_ctl_reg_e               i_sel,
+    input logic                       i_wr,
+    input logic         [ WORD_W-1:0] i_wdata,
+    input logic         [ STRB_W-1:0] i_strb,
+    input logic                       i_acquire,
+    input logic                       i_eq_freeze,
+    input logic         [        1:0] i_eq_mode,
+    input logic                       i_nco_manual,
+    input logic                       i_fest_enable,
+    input logic                       i_joint_pol,
+    input logic                       i_format,
+    input logic         [        3:0] i_avg_log2,
     // Unit reports
-    input logic                            i_adc_valid,
-    input logic                            i_fest_valid,
-    input logic                            i_fest_floor_event,
-    input logic                            i_framed_x,
-    input logic                            i_framed_y,
-    input logic                            i_frame_lock,
-    input logic                            i_loss_of_frame,
-    input logic                            i_swap,
-    input logic                            i_same_pol,
-    input logic signed  [             7:0] i_xy_offset,
-    input logic         [             4:0] i_pilot_err_inc_x,
-    input logic         [             4:0] i_pilot_err_inc_y,
-    input logic                            i_pol_guard,
-    input logic signed  [     ANGLE_W-1:0] i_xy_phase,
-    input logic                            i_xy_phase_valid
+    input logic                       i_adc_valid,
+    input logic                       i_fest_valid,
+    input logic                       i_fest_floor_event,
+    input logic                       i_framed_x,
+    input logic                       i_framed_y,
+    input logic                       i_frame_lock,
+    input logic                       i_loss_of_frame,
+    input logic                       i_swap,
+    input logic                       i_same_pol,
+    input logic signed  [        7:0] i_xy_offset,
+    input logic         [        4:0] i_pilot_err_inc_x,
+    input logic         [        4:0] i_pilot_err_inc_y,
+    input logic                       i_pol_guard,
+    input logic signed  [ANGLE_W-1:0] i_xy_phase,
+    input logic                       i_xy_phase_valid
 );
 
   localparam int unsigned FRAME_CYCLES = FRAME_LEN / PARALLEL;
@@ -230,14 +230,14 @@ module fv_mrd_ctl_seq
   end
 
   // Pilot-error windows of one frame from the first cycle of lock
-  logic                locked;
-  logic [   POS_W-1:0] pos_r;
-  logic [         6:0] errors_x_r;
-  logic [         6:0] errors_y_r;
-  logic [         6:0] errors_x;
-  logic [         6:0] errors_y;
+  logic             locked;
+  logic [POS_W-1:0] pos_r;
+  logic [      6:0] errors_x_r;
+  logic [      6:0] errors_y_r;
+  logic [      6:0] errors_x;
+  logic [      6:0] errors_y;
 
-  assign locked = (state == SEQ_TRACK) || (state == SEQ_ROTATE) || (state == SEQ_JOINT);
+  assign locked   = (state == SEQ_TRACK) || (state == SEQ_ROTATE) || (state == SEQ_JOINT);
   assign errors_x = (pos_r == '0 ? 7'd0 : errors_x_r) + 7'(i_pilot_err_inc_x);
   assign errors_y = (pos_r == '0 ? 7'd0 : errors_y_r) + 7'(i_pilot_err_inc_y);
 
@@ -279,9 +279,9 @@ module fv_mrd_ctl_seq
   assign failure = loss_of_lock || fest_failure || frame_failure;
 
   // LOL_COUNT as the document counts it, one per failure with CTRL.ACQUIRE set
-  logic                 counted_r;
-  logic [COUNT_W-1:0]   lol_count_r;
-  logic [  COUNT_W : 0] lol_sum;
+  logic               counted_r;
+  logic [COUNT_W-1:0] lol_count_r;
+  logic [COUNT_W : 0] lol_sum;
 
   assign lol_sum = {1'b0, lol_count_r} + (COUNT_W + 1)'(counted_r);
 
