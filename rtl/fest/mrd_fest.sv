@@ -567,6 +567,60 @@ module mrd_fest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_valid && o_floor_event));
   // verilog_format: on
 
+`ifndef SYNTHESIS
+  // Reference capture. The first busy cycle opens it with the size of the
+  // start cycle, an invalid word empties it, and the last stored word, a
+  // restart or a reset closes it after its own cycle.
+  logic               sva_busy_r;
+  logic [        1:0] sva_size_r;
+  logic               sva_run_r;
+  logic [WADDR_W-1:0] sva_count_r;
+  logic [  WADDR_W:0] sva_words_r;
+  logic               sva_first;
+  logic               sva_capture;
+  logic [WADDR_W-1:0] sva_row;
+  logic [  WADDR_W:0] sva_words;
+
+  assign sva_first = o_busy && !sva_busy_r;
+  assign sva_capture = sva_first || sva_run_r;
+  assign sva_row = sva_first ? '0 : sva_count_r;
+  assign sva_words   = sva_first ? (WADDR_W + 1)'((FEST_N_MAX >> 2) / PARALLEL) << sva_size_r
+                                 : sva_words_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_busy_r  <= o_busy;
+    sva_size_r  <= i_size;
+    sva_words_r <= sva_words;
+    if (!sva_capture || !i_rst_n || i_restart) begin
+      sva_run_r   <= 1'b0;
+      sva_count_r <= '0;
+    end else if (!i_valid) begin
+      sva_run_r   <= 1'b1;
+      sva_count_r <= '0;
+    end else begin
+      sva_run_r   <= (WADDR_W + 1)'(sva_row) + 1'b1 != sva_words;
+      sva_count_r <= sva_row + 1'b1;
+    end
+  end
+
+  // Every capture word goes whole to the row of the next stored word, and no
+  // RAM writes outside a capture. The RAM ports are named in the assertions
+  // alone, so a read that drops assertions keeps no hierarchical reference.
+  for (genvar p = 0; p < PAIRS; p++) begin : g_chk_capture
+    a_capture_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        sva_capture |-> u_cap.g_pair[p].u_ram.i_en && u_cap.g_pair[p].u_ram.i_we
+        && u_cap.g_pair[p].u_ram.i_addr == sva_row
+        && u_cap.g_pair[p].wdata.x == i_x[2*p+:2] && u_cap.g_pair[p].wdata.y == i_y[2*p+:2])
+    else $error("mrd_fest: capture word not written whole at its row");
+
+    a_capture_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !sva_capture |-> !(u_cap.g_pair[p].u_ram.i_en && u_cap.g_pair[p].u_ram.i_we))
+    else $error("mrd_fest: capture RAM written outside a capture");
+  end
+`endif
+
   // Cover points
   c_estimate :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_valid);

@@ -424,6 +424,122 @@ module mrd_pilot
       o_frame_lock, LAT_PILOT - 1
   ))
   else $error("mrd_pilot: start of frame without frame lock");
+
+  // Reference decision word. Levels are in units of the inner level, and the
+  // word plan of the alignment is taken as it comes, two cycles after the word.
+  typedef struct packed {
+    logic signed [2:0] re;
+    logic signed [2:0] im;
+  } sva_point_t;
+
+  function automatic logic signed [2:0] sva_axis(logic signed [CR_W-1:0] value, logic square);
+    if (!square) return (value < 0) ? -3'sd1 : 3'sd1;
+    if (value >= 128) return 3'sd3;
+    if (value >= 0) return 3'sd1;
+    if (value >= -128) return -3'sd1;
+    return -3'sd3;
+  endfunction
+
+  function automatic logic [3:0] sva_nibble(sva_point_t point, logic [1:0] corr, logic square);
+    sva_point_t turned;
+    turned = point;
+    for (int i = 0; i < 4; i++) begin
+      if (2'(i) < corr) turned = '{re: turned.im, im: -turned.re};
+    end
+    if (!square) return {2'b00, turned.re < 0, turned.im < 0};
+    return {
+      turned.re < 0,
+      turned.re == 1 || turned.re == -1,
+      turned.im < 0,
+      turned.im == 1 || turned.im == -1
+    };
+  endfunction
+
+  mrd_format_e                                sva_format_r;
+  logic        [  PARALLEL-1:0]               sva_qam;
+  sva_point_t  [           1:0][PARALLEL-1:0] sva_point;
+  sva_point_t  [           1:0][PARALLEL-1:0] sva_point_r   [2];
+  logic        [  PARALLEL-1:0]               sva_qam_r     [2];
+  logic        [8*PARALLEL-1:0]               sva_data;
+  logic        [  PARALLEL-1:0]               sva_pilot;
+  logic                                       sva_sof;
+  logic        [     SEL_W-1:0]               sva_sof_slot;
+  logic        [8*PARALLEL-1:0]               sva_data_r    [2];
+  logic        [  PARALLEL-1:0]               sva_pilot_r   [2];
+  logic        [           1:0]               sva_sof_r;
+  logic        [     SEL_W-1:0]               sva_sof_slot_r[2];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_preset_n) begin
+      sva_format_r <= FMT_QPSK;
+    end else if (!i_rst_n || i_side.commit) begin
+      sva_format_r <= i_format;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < PARALLEL; k++) begin
+      sva_qam[k] = (i_side.commit && 7'(k) >= i_side.commit_slot) ?
+          (i_format == FMT_16QAM) : (sva_format_r == FMT_16QAM);
+      sva_point[X][k] = '{
+          re: sva_axis(i_x[k].re, sva_qam[k]),
+          im: sva_axis(i_x[k].im, sva_qam[k])
+      };
+      sva_point[Y][k] = '{
+          re: sva_axis(i_y[k].re, sva_qam[k]),
+          im: sva_axis(i_y[k].im, sva_qam[k])
+      };
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < PARALLEL; k++) begin
+      logic [1:0][1:0] corr;
+      sva_pilot[k] = 1'b0;
+      for (int o = 0; o < 2; o++) begin
+        corr[o] = corr_start[o];
+        for (int b = 0; b < BPW; b++) begin
+          if (seg[o][b].present && seg[o][b].slot < SLOT_W'(k)) corr[o] = seg[o][b].corr;
+        end
+        if (loss && loss_slot < SLOT_W'(k)) corr[o] = 2'd0;
+      end
+      for (int b = 0; b < BPW; b++) begin
+        if (mark[b] && seg[X][b].slot == SLOT_W'(k)) sva_pilot[k] = 1'b1;
+      end
+      sva_data[8*k+:8] = sva_pilot[k] ?
+          8'd0 : {sva_nibble(sva_point_r[1][Y][k], corr[Y], sva_qam_r[1][k]),
+                  sva_nibble(sva_point_r[1][X][k], corr[X], sva_qam_r[1][k])};
+    end
+    sva_sof = 1'b0;
+    sva_sof_slot = '0;
+    for (int b = 0; b < BPW; b++) begin
+      if (sof[b]) begin
+        sva_sof = 1'b1;
+        sva_sof_slot = SEL_W'(seg[X][b].slot);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sva_point_r[0] <= sva_point;
+    sva_point_r[1] <= sva_point_r[0];
+    sva_qam_r[0] <= sva_qam;
+    sva_qam_r[1] <= sva_qam_r[0];
+    sva_data_r[0] <= sva_data;
+    sva_data_r[1] <= sva_data_r[0];
+    sva_pilot_r[0] <= sva_pilot;
+    sva_pilot_r[1] <= sva_pilot_r[0];
+    sva_sof_r <= {sva_sof_r[0], sva_sof};
+    sva_sof_slot_r[0] <= sva_sof_slot;
+    sva_sof_slot_r[1] <= sva_sof_slot_r[0];
+  end
+
+  // A valid word leaves with its own symbols, corrected by the plan or cleared as a pilot
+  a_dec_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dec_valid |-> o_dec_data == sva_data_r[1] && o_dec_pilot == sva_pilot_r[1]
+      && o_dec_sof == sva_sof_r[1] && (!o_dec_sof || o_dec_sof_slot == sva_sof_slot_r[1]))
+  else $error("mrd_pilot: decision word differs from the reference slicer and plan");
 `endif
 
   // Cover points
