@@ -118,12 +118,63 @@ module fv_mrd_fest_cap
     end
   end
 
+  // Buffer content at one bit of one row of one RAM, all chosen by the
+  // solver. After a capture closes with its last word, and until the next one
+  // starts, the bit is that of the stored word of its row in the final valid run.
+  localparam int unsigned PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 1;
+  localparam int unsigned WORD_W = 4 * $bits(mrd_sym_t);
+  localparam int unsigned BIT_W = $clog2(WORD_W);
+
+  typedef struct packed {
+    mrd_sym_t [1:0] y;
+    mrd_sym_t [1:0] x;
+  } pair_word_t;
+
+  logic       [PAIR_W-1:0] track_pair;
+  logic       [ ROW_W-1:0] track_row;
+  logic       [ BIT_W-1:0] track_bit;
+  pair_word_t              ram_word;
+  pair_word_t              in_word;
+  logic                    stored_r;
+  logic                    expect_r;
+  logic                    done;
+  logic                    closed_r;
+
+  assign ram_word = '{y: ram_y[track_pair], x: ram_x[track_pair]};
+  assign in_word = '{y: i_y[2*track_pair+:2], x: i_x[2*track_pair+:2]};
+  assign done = capture && i_rst_n && !i_restart && i_valid && (ROW_W + 1)'(row) + 1'b1 == words;
+
+  always_comb begin
+    assume (32'(track_pair) < PAIRS);
+    assume (32'(track_bit) < WORD_W);
+  end
+
+  always_ff @(posedge i_clk) begin
+    track_pair <= track_pair;
+    track_row  <= track_row;
+    track_bit  <= track_bit;
+    if (write[track_pair] && ram_addr[track_pair] == track_row) stored_r <= ram_word[track_bit];
+    if (capture && i_valid && row == track_row) expect_r <= in_word[track_bit];
+    if (!started_r || !i_rst_n) begin
+      closed_r <= 1'b0;
+    end else begin
+      closed_r <= done || (closed_r && !capture);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (started_r && closed_r && (ROW_W + 1)'(track_row) < words_r) begin
+      f_buffer : assert (stored_r == expect_r);
+    end
+  end
+
   // The last word of a capture, and a gap inside one
   always_ff @(posedge i_clk) begin
     if (started_r) begin
       c_last :
       cover (capture && i_valid && i_rst_n && !i_restart && (ROW_W + 1)'(row) + 1'b1 == words);
       c_gap : cover (capture && !i_valid && row != '0);
+      c_closed : cover (closed_r && (ROW_W + 1)'(track_row) + 1'b1 == words_r && expect_r);
     end
   end
 

@@ -603,6 +603,29 @@ module mrd_fest
     end
   end
 
+  // Buffer content as the load reads it: slot pair p of row r is slots 2p and
+  // 2p+1 of stored word r of the final valid run
+  mrd_sym_t [PARALLEL-1:0] sva_word_x    [CAP_DEPTH];
+  mrd_sym_t [PARALLEL-1:0] sva_word_y    [CAP_DEPTH];
+  logic     [  PAIR_W-1:0] sva_load_pair;
+  logic     [ WADDR_W-1:0] sva_load_row;
+
+  always_ff @(posedge i_clk) begin
+    if (sva_capture && i_valid) begin
+      sva_word_x[sva_row] <= i_x;
+      sva_word_y[sva_row] <= i_y;
+    end
+  end
+
+  assign sva_load_pair = load_pair_r[1][PAIR_W-1:0];
+  assign sva_load_row  = WADDR_W'(load_pair_r[1] >> PAIR_W);
+
+  a_capture_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_v_r[1] |-> load_x == sva_word_x[sva_load_row][2*sva_load_pair+:2]
+      && load_y == sva_word_y[sva_load_row][2*sva_load_pair+:2])
+  else $error("mrd_fest: load read a word that is not the captured one");
+
   // Every capture word goes whole to the row of the next stored word, and no
   // RAM writes outside a capture. The RAM ports are named in the assertions
   // alone, so a read that drops assertions keeps no hierarchical reference.
