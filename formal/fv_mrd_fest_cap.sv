@@ -1,8 +1,9 @@
 // Formal harness of the capture of mrd_fest: in every capture cycle each RAM
 // writes its slot pair at the row of the next stored word, the capture ends
-// with the N/PARALLEL-th consecutive valid word, and no RAM writes outside a
-// capture. The RAMs and the FFT, peak and interpolation blocks are cut in the
-// .sby, so the RAM ports are observed through the probe.
+// with the N/PARALLEL-th consecutive valid word, no RAM writes outside a
+// capture, and a closed capture leaves the final valid run in the buffer. The
+// RAMs and the FFT, peak and interpolation blocks are cut in the .sby, so the
+// RAM ports are observed through the probe.
 module fv_mrd_fest_cap
   import mrd_pkg::*;
   import mrd_fest_pkg::*;
