@@ -42,6 +42,7 @@ module tb_mrd_ted;
   localparam int HOLD_CYCLES = 1000;
   localparam int CENTROID_CYCLES = 10000;
   localparam int IDLE_CYCLES = 40;
+  localparam int IDLE_RESETS = 8;
   localparam int RANGE_CYCLES = 256;
   // Slicer word to loop update: detector, asymmetry sum, two filter stages
   localparam int LOOP_DELAY = 8;
@@ -373,7 +374,29 @@ module tb_mrd_ted;
     slc_valid <= 1'b0;
   endtask
 
-  int  errors;
+  int errors;
+
+  // Noise words marked invalid, in reset and for IDLE_CYCLES after it, must
+  // leave the code at 0
+  task automatic idle_after_reset(logic [1:0] reset_mode, logic [1:0] idle_mode);
+    rst_n <= 1'b0;
+    mode  <= reset_mode;
+    for (int c = 0; c < 4; c++) begin
+      idle_word();
+      @(posedge clk);
+    end
+    rst_n <= 1'b1;
+    mode  <= idle_mode;
+    for (int c = 0; c < IDLE_CYCLES; c++) begin
+      idle_word();
+      @(posedge clk);
+      if (pi_code != 8'd0) begin
+        $display("ERROR: mode %0d: code %0d after %0d invalid words", idle_mode, pi_code, c + 1);
+        errors++;
+        break;
+      end
+    end
+  endtask
 
   // Code motion under a forced asymmetry at the end of its range, against the
   // loop equations driven by the asymmetry alone
@@ -477,6 +500,7 @@ module tb_mrd_ted;
   int seed;
   int kp;
   int ki;
+  string test_name;
 
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -484,6 +508,7 @@ module tb_mrd_ted;
     if (!$value$plusargs("PPM=%d", ppm)) ppm = 20;
     if (!$value$plusargs("KP=%d", kp)) kp = 6;
     if (!$value$plusargs("KI=%d", ki)) ki = 12;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "track";
     void'($urandom(seed));
     errors = 0;
     for (int i = 0; i < PULSE_LEN; i++) begin
@@ -532,23 +557,23 @@ module tb_mrd_ted;
     ki_shift = 4'(ki);
     eq_valid = 1'b0;
     slc_valid = 1'b0;
-    for (int c = 0; c < 4; c++) begin
-      idle_word();
-      @(posedge clk);
-    end
-    rst_n <= 1'b1;
 
-    // Invalid words of noise, in reset and after it, move nothing
-    mode  <= 2'd1;
-    for (int c = 0; c < IDLE_CYCLES; c++) begin
-      idle_word();
-      @(posedge clk);
-      if (pi_code != 8'd0) begin
-        $display("ERROR: code %0d after %0d invalid words", pi_code, c + 1);
-        errors++;
-        break;
+    // Reset and invalid words only, in every detector mode. Each reset meets
+    // fresh noise in the unreset detector stages, which a stray valid would
+    // turn into a large word error.
+    if (test_name == "idle") begin
+      for (int r = 0; r < IDLE_RESETS; r++) begin
+        idle_after_reset(TED_MODE_DD, TED_MODE_DD);
+        idle_after_reset(TED_MODE_HOLD, TED_MODE_DD);
+        idle_after_reset(TED_MODE_HOLD, TED_MODE_DF);
+        idle_after_reset(TED_MODE_HOLD, 2'd2);
       end
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED: %0d errors", errors);
+      $finish;
     end
+
+    idle_after_reset(TED_MODE_HOLD, TED_MODE_DF);
 
     // Acquisition with the decision-free detector from a random phase
     run_check("cma acquisition", ACQ_CYCLES, lock_df);
