@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Deliberate one-line RTL faults (mutants) and the tests that must catch them.
 
-  mutants.py draw --unit UNIT --count N --control K --test TEST --seed S
+  mutants.py draw --unit UNIT --count N --control K --test TEST --seed S [--since REV]
       draw N new lines of the unit's RTL (K of them control logic) with
       shuf --random-source=<(yes S), pick each line's fault from a fixed list of
       operators (first applicable one in a seeded order), append rows to the table.
+      With --since, only lines that git blame puts on commits after REV are drawn.
   mutants.py run [--unit UNIT]
       apply each row to a copy of the repository (git ls-files) under
       build/mutants/, run its test there with scripts/run_tests.py, and report
@@ -254,6 +255,23 @@ def shuf(items, seed):
     return [x for x in res.stdout.splitlines() if x]
 
 
+def lines_since(path, since):
+    """Line numbers of path that git blame puts on commits not reachable from since."""
+    res = subprocess.run(["git", "blame", "--porcelain", f"{since}..", "--", path], cwd=ROOT,
+                         capture_output=True, text=True)
+    if res.returncode != 0:
+        sys.exit(f"draw: git blame {since}.. {path} failed: {res.stderr.strip()}")
+    owner, boundary, current = {}, set(), None
+    for raw in res.stdout.splitlines():
+        m = re.match(r"([0-9a-f]{40}) \d+ (\d+)", raw)
+        if m:
+            current = m.group(1)
+            owner[int(m.group(2))] = current
+        elif raw == "boundary" and current:
+            boundary.add(current)
+    return {num for num, commit in owner.items() if commit not in boundary}
+
+
 def cmd_draw(args):
     table = ROOT / args.table
     if args.test not in list_tests(ROOT / args.list):
@@ -265,8 +283,9 @@ def cmd_draw(args):
     taken = {(r["file"], r["line"]) for r in rows}
     ctrl, data, text = [], [], {}
     for f in files:
+        fresh = lines_since(f, args.since) if args.since else None
         for num, t in code_lines(ROOT / f):
-            if (f, str(num)) in taken:
+            if (f, str(num)) in taken or (fresh is not None and num not in fresh):
                 continue
             key = f"{f}:{num}"
             text[key] = t
@@ -540,6 +559,7 @@ def main():
     d.add_argument("--control", type=int, required=True)
     d.add_argument("--test", required=True)
     d.add_argument("--seed", type=int, required=True)
+    d.add_argument("--since", help="draw only lines changed after this commit (git blame)")
     r = sub.add_parser("run", help="run the table")
     r.add_argument("--unit")
     r.add_argument("--build-dir", default="build/mutants")
