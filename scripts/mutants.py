@@ -361,36 +361,100 @@ def apply_row(row, copy):
     return True, msg
 
 
-def run_tests(copy, tests, build_dir, jobs, timeout, env, opt_fast=""):
+# Lines a testbench prints only on a failure, and that are followed by its
+# TEST FAILED line at the end
+FIRST_FAILURE = re.compile(rb"^(ERROR|TEST FAILED)|%Error|Assertion failed", re.M)
+
+
+def sims_of(binary):
+    """Process ids running this simulator binary (one mutant's own copy)."""
+    pids = []
+    for proc in Path("/proc").iterdir():
+        if proc.name.isdigit():
+            try:
+                if os.readlink(proc / "exe") == str(binary):
+                    pids.append(int(proc.name))
+            except OSError:
+                pass
+    return pids
+
+
+def watch_log(build_dir, test, finished, first):
+    """Stop the mutant's simulation at the first failure line of its log."""
+    log = build_dir / "logs" / f"{test}.log"
+    seen = 0
+    while not finished.wait(0.5):
+        try:
+            text = log.read_bytes()
+        except OSError:
+            continue
+        text = text[:text.rfind(b"\n") + 1]
+        m = FIRST_FAILURE.search(text, seen)
+        seen = len(text)
+        if not m:
+            continue
+        start = text.rfind(b"\n", 0, m.start()) + 1
+        first.append(text[start:text.index(b"\n", m.start())].decode(errors="replace").strip())
+        sim = re.search(rb"^\$ (\S+/sim) ", text, re.M)
+        if sim:
+            for pid in sims_of(Path(sim.group(1).decode()).resolve()):
+                try:
+                    os.kill(pid, 9)
+                except OSError:
+                    pass
+        return
+
+
+def run_tests(copy, tests, build_dir, jobs, timeout, env, opt_fast="", stop_early=False):
+    """Run tests in copy; returns (results, build CPU s, test CPU s, first failure line)."""
     cmd = [sys.executable, "scripts/run_tests.py", "--build-dir", str(build_dir), "--jobs", str(jobs),
            "--timeout", str(timeout)] + [a for t in tests for a in ("--test", t)]
     if opt_fast:
         cmd.append(f"--opt-fast={opt_fast}")
     log = build_dir.parent / (build_dir.name + ".out")
     build_dir.mkdir(parents=True, exist_ok=True)
+    finished, first = threading.Event(), []
+    watcher = None
+    if stop_early and len(tests) == 1:
+        watcher = threading.Thread(target=watch_log, args=(build_dir, tests[0], finished, first),
+                                   daemon=True)
+        watcher.start()
     with open(log, "w") as fh:
         subprocess.run(cmd, cwd=copy, stdout=fh, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                        env=env)
+    finished.set()
+    if watcher:
+        watcher.join()
     res = build_dir / "results.json"
-    return json.loads(res.read_text()) if res.exists() else {}
+    results = json.loads(res.read_text()) if res.exists() else {}
+    builds = build_dir / "builds.json"
+    build_cpu = sum(b.get("cpu_seconds", 0.0) for b in json.loads(builds.read_text()).values()) \
+        if builds.exists() else 0.0
+    test_cpu = sum(r.get("cpu_seconds", 0.0) for r in results.values())
+    return results, build_cpu, test_cpu, (first[0] if first else "")
 
 
 def mutant_env(copy):
     env = dict(os.environ)
     for var in ("DFTS", "LW", "SNR", "SEED", "FORMAT", "PARALLEL"):
         env.pop(var, None)  # the table's test runs as listed
-    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    # The compiler cache is the one make test uses (CCACHE_DIR, else ccache's
+    # own default outside the clone), so that the mutants find the objects of
+    # the unmutated testbenches and of earlier runs. Paths below the copy are
+    # hashed as relative ones.
     env["CCACHE_BASEDIR"] = str(copy)
+    env["CCACHE_NOHASHDIR"] = "1"
     return env
 
 
 def prove_equivalent(row, bdir):
     """Prove a surviving mutant equal to the original module with Yosys equiv_induct.
 
-    The note reads 'equivalent: NAME=VALUE ...' with the module parameters to prove at.
+    The note reads 'equivalent: NAME=VALUE ...' with the module parameters to
+    prove at, and may go on after a semicolon with the method and run time.
     """
     module = Path(row["file"]).stem
-    params = row["note"].split(":", 1)[1].split()
+    params = row["note"].split(":", 1)[1].split(";", 1)[0].split()
     work = bdir / "equiv" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
@@ -404,8 +468,12 @@ def prove_equivalent(row, bdir):
         f"--top {module}_mutant " + " ".join(f"-G {p}" for p in params),
         "proc", "memory", "opt_clean",
         f"equiv_make {module} {module}_mutant equiv", "hierarchy -top equiv",
+        # Merge the logic that both sides share, so that only the cone of the
+        # changed line is left to the SAT solver
+        "opt_clean", "opt_merge -share_all", "opt_clean",
         "equiv_simple -seq 2", "equiv_induct", "equiv_status -assert", ""])
     (work / "prove.ys").write_text(script)
+    start = time.time()
     with open(work / "prove.log", "w") as fh:
         try:
             done = subprocess.run(["yosys", "-q", "-s", str(work / "prove.ys")], stdout=fh,
@@ -414,8 +482,17 @@ def prove_equivalent(row, bdir):
         except subprocess.TimeoutExpired:
             return False, f"equivalence proof timed out after {PROOF_TIMEOUT} s ({work / 'prove.log'})"
     if done.returncode == 0:
-        return True, f"proved equal to the original by equiv_induct ({work / 'prove.log'})"
+        return True, (f"proved equal to the original by equiv_induct in {time.time() - start:.0f} s "
+                      f"({work / 'prove.log'})")
     return False, f"equivalence not proved ({work / 'prove.log'})"
+
+
+def build_keys(list_path):
+    """Test name to its testbench build (top, file list, PARALLEL, defines)."""
+    sys.path.insert(0, str(ROOT / "scripts"))
+    import run_tests as runner
+    tests, _ = runner.parse_list(list_path)
+    return {t.name: t.key() for t in tests}
 
 
 def cmd_run(args):
@@ -424,13 +501,18 @@ def cmd_run(args):
     if args.unit:
         files = set(unit_files(args.unit))
         rows = [r for r in rows if r["file"] in files]
+    if args.id:
+        wanted = {i for arg in args.id for i in arg.split(",") if i}
+        rows = [r for r in rows if r["id"] in wanted]
     bdir = (ROOT / args.build_dir).resolve()
     shutil.rmtree(bdir / "logs", ignore_errors=True)
     (bdir / "logs").mkdir(parents=True, exist_ok=True)
     known_tests = list_tests(ROOT / args.list)
+    keys = build_keys(ROOT / args.list)
     files = repo_files()
     nproc = args.jobs
     failed_rows, results = [], {}
+    cpu = {"baseline": 0.0, "build": 0.0, "test": 0.0}
 
     # Baseline: each catching test must pass on the unmodified tree.  With
     # --baseline-wait the mutants run beside the test run that writes the
@@ -445,8 +527,10 @@ def cmd_run(args):
         if missing:
             base = bdir / "baseline"
             copy_repo(files, base)
-            baseline.update(run_tests(base, missing, base / "build" / "t", nproc, args.timeout,
-                                      mutant_env(base), args.opt_fast))
+            res, build_cpu, test_cpu, _ = run_tests(base, missing, base / "build" / "t", nproc,
+                                                    args.timeout, mutant_env(base), args.opt_fast)
+            baseline.update(res)
+            cpu["baseline"] += build_cpu + test_cpu
             shutil.rmtree(base, ignore_errors=True)
 
     deferred = bool(args.baseline_wait and args.baseline and not Path(args.baseline).exists())
@@ -472,8 +556,14 @@ def cmd_run(args):
         if not ok:
             shutil.rmtree(copy, ignore_errors=True)
             return "GONE", msg + " (remove the row)"
-        res = run_tests(copy, [test], copy / "build" / "t", max(1, nproc // workers), args.timeout,
-                        mutant_env(copy), args.opt_fast).get(test)
+        # One build job and one simulation per mutant, and as many mutants
+        # at a time as there are CPUs
+        found, build_cpu, test_cpu, first = run_tests(copy, [test], copy / "build" / "t", 1,
+                                                      args.timeout, mutant_env(copy), args.opt_fast,
+                                                      stop_early=not args.full_run)
+        cpu["build"] += build_cpu
+        cpu["test"] += test_cpu
+        res = found.get(test)
         if res:
             log = copy / (res["build_log"] if res["build_failed"] else res["log"])
             if log.exists():
@@ -488,29 +578,36 @@ def cmd_run(args):
             return "TIMEOUT", "wall-clock time-out is no kill"
         if res["status"] == "PASS":
             return "SURVIVED", msg
-        return "KILLED", (res["reason"] + ("; " + msg if msg else ""))
+        reason = f"stopped at its first failure: {first}" if first else res["reason"]
+        return "KILLED", reason + ("; " + msg if msg else "")
 
-    workers = max(1, min(len(rows), args.workers or nproc // 2))
-    # The first mutant of each test builds alone, and the others of that test
-    # wait for it, so that they find most of their objects in the compiler
-    # cache (about three quarters of them for the NCO mutants)
+    workers = max(1, min(len(rows), args.workers or nproc))
+    # Mutants are grouped by testbench build.  The first of each build
+    # compiles alone, and the others of that build wait for it, so that they
+    # find every object that their one changed line leaves alone in the
+    # compiler cache.
+    group = {r["id"]: keys.get(r["test"], r["test"]) for r in rows}
     leaders, first_done = {}, {}
     for r in rows:
-        if r["test"] not in leaders:
-            leaders[r["test"]] = r["id"]
-            first_done[r["test"]] = threading.Event()
+        if group[r["id"]] not in leaders:
+            leaders[group[r["id"]]] = r["id"]
+            first_done[group[r["id"]]] = threading.Event()
+
+    def is_leader(row):
+        return leaders[group[row["id"]]] == row["id"]
 
     def ordered(row):
-        if leaders[row["test"]] != row["id"]:
-            first_done[row["test"]].wait()
+        if not is_leader(row):
+            first_done[group[row["id"]]].wait()
         try:
             return one(row)
         finally:
-            if leaders[row["test"]] == row["id"]:
-                first_done[row["test"]].set()
+            if is_leader(row):
+                first_done[group[row["id"]]].set()
 
-    queue = [r for r in rows if leaders[r["test"]] == r["id"]] + \
-        [r for r in rows if leaders[r["test"]] != r["id"]]
+    order = list(leaders)
+    queue = [r for r in rows if is_leader(r)] + \
+        sorted((r for r in rows if not is_leader(r)), key=lambda r: order.index(group[r["id"]]))
     with ThreadPoolExecutor(workers) as pool:
         submitted = {r["id"]: pool.submit(ordered, r) for r in queue}
         futures = [(r, submitted[r["id"]]) for r in rows]
@@ -538,12 +635,14 @@ def cmd_run(args):
                   f"test={row['test']} {msg}" + (f"  {log}" if log.exists() else ""), flush=True)
             if status not in ("KILLED", "SURVIVED-WAIVED", "SURVIVED-KNOWN", "EQUIVALENT"):
                 failed_rows.append(row["id"])
-    n_waived = sum(1 for r in rows if r["note"].startswith("waived:"))
+    n_waived = sum(1 for r in read_table(table) if r["note"].startswith("waived:"))
     if n_waived > MAX_WAIVED:
         print(f"mutants: {n_waived} rows are waived, at most {MAX_WAIVED} are allowed")
         failed_rows.append("waivers")
     print("mutants: " + ", ".join(f"{k.lower()} {v}" for k, v in sorted(results.items())) if results
           else "mutants: table has no rows")
+    print(f"mutants: CPU s of the builds {cpu['build']:.0f}, of the test runs {cpu['test']:.0f}, "
+          f"of the baseline {cpu['baseline']:.0f}")
     print(f"{results.get('KILLED', 0)} passed, {len(failed_rows)} failed")
     return 1 if failed_rows else 0
 
@@ -562,10 +661,13 @@ def main():
     d.add_argument("--since", help="draw only lines changed after this commit (git blame)")
     r = sub.add_parser("run", help="run the table")
     r.add_argument("--unit")
+    r.add_argument("--id", action="append", default=[], help="run only these rows (M001,M002 ...)")
+    r.add_argument("--full-run", action="store_true",
+                   help="run each mutant's test to its end rather than stop it at its first failure")
     r.add_argument("--build-dir", default="build/mutants")
     r.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="CPUs to use")
     r.add_argument("--workers", type=int, default=int(os.environ.get("MUTANT_WORKERS") or 0),
-                   help="mutants at a time (default jobs/4: large Verilator builds take GBs)")
+                   help="mutants at a time (default jobs)")
     r.add_argument("--timeout", type=float, default=600, help="wall-clock limit of one test run")
     # A mutant's unit build costs far more than its test run, and the model
     # gives the same results at every optimization level
