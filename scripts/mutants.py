@@ -405,6 +405,20 @@ def watch_log(build_dir, test, finished, first):
         return
 
 
+def line_buffered(env):
+    """Line-buffered stdout for the simulator, which writes its log through stdio.
+
+    Without it the log fills in 4 KB blocks and a failure line is seen only
+    at the end.  Returns False if coreutils' libstdbuf is not there.
+    """
+    for lib in ("/usr/libexec/coreutils/libstdbuf.so", "/usr/lib/coreutils/libstdbuf.so"):
+        if Path(lib).exists():
+            env["LD_PRELOAD"] = " ".join(x for x in (env.get("LD_PRELOAD", ""), lib) if x)
+            env["_STDBUF_O"] = "L"
+            return True
+    return False
+
+
 def run_tests(copy, tests, build_dir, jobs, timeout, env, opt_fast="", stop_early=False):
     """Run tests in copy; returns (results, build CPU s, test CPU s, first failure line)."""
     cmd = [sys.executable, "scripts/run_tests.py", "--build-dir", str(build_dir), "--jobs", str(jobs),
@@ -415,7 +429,7 @@ def run_tests(copy, tests, build_dir, jobs, timeout, env, opt_fast="", stop_earl
     build_dir.mkdir(parents=True, exist_ok=True)
     finished, first = threading.Event(), []
     watcher = None
-    if stop_early and len(tests) == 1:
+    if stop_early and len(tests) == 1 and line_buffered(env):
         watcher = threading.Thread(target=watch_log, args=(build_dir, tests[0], finished, first),
                                    daemon=True)
         watcher.start()
