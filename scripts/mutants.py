@@ -458,6 +458,11 @@ def mutant_env(copy):
     # hashed as relative ones.
     env["CCACHE_BASEDIR"] = str(copy)
     env["CCACHE_NOHASHDIR"] = "1"
+    # Verilator otherwise joins the fast code into one file per build job,
+    # which a one-line change makes the compiler redo whole.  Compiled file
+    # by file, a mutant misses the cache only in the few files it changes.
+    env["VERILATOR_FLAGS"] = " ".join(x for x in (env.get("VERILATOR_FLAGS", ""),
+                                                   "--output-groups 0") if x)
     return env
 
 
