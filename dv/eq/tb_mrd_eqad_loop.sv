@@ -16,6 +16,9 @@ module tb_mrd_eqad_loop;
   localparam int SAMPLE_MAX = 511;
   localparam int SLC_MAX = 1023;
   localparam int SLC_DELAY = slicer_delay(PARALLEL);
+  // Walk of the step, four cycles a column with its pipeline
+  localparam int WALK_CYCLES = 50;
+  localparam int UPDATE_MIN_CYCLES = LAT_EQ + SLC_DELAY + WALK_CYCLES;
   localparam int HISTORY = PARALLEL + 8;
   // Sequencer times in cycles
   localparam int SEQ_FRAME_CYCLES = 8192;
@@ -827,22 +830,40 @@ module tb_mrd_eqad_loop;
   task automatic test_leak();
     int words[WORDS];
     int seen;
+    int last_update;
+    int spacing;
+    int shortest;
     silent = 1'b1;
     for (int a = 0; a < WORDS; a++) words[a] = int'($urandom_range(2 * ONE)) - ONE;
     work_write = words;
     write_work();
     set_mode(1, 8, 4);
     seen = 0;
+    last_update = -1;
+    shortest = 0;
     for (int c = 0; c < 20000; c++) begin
       tick();
       if (c > 2) check_taps_against(words, "leakage");
       if (update) begin
         for (int a = 0; a < WORDS; a++) words[a] -= words[a] >>> 4;
         seen++;
+        if (last_update >= 0) begin
+          spacing = c - last_update;
+          if (shortest == 0 || spacing < shortest) shortest = spacing;
+        end
+        last_update = c;
       end
     end
-    $display("leakage: %0d updates checked", seen);
+    $display("leakage: %0d updates checked, at least %0d cycles apart", seen, shortest);
     if (seen < 50) fail("too few leakage updates");
+    // An update captures, waits LAT_EQ cycles for the outputs and D more for
+    // the slicer errors, and walks 11 columns in 50 cycles
+    if (shortest < UPDATE_MIN_CYCLES)
+      fail($sformatf(
+           "updates %0d cycles apart, the capture, wait and walk take %0d",
+           shortest,
+           UPDATE_MIN_CYCLES
+           ));
     silent = 1'b0;
   endtask
 
