@@ -19,6 +19,8 @@ module tb_mrd_eqad_loop;
   // Walk of the step, four cycles a column with its pipeline
   localparam int WALK_CYCLES = 50;
   localparam int UPDATE_MIN_CYCLES = LAT_EQ + SLC_DELAY + WALK_CYCLES;
+  // Four guard windows of 64 captures
+  localparam int GUARD_SLOT_CYCLES = 4 * 64 * 110;
   localparam int HISTORY = PARALLEL + 8;
   // Sequencer times in cycles
   localparam int SEQ_FRAME_CYCLES = 8192;
@@ -122,6 +124,8 @@ module tb_mrd_eqad_loop;
   real freq = 0.0;
   real skew = 0.05;
   bit silent = 1'b0;
+  // Y input copied from X below this slot and negated from it on (-1: off)
+  int mirror_from = -1;
   int unsigned errors = 0;
   int unsigned cycle = 0;
   int unsigned updates = 0;
@@ -263,6 +267,10 @@ module tb_mrd_eqad_loop;
       x[k].im = FE_W'(clamp_sample(v_im[0]));
       y[k].re = FE_W'(clamp_sample(v_re[1]));
       y[k].im = FE_W'(clamp_sample(v_im[1]));
+      if (mirror_from >= 0) begin
+        y[k].re = (k < mirror_from) ? x[k].re : -x[k].re;
+        y[k].im = (k < mirror_from) ? x[k].im : -x[k].im;
+      end
       symbol++;
     end
   endtask
@@ -825,6 +833,29 @@ module tb_mrd_eqad_loop;
     if (guards != 0) fail($sformatf("the guard fired %0d more times after the rebuild", guards));
   endtask
 
+  // The guard reads four capture positions. Y is a copy of X up to the slot
+  // of the last guard position, s = 5 + (PARALLEL - 11), and its negative from
+  // there on. Three positions then correlate and one anti-correlates, so the
+  // lag-0 sum is half of the powers, 2 |C|^2 < Px Py, and no lag hits. With Y
+  // a copy of X everywhere the guard must fire. A tiny step keeps the taps
+  // near the spike, where an output is its input.
+  task automatic test_guard_slots();
+    set_mode(1, 13, 15);
+    mirror_from = int'(PARALLEL) - 6;
+    run(GUARD_SLOT_CYCLES);
+    $display("Y negated from slot %0d: %0d guard events after %0d updates", mirror_from, guards,
+             updates);
+    if (guards != 0)
+      fail($sformatf(
+           "the guard fired %0d times with the last guard position anti-correlated", guards));
+    guards = 0;
+    mirror_from = int'(PARALLEL);
+    run(GUARD_SLOT_CYCLES);
+    $display("Y a copy of X: %0d guard events after %0d updates", guards, updates);
+    if (guards == 0) fail("the guard did not fire with Y a copy of X");
+    mirror_from = -1;
+  endtask
+
   // Leakage on a silent input: the gradient is zero, so every update takes
   // h >>> LEAK_SHIFT off each tap
   task automatic test_leak();
@@ -1243,6 +1274,7 @@ module tb_mrd_eqad_loop;
       "dd": test_convergence(qam, 1'b1);
       "guard": test_guard();
       "leak": test_leak();
+      "guard_slots": test_guard_slots();
       "freeze": test_freeze();
       "rows": test_rows();
       "guard_lag": test_guard_lag();
