@@ -471,9 +471,15 @@ def prove_equivalent(row, bdir):
 
     The note reads 'equivalent: NAME=VALUE ...' with the module parameters to
     prove at, and may go on after a semicolon with the method and run time.
+    The word 'flatten' proves through the submodules, and 'unmatch=A,B' leaves
+    those signals out of the matching, for a register that differs only while
+    everything it drives is held in reset.
     """
     module = Path(row["file"]).stem
-    params = row["note"].split(":", 1)[1].split(";", 1)[0].split()
+    words = row["note"].split(":", 1)[1].split(";", 1)[0].split()
+    params = [w for w in words if "=" in w and not w.startswith("unmatch=")]
+    unmatched = [n for w in words if w.startswith("unmatch=") for n in w.split("=", 1)[1].split(",")]
+    flat = "flatten" in words
     work = bdir / "equiv" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
@@ -482,11 +488,23 @@ def prove_equivalent(row, bdir):
     lines[idx] = lines[idx].replace(row["old"], row["new"], 1)
     gate = "\n".join(lines).replace(f"module {module}", f"module {module}_mutant", 1)
     (work / "gate.sv").write_text(gate)
-    script = "\n".join([
-        f"read_slang --ignore-assertions -f {ROOT}/rtl/mrd.f {work}/gate.sv --top {module} "
-        f"--top {module}_mutant " + " ".join(f"-G {p}" for p in params),
-        "proc", "memory", "opt_clean",
-        f"equiv_make {module} {module}_mutant equiv", "hierarchy -top equiv",
+    sizes = " ".join(f"-G {p}" for p in params)
+    read = f"read_slang --ignore-assertions -f {ROOT}/rtl/mrd.f"
+    if flat:
+        # flatten drops every module but the top, so the two sides are read
+        # and flattened one after the other
+        steps = [f"{read} --top {module} {sizes}", "proc", "flatten", "design -stash gold",
+                 f"{read} {work}/gate.sv --top {module}_mutant {sizes}", "proc", "flatten",
+                 f"design -copy-from gold -as {module} {module}"]
+    else:
+        steps = [f"{read} {work}/gate.sv --top {module} --top {module}_mutant {sizes}", "proc"]
+    blacklist = ""
+    if unmatched:
+        (work / "unmatched.txt").write_text("\n".join(unmatched) + "\n")
+        blacklist = f"-blacklist {work}/unmatched.txt "
+    script = "\n".join(steps + [
+        "memory", "opt_clean",
+        f"equiv_make {blacklist}{module} {module}_mutant equiv", "hierarchy -top equiv",
         # Merge the logic that both sides share, so that only the cone of the
         # changed line is left to the SAT solver
         "opt_clean", "opt_merge -share_all", "opt_clean",
