@@ -6,16 +6,18 @@
       shuf --random-source=<(yes S), pick each line's fault from a fixed list of
       operators (first applicable one in a seeded order), append rows to the table.
       With --since, only lines that git blame puts on commits after REV are drawn.
-  mutants.py run [--unit UNIT]
+  mutants.py run [--unit UNIT] [--id M001,M002]
       apply each row to a copy of the repository (git ls-files) under
       build/mutants/, run its test there with scripts/run_tests.py, and report
       KILLED / SURVIVED / NO-BUILD / TIMEOUT / GONE.  Only a failing test is a
-      kill; a survivor fails the run unless its note says 'waived: <reason>'
-      (at most two such rows), or 'known: <reason>' for a survivor that is in the
-      known-issues list until its catching test exists, or
-      'equivalent: NAME=VALUE ...', in which case
-      Yosys must prove the mutated module equal to the original at those
-      parameters (equiv_make, equiv_induct).
+      kill, and the test is stopped at its first failure line; a build error
+      or a wall-clock time-out is none.  A survivor fails the run unless its
+      note says 'waived: <reason>' (at most two such rows in the table), or
+      'known: <reason>' for a survivor that is in the known-issues list until
+      its catching test exists, or 'equivalent: NAME=VALUE ... [flatten]
+      [unmatch=A,B]; <method>', in which case Yosys must prove the mutated
+      module equal to the original at those parameters (equiv_make,
+      equiv_induct).  Mutants of one testbench build share the compiler cache.
 The table (dv/tests/mutants.tsv) has the columns id file line old new operator test note.
 """
 import argparse
