@@ -1,20 +1,23 @@
 #!/usr/bin/env python3
 """Deliberate one-line RTL faults (mutants) and the tests that must catch them.
 
-  mutants.py draw --unit UNIT --count N --control K --test TEST --seed S
+  mutants.py draw --unit UNIT --count N --control K --test TEST --seed S [--since REV]
       draw N new lines of the unit's RTL (K of them control logic) with
       shuf --random-source=<(yes S), pick each line's fault from a fixed list of
       operators (first applicable one in a seeded order), append rows to the table.
-  mutants.py run [--unit UNIT]
+      With --since, only lines that git blame puts on commits after REV are drawn.
+  mutants.py run [--unit UNIT] [--id M001,M002]
       apply each row to a copy of the repository (git ls-files) under
       build/mutants/, run its test there with scripts/run_tests.py, and report
       KILLED / SURVIVED / NO-BUILD / TIMEOUT / GONE.  Only a failing test is a
-      kill; a survivor fails the run unless its note says 'waived: <reason>'
-      (at most two such rows), or 'known: <reason>' for a survivor that is in the
-      known-issues list until its catching test exists, or
-      'equivalent: NAME=VALUE ...', in which case
-      Yosys must prove the mutated module equal to the original at those
-      parameters (equiv_make, equiv_induct).
+      kill, and the test is stopped at its first failure line; a build error
+      or a wall-clock time-out is none.  A survivor fails the run unless its
+      note says 'waived: <reason>' (at most two such rows in the table), or
+      'known: <reason>' for a survivor that is in the known-issues list until
+      its catching test exists, or 'equivalent: NAME=VALUE ... [flatten]
+      [unmatch=A,B]; <method>', in which case Yosys must prove the mutated
+      module equal to the original at those parameters (equiv_make,
+      equiv_induct).  Mutants of one testbench build share the compiler cache.
 The table (dv/tests/mutants.tsv) has the columns id file line old new operator test note.
 """
 import argparse
@@ -254,6 +257,23 @@ def shuf(items, seed):
     return [x for x in res.stdout.splitlines() if x]
 
 
+def lines_since(path, since):
+    """Line numbers of path that git blame puts on commits not reachable from since."""
+    res = subprocess.run(["git", "blame", "--porcelain", f"{since}..", "--", path], cwd=ROOT,
+                         capture_output=True, text=True)
+    if res.returncode != 0:
+        sys.exit(f"draw: git blame {since}.. {path} failed: {res.stderr.strip()}")
+    owner, boundary, current = {}, set(), None
+    for raw in res.stdout.splitlines():
+        m = re.match(r"([0-9a-f]{40}) \d+ (\d+)", raw)
+        if m:
+            current = m.group(1)
+            owner[int(m.group(2))] = current
+        elif raw == "boundary" and current:
+            boundary.add(current)
+    return {num for num, commit in owner.items() if commit not in boundary}
+
+
 def cmd_draw(args):
     table = ROOT / args.table
     if args.test not in list_tests(ROOT / args.list):
@@ -265,8 +285,9 @@ def cmd_draw(args):
     taken = {(r["file"], r["line"]) for r in rows}
     ctrl, data, text = [], [], {}
     for f in files:
+        fresh = lines_since(f, args.since) if args.since else None
         for num, t in code_lines(ROOT / f):
-            if (f, str(num)) in taken:
+            if (f, str(num)) in taken or (fresh is not None and num not in fresh):
                 continue
             key = f"{f}:{num}"
             text[key] = t
@@ -342,36 +363,125 @@ def apply_row(row, copy):
     return True, msg
 
 
-def run_tests(copy, tests, build_dir, jobs, timeout, env, opt_fast=""):
+# Lines a testbench prints only on a failure, and that are followed by its
+# TEST FAILED line at the end
+FIRST_FAILURE = re.compile(rb"^(ERROR|TEST FAILED)|%Error|Assertion failed", re.M)
+
+
+def sims_of(binary):
+    """Process ids running this simulator binary (one mutant's own copy)."""
+    pids = []
+    for proc in Path("/proc").iterdir():
+        if proc.name.isdigit():
+            try:
+                if os.readlink(proc / "exe") == str(binary):
+                    pids.append(int(proc.name))
+            except OSError:
+                pass
+    return pids
+
+
+def watch_log(build_dir, test, finished, first):
+    """Stop the mutant's simulation at the first failure line of its log."""
+    log = build_dir / "logs" / f"{test}.log"
+    seen = 0
+    while not finished.wait(0.5):
+        try:
+            text = log.read_bytes()
+        except OSError:
+            continue
+        text = text[:text.rfind(b"\n") + 1]
+        m = FIRST_FAILURE.search(text, seen)
+        seen = len(text)
+        if not m:
+            continue
+        start = text.rfind(b"\n", 0, m.start()) + 1
+        first.append(text[start:text.index(b"\n", m.start())].decode(errors="replace").strip())
+        sim = re.search(rb"^\$ (\S+/sim) ", text, re.M)
+        if sim:
+            for pid in sims_of(Path(sim.group(1).decode()).resolve()):
+                try:
+                    os.kill(pid, 9)
+                except OSError:
+                    pass
+        return
+
+
+def line_buffered(env):
+    """Line-buffered stdout for the simulator, which writes its log through stdio.
+
+    Without it the log fills in 4 KB blocks and a failure line is seen only
+    at the end.  Returns False if coreutils' libstdbuf is not there.
+    """
+    for lib in ("/usr/libexec/coreutils/libstdbuf.so", "/usr/lib/coreutils/libstdbuf.so"):
+        if Path(lib).exists():
+            env["LD_PRELOAD"] = " ".join(x for x in (env.get("LD_PRELOAD", ""), lib) if x)
+            env["_STDBUF_O"] = "L"
+            return True
+    return False
+
+
+def run_tests(copy, tests, build_dir, jobs, timeout, env, opt_fast="", stop_early=False):
+    """Run tests in copy; returns (results, build CPU s, test CPU s, first failure line)."""
     cmd = [sys.executable, "scripts/run_tests.py", "--build-dir", str(build_dir), "--jobs", str(jobs),
            "--timeout", str(timeout)] + [a for t in tests for a in ("--test", t)]
     if opt_fast:
         cmd.append(f"--opt-fast={opt_fast}")
     log = build_dir.parent / (build_dir.name + ".out")
     build_dir.mkdir(parents=True, exist_ok=True)
+    finished, first = threading.Event(), []
+    watcher = None
+    if stop_early and len(tests) == 1 and line_buffered(env):
+        watcher = threading.Thread(target=watch_log, args=(build_dir, tests[0], finished, first),
+                                   daemon=True)
+        watcher.start()
     with open(log, "w") as fh:
         subprocess.run(cmd, cwd=copy, stdout=fh, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                        env=env)
+    finished.set()
+    if watcher:
+        watcher.join()
     res = build_dir / "results.json"
-    return json.loads(res.read_text()) if res.exists() else {}
+    results = json.loads(res.read_text()) if res.exists() else {}
+    builds = build_dir / "builds.json"
+    build_cpu = sum(b.get("cpu_seconds", 0.0) for b in json.loads(builds.read_text()).values()) \
+        if builds.exists() else 0.0
+    test_cpu = sum(r.get("cpu_seconds", 0.0) for r in results.values())
+    return results, build_cpu, test_cpu, (first[0] if first else "")
 
 
 def mutant_env(copy):
     env = dict(os.environ)
     for var in ("DFTS", "LW", "SNR", "SEED", "FORMAT", "PARALLEL"):
         env.pop(var, None)  # the table's test runs as listed
-    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    # The compiler cache is the one make test uses (CCACHE_DIR, else ccache's
+    # own default outside the clone), so that the mutants find the objects of
+    # the unmutated testbenches and of earlier runs. Paths below the copy are
+    # hashed as relative ones.
     env["CCACHE_BASEDIR"] = str(copy)
+    env["CCACHE_NOHASHDIR"] = "1"
+    # Verilator otherwise joins the fast code into one file per build job,
+    # which a one-line change makes the compiler redo whole.  Compiled file
+    # by file, a mutant misses the cache only in the few files it changes.
+    env["VERILATOR_FLAGS"] = " ".join(x for x in (env.get("VERILATOR_FLAGS", ""),
+                                                   "--output-groups 0") if x)
     return env
 
 
 def prove_equivalent(row, bdir):
     """Prove a surviving mutant equal to the original module with Yosys equiv_induct.
 
-    The note reads 'equivalent: NAME=VALUE ...' with the module parameters to prove at.
+    The note reads 'equivalent: NAME=VALUE ...' with the module parameters to
+    prove at, and may go on after a semicolon with the method and run time.
+    The word 'flatten' proves through the submodules, and 'unmatch=A,B' leaves
+    those signals out of the matching, for a register that differs only while
+    everything it drives is held in reset.
     """
     module = Path(row["file"]).stem
-    params = row["note"].split(":", 1)[1].split()
+    words = row["note"].split(":", 1)[1].split(";", 1)[0].split()
+    params = [w for w in words if "=" in w and not w.startswith("unmatch=")]
+    unmatched = [n for w in words if w.startswith("unmatch=") for n in w.split("=", 1)[1].split(",")]
+    flat = "flatten" in words
     work = bdir / "equiv" / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
@@ -380,13 +490,29 @@ def prove_equivalent(row, bdir):
     lines[idx] = lines[idx].replace(row["old"], row["new"], 1)
     gate = "\n".join(lines).replace(f"module {module}", f"module {module}_mutant", 1)
     (work / "gate.sv").write_text(gate)
-    script = "\n".join([
-        f"read_slang --ignore-assertions -f {ROOT}/rtl/mrd.f {work}/gate.sv --top {module} "
-        f"--top {module}_mutant " + " ".join(f"-G {p}" for p in params),
-        "proc", "memory", "opt_clean",
-        f"equiv_make {module} {module}_mutant equiv", "hierarchy -top equiv",
+    sizes = " ".join(f"-G {p}" for p in params)
+    read = f"read_slang --ignore-assertions -f {ROOT}/rtl/mrd.f"
+    if flat:
+        # flatten drops every module but the top, so the two sides are read
+        # and flattened one after the other
+        steps = [f"{read} --top {module} {sizes}", "proc", "flatten", "design -stash gold",
+                 f"{read} {work}/gate.sv --top {module}_mutant {sizes}", "proc", "flatten",
+                 f"design -copy-from gold -as {module} {module}"]
+    else:
+        steps = [f"{read} {work}/gate.sv --top {module} --top {module}_mutant {sizes}", "proc"]
+    blacklist = ""
+    if unmatched:
+        (work / "unmatched.txt").write_text("\n".join(unmatched) + "\n")
+        blacklist = f"-blacklist {work}/unmatched.txt "
+    script = "\n".join(steps + [
+        "memory", "opt_clean",
+        f"equiv_make {blacklist}{module} {module}_mutant equiv", "hierarchy -top equiv",
+        # Merge the logic that both sides share, so that only the cone of the
+        # changed line is left to the SAT solver
+        "opt_clean", "opt_merge -share_all", "opt_clean",
         "equiv_simple -seq 2", "equiv_induct", "equiv_status -assert", ""])
     (work / "prove.ys").write_text(script)
+    start = time.time()
     with open(work / "prove.log", "w") as fh:
         try:
             done = subprocess.run(["yosys", "-q", "-s", str(work / "prove.ys")], stdout=fh,
@@ -395,8 +521,17 @@ def prove_equivalent(row, bdir):
         except subprocess.TimeoutExpired:
             return False, f"equivalence proof timed out after {PROOF_TIMEOUT} s ({work / 'prove.log'})"
     if done.returncode == 0:
-        return True, f"proved equal to the original by equiv_induct ({work / 'prove.log'})"
+        return True, (f"proved equal to the original by equiv_induct in {time.time() - start:.0f} s "
+                      f"({work / 'prove.log'})")
     return False, f"equivalence not proved ({work / 'prove.log'})"
+
+
+def build_keys(list_path):
+    """Test name to its testbench build (top, file list, PARALLEL, defines)."""
+    sys.path.insert(0, str(ROOT / "scripts"))
+    import run_tests as runner
+    tests, _ = runner.parse_list(list_path)
+    return {t.name: t.key() for t in tests}
 
 
 def cmd_run(args):
@@ -405,13 +540,18 @@ def cmd_run(args):
     if args.unit:
         files = set(unit_files(args.unit))
         rows = [r for r in rows if r["file"] in files]
+    if args.id:
+        wanted = {i for arg in args.id for i in arg.split(",") if i}
+        rows = [r for r in rows if r["id"] in wanted]
     bdir = (ROOT / args.build_dir).resolve()
     shutil.rmtree(bdir / "logs", ignore_errors=True)
     (bdir / "logs").mkdir(parents=True, exist_ok=True)
     known_tests = list_tests(ROOT / args.list)
+    keys = build_keys(ROOT / args.list)
     files = repo_files()
     nproc = args.jobs
     failed_rows, results = [], {}
+    cpu = {"baseline": 0.0, "build": 0.0, "test": 0.0}
 
     # Baseline: each catching test must pass on the unmodified tree.  With
     # --baseline-wait the mutants run beside the test run that writes the
@@ -426,8 +566,10 @@ def cmd_run(args):
         if missing:
             base = bdir / "baseline"
             copy_repo(files, base)
-            baseline.update(run_tests(base, missing, base / "build" / "t", nproc, args.timeout,
-                                      mutant_env(base), args.opt_fast))
+            res, build_cpu, test_cpu, _ = run_tests(base, missing, base / "build" / "t", nproc,
+                                                    args.timeout, mutant_env(base), args.opt_fast)
+            baseline.update(res)
+            cpu["baseline"] += build_cpu + test_cpu
             shutil.rmtree(base, ignore_errors=True)
 
     deferred = bool(args.baseline_wait and args.baseline and not Path(args.baseline).exists())
@@ -453,8 +595,14 @@ def cmd_run(args):
         if not ok:
             shutil.rmtree(copy, ignore_errors=True)
             return "GONE", msg + " (remove the row)"
-        res = run_tests(copy, [test], copy / "build" / "t", max(1, nproc // workers), args.timeout,
-                        mutant_env(copy), args.opt_fast).get(test)
+        # One build job and one simulation per mutant, and as many mutants
+        # at a time as there are CPUs
+        found, build_cpu, test_cpu, first = run_tests(copy, [test], copy / "build" / "t", 1,
+                                                      args.timeout, mutant_env(copy), args.opt_fast,
+                                                      stop_early=not args.full_run)
+        cpu["build"] += build_cpu
+        cpu["test"] += test_cpu
+        res = found.get(test)
         if res:
             log = copy / (res["build_log"] if res["build_failed"] else res["log"])
             if log.exists():
@@ -469,29 +617,36 @@ def cmd_run(args):
             return "TIMEOUT", "wall-clock time-out is no kill"
         if res["status"] == "PASS":
             return "SURVIVED", msg
-        return "KILLED", (res["reason"] + ("; " + msg if msg else ""))
+        reason = f"stopped at its first failure: {first}" if first else res["reason"]
+        return "KILLED", reason + ("; " + msg if msg else "")
 
-    workers = max(1, min(len(rows), args.workers or nproc // 2))
-    # The first mutant of each test builds alone, and the others of that test
-    # wait for it, so that they find most of their objects in the compiler
-    # cache (about three quarters of them for the NCO mutants)
+    workers = max(1, min(len(rows), args.workers or nproc))
+    # Mutants are grouped by testbench build.  The first of each build
+    # compiles alone, and the others of that build wait for it, so that they
+    # find every object that their one changed line leaves alone in the
+    # compiler cache.
+    group = {r["id"]: keys.get(r["test"], r["test"]) for r in rows}
     leaders, first_done = {}, {}
     for r in rows:
-        if r["test"] not in leaders:
-            leaders[r["test"]] = r["id"]
-            first_done[r["test"]] = threading.Event()
+        if group[r["id"]] not in leaders:
+            leaders[group[r["id"]]] = r["id"]
+            first_done[group[r["id"]]] = threading.Event()
+
+    def is_leader(row):
+        return leaders[group[row["id"]]] == row["id"]
 
     def ordered(row):
-        if leaders[row["test"]] != row["id"]:
-            first_done[row["test"]].wait()
+        if not is_leader(row):
+            first_done[group[row["id"]]].wait()
         try:
             return one(row)
         finally:
-            if leaders[row["test"]] == row["id"]:
-                first_done[row["test"]].set()
+            if is_leader(row):
+                first_done[group[row["id"]]].set()
 
-    queue = [r for r in rows if leaders[r["test"]] == r["id"]] + \
-        [r for r in rows if leaders[r["test"]] != r["id"]]
+    order = list(leaders)
+    queue = [r for r in rows if is_leader(r)] + \
+        sorted((r for r in rows if not is_leader(r)), key=lambda r: order.index(group[r["id"]]))
     with ThreadPoolExecutor(workers) as pool:
         submitted = {r["id"]: pool.submit(ordered, r) for r in queue}
         futures = [(r, submitted[r["id"]]) for r in rows]
@@ -519,12 +674,14 @@ def cmd_run(args):
                   f"test={row['test']} {msg}" + (f"  {log}" if log.exists() else ""), flush=True)
             if status not in ("KILLED", "SURVIVED-WAIVED", "SURVIVED-KNOWN", "EQUIVALENT"):
                 failed_rows.append(row["id"])
-    n_waived = sum(1 for r in rows if r["note"].startswith("waived:"))
+    n_waived = sum(1 for r in read_table(table) if r["note"].startswith("waived:"))
     if n_waived > MAX_WAIVED:
         print(f"mutants: {n_waived} rows are waived, at most {MAX_WAIVED} are allowed")
         failed_rows.append("waivers")
     print("mutants: " + ", ".join(f"{k.lower()} {v}" for k, v in sorted(results.items())) if results
           else "mutants: table has no rows")
+    print(f"mutants: CPU s of the builds {cpu['build']:.0f}, of the test runs {cpu['test']:.0f}, "
+          f"of the baseline {cpu['baseline']:.0f}")
     print(f"{results.get('KILLED', 0)} passed, {len(failed_rows)} failed")
     return 1 if failed_rows else 0
 
@@ -540,12 +697,16 @@ def main():
     d.add_argument("--control", type=int, required=True)
     d.add_argument("--test", required=True)
     d.add_argument("--seed", type=int, required=True)
+    d.add_argument("--since", help="draw only lines changed after this commit (git blame)")
     r = sub.add_parser("run", help="run the table")
     r.add_argument("--unit")
+    r.add_argument("--id", action="append", default=[], help="run only these rows (M001,M002 ...)")
+    r.add_argument("--full-run", action="store_true",
+                   help="run each mutant's test to its end rather than stop it at its first failure")
     r.add_argument("--build-dir", default="build/mutants")
     r.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="CPUs to use")
     r.add_argument("--workers", type=int, default=int(os.environ.get("MUTANT_WORKERS") or 0),
-                   help="mutants at a time (default jobs/4: large Verilator builds take GBs)")
+                   help="mutants at a time (default jobs)")
     r.add_argument("--timeout", type=float, default=600, help="wall-clock limit of one test run")
     # A mutant's unit build costs far more than its test run, and the model
     # gives the same results at every optimization level

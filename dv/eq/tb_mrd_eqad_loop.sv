@@ -16,6 +16,11 @@ module tb_mrd_eqad_loop;
   localparam int SAMPLE_MAX = 511;
   localparam int SLC_MAX = 1023;
   localparam int SLC_DELAY = slicer_delay(PARALLEL);
+  // Walk of the step, four cycles a column with its pipeline
+  localparam int WALK_CYCLES = 50;
+  localparam int UPDATE_MIN_CYCLES = LAT_EQ + SLC_DELAY + WALK_CYCLES;
+  // Four guard windows of 64 captures
+  localparam int GUARD_SLOT_CYCLES = 4 * 64 * 110;
   localparam int HISTORY = PARALLEL + 8;
   // Sequencer times in cycles
   localparam int SEQ_FRAME_CYCLES = 8192;
@@ -119,6 +124,8 @@ module tb_mrd_eqad_loop;
   real freq = 0.0;
   real skew = 0.05;
   bit silent = 1'b0;
+  // Y input copied from X below this slot and negated from it on (-1: off)
+  int mirror_from = -1;
   int unsigned errors = 0;
   int unsigned cycle = 0;
   int unsigned updates = 0;
@@ -260,6 +267,10 @@ module tb_mrd_eqad_loop;
       x[k].im = FE_W'(clamp_sample(v_im[0]));
       y[k].re = FE_W'(clamp_sample(v_re[1]));
       y[k].im = FE_W'(clamp_sample(v_im[1]));
+      if (mirror_from >= 0) begin
+        y[k].re = (k < mirror_from) ? x[k].re : -x[k].re;
+        y[k].im = (k < mirror_from) ? x[k].im : -x[k].im;
+      end
       symbol++;
     end
   endtask
@@ -822,27 +833,68 @@ module tb_mrd_eqad_loop;
     if (guards != 0) fail($sformatf("the guard fired %0d more times after the rebuild", guards));
   endtask
 
+  // The guard reads four capture positions. Y is a copy of X up to the slot
+  // of the last guard position, s = 5 + (PARALLEL - 11), and its negative from
+  // there on. Three positions then correlate and one anti-correlates, so the
+  // lag-0 sum is half of the powers, 2 |C|^2 < Px Py, and no lag hits. With Y
+  // a copy of X everywhere the guard must fire. A tiny step keeps the taps
+  // near the spike, where an output is its input.
+  task automatic test_guard_slots();
+    set_mode(1, 13, 15);
+    mirror_from = int'(PARALLEL) - 6;
+    run(GUARD_SLOT_CYCLES);
+    $display("Y negated from slot %0d: %0d guard events after %0d updates", mirror_from, guards,
+             updates);
+    if (guards != 0)
+      fail($sformatf(
+           "the guard fired %0d times with the last guard position anti-correlated", guards));
+    guards = 0;
+    mirror_from = int'(PARALLEL);
+    run(GUARD_SLOT_CYCLES);
+    $display("Y a copy of X: %0d guard events after %0d updates", guards, updates);
+    if (guards == 0) fail("the guard did not fire with Y a copy of X");
+    mirror_from = -1;
+  endtask
+
   // Leakage on a silent input: the gradient is zero, so every update takes
   // h >>> LEAK_SHIFT off each tap
   task automatic test_leak();
     int words[WORDS];
     int seen;
+    int last_update;
+    int spacing;
+    int shortest;
     silent = 1'b1;
     for (int a = 0; a < WORDS; a++) words[a] = int'($urandom_range(2 * ONE)) - ONE;
     work_write = words;
     write_work();
     set_mode(1, 8, 4);
     seen = 0;
+    last_update = -1;
+    shortest = 0;
     for (int c = 0; c < 20000; c++) begin
       tick();
       if (c > 2) check_taps_against(words, "leakage");
       if (update) begin
         for (int a = 0; a < WORDS; a++) words[a] -= words[a] >>> 4;
         seen++;
+        if (last_update >= 0) begin
+          spacing = c - last_update;
+          if (shortest == 0 || spacing < shortest) shortest = spacing;
+        end
+        last_update = c;
       end
     end
-    $display("leakage: %0d updates checked", seen);
+    $display("leakage: %0d updates checked, at least %0d cycles apart", seen, shortest);
     if (seen < 50) fail("too few leakage updates");
+    // An update captures, waits LAT_EQ cycles for the outputs and D more for
+    // the slicer errors, and walks 11 columns in 50 cycles
+    if (shortest < UPDATE_MIN_CYCLES)
+      fail($sformatf(
+           "updates %0d cycles apart, the capture, wait and walk take %0d",
+           shortest,
+           UPDATE_MIN_CYCLES
+           ));
     silent = 1'b0;
   endtask
 
@@ -1222,6 +1274,7 @@ module tb_mrd_eqad_loop;
       "dd": test_convergence(qam, 1'b1);
       "guard": test_guard();
       "leak": test_leak();
+      "guard_slots": test_guard_slots();
       "freeze": test_freeze();
       "rows": test_rows();
       "guard_lag": test_guard_lag();
