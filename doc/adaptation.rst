@@ -652,9 +652,14 @@ delay with the largest correlation, and its complex gain sets the MSE.
    * - ``guard``
      - Y rows loaded as copies of the X rows. The guard fires, and after more
        CMA the outputs meet the ``cma`` criteria with no further event.
+   * - ``guard_slots``
+     - Y is X negated from the slot of the last guard position on. The guard
+       must not fire in 28,160 cycles, and with Y a plain copy of X it must
+       fire.
    * - ``leak``
      - Zero input, random taps, LEAK_SHIFT 4. After every update the handed
-       set equals the model ``h - (h >>> 4)`` exactly.
+       set equals the model ``h - (h >>> 4)`` exactly, and updates are at
+       least LAT_EQ + D + 50 cycles apart.
    * - ``freeze``
      - FREEZE and then MODE 0 hold the taps and give no update for 5,000
        cycles, and updates resume when released.

@@ -122,8 +122,10 @@ First review
        loss of frame only after consecutive misses, and a restart clears
        every pilot state.
      - ``slip_sweep`` (every pilot position, start word included) and
-       ``pilot_*``. A restart after a changed polarization assignment has no
-       test yet.
+       ``pilot_*``. ``mrd_pilot_dec`` in ``make formal`` (every valid word
+       leaves once at ``LAT_PILOT`` with its corrected decisions, through
+       restarts and commits, at 16). A restart after a changed polarization
+       assignment has no test yet.
    * - R10
      - mrd_eq and mrd_sbps at 16 are far past 40,000 cells for place and
        route.
@@ -190,7 +192,8 @@ First review
        update through the real estimator between the two blocks of a word at
        128), ``top_fest_slip_*`` in ``dv/tests/list_long`` (2^22 symbols with
        the estimator every 100 µs and a drifting offset, no slip at 16; not
-       run at 128).
+       run at 128), ``mrd_fest_cap`` in ``make formal`` (capture rows, gaps,
+       restarts and buffer content at 16).
 
 Second review
 -------------
@@ -262,6 +265,29 @@ Second review
        2,048 return JOINT to TRACK, against a cycle model),
        ``top_seq_joint`` (a Y phase moved by 0.4 rad in JOINT returns the
        sequencer to TRACK within about 3,000 cycles).
+
+Found by the proofs
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A commit that lowers SPREAD.AVG_LOG2 while the sequencer counts in
+       SPREAD, after the count has passed the new length, left the
+       sequencer in SPREAD until an estimate or a restart, because the exit
+       compared the count for equality and the timer saturates.
+     - high
+     - SPREAD is left once the count has reached or passed the length.
+     - ``mrd_ctl_seq:spread_commit`` in ``make formal``, the assertion
+       ``a_spread_left`` of mrd_ctl_seq, and ``ctl_*`` (AVG_LOG2 cut from 9
+       to 4 in mid-SPREAD).
 
 Found by the top-level tests
 ----------------------------

@@ -355,9 +355,12 @@ Formal proofs
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/``, one job at a
 time, in CI. Each harness instantiates one module, constrains its inputs
 to what its neighbours can send, and checks it against a small reference
-written from :doc:`interface`. Every job but the macro one uses the PDR
-engine, so a pass holds in every reachable state and has no depth bound. A
-counterexample, an undecided result or a time-out fails the job. Yosys takes only
+written from :doc:`interface`. Every job but the macro one and
+``mrd_pilot_dec`` uses the PDR engine, so a pass holds in every reachable
+state and has no depth bound. ``mrd_pilot_dec`` is proved by k-induction,
+which closes within eight cycles because each check compares a word with the
+one that entered a fixed number of cycles earlier. A counterexample, an
+undecided result or a time-out fails the job. Yosys takes only
 single-expression properties, so the harness reads the module with its own
 assertions ignored, and the same rules are also written as concurrent
 assertions at the end of each module, where Verilator checks them in every
@@ -397,7 +400,43 @@ test.
        without frame lock, when forced or at an announced boundary. A
        waiting commit is made at its first opportunity: at once without
        frame lock, at the next frame boundary with it, later only when held
-       for an announced format boundary. Reads return the shadows.
+       for an announced format boundary. Reads return the shadows. Between
+       an announce word and its boundary, a commit with a format change
+       pending is made only at the announced boundary, and it carries the
+       format.
+   * - ``mrd_ctl_seq`` with ``mrd_ctl_mon``
+     - PARALLEL 128, state times of 3 to 7 cycles, AVG_LOG2 up to 7 (every
+       value for the count)
+     - Every state is left within its time: RESTART after one cycle, SETTLE
+       4,096 cycles after the release of ``i_rst_n``, CMA, RDE, FRAME, ROWS
+       and ROTATE after their times, FREQ within its time-out of the last
+       request and before a third discarded estimate, SPREAD once its count
+       has reached the length (also after a commit has shortened it), and
+       CMA, RDE and FREQ after one cycle when frozen or manual. LOCK is set
+       exactly in TRACK, ROTATE and JOINT and is entered only from FRAME
+       with frame lock. Every failure goes to RESTART in the next cycle and
+       is counted once, so LOL_COUNT equals a count of the failures.
+   * - ``mrd_pilot``
+     - PARALLEL 16, whole, and with both searches, both picks, the
+       alignment, the EVM sums and the ADC-side frame starts cut
+     - Every valid word leaves on ``o_dec_valid`` exactly ``LAT_PILOT``
+       cycles after it enters, and no other word does, for any pattern of
+       valid words, restarts, commit markers and resets. Its decision word
+       matches a reference slicer in the format of each slot, turned by the
+       correction that the word plan gives the slot and Gray-coded, and a
+       marked pilot slot is zero with its ``o_dec_pilot`` bit set. The start
+       of frame and its slot follow the plan. With the alignment cut, the
+       plan can be anything.
+   * - ``mrd_fest``
+     - PARALLEL 16, FEST.SIZE 0 and 0 to 2, capture RAMs and the FFT back
+       end cut
+     - In every capture cycle each capture RAM writes its slot pair of the
+       input word at the row of the next stored word. The capture opens in
+       the first busy cycle, an invalid word sends the row back to 0, and the
+       capture closes after its ``N/PARALLEL``-th consecutive valid word, a
+       restart or a reset. No RAM writes outside a capture, and a closed
+       capture leaves the final valid run in the buffer, word ``r`` in row
+       ``r``.
    * - ``mrd_ram_1p``
      - WIDTH 4, DEPTH 5 and 8
      - A read returns the last write to its address in the next cycle and
@@ -418,8 +457,12 @@ and only legal writes into the commit controller, because the completer
 refuses the others. A transfer that waits through ``i_preset_n`` starts over,
 so only the reset cycles from the last ``i_preset_n`` cycle on count for it.
 The macro models are written for the proofs, because the platform's own
-models are not part of the repository. The whole run takes about 90 s on
-one core.
+models are not part of the repository. We lower the sequencer times through
+parameters of ``mrd_ctl_seq`` whose defaults are the package values. Over
+the full AVG_LOG2 range PDR took several minutes, so the progress proof stops
+at 7. The ``mrd_pilot`` and ``mrd_fest`` harnesses read the unit through a
+probe that brings out internal nets by hierarchical name, and cut the blocks
+named in the table, whose outputs then change freely every cycle.
 
 Cases still open
 ----------------

@@ -354,6 +354,11 @@ must leave the code at 0. At the ends of the range the code must move within
 15 % of what the loop equations give for ``e_asym`` alone (the detector,
 left out of that sum, pulls back by up to about 8 %).
 
+In ``ted_idle_p16`` and ``ted_idle_p128`` the loop is reset eight times in
+each of four ways (reset and idle in mode 3, and reset in hold followed by
+idle in mode 3, 1 or 2), with noise words marked invalid, and the code must
+stay at 0.
+
 The loop filter testbench (``dv/ted/tb_mrd_ted_loop.sv``) compares
 ``o_pi_code`` in every cycle with a model of the loop equations above. It
 drives the integrator into its lower clamp with full negative errors at
