@@ -249,6 +249,35 @@ synth-summary: ## Table of cells, area and worst slack per unit from $(BUILD)/sy
 pnr: ## OpenROAD flow of UNIT through PNR_TARGET (default finish)
 	$(FLOW) $(PNR_TARGET)
 
+# make pnr-summary [UNIT=mrd_ctl] [PNR_BUILD=/other/build/syn]
+# Every unit with a layout in PNR_BUILD (or UNIT) is timed again at both corners
+# on its routed database and SPEF (syn/pnr_sta.tcl), because the flow's final
+# report gives only the worst path over both.  PNR_BUILD is only read.
+PNR_BUILD ?= $(BUILD)/syn
+PNR_SUMMARY = $(BUILD)/pnr-summary
+FLOW_PRINT = $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk MRD_ROOT=$(ROOT) \
+  MRD_UNIT=$(SYN_UNIT) WORK_HOME=$(abspath $(PNR_SUMMARY))/flow
+.PHONY: pnr-summary pnr-sta
+pnr-summary: ## Table of the layouts in PNR_BUILD: cells, area, setup and hold at WC and BC, DRC, unrouted nets
+	@units="$(or $(UNIT),$$(cd $(PNR_BUILD) 2>/dev/null && ls -d */logs/asap7/*/base/2_1_floorplan.log 2>/dev/null | cut -d/ -f1 | sort -u || true))"; \
+	if [ -z "$$units" ]; then echo "pnr-summary: no layout in $(PNR_BUILD)"; exit 1; fi; \
+	mkdir -p $(PNR_SUMMARY); st=0; \
+	for unit in $$units; do $(MAKE) -s pnr-sta UNIT=$$unit || st=1; done; \
+	$(PYTHON) syn/report.py --pnr $(PNR_BUILD) --sta $(PNR_SUMMARY) $$units || st=1; exit $$st
+
+pnr-sta:
+	@base=$$(ls -d $(PNR_BUILD)/$(SYN_UNIT)/results/asap7/*/base 2>/dev/null || true); \
+	if [ $$(echo $$base | wc -w) -ne 1 ]; then echo "pnr-sta $(SYN_UNIT): expected one run in $(PNR_BUILD)/$(SYN_UNIT)"; exit 1; fi; \
+	if [ ! -f $$base/6_final.odb ] || [ ! -f $$base/6_final.spef ]; then \
+	  echo "pnr-sta $(SYN_UNIT): no 6_final.odb and 6_final.spef in $$base"; exit 1; fi; \
+	export MRD_WC_LIBS="$$($(FLOW_PRINT) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  MRD_BC_LIBS="$$($(FLOW_PRINT) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	  MRD_ODB=$$base/6_final.odb MRD_SDC=$$base/6_final.sdc MRD_SPEF=$$base/6_final.spef \
+	  MRD_RC=$(FLOW_HOME)/platforms/asap7/setRC.tcl MRD_OUT=$(PNR_SUMMARY)/$(SYN_UNIT).corners \
+	  MRD_PATHS=$(PNR_SUMMARY)/$(SYN_UNIT).paths; \
+	rm -f $$MRD_OUT; openroad -no_splash -threads $(NPROC) -exit syn/pnr_sta.tcl > $(PNR_SUMMARY)/$(SYN_UNIT).log 2>&1 \
+	  || { echo "pnr-sta $(SYN_UNIT): FAILED, see $(PNR_SUMMARY)/$(SYN_UNIT).log"; exit 1; }
+
 # ---------------------------------------------------------------- formal (also in CI)
 # make formal [FORMAL=mrd_ctl_apb]   SymbiYosys proofs of formal/*.sby, one job at a time
 # A job is <sby file>[:<task>]; anything but PASS (a counterexample, an unknown,

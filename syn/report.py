@@ -1,10 +1,14 @@
 #!/usr/bin/env python3
-"""Summary of `make synth`: cells, area, worst slack and runtime per unit.
+"""Summaries of `make synth` and `make pnr`, one table row per unit.
 
   syn/report.py --build build/syn UNIT...
+  syn/report.py --pnr build/syn --sta build/pnr-summary UNIT...
 
-Reads what synth-one left in build/syn/<unit> and writes build/syn/summary.md.
-mrd_eq is reported with its mrd_eq_mac slice counted 2*PARALLEL times.
+The first reads what synth-one left in build/syn/<unit> and writes
+build/syn/summary.md, with mrd_eq counted as its glue plus 2*PARALLEL
+mrd_eq_mac slices.  The second reads the flow's reports and logs of each
+layout and the corner timing of syn/pnr_sta.tcl, and writes summary.md beside
+the latter.  Either fails when a report, a section or a figure is missing.
 """
 import argparse
 import re
@@ -106,12 +110,7 @@ def fmt_slack(path):
     return "n/a" if path is None else f"{path['slack']:.0f}"
 
 
-def main():
-    ap = argparse.ArgumentParser()
-    ap.add_argument("--build", type=Path, required=True)
-    ap.add_argument("units", nargs="+")
-    args = ap.parse_args()
-
+def synth_main(args):
     data, missing = {}, []
     for unit in args.units:
         try:
@@ -176,6 +175,152 @@ def main():
     (args.build / "summary.md").write_text(text)
     print(text, end="")
     return 1 if missing else 0
+
+
+class Missing(Exception):
+    pass
+
+
+def need(pattern, text, what, last=False):
+    found = re.findall(pattern, text, re.M)
+    if not found:
+        raise Missing(f"no {what}")
+    return found[-1] if last else found[0]
+
+
+def read(path):
+    if not path.exists():
+        raise Missing(f"no {path}")
+    return path.read_text(errors="replace")
+
+
+def sections(report, stage):
+    """Body of each section of an OpenROAD metrics report, by title without the stage."""
+    parts = re.split(r"^={20,}\n(.*)\n-{20,}\n", report, flags=re.M)
+    return {parts[i].strip().removeprefix(stage + " "): parts[i + 1] for i in range(1, len(parts) - 1, 2)}
+
+
+def worst_path(body, what):
+    slack = float(need(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", body, f"slack in {what}"))
+    corner = need(r"^Corner: (\S+)", body, f"corner in {what}")
+    return slack, corner
+
+
+def layout_data(build, sta_dir, unit):
+    udir = build / unit
+    runs = [p.parent.name for p in udir.glob("logs/asap7/*/base")]
+    if len(runs) != 1:
+        raise Missing(f"expected one run in {udir}/logs/asap7, found {len(runs)}")
+    nick = runs[0]
+    logs, rep, res = (udir / kind / "asap7" / nick / "base" for kind in ("logs", "reports", "results"))
+    d = {"unit": unit, "params": nick[len(unit) + 1:]}
+    if not (res / "6_final.odb").exists():
+        done = sorted(p.stem for p in logs.glob("[1-6]_*.log") if not p.stem.endswith(".tmp"))
+        raise Missing(f"no 6_final.odb, last finished step {done[-1] if done else 'none'}")
+
+    modules = sum(1 for line in open(res / "1_2_yosys.v") if line.startswith("module "))
+    d["synthesis"] = "flat" if modules == 1 else f"hierarchical, {modules} modules"
+    d["core_util"] = float(need(r"IFP-0107\] Defining die area using utilization: ([\d.]+)%",
+                                read(logs / "2_1_floorplan.log"), "core utilization in 2_1_floorplan.log"))
+    d["density"] = float(need(r"GPL-0023\] Placement target density:\s+([\d.]+)",
+                              read(logs / "3_3_place_gp.log"), "target density in 3_3_place_gp.log"))
+
+    # Cells without tap and fill cells, area and utilization of the final report
+    final_log = read(logs / "6_report.log")
+    usage = need(r"^Cell type report:.*\n((?:  .*\n)+)", final_log, "cell type report in 6_report.log")
+    counts = {m.group(1).strip(): int(m.group(2)) for m in re.finditer(r"^  (\S.*?)\s+(\d+)\s+[\d.]+$", usage, re.M)}
+    if "Total" not in counts:
+        raise Missing("no Total line in the cell type report of 6_report.log")
+    d["cells"] = counts["Total"] - sum(n for k, n in counts.items() if re.search(r"tap|fill|decap|endcap", k, re.I))
+    area, util = need(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization", final_log,
+                      "design area in 6_report.log", last=True)
+    d["area"], d["util"] = float(area), float(util)
+
+    # The flow's own worst paths, over both corners
+    body = sections(read(rep / "6_finish.rpt"), "finish")
+    for name in ("report_worst_slack", "report_tns", "report_checks -path_delay max",
+                 "report_checks -path_delay min"):
+        if name not in body:
+            raise Missing(f"no section '{name}' in 6_finish.rpt")
+    d["flow_setup"] = float(need(r"^worst slack max (-?[\d.]+)", body["report_worst_slack"],
+                                 "worst slack in 6_finish.rpt"))
+    d["flow_tns"] = float(need(r"^tns max (-?[\d.]+)", body["report_tns"], "tns in 6_finish.rpt"))
+    d["flow_max"] = worst_path(body["report_checks -path_delay max"], "the max path of 6_finish.rpt")
+    d["flow_min"] = worst_path(body["report_checks -path_delay min"], "the min path of 6_finish.rpt")
+
+    d["drc"] = int(need(r"Number of violations = (\d+)", read(logs / "5_2_route.log"),
+                        "violation count in 5_2_route.log", last=True))
+
+    # Both corners, from syn/pnr_sta.tcl on the routed database and its SPEF
+    figures = {}
+    for line in read(sta_dir / f"{unit}.corners").splitlines():
+        words = line.split()
+        figures[tuple(words[:2]) if words[0] in ("setup", "hold") else words[0]] = words[1:]
+    if figures.get("parasitics") != ["spef"]:
+        raise Missing(f"{unit}.corners is not timed on the extracted SPEF")
+    for check in ("setup", "hold"):
+        for corner in ("WC", "BC"):
+            slack, violating = figures.get((check, corner), ["none", "0"])
+            if slack == "none":
+                raise Missing(f"no {check} path at {corner} in {unit}.corners")
+            d[f"{check}_{corner}"] = (float(slack), int(violating))
+    d["unrouted"] = int(need(r"^unrouted (\d+)$", read(sta_dir / f"{unit}.corners"), "unrouted count"))
+
+    # Our corners must reproduce the flow's worst setup and hold
+    ours = min(d["setup_WC"][0], d["setup_BC"][0])
+    if abs(ours - d["flow_setup"]) > 0.5:
+        raise Missing(f"worst setup {ours:.2f} ps over the corners differs from the flow's {d['flow_setup']:.2f}")
+    ours = min(d["hold_WC"][0], d["hold_BC"][0])
+    if abs(ours - d["flow_min"][0]) > 0.5:
+        raise Missing(f"worst hold {ours:.2f} ps over the corners differs from the flow's {d['flow_min'][0]:.2f}")
+    return d
+
+
+def pnr_main(args):
+    data, missing = [], []
+    for unit in args.units:
+        try:
+            data.append(layout_data(args.pnr, args.sta, unit))
+        except (Missing, OSError, ValueError) as err:
+            missing.append(f"{unit}: {err}")
+
+    out = [f"# make pnr: ASAP7, {PERIOD_PS:.0f} ps, after detailed routing and extraction", "",
+           "Setup and hold are the worst slack (ps) with the number of violating endpoints in "
+           "parentheses. WC is the slow corner (SS) and BC the fast one (FF).", "",
+           "| Unit | Parameters | Synthesis | Core utilization | Density | Cells | Area (um2) | "
+           "Utilization | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted nets |",
+           "|---|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|"]
+    for d in data:
+        timing = " | ".join(f"{d[k][0]:.1f} ({d[k][1]})" for k in ("setup_WC", "setup_BC", "hold_WC", "hold_BC"))
+        out.append(f"| {d['unit']} | {d['params']} | {d['synthesis']} | {d['core_util']:.0f}% | "
+                   f"{d['density']:.2f} | {d['cells']:,} | {d['area']:,.0f} | {d['util']:.0f}% | "
+                   f"{timing} | {d['drc']} | {d['unrouted']} |")
+    out += ["", "## Flow final report", ""]
+    for d in data:
+        out.append(f"- {d['unit']}: worst setup {d['flow_max'][0]:.2f} ps ({d['flow_max'][1]}), "
+                   f"worst hold {d['flow_min'][0]:.2f} ps ({d['flow_min'][1]}), TNS {d['flow_tns']:.2f} ps")
+    if missing:
+        out += ["", "## Missing", ""] + [f"- {m}" for m in missing]
+    text = "\n".join(out) + "\n"
+    (args.sta / "summary.md").write_text(text)
+    print(text, end="")
+    return 1 if missing or not data else 0
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--build", type=Path, help="synthesis runs (build/syn)")
+    ap.add_argument("--pnr", type=Path, help="layout runs (build/syn)")
+    ap.add_argument("--sta", type=Path, help="output of syn/pnr_sta.tcl, <unit>.corners")
+    ap.add_argument("units", nargs="+")
+    args = ap.parse_args()
+    if args.pnr:
+        if not args.sta:
+            ap.error("--pnr needs --sta")
+        return pnr_main(args)
+    if not args.build:
+        ap.error("give --build or --pnr")
+    return synth_main(args)
 
 
 if __name__ == "__main__":
