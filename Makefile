@@ -278,6 +278,42 @@ pnr-sta:
 	rm -f $$MRD_OUT; openroad -no_splash -threads $(NPROC) -exit syn/pnr_sta.tcl > $(PNR_SUMMARY)/$(SYN_UNIT).log 2>&1 \
 	  || { echo "pnr-sta $(SYN_UNIT): FAILED, see $(PNR_SUMMARY)/$(SYN_UNIT).log"; exit 1; }
 
+# ---------------------------------------------------------------- netlist tests (outside CI)
+# make synth UNIT=mrd_ctl PARALLEL=16, then
+# make netlist-x UNIT=mrd_ctl      Icarus: the netlist from X through reset with idle
+#                                  inputs; every output of dv/netlist/control_outputs.txt
+#                                  must be 0 or 1 in the last reset cycle and 100 after it
+# make netlist-test UNIT=mrd_ctl [TEST=ctl_p16]   the unit testbench in Verilator with the
+#                                  netlist and the ASAP7 cell models in place of the RTL
+# Both take the netlist at PARALLEL (default 16) from $(BUILD)/syn/<unit>.
+NET_P = $(or $(PARALLEL),16)
+NET_NETLIST = $(abspath $(BUILD))/syn/$(SYN_UNIT)/results/asap7/$(SYN_UNIT)_PARALLEL_$(NET_P)/base/1_2_yosys.v
+NET_DIR = $(abspath $(BUILD))/netlist/$(SYN_UNIT)_p$(NET_P)
+NET_TIMEOUT ?= 3600
+CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+.PHONY: netlist-x netlist-test netlist-check
+netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from X with every control output known
+	@$(PYTHON) syn/netlist.py xtb $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(NET_DIR)/tb_x.v; \
+	if ! iverilog -g2012 -o $(NET_DIR)/x.vvp $(NET_DIR)/tb_x.v $(NET_NETLIST) $(CELL_DIR)/*RVT*.v \
+	    $(CELL_DIR)/empty.v > $(NET_DIR)/x_build.log 2>&1; then \
+	  echo "FAIL netlist-x $(SYN_UNIT) p$(NET_P): build, see $(NET_DIR)/x_build.log"; exit 1; fi; \
+	start=$$(date +%s); rc=0; timeout $(NET_TIMEOUT) vvp -n $(NET_DIR)/x.vvp > $(NET_DIR)/x.log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(NET_DIR)/x.log && ! grep -q '^TEST FAILED' $(NET_DIR)/x.log; then \
+	  echo "PASS netlist-x $(SYN_UNIT) p$(NET_P) ($$(( $$(date +%s) - start ))s)"; \
+	else echo "FAIL netlist-x $(SYN_UNIT) p$(NET_P) (exit $$rc), see $(NET_DIR)/x.log"; \
+	  grep -E '^cycle|TEST' $(NET_DIR)/x.log | head -10; exit 1; fi
+
+netlist-test: netlist-check ## Verilator: UNIT's own testbench on its synthesized netlist (TEST= picks the test)
+	@$(PYTHON) syn/netlist.py test $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(CELL_DIR) $(NET_DIR) $(TEST)
+	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps" \
+	  $(PYTHON) scripts/run_tests.py --list $(NET_DIR)/list --build-dir $(NET_DIR)/tests --jobs $(NPROC) \
+	  --timeout $(NET_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT)
+
+netlist-check:
+	@if [ -z "$(UNIT)" ]; then echo "netlist: give UNIT="; exit 1; fi; \
+	if [ ! -f $(NET_NETLIST) ]; then echo "netlist $(SYN_UNIT): no $(NET_NETLIST)," \
+	  "run make synth UNIT=$(SYN_UNIT) PARALLEL=$(NET_P) first"; exit 1; fi; mkdir -p $(NET_DIR)
+
 # ---------------------------------------------------------------- formal (also in CI)
 # make formal [FORMAL=mrd_ctl_apb]   SymbiYosys proofs of formal/*.sby, one job at a time
 # A job is <sby file>[:<task>]; anything but PASS (a counterexample, an unknown,

@@ -1,0 +1,198 @@
+#!/usr/bin/env python3
+"""Simulation inputs for a synthesized unit netlist (make netlist-test, netlist-x).
+
+  syn/netlist.py test NETLIST UNIT PARALLEL CELL_DIR OUT_DIR [TEST]
+  syn/netlist.py xtb NETLIST UNIT PARALLEL OUT.v
+
+test writes OUT_DIR/gates.v (the netlist under a wrapper that takes the
+testbench's parameter), cells.v, tb.f and a one-test list for
+scripts/run_tests.py: TEST, or the first test of the unit's testbench at
+PARALLEL in dv/tests/list.
+"""
+import re
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+CONTROL = ROOT / "dv/netlist/control_outputs.txt"
+RESET_CYCLES = 16
+CHECK_CYCLES = 100
+
+
+def top_ports(text, unit):
+    """Direction, width and name of each port of module UNIT, in order."""
+    m = re.search(rf"^module {unit}\((.*?)\);\n(.*?)^endmodule", text, re.M | re.S)
+    if not m:
+        raise SystemExit(f"netlist.py: no module {unit} in the netlist")
+    order = [p.strip() for p in m.group(1).replace("\n", " ").split(",")]
+    decl = {}
+    for d, rng, name in re.findall(r"^\s*(input|output)\s+(\[\d+:\d+\]\s+)?(\w+);", m.group(2), re.M):
+        decl[name] = (d, rng.strip())
+    missing = [p for p in order if p not in decl]
+    if missing:
+        raise SystemExit(f"netlist.py: no declaration of {', '.join(missing)} in {unit}")
+    return [(decl[p][0], decl[p][1], p) for p in order]
+
+
+def wrap(netlist, unit, parallel, out):
+    """The netlist with its top renamed, under a wrapper that takes the testbench's PARALLEL."""
+    text = Path(netlist).read_text()
+    ports = top_ports(text, unit)
+    text, n = re.subn(rf"^module {unit}\(", f"module {unit}_gates(", text, flags=re.M)
+    if n != 1:
+        raise SystemExit(f"netlist.py: expected one module {unit}, found {n}")
+    lines = [f"module {unit} #(", f"    parameter int PARALLEL = {parallel}", ") ("]
+    lines += [f"    {d} wire {rng + ' ' if rng else ''}{name}{',' if i < len(ports) - 1 else ''}"
+              for i, (d, rng, name) in enumerate(ports)]
+    lines += [");", f"  {unit}_gates u_gates (.*);", "",
+              "  initial begin",
+              f"    if (PARALLEL != {parallel}) $fatal(1, \"{unit} netlist is synthesized at PARALLEL "
+              f"{parallel}, not %0d\", PARALLEL);",
+              "  end"]
+    probes = ROOT / "dv/netlist" / f"{unit}_probes.svh"
+    if probes.exists():
+        lines += ["", probes.read_text().rstrip()]
+    lines += ["endmodule", ""]
+    Path(out).write_text(text + "\n" + "\n".join(lines))
+
+
+def cells(cell_dir, out):
+    """The ASAP7 cell models for Verilator, which ignores timing checks.
+
+    The sequential models take D, CLK and the rest through the delayed_* nets
+    that $setuphold drives, so without timing checks those nets are left
+    undriven.  Each is tied to its pin here and the specify blocks are dropped.
+    """
+    text = []
+    for path in sorted(Path(cell_dir).glob("*RVT*.v")) + [Path(cell_dir) / "empty.v"]:
+        src = path.read_text()
+        parts = re.split(r"(?m)^(?=module )", src)
+        for i, part in enumerate(parts):
+            if not part.startswith("module "):
+                continue
+            delayed = sorted(set(re.findall(r"\bdelayed_(\w+)", part)))
+            part = re.sub(r"(?s)\bspecify\b.*?\bendspecify\b", "", part)
+            ties = "".join(f"  assign delayed_{pin} = {pin};\n" for pin in delayed)
+            parts[i] = part.replace("endmodule", ties + "endmodule", 1)
+        text.append(f"// {path.name}\n" + "".join(parts))
+    Path(out).write_text("\n".join(text))
+
+
+def expand(flist):
+    """Words of a Verilator file list, -f lists expanded, comments dropped."""
+    words = []
+    tokens = re.sub(r"//.*", "", (ROOT / flist).read_text()).split()
+    i = 0
+    while i < len(tokens):
+        if tokens[i] in ("-f", "-F"):
+            words += expand(tokens[i + 1])
+            i += 2
+            continue
+        words.append(tokens[i])
+        i += 1
+    return words
+
+
+def tb_flist(source, netlist, cell_files, out):
+    """The testbench's file list with the RTL modules replaced by the netlist.
+
+    Packages stay, since the testbench and the wrapper's ports use their types.
+    """
+    words = []
+    for w in expand(source):
+        path = ROOT / w
+        if w.startswith("rtl/") and w.endswith(".sv"):
+            if re.search(r"^\s*module\s", path.read_text(), re.M):
+                continue
+        words.append(str(path) if path.exists() else w)
+    words += [str(Path(f).resolve()) for f in cell_files] + [str(Path(netlist).resolve())]
+    Path(out).write_text("\n".join(words) + "\n")
+
+
+def test(netlist, unit, parallel, cell_dir, out_dir, name=""):
+    out = Path(out_dir).resolve()
+    chosen = None
+    for raw in (ROOT / "dv/tests/list").read_text().splitlines():
+        words = raw.split("#", 1)[0].split()
+        if len(words) < 4 or words[1] != f"tb_{unit}" or words[3] != str(parallel):
+            continue
+        if not name or words[0] == name:
+            chosen = words
+            break
+    if not chosen:
+        raise SystemExit(f"netlist.py: no test of tb_{unit} at {parallel} in dv/tests/list"
+                         + (f" named {name}" if name else ""))
+    wrap(netlist, unit, parallel, out / "gates.v")
+    cells(cell_dir, out / "cells.v")
+    tb_flist(chosen[2], out / "gates.v", [out / "cells.v"], out / "tb.f")
+    (out / "list").write_text(" ".join([f"netlist_{chosen[0]}", chosen[1], str(out / "tb.f"), *chosen[3:]]) + "\n")
+
+
+def control_outputs(unit):
+    """Outputs listed for UNIT; an indented line continues the unit above it."""
+    table, current = {}, None
+    for raw in CONTROL.read_text().splitlines():
+        words = raw.split("#", 1)[0].split()
+        if not words:
+            continue
+        if not raw[0].isspace():
+            current = words.pop(0)
+            table[current] = []
+        table[current] += words
+    if unit not in table:
+        raise SystemExit(f"netlist.py: {unit} is not in {CONTROL}")
+    return table[unit]
+
+
+def xtb(netlist, unit, parallel, out):
+    """Icarus testbench: reset from X with idle inputs, then every control output must be 0 or 1."""
+    ports = top_ports(Path(netlist).read_text(), unit)
+    names = {name for _, _, name in ports}
+    outputs = [name for d, _, name in ports if d == "output"]
+    control = control_outputs(unit)
+    unknown = [p for p in control if p not in names]
+    if unknown:
+        raise SystemExit(f"netlist.py: {unit} has no port {', '.join(unknown)}")
+    resets = [name for _, _, name in ports if name in ("i_rst_n", "i_preset_n")]
+    if "i_clk" not in names or "i_rst_n" not in names:
+        raise SystemExit(f"netlist.py: {unit} has no i_clk or i_rst_n")
+    lines = ["`timescale 1ns / 1ps", "module tb_netlist_x;"]
+    for d, rng, name in ports:
+        lines.append(f"  {'reg' if d == 'input' else 'wire'} {rng + ' ' if rng else ''}{name};")
+    lines += ["", f"  {unit} dut ("]
+    lines += [f"      .{name}({name}){',' if i < len(ports) - 1 else ''}" for i, (_, _, name) in enumerate(ports)]
+    lines += ["  );", "", "  always #1 i_clk = ~i_clk;", "",
+              "  integer cycle, errors;", "  initial errors = 0;", ""]
+    lines += ["  task check;", "    begin"]
+    for name in control:
+        lines += [f"      if (^{name} === 1'bx) begin",
+                  f"        if (errors < 50) $display(\"cycle %0d: {name} = %b\", cycle, {name});",
+                  "        errors = errors + 1;", "      end"]
+    lines += ["    end", "  endtask", ""]
+    inputs = [name for d, _, name in ports if d == "input" and name != "i_clk"]
+    lines += ["  initial begin", "    i_clk = 1'b0;"]
+    lines += [f"    {name} = 0;" for name in inputs]
+    lines += [f"    for (cycle = 0; cycle < {RESET_CYCLES}; cycle = cycle + 1) @(negedge i_clk);",
+              "    check;"]
+    lines += [f"    {name} = 1'b1;" for name in resets]
+    lines += [f"    for (cycle = {RESET_CYCLES}; cycle < {RESET_CYCLES + CHECK_CYCLES}; cycle = cycle + 1) begin",
+              "      @(negedge i_clk);", "      check;", "    end",
+              f"    $display(\"{unit} netlist at PARALLEL {parallel}: {len(control)} control outputs "
+              f"checked in the last reset cycle and {CHECK_CYCLES} cycles after it\");",
+              f"    $display(\"not checked (data): {' '.join(o for o in outputs if o not in control) or 'none'}\");",
+              "    if (errors == 0) $display(\"TEST PASSED\");",
+              "    else $display(\"TEST FAILED: %0d unknown control output samples\", errors);",
+              "    $finish;", "  end", "endmodule", ""]
+    Path(out).write_text("\n".join(lines))
+
+
+def main(argv):
+    commands = {"test": (test, (5, 6)), "xtb": (xtb, (4,))}
+    if len(argv) < 2 or argv[1] not in commands or len(argv) - 2 not in commands[argv[1]][1]:
+        raise SystemExit(__doc__)
+    commands[argv[1]][0](*argv[2:])
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
