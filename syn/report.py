@@ -215,8 +215,8 @@ def layout_data(build, sta_dir, unit):
     logs, rep, res = (udir / kind / "asap7" / nick / "base" for kind in ("logs", "reports", "results"))
     d = {"unit": unit, "params": nick[len(unit) + 1:]}
     if not (res / "6_final.odb").exists():
-        done = sorted(p.stem for p in logs.glob("[1-6]_*.log") if not p.stem.endswith(".tmp"))
-        raise Missing(f"no 6_final.odb, last finished step {done[-1] if done else 'none'}")
+        saved = sorted(p.name for p in res.glob("[1-6]_*.odb"))
+        raise Missing(f"no 6_final.odb, the last database is {saved[-1] if saved else 'none'}")
 
     modules = sum(1 for line in open(res / "1_2_yosys.v") if line.startswith("module "))
     d["synthesis"] = "flat" if modules == 1 else f"hierarchical, {modules} modules"
@@ -255,7 +255,12 @@ def layout_data(build, sta_dir, unit):
     figures = {}
     for line in read(sta_dir / f"{unit}.corners").splitlines():
         words = line.split()
-        figures[tuple(words[:2]) if words[0] in ("setup", "hold") else words[0]] = words[1:]
+        if not words:
+            continue
+        if words[0] in ("setup", "hold"):
+            figures[tuple(words[:2])] = words[2:]
+        else:
+            figures[words[0]] = words[1:]
     if figures.get("parasitics") != ["spef"]:
         raise Missing(f"{unit}.corners is not timed on the extracted SPEF")
     for check in ("setup", "hold"):

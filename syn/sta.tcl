@@ -14,10 +14,13 @@ proc mrd_constrain { module } {
     set_input_delay -max 963.6 -clock core_clock [all_inputs]
     set_output_delay -max 963.6 -clock core_clock [all_outputs]
   }
-  # The synchronous reset fans out to every control register and is not
-  # buffered before placement, so its paths are left to the placed design.
-  if { [llength [get_ports -quiet i_rst_n]] } {
-    set_false_path -from [get_ports i_rst_n]
+  # The synchronous resets fan out to every control or configuration register
+  # and are not buffered before placement, so their paths are left to the
+  # placed design.
+  foreach reset {i_rst_n i_preset_n} {
+    if { [llength [get_ports -quiet $reset]] } {
+      set_false_path -from [get_ports $reset]
+    }
   }
 }
 
