@@ -290,6 +290,9 @@ NET_P = $(or $(PARALLEL),16)
 NET_NETLIST = $(abspath $(BUILD))/syn/$(SYN_UNIT)/results/asap7/$(SYN_UNIT)_PARALLEL_$(NET_P)/base/1_2_yosys.v
 NET_DIR = $(abspath $(BUILD))/netlist/$(SYN_UNIT)_p$(NET_P)
 NET_TIMEOUT ?= 3600
+# Many small C++ files: Verilator otherwise groups its output into one file per
+# build job, which the compiler cannot take for a large netlist in 3 GB
+NET_SPLIT ?= --output-groups 64 --output-split 4000 --output-split-cfuncs 4000
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 .PHONY: netlist-x netlist-test netlist-check
 netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from X with every control output known
@@ -305,7 +308,7 @@ netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from
 
 netlist-test: netlist-check ## Verilator: UNIT's own testbench on its synthesized netlist (TEST= picks the test)
 	@$(PYTHON) syn/netlist.py test $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(CELL_DIR) $(NET_DIR) $(TEST)
-	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps" \
+	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps $(NET_SPLIT)" \
 	  $(PYTHON) scripts/run_tests.py --list $(NET_DIR)/list --build-dir $(NET_DIR)/tests --jobs $(NPROC) \
 	  --timeout $(NET_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT)
 

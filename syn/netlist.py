@@ -7,7 +7,8 @@
 test writes OUT_DIR/gates.v (the netlist under a wrapper that takes the
 testbench's parameter), cells.v, tb.f and a one-test list for
 scripts/run_tests.py: TEST, or the first test of the unit's testbench at
-PARALLEL in dv/tests/list.
+PARALLEL in dv/tests/list.  TEST may also be a test of a module that the
+unit's netlist holds.
 """
 import re
 import sys
@@ -114,9 +115,10 @@ def test(netlist, unit, parallel, cell_dir, out_dir, name=""):
     chosen = None
     for raw in (ROOT / "dv/tests/list").read_text().splitlines():
         words = raw.split("#", 1)[0].split()
-        if len(words) < 4 or words[1] != f"tb_{unit}" or words[3] != str(parallel):
+        if len(words) < 4 or words[3] != str(parallel):
             continue
-        if not name or words[0] == name:
+        # A named test may be of a module inside the unit, such as tb_mrd_ted_loop
+        if (name and words[0] == name) or (not name and words[1] == f"tb_{unit}"):
             chosen = words
             break
     if not chosen:
