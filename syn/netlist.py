@@ -50,7 +50,7 @@ def wrap(netlist, unit, parallel, out):
               f"    if (PARALLEL != {parallel}) $fatal(1, \"{unit} netlist is synthesized at PARALLEL "
               f"{parallel}, not %0d\", PARALLEL);",
               "  end"]
-    probes = ROOT / "dv/netlist" / f"{unit}_probes.svh"
+    probes = ROOT / "dv/netlist" / f"{unit}_probes.vh"
     if probes.exists():
         lines += ["", probes.read_text().rstrip()]
     lines += ["endmodule", ""]
