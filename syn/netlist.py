@@ -112,6 +112,7 @@ def tb_flist(source, netlist, cell_files, out):
 
 def test(netlist, unit, parallel, cell_dir, out_dir, name=""):
     out = Path(out_dir).resolve()
+    out.mkdir(parents=True, exist_ok=True)
     chosen = None
     for raw in (ROOT / "dv/tests/list").read_text().splitlines():
         words = raw.split("#", 1)[0].split()
