@@ -249,6 +249,74 @@ synth-summary: ## Table of cells, area and worst slack per unit from $(BUILD)/sy
 pnr: ## OpenROAD flow of UNIT through PNR_TARGET (default finish)
 	$(FLOW) $(PNR_TARGET)
 
+# make pnr-summary [UNIT=mrd_ctl] [PNR_BUILD=/other/build/syn]
+# Every unit with a layout in PNR_BUILD (or UNIT) is timed again at both corners
+# on its routed database and SPEF (syn/pnr_sta.tcl), because the flow's final
+# report gives only the worst path over both.  PNR_BUILD is only read.
+PNR_BUILD ?= $(BUILD)/syn
+PNR_SUMMARY = $(BUILD)/pnr-summary
+FLOW_PRINT = $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk MRD_ROOT=$(ROOT) \
+  MRD_UNIT=$(SYN_UNIT) WORK_HOME=$(abspath $(PNR_SUMMARY))/flow
+.PHONY: pnr-summary pnr-sta
+pnr-summary: ## Table of the layouts in PNR_BUILD: cells, area, setup and hold at WC and BC, DRC, unrouted nets
+	@units="$(or $(UNIT),$$(cd $(PNR_BUILD) 2>/dev/null && ls -d */logs/asap7/*/base/2_1_floorplan.log 2>/dev/null | cut -d/ -f1 | sort -u || true))"; \
+	if [ -z "$$units" ]; then echo "pnr-summary: no layout in $(PNR_BUILD)"; exit 1; fi; \
+	mkdir -p $(PNR_SUMMARY); st=0; \
+	for unit in $$units; do $(MAKE) -s pnr-sta UNIT=$$unit || st=1; done; \
+	$(PYTHON) syn/report.py --pnr $(PNR_BUILD) --sta $(PNR_SUMMARY) $$units || st=1; exit $$st
+
+pnr-sta:
+	@base=$$(ls -d $(PNR_BUILD)/$(SYN_UNIT)/results/asap7/*/base 2>/dev/null || true); \
+	if [ $$(echo $$base | wc -w) -ne 1 ]; then echo "pnr-sta $(SYN_UNIT): expected one run in $(PNR_BUILD)/$(SYN_UNIT)"; exit 1; fi; \
+	if [ ! -f $$base/6_final.odb ] || [ ! -f $$base/6_final.spef ]; then \
+	  echo "pnr-sta $(SYN_UNIT): no 6_final.odb and 6_final.spef in $$base"; exit 1; fi; \
+	export MRD_WC_LIBS="$$($(FLOW_PRINT) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  MRD_BC_LIBS="$$($(FLOW_PRINT) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	  MRD_ODB=$$base/6_final.odb MRD_SDC=$$base/6_final.sdc MRD_SPEF=$$base/6_final.spef \
+	  MRD_RC=$(FLOW_HOME)/platforms/asap7/setRC.tcl MRD_OUT=$(PNR_SUMMARY)/$(SYN_UNIT).corners \
+	  MRD_PATHS=$(PNR_SUMMARY)/$(SYN_UNIT).paths; \
+	rm -f $$MRD_OUT; openroad -no_splash -threads $(NPROC) -exit syn/pnr_sta.tcl > $(PNR_SUMMARY)/$(SYN_UNIT).log 2>&1 \
+	  || { echo "pnr-sta $(SYN_UNIT): FAILED, see $(PNR_SUMMARY)/$(SYN_UNIT).log"; exit 1; }
+
+# ---------------------------------------------------------------- netlist tests (outside CI)
+# make synth UNIT=mrd_ctl PARALLEL=16, then
+# make netlist-x UNIT=mrd_ctl      Icarus: the netlist from X through reset with idle
+#                                  inputs; every output of dv/netlist/control_outputs.txt
+#                                  must be 0 or 1 in the last reset cycle and 100 after it
+# make netlist-test UNIT=mrd_ctl [TEST=ctl_p16]   the unit testbench in Verilator with the
+#                                  netlist and the ASAP7 cell models in place of the RTL
+# Both take the netlist at PARALLEL (default 16) from $(BUILD)/syn/<unit>.
+NET_P = $(or $(PARALLEL),16)
+NET_NETLIST = $(abspath $(BUILD))/syn/$(SYN_UNIT)/results/asap7/$(SYN_UNIT)_PARALLEL_$(NET_P)/base/1_2_yosys.v
+NET_DIR = $(abspath $(BUILD))/netlist/$(SYN_UNIT)_p$(NET_P)
+NET_TIMEOUT ?= 3600
+# Many small C++ files: Verilator otherwise groups its output into one file per
+# build job, which the compiler cannot take for a large netlist in 3 GB
+NET_SPLIT ?= --output-groups 64 --output-split 4000 --output-split-cfuncs 4000
+CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+.PHONY: netlist-x netlist-test netlist-check
+netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from X with every control output known
+	@$(PYTHON) syn/netlist.py xtb $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(NET_DIR)/tb_x.v; \
+	if ! iverilog -g2012 -o $(NET_DIR)/x.vvp $(NET_DIR)/tb_x.v $(NET_NETLIST) $(CELL_DIR)/*RVT*.v \
+	    $(CELL_DIR)/empty.v > $(NET_DIR)/x_build.log 2>&1; then \
+	  echo "FAIL netlist-x $(SYN_UNIT) p$(NET_P): build, see $(NET_DIR)/x_build.log"; exit 1; fi; \
+	start=$$(date +%s); rc=0; timeout $(NET_TIMEOUT) vvp -n $(NET_DIR)/x.vvp > $(NET_DIR)/x.log 2>&1 || rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q '^TEST PASSED' $(NET_DIR)/x.log && ! grep -q '^TEST FAILED' $(NET_DIR)/x.log; then \
+	  echo "PASS netlist-x $(SYN_UNIT) p$(NET_P) ($$(( $$(date +%s) - start ))s)"; \
+	else echo "FAIL netlist-x $(SYN_UNIT) p$(NET_P) (exit $$rc), see $(NET_DIR)/x.log"; \
+	  grep -E '^cycle|TEST' $(NET_DIR)/x.log | head -10; exit 1; fi
+
+netlist-test: netlist-check ## Verilator: UNIT's own testbench on its synthesized netlist (TEST= picks the test)
+	@$(PYTHON) syn/netlist.py test $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(CELL_DIR) $(NET_DIR) $(TEST)
+	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps $(NET_SPLIT)" \
+	  $(PYTHON) scripts/run_tests.py --list $(NET_DIR)/list --build-dir $(NET_DIR)/tests --jobs $(NPROC) \
+	  --timeout $(NET_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT)
+
+netlist-check:
+	@if [ -z "$(UNIT)" ]; then echo "netlist: give UNIT="; exit 1; fi; \
+	if [ ! -f $(NET_NETLIST) ]; then echo "netlist $(SYN_UNIT): no $(NET_NETLIST)," \
+	  "run make synth UNIT=$(SYN_UNIT) PARALLEL=$(NET_P) first"; exit 1; fi; mkdir -p $(NET_DIR)
+
 # ---------------------------------------------------------------- formal (also in CI)
 # make formal [FORMAL=mrd_ctl_apb]   SymbiYosys proofs of formal/*.sby, one job at a time
 # A job is <sby file>[:<task>]; anything but PASS (a counterexample, an unknown,
