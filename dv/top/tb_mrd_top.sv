@@ -1164,6 +1164,18 @@ module tb_mrd_top;
     if (fec.bit_errors != 0) fail($sformatf("%0d bit errors", fec.bit_errors));
   endtask
 
+  // Longest time from a write of CTRL.ACQUIRE to LOCK with the taps frozen and
+  // the NCO manual, so that CMA and FREQ last one cycle each. SETTLE can run
+  // to 4,096 cycles from the release of i_rst_n, then come the SPREAD fill and
+  // the FRAME time-out. The sequencer counts all of them in cycles, and only
+  // FRAME depends on PARALLEL.
+  function automatic longint lock_wait_cycles();
+    longint spread_cycles;
+    spread_cycles = (longint'(1) << spread_setting[3:0]) * 64 / PARALLEL;
+    if (spread_cycles < 1) spread_cycles = 1;
+    return 4096 + 4 + spread_cycles + 32 * longint'(FRAME_WORDS) + 2 * POLL_CYCLES;
+  endfunction
+
   // Gaps in i_adc_valid: frame-locked without the sequencer, then locked with it
   task automatic test_valid_gap();
     logic [31:0] irq_status, status;
@@ -1190,7 +1202,7 @@ module tb_mrd_top;
     // restarts acquisition, so decisions are checked again from lock.
     fec.disarm();
     apb.write(ADDR_CTRL, 32'h1);
-    wait_status(32'h1, 32'h1, longint'(LOCK_FRAMES) * FRAME_WORDS, "sequencer lock", ok);
+    wait_status(32'h1, 32'h1, lock_wait_cycles(), "sequencer lock", ok);
     if (!ok) return;
     fec.arm(1'b1, 1'b0);
     apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
@@ -1205,7 +1217,7 @@ module tb_mrd_top;
       fail($sformatf("after a gap while locked: LOL_COUNT %0d, IRQ_STATUS 0x%02h", lol, irq_status
            ));
     $display("after the gap: SLIPS %0d/%0d, PILOT_ERR %0d", slips_x, slips_y, pilot_err);
-    wait_status(32'h3, 32'h3, longint'(LOCK_FRAMES) * FRAME_WORDS, "lock after the gap", ok);
+    wait_status(32'h3, 32'h3, lock_wait_cycles(), "lock after the gap", ok);
     if (!ok) return;
     fec.arm(1'b1, 1'b0);
     run_symbols(2 * FRAME_LEN, 1'b1);
@@ -1569,7 +1581,7 @@ module tb_mrd_top;
           ((test_name == "slip_sweep") ? (3 * longint'(jump_count) + 8) * FRAME_WORDS : 0) +
           ((test_name == "latency") ? 20 * FRAME_WORDS : 0) +
           ((test_name == "sweep") ? longint'(sweep_steps) * (4 * COMMIT_CYCLES + 5 * FRAME_WORDS) : 0) +
-          ((test_name == "valid_gap") ? 2 * LOCK_FRAMES * FRAME_WORDS : 0) +
+          ((test_name == "valid_gap") ? 2 * lock_wait_cycles() : 0) +
           adapt_test_cycles(
           test_name
       ) + seq_test_cycles(

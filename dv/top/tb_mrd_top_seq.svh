@@ -83,6 +83,23 @@ task automatic seq_lanes();
   end
 endtask
 
+// Last rising edge of o_irq, and the first cycle out of i_rst_n
+longint seq_irq_rise;
+longint seq_release_cycle;
+
+initial begin
+  bit last;
+  last = 1'b0;
+  seq_irq_rise = -1;
+  seq_release_cycle = -1;
+  forever begin
+    @(tick);
+    if (seq_release_cycle < 0 && rst_n === 1'b1) seq_release_cycle = cycle;
+    if (irq === 1'b1 && !last) seq_irq_rise = cycle;
+    last = irq === 1'b1;
+  end
+end
+
 // Sequencer states
 localparam int unsigned SEQ_IDLE = 0;
 localparam int unsigned SEQ_RESTART = 1;
@@ -759,22 +776,23 @@ task automatic test_seq_lol_frame();
 endtask
 
 // Runs of turned reference pilots in one pilot-error window of the sequencer:
-// 7, 7 and extra pilots.  Windows are one frame long from the LOCK cycle.
+// 7, 7 and extra pilots.  Windows are one frame long from the LOCK cycle,
+// which lies between seq_lock_lo and seq_lock_hi.
+longint seq_lock_hi;
+
 task automatic seq_pilot_runs(int unsigned extra, output longint last_count);
-  longint frame, lo, hi, first_count, window;
+  longint frame, first_count, window;
   int unsigned start;
   bit found;
-  lo = seq_lock_lo - 8;
-  hi = seq_lock_cycle + 8;
   found = 1'b0;
   frame = plant.frame_after(0, (cycle + 8) * PARALLEL) + 1;
   for (int f = 0; f < 4 && !found; f++) begin
     for (start = WORD_LEN; start + 16 + extra < FRAME_BLOCKS && !found; start++) begin
       first_count = seq_pilot_cycle(frame + f, start + 7) - 4;
       last_count = seq_pilot_cycle(frame + f, start + 16 + extra) + 4;
-      window = (first_count - hi) / longint'(FRAME_WORDS);
-      if (first_count >= hi + window * FRAME_WORDS &&
-          last_count < lo + (window + 1) * FRAME_WORDS) begin
+      window = (first_count - seq_lock_hi) / longint'(FRAME_WORDS);
+      if (first_count >= seq_lock_hi + window * FRAME_WORDS &&
+          last_count < seq_lock_lo + (window + 1) * FRAME_WORDS) begin
         found = 1'b1;
         frame = frame + f;
         break;
@@ -792,14 +810,41 @@ task automatic seq_pilot_runs(int unsigned extra, output longint last_count);
   seq_rotate_pilots(frame, start + 16, extra);
 endtask
 
+// The LOCK cycle from the LOCK interrupt. STATUS polling brackets it only to
+// a poll period, which at 128 is longer than a window. The cycles from the
+// event to o_irq are not specified. A status register and an output register
+// make two, and we allow three.
+localparam int unsigned SEQ_IRQ_LAG = 3;
+
+function automatic bit seq_lock_from_irq();
+  if (seq_irq_rise < 0 || seq_irq_rise < seq_lock_lo - 4 ||
+      seq_irq_rise > seq_lock_cycle + SEQ_IRQ_LAG) begin
+    fail($sformatf(
+         "o_irq rose at cycle %0d, LOCK set between cycles %0d and %0d",
+         seq_irq_rise,
+         seq_lock_lo,
+         seq_lock_cycle
+         ));
+    return 1'b0;
+  end
+  seq_lock_lo = seq_irq_rise - SEQ_IRQ_LAG;
+  seq_lock_hi = seq_irq_rise;
+  $display("cycle %0d: o_irq rose at cycle %0d, LOCK set in cycles %0d to %0d", cycle,
+           seq_irq_rise, seq_lock_lo, seq_lock_hi);
+  return 1'b1;
+endfunction
+
 // Sixteen pilot errors of one output in a window keep lock, seventeen lose it
 task automatic test_seq_lol_pilot();
   longint counted, loss_at;
   logic [31:0] status;
   bit ok;
 
+  apb.write(ADDR_IRQ_ENABLE, 32'h1 << IRQ_LOCK);
   seq_acquire(ok);
   if (!ok) return;
+  if (!seq_lock_from_irq()) return;
+  apb.write(ADDR_IRQ_ENABLE, 32'h0);
   apb.write(ADDR_IRQ_STATUS, 32'hFF);
   apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
   fec.arm(1'b1, 1'b0);
@@ -930,6 +975,21 @@ task automatic test_seq_fest_fail();
   seq_expect_counters(0, 0, 1, "after lock");
 endtask
 
+// STATUS.XY_OFFSET is the pilot slot of Y minus that of X, slots being
+// n mod 64 with n counted at the pilot input from the word it takes at the
+// release of i_rst_n. The difference is not wrapped, so a delay of d symbols
+// reads d - 64 when it carries the Y slot past 63.
+function automatic int seq_expected_xy_offset();
+  longint first;
+  int slot[2];
+  first = (seq_release_cycle - longint'(lat_to_pilot(PARALLEL))) * PARALLEL;
+  for (int p = 0; p < 2; p++) begin
+    slot[p] = int'((plant.adc_index(p[0], 0, 0) - first) % BLOCK_LEN + BLOCK_LEN) % BLOCK_LEN;
+  end
+  $display("pilot slots X %0d, Y %0d", slot[0], slot[1]);
+  return slot[1] - slot[0];
+endfunction
+
 // Y delayed by more than five symbols: each visit of FRAME ends in a counted
 // restart. The visit can last a single cycle, so the test looks for the
 // return to CMA and times it from the end of SPREAD.
@@ -937,8 +997,12 @@ task automatic test_seq_frame_fail();
   logic [31:0] status, value;
   longint start, spread_seen, restart_seen, limit;
   int unsigned state, last;
+  int expected;
   bit ok, done, offset_seen;
 
+  expected = seq_expected_xy_offset();
+  if (expected >= -5 && expected <= 5)
+    fail($sformatf("Y %0d symbols late gives slot difference %0d", xy_offset, expected));
   seq_acquire_start();
   fec.arm(1'b0, 1'b0);
   limit = longint'(1 << SEQ_SPREAD_VALUE[3:0]) * 64 / PARALLEL + 40 * FRAME_WORDS;
@@ -971,8 +1035,14 @@ task automatic test_seq_frame_fail();
       if ((state == SEQ_SPREAD || state == SEQ_FRAME) && status[STATUS_FRAMED_X] &&
           status[STATUS_FRAMED_Y]) begin
         offset_seen = 1'b1;
-        if ($signed(status[23:16]) != xy_offset)
-          fail($sformatf("XY_OFFSET %0d with Y %0d symbols late", $signed(status[23:16]), xy_offset
+        if ($signed(status[23:16]) != expected)
+          fail($sformatf(
+               "XY_OFFSET %0d with Y %0d symbols late, expected %0d",
+               $signed(
+                   status[23:16]
+               ),
+               xy_offset,
+               expected
                ));
       end
       case (state)
@@ -1103,16 +1173,42 @@ endtask
 
 // ---------------------------------------------------------------- joint polarization
 
-// A Y phase that grows by 0.4 rad in joint mode: back to TRACK, turned again, JOINT
+// Turn of the main yy tap against the main xx tap, in rad
+task automatic seq_tap_turn(output real turn);
+  logic [31:0] re, im;
+  int  word [2];
+  real angle[2];
+  word = '{2 * EQ_MAIN, 2 * (EQ_TAPS * FILT_YY + EQ_MAIN)};
+  for (int f = 0; f < 2; f++) begin
+    apb.read(ADDR_TAP_BASE + 12'(4 * word[f]), re);
+    apb.read(ADDR_TAP_BASE + 12'(4 * word[f] + 4), im);
+    angle[f] = $atan2(real'($signed(im)), real'($signed(re)));
+  end
+  turn = angle[1] - angle[0];
+endtask
+
+// A Y phase that grows by 0.4 rad in joint mode: back to TRACK, turned again, JOINT.
+// In JOINT both outputs take one carrier angle, so decision-directed adaptation
+// also turns the Y rows onto X. Its time constant is about 200,000 symbols at
+// every PARALLEL (12,000 cycles at 16 and 1,600 at 128), while the X to Y
+// readings take 1,024 cycles each and the fallback needs two of them. At the
+// reset step the taps at 128 follow a move of 2,048 cycles before two readings
+// see it, so we raise MU_SHIFT by log2(PARALLEL / 16) in JOINT, which gives the
+// taps the same time constant in cycles as at 16.
 task automatic test_seq_joint();
   logic [31:0] status, value;
-  longint start;
+  longint start, report;
+  int unsigned state, mu_shift;
+  real turn_before, turn;
   bit ok;
 
   seq_acquire(ok);
   if (!ok) return;
   seq_wait_states('{SEQ_JOINT}, 8192 + 64 * FRAME_WORDS, "JOINT", ok);
   if (!ok) return;
+  mu_shift = int'(plusarg_int("JOINT_MU_SHIFT", 6 + $clog2(PARALLEL / 16)));
+  apb.write(ADDR_EQ_CTRL, (EQ_CTRL_DEFAULT & ~32'h0000_0F00) | 32'(mu_shift) << 8);
+  $display("cycle %0d: MU_SHIFT %0d in JOINT", cycle, mu_shift);
   wait_cycles(8192);
   apb.write(ADDR_IRQ_STATUS, 32'hFF);
   fec.arm(1'b1, 1'b0);
@@ -1122,14 +1218,34 @@ task automatic test_seq_joint();
   if (fec.bit_errors != 0)
     fail($sformatf("%0d bit errors in JOINT before the offset", fec.bit_errors));
 
+  seq_tap_turn(turn_before);
   seq_y_target = plusarg_real("Y_PHASE", 0.4);
   seq_y_step = seq_y_target / 2048.0;
   start = cycle;
-  $display("cycle %0d: Y phase moving to %.2f rad over 2048 cycles", cycle, seq_y_target);
-  seq_wait_states('{SEQ_TRACK, SEQ_ROTATE}, 2048 + 65536, "fallback to TRACK", ok);
-  if (!ok) return;
-  $display("fallback %0d cycles after the offset started", cycle - start);
-  read_status(status);
+  report = cycle;
+  $display("cycle %0d: Y phase moving to %.2f rad over 2048 cycles, yy against xx tap %.3f rad",
+           cycle, seq_y_target, turn_before);
+  ok = 1'b0;
+  while (!ok && cycle - start < 2048 + 65536) begin
+    read_status(status);
+    state = seq_state_of(status[15:12]);
+    ok = state == SEQ_TRACK || state == SEQ_ROTATE;
+    if (!ok && cycle >= report) begin
+      seq_tap_turn(turn);
+      $display("cycle %0d: SEQ_STATE %0d, yy tap turned by %.3f rad since the move", cycle, state,
+               turn - turn_before);
+      report += 1024;
+    end
+    wait_cycles(4);
+  end
+  if (!ok) begin
+    fail($sformatf(
+         "no fallback to TRACK within %0d cycles of the move (STATUS 0x%08h)", cycle - start, status
+         ));
+    return;
+  end
+  $display("cycle %0d: SEQ_STATE %0d, fallback %0d cycles after the offset started", cycle, state,
+           cycle - start);
   if (!status[STATUS_LOCK]) fail($sformatf("STATUS 0x%08h at the fallback", status));
   seq_wait_states('{SEQ_JOINT}, 65536, "JOINT again", ok);
   if (!ok) return;
