@@ -22,6 +22,12 @@ VOTE_LEN = 127
 WORD_LEN = 16
 SLIP_CONFIRM = 8
 FRAME_MISS_LIMIT = 6
+SEARCH_BLOCKS = 256
+SEARCH_MIN = 128
+HUNT_LIMIT = 256
+# Cycles from the carrier-recovery input to the pilot input, lat_cr of rtl/common/mrd_pkg.sv
+LAT_SBPS = 30
+LAT_UNWRAP = 6
 START_WORD = (0xF37408A7, 0x7812D65B)
 ANNOUNCE_WORD = (0xA8E5C9B0, 0x16CE1986)
 
@@ -267,65 +273,96 @@ def nibble_of(dre, dim, qam16):
 
 
 class PilotTracker:
-    """Frame phase, quadrant correction and slips of one output, over its pilot symbols."""
+    """Acquisition, quadrant correction and slips of one output, over its pilot slot."""
 
-    def __init__(self, pol):
-        self.start = word_quadrants(START_WORD[pol])
-        self.announce = word_quadrants(ANNOUNCE_WORD[pol])
-        self.start_diff = [(self.start[i] - self.start[i - 1]) % 4 for i in range(1, WORD_LEN)]
+    def __init__(self):
+        self.words = [word_quadrants(w) for w in START_WORD]
+        self.announce_words = [word_quadrants(w) for w in ANNOUNCE_WORD]
+        self.diffs = [[(w[i] - w[i - 1]) % 4 for i in range(1, WORD_LEN)] for w in self.words]
         self.c = 0
-        self.state = "HUNT"
-        self.index = 0
+        self.pol = None
+        self.slips = 0
+        self.pilot_errors = 0
+        self.frame_losses = 0
+        self.searches = 0
+        self.locks = 0
+        self.search(0)
+
+    def search(self, first_block):
+        """SEARCH over the 256 blocks from first_block on; the correction is kept."""
+        self.state = "SEARCH"
+        self.searches += 1
+        self.search_first = first_block
+        self.counts = np.zeros(BLOCK_LEN, dtype=np.int64)
+        self.slot = None
         self.history = deque(maxlen=WORD_LEN)
         self.run_c = None
         self.run_len = 0
         self.misses = 0
-        self.slips = 0
-        self.pilot_errors = 0
-        self.frame_losses = 0
-        self.locks = 0
-        self.frame_pilots = []
 
-    def differential_match(self):
+    def hunt(self):
+        self.state = "HUNT"
+        self.hunt_pilots = 0
+
+    def search_block(self, block, same):
+        """Counts of one block; same holds the 64 comparisons with the block before."""
+        if self.state != "SEARCH" or block < self.search_first:
+            return
+        self.counts += same
+        if block == self.search_first + SEARCH_BLOCKS - 1:
+            winner = int(np.argmax(self.counts))
+            if self.counts[winner] >= SEARCH_MIN:
+                self.slot = winner
+                self.hunt()
+            else:
+                self.search(block + 1)
+
+    def start_word_found(self, pol):
         if len(self.history) < WORD_LEN or any(q is None for q in self.history):
             return False
         q = list(self.history)
-        return all((q[i] - q[i - 1]) % 4 == self.start_diff[i - 1] for i in range(1, WORD_LEN))
+        return all((q[i] - q[i - 1]) % 4 == self.diffs[pol][i - 1] for i in range(1, WORD_LEN))
 
     def close_run(self):
         self.pilot_errors += self.run_len
         self.run_c = None
         self.run_len = 0
 
-    def pilot(self, q, valid):
-        """One pilot symbol with raw quadrant q; returns the correction after it."""
-        self.history.append(q if valid else None)
-        if self.state in ("HUNT", "CONFIRM"):
-            if self.state == "HUNT" and self.differential_match():
-                self.c = (q - self.start[WORD_LEN - 1]) % 4
+    def pilot(self, q, valid, block):
+        """One pilot with raw quadrant q; returns True when it loses the frame."""
+        if self.state == "HUNT":
+            self.history.append(q if valid else None)
+            self.hunt_pilots += 1
+            found = [pol for pol in range(2) if self.start_word_found(pol)]
+            if found:
+                self.pol = found[0]
+                self.c = (q - self.words[self.pol][WORD_LEN - 1]) % 4
                 self.state = "CONFIRM"
                 self.index = WORD_LEN - 1
-            elif self.state == "CONFIRM":
-                self.index = (self.index + 1) % FRAME_BLOCKS
-                if self.index == WORD_LEN - 1:
-                    if self.differential_match():
-                        self.state = "FRAMED"
-                        self.locks += 1
-                        self.misses = 0
-                        self.frame_pilots = []
-                    else:
-                        self.state = "HUNT"
-            return self.c
+            elif self.hunt_pilots >= HUNT_LIMIT:
+                self.search(block + 1)
+            return False
+
+        if self.state == "CONFIRM":
+            self.history.append(q if valid else None)
+            self.index = (self.index + 1) % FRAME_BLOCKS
+            if self.index == WORD_LEN - 1:
+                if self.start_word_found(self.pol):
+                    self.state = "FRAMED"
+                    self.locks += 1
+                    self.misses = 0
+                    self.frame_pilots = []
+                else:
+                    self.hunt()
+            return False
 
         self.index = (self.index + 1) % FRAME_BLOCKS
         j = self.index
         if j < WORD_LEN:
             self.frame_pilots.append(None if not valid else (q - self.c) % 4)
-            if j == WORD_LEN - 1:
-                self.check_start_word()
-            return self.c
+            return j == WORD_LEN - 1 and self.start_word_missed()
         if not valid:
-            return self.c
+            return False
         if (q - self.c) % 4 == 0:
             self.close_run()
         else:
@@ -340,55 +377,100 @@ class PilotTracker:
                 self.slips += 1
                 self.run_c = None
                 self.run_len = 0
-        return self.c
+        return False
 
-    def check_start_word(self):
+    def start_word_missed(self):
+        """Start-word check after pilot 15; True on the missed word that loses the frame."""
         corrected = self.frame_pilots
         self.frame_pilots = []
 
         def mismatches(word):
             return sum(1 for got, want in zip(corrected, word) if got is not None and got != want)
 
-        if mismatches(self.start) <= 1 or mismatches(self.announce) <= 1:
+        if mismatches(self.words[self.pol]) <= 1 or mismatches(self.announce_words[self.pol]) <= 1:
             self.misses = 0
-            return
+            return False
         self.misses += 1
-        if self.misses >= FRAME_MISS_LIMIT:
-            self.frame_losses += 1
-            self.state = "HUNT"
-            self.c = 0
-            self.history.clear()
-            self.run_c = None
-            self.run_len = 0
+        return self.misses >= FRAME_MISS_LIMIT
 
 
-def decide(out, formats, word_valid_sym, tags):
-    """Corrected line bits of both outputs and the pilot trackers."""
-    trackers = []
-    nibbles = np.zeros(out.shape, dtype=int)
+def lat_cr(parallel):
+    return max(1, BLOCK_LEN // parallel) - 1 + LAT_SBPS + LAT_UNWRAP
+
+
+def decide(out, formats, word_valid_sym, tags, first=0):
+    """Corrected line bits of both outputs and their pilot trackers.
+
+    The pilot logic finds its slot by the search of doc/pilot.rst, so tags only
+    tell, for the report, whether each slot it took carries the pilots. first is
+    the count n at the pilot input of symbol 0, which places the 64-symbol
+    blocks. The symbols before it are taken as invalid.
+    """
     n = out.shape[1]
+    total = -(-(first + n) // BLOCK_LEN) * BLOCK_LEN
+    blocks = total // BLOCK_LEN
+    valid = np.zeros(total, dtype=bool)
+    valid[first:first + n] = word_valid_sym[:n]
+    qam16 = formats.astype(bool)[:n]
+
+    levels, quadrants, same = [], [], []
     for p in range(2):
-        qam16 = formats.astype(bool)
         dre_q, dim_q, quad_q = slice_symbols(out[p], False)
         dre_m, dim_m, quad_m = slice_symbols(out[p], True)
         dre = np.where(qam16, dre_m, dre_q)
         dim = np.where(qam16, dim_m, dim_q)
-        quadrant = np.where(qam16, quad_m, quad_q)
+        levels.append((dre, dim))
+        quad = np.zeros(total, dtype=int)
+        quad[first:first + n] = np.where(qam16, quad_m, quad_q)
+        quadrants.append(quad)
 
-        # Corrections, pilot by pilot, in force from the symbol after each pilot
-        sent, pos = tags[p]["sent"][:n], tags[p]["pos"][:n]
-        pilots = np.nonzero(sent & (pos % BLOCK_LEN == 0))[0]
-        tracker = PilotTracker(p)
-        c_after = np.empty(len(pilots), dtype=int)
-        for i, s in enumerate(pilots):
-            c_after[i] = tracker.pilot(int(quadrant[s]), bool(word_valid_sym[s]))
-        trackers.append(tracker)
-        where = np.searchsorted(pilots, np.arange(n), side="left") - 1
-        correction = np.where(where >= 0, c_after[np.maximum(where, 0)], 0)
+        # Both axes' levels in the format of each symbol, against the symbol 64 before
+        code = np.full(total, -1, dtype=int)
+        code[first:first + n] = qam16 * 64 + (dre + 3) * 8 + (dim + 3)
+        equal = np.zeros(total, dtype=bool)
+        equal[BLOCK_LEN:] = valid[BLOCK_LEN:] & valid[:-BLOCK_LEN] & (code[BLOCK_LEN:] == code[:-BLOCK_LEN])
+        same.append(equal.reshape(blocks, BLOCK_LEN).astype(np.int64))
 
-        dre, dim = rotate_decision(dre.copy(), dim.copy(), correction)
-        nib = np.where(qam16, nibble_of(dre, dim, True), nibble_of(dre, dim, False))
-        nibbles[p] = nib
+    trackers = [PilotTracker(), PilotTracker()]
+    changes = [[(0, 0)], [(0, 0)]]
+    wrong_slots = [0, 0]
+    for block in range(blocks):
+        # Pilots in symbol order, both outputs at one symbol before a loss takes effect
+        slots = sorted({t.slot for t in trackers if t.state != "SEARCH"})
+        for slot in slots:
+            at = block * BLOCK_LEN + slot
+            lost = False
+            for p, t in enumerate(trackers):
+                if t.state == "SEARCH" or t.slot != slot:
+                    continue
+                before = t.c
+                if t.pilot(int(quadrants[p][at]), bool(valid[at]), block):
+                    t.frame_losses += 1
+                    lost = True
+                if t.c != before:
+                    changes[p].append((at + 1, t.c))
+            if lost:
+                for p, t in enumerate(trackers):
+                    t.c = 0
+                    t.search(block + 1)
+                    changes[p].append((at + 1, 0))
+        for p, t in enumerate(trackers):
+            was = t.state
+            t.search_block(block, same[p][block])
+            if was == "SEARCH" and t.state == "HUNT" and tags is not None:
+                i = (block + 1) * BLOCK_LEN + t.slot - first
+                if 0 <= i < n and not (tags[p]["sent"][i] and tags[p]["pos"][i] % BLOCK_LEN == 0):
+                    wrong_slots[p] += 1
+
+    nibbles = np.zeros(out.shape, dtype=int)
+    symbol = np.arange(first, first + n)
+    for p, t in enumerate(trackers):
+        starts = np.array([c[0] for c in changes[p]])
+        values = np.array([c[1] for c in changes[p]])
+        correction = values[np.searchsorted(starts, symbol, side="right") - 1]
+        dre, dim = rotate_decision(levels[p][0].copy(), levels[p][1].copy(), correction)
+        nibbles[p] = np.where(qam16, nibble_of(dre, dim, True), nibble_of(dre, dim, False))
+        t.wrong_slots = wrong_slots[p]
     return nibbles, trackers
 
 
@@ -451,7 +533,9 @@ def run(path, parallel, first_line, last_line):
     out, formats, phi, thetas, quadrants = carrier_recovery(x, y, word_valid, freq_new, cfg_words, parallel)
     n = out.shape[1]
     word_valid_sym = np.repeat(word_valid, parallel)[:n]
-    nibbles, trackers = decide(out, formats, word_valid_sym, tags)
+    # The dump starts with the word at the carrier-recovery input at the release of
+    # i_rst_n, which reaches the pilot input lat_cr cycles after the count starts there
+    nibbles, trackers = decide(out, formats, word_valid_sym, tags, lat_cr(parallel) * parallel)
 
     # Data symbols inside the window the FEC checker compared
     line = np.arange(n) // parallel
@@ -471,18 +555,83 @@ def run(path, parallel, first_line, last_line):
         "symbols": symbols // 2,
         "slips": sum(t.slips for t in trackers),
         "frame_losses": sum(t.frame_losses for t in trackers),
+        "searches": sum(t.searches for t in trackers),
+        "wrong_slots": sum(t.wrong_slots for t in trackers),
         "framed": all(t.state == "FRAMED" for t in trackers),
         "spread_mean": float(np.mean(thetas[:, -min(1024, thetas.shape[1]):])),
     }
 
 
+def check_pilot_logic(seed=1):
+    """Pilot logic on clean QPSK frames turned by a quarter: acquisition, then a loss of frame on X.
+
+    Returns the list of failures, empty when the model follows doc/pilot.rst.
+    """
+    rng = np.random.default_rng(seed)
+    frame_len = FRAME_BLOCKS * BLOCK_LEN
+    n = 24 * frame_len
+    slot, turn, first = 37, 1, 16
+    pilot_slot = (slot + first) % BLOCK_LEN
+    level = QPSK_LEVEL / math.sqrt(2.0)
+    out = np.zeros((2, n), dtype=complex)
+    tags = []
+    pos = (np.arange(n) - slot) % frame_len
+    pilot = pos % BLOCK_LEN == 0
+    index = pos // BLOCK_LEN
+    for p in range(2):
+        quadrant = rng.integers(0, 4, n)
+        start = np.array(word_quadrants(START_WORD[p]))
+        quadrant = np.where(pilot, np.where(index < WORD_LEN, start[np.minimum(index, WORD_LEN - 1)], 0), quadrant)
+        nibble = np.array([0, 2, 3, 1])[quadrant]
+        out[p] = level * (1 + 1j) * 1j ** ((quadrant + turn) % 4)
+        tags.append({"sent": np.ones(n, bool), "format": np.zeros(n, int), "pos": pos, "nibble": nibble})
+
+    # Pilots 3 to 9 of six start words of X turned by a quarter: the sixth miss loses the frame
+    spoiled = [f for f in range(10, 16)]
+    for f in spoiled:
+        at = f * frame_len + slot + np.arange(3, 10) * BLOCK_LEN
+        out[0][at] *= 1j
+    loss_at = spoiled[-1] * frame_len + slot + (WORD_LEN - 1) * BLOCK_LEN
+
+    nibbles, trackers = decide(out, np.zeros(n, int), np.ones(n, bool), tags, first)
+    failures = []
+    if [t.frame_losses for t in trackers] != [1, 0]:
+        failures.append(f"frame losses X {trackers[0].frame_losses}, Y {trackers[1].frame_losses}, expected 1 and 0")
+    if [t.searches for t in trackers] != [2, 2]:
+        failures.append(f"searches X {trackers[0].searches}, Y {trackers[1].searches}, expected 2 each")
+    if any(t.state != "FRAMED" or t.slot != pilot_slot or t.c != turn or t.wrong_slots for t in trackers):
+        failures.append("not framed again at slot {} with correction {}: {}".format(
+            slot, turn, [(t.state, t.slot, t.c, t.wrong_slots) for t in trackers]))
+    data = ~pilot
+    for p in range(2):
+        errors = nibbles[p] != tags[p]["nibble"]
+        # c = 0 from the symbol after the loss until the next start word is found
+        cleared = data[loss_at + 1:loss_at + 1 + frame_len]
+        if not errors[loss_at + 1:loss_at + 1 + frame_len][cleared].all():
+            failures.append(f"output {p}: correction kept after the loss of frame")
+        if errors[-frame_len:][data[-frame_len:]].any():
+            failures.append(f"output {p}: errors in the last frame")
+        if errors[5 * frame_len:10 * frame_len][data[5 * frame_len:10 * frame_len]].any():
+            failures.append(f"output {p}: errors between acquisition and the spoiled start words")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("dump")
-    parser.add_argument("--parallel", type=int, required=True)
-    parser.add_argument("--first", type=int, required=True, help="first dump line in the compared window")
-    parser.add_argument("--last", type=int, required=True, help="last dump line in the compared window")
+    parser.add_argument("dump", nargs="?")
+    parser.add_argument("--parallel", type=int)
+    parser.add_argument("--first", type=int, help="first dump line in the compared window")
+    parser.add_argument("--last", type=int, help="last dump line in the compared window")
+    parser.add_argument("--check", action="store_true", help="check the pilot logic on a synthetic line")
     args = parser.parse_args()
+    if args.check:
+        failures = check_pilot_logic()
+        for f in failures:
+            print(f"FAIL {f}")
+        print("pilot logic check:", "FAILED" if failures else "passed")
+        return 1 if failures else 0
+    if args.dump is None or args.parallel is None or args.first is None or args.last is None:
+        parser.error("a dump needs --parallel, --first and --last")
     result = run(args.dump, args.parallel, args.first, args.last)
     ber = result["errors"] / result["bits"] if result["bits"] else float("nan")
     print(" ".join(f"{k}={v}" for k, v in result.items()), f"ber={ber:.4e}")
