@@ -106,7 +106,8 @@ residual-frequency sweep with 0.5 MHz linewidth, constant latency in every
 setting, forced slips at every pilot position, a format change under traffic,
 polarization swap and offset reporting, each reset alone in traffic with an
 access in the first cycle after it, APB errors and byte strobes, a valid
-gap while locked, and a settings sweep that commits random SBPS, SPREAD and
+gap while locked (with the lock waits in cycles as the sequencer counts
+them), and a settings sweep that commits random SBPS, SPREAD and
 MODE values under traffic until every value of every field has been used.
 The plant's transmitter runs on its own clock, and its ADC samples the
 band-limited line at the phase that ``o_pi_code`` steers. Further groups run
@@ -166,7 +167,13 @@ counters and the events. Where a state lasts only a cycle or two, a test
 waits for the state that follows it rather than trying to catch it. A
 restart puts the zero frequency in force at the next block boundary, and
 the NCO pipeline follows, so the tests read FREQ_EST one block and eight
-words after it. ``top_seq_format_spread`` and both bring-ups also run at 128 in
+words after it. A wait for a state is the sum of the state times of
+:doc:`sequencer` in cycles, with only the FRAME time-out counted in frames,
+because a wait counted in frames alone gets eight times shorter from 16 to 128
+while SETTLE and CMA do not. The pilot-error windows run from the LOCK cycle,
+which the tests take from the rising edge of ``o_irq`` with only LOCK
+enabled. STATUS polling would bracket it only to a poll period, and at 128
+that is longer than a window. ``top_seq_format_spread`` and both bring-ups also run at 128 in
 ``dv/tests/list``, and every other ``top_seq_`` test runs at 128 in
 ``dv/tests/list_long``.
 
@@ -185,8 +192,9 @@ words after it. ``top_seq_format_spread`` and both bring-ups also run at 128 in
        word turned on both polarizations in frames that follow each other.
    * - ``top_seq_lol_pilot``
      - Sixteen pilot errors of one output in a window keep lock and
-       seventeen lose it, then a forced slip, SLIPS and the slip events, and
-       ``ACTION.COUNTER_CLEAR``.
+       seventeen lose it, with the errors placed in one window timed from
+       the LOCK interrupt, then a forced slip, SLIPS and the slip events,
+       and ``ACTION.COUNTER_CLEAR``.
    * - ``top_seq_lol_gap``
      - One invalid ADC word while locked clears LOCK within a few cycles,
        counts once and clears the NCO frequency.
@@ -196,15 +204,24 @@ words after it. ``top_seq_format_spread`` and both bring-ups also run at 128 in
    * - ``top_seq_fest_fail``
      - A muted input fails FREQ, sets FREQ_EST.FLOOR and restarts, counted.
    * - ``top_seq_frame_fail``
-     - Y eight symbols late reads XY_OFFSET 8 and ends every visit of FRAME
-       in a counted restart well before the time-out of 32 frames.
+     - Y eight symbols late reads XY_OFFSET as the pilot slot of Y minus
+       that of X, which the test works out from the plant and the pilot
+       count of :doc:`pilot`. That is 8, or -56 where the delay carries the Y
+       slot past 63 (seed 67 at 128). Every visit of FRAME ends in a counted
+       restart well before the time-out of 32 frames.
    * - ``top_seq_rows``
      - Y one or two symbols late takes a row shift and locks with no
        offset.
    * - ``top_seq_joint``
      - In JOINT, a Y phase moved by 0.4 rad over 2,048 cycles returns the
        sequencer to TRACK with LOCK kept, and it reaches JOINT again after a
-       new rotation, with error-free data, no slip and no count.
+       new rotation, with error-free data, no slip and no count. In JOINT
+       decision-directed adaptation turns the Y rows after the move as well,
+       with a time constant of about 200,000 symbols, which is 1,600 cycles
+       at 128 against the two readings of 1,024 cycles that the fallback
+       needs. The test therefore raises MU_SHIFT by log2(PARALLEL / 16) in
+       JOINT, so that the taps take as many cycles as at 16, and logs the
+       turn of the main yy tap against the main xx tap.
    * - ``top_seq_acquire``
      - ``CTRL.ACQUIRE`` cleared in CMA and in TRACK (IDLE in the next cycle,
        frame lock and data kept), ``ACTION.RESTART`` in IDLE keeping the
