@@ -204,11 +204,11 @@ that is longer than a window. ``top_seq_format_spread`` and both bring-ups also 
    * - ``top_seq_fest_fail``
      - A muted input fails FREQ, sets FREQ_EST.FLOOR and restarts, counted.
    * - ``top_seq_frame_fail``
-     - Y eight symbols late reads XY_OFFSET as the pilot slot of Y minus
-       that of X, which the test works out from the plant and the pilot
-       count of :doc:`pilot`. That is 8, or -56 where the delay carries the Y
-       slot past 63 (seed 67 at 128). Every visit of FRAME ends in a counted
-       restart well before the time-out of 32 frames.
+     - Y eight symbols late reads XY_OFFSET 8, the pilot slot of Y minus
+       that of X modulo 64, which the test works out from the plant and the
+       pilot count of :doc:`pilot`. At 128 seed 67 puts the X slot at 61, so
+       the Y slot wraps to 5. Every visit of FRAME ends in a counted restart
+       well before the time-out of 32 frames.
    * - ``top_seq_rows``
      - Y one or two symbols late takes a row shift and locks with no
        offset.

@@ -975,10 +975,10 @@ task automatic test_seq_fest_fail();
   seq_expect_counters(0, 0, 1, "after lock");
 endtask
 
-// STATUS.XY_OFFSET is the pilot slot of Y minus that of X, slots being
-// n mod 64 with n counted at the pilot input from the word it takes at the
-// release of i_rst_n. The difference is not wrapped, so a delay of d symbols
-// reads d - 64 when it carries the Y slot past 63.
+// STATUS.XY_OFFSET is the pilot slot of Y minus that of X modulo 64, from
+// -32 to 31. Slots are n mod 64, with n counted at the pilot input from the
+// word it takes at the release of i_rst_n. The plain difference would read
+// -56 for Y eight symbols late with the X slot at 61, as at 128 with seed 67.
 function automatic int seq_expected_xy_offset();
   longint first;
   int slot[2];
@@ -987,7 +987,7 @@ function automatic int seq_expected_xy_offset();
     slot[p] = int'((plant.adc_index(p[0], 0, 0) - first) % BLOCK_LEN + BLOCK_LEN) % BLOCK_LEN;
   end
   $display("pilot slots X %0d, Y %0d", slot[0], slot[1]);
-  return slot[1] - slot[0];
+  return (slot[1] - slot[0] + 96) % BLOCK_LEN - 32;
 endfunction
 
 // Y delayed by more than five symbols: each visit of FRAME ends in a counted
