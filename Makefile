@@ -108,22 +108,26 @@ TEST_LONG_TIMEOUT ?= 3600
 # The top level at 128 took over 1800 s to build at -j 4 on a loaded 8-core machine,
 # and a 2-core runner can be slower still
 TEST_BUILD_TIMEOUT ?= 3600
+# The test builds carry Verilator's line, branch and cover-point counters, and each
+# run writes $(BUILD)/tests/coverage/<test>.dat, so that CI takes its coverage from
+# the runs that pass or fail.  COVERAGE=0 builds without them.
+COVERAGE ?= 1
+COVERAGE_MIN ?= 90
+coverage_flag = $(if $(filter 1,$(COVERAGE)),--coverage)
 .PHONY: test mutants
 test: ## Build and run dv/tests/list (TEST=name runs one test)
 	@DFTS='$(DFTS)' LW='$(LW)' SNR='$(SNR)' SEED='$(SEED)' FORMAT='$(FORMAT)' PARALLEL='$(PARALLEL)' \
 	  $(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/tests --jobs $(NPROC) --timeout $(TEST_TIMEOUT) \
-	  --build-timeout $(TEST_BUILD_TIMEOUT) $(foreach t,$(TEST),--test $(t)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
+	  --build-timeout $(TEST_BUILD_TIMEOUT) $(coverage_flag) \
+	  $(foreach t,$(TEST),--test $(t)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
 
-# Coverage (outside CI): every test of dv/tests/list at COVERAGE_PARALLEL, built with
-# line, branch and cover-point counters, then scripts/coverage.py on rtl/
-COVERAGE_PARALLEL ?= 16 32
-.PHONY: coverage
-coverage: ## Line and branch coverage of rtl/ and the cover points, over the tests at 16 and 32
-	@st=0; $(PYTHON) scripts/run_tests.py --build-dir $(BUILD)/coverage --jobs $(NPROC) \
-	  --timeout $(TEST_LONG_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT) --coverage \
-	  $(foreach p,$(COVERAGE_PARALLEL),--parallel $(p)) || st=1; \
-	$(PYTHON) scripts/coverage.py --dat-dir $(BUILD)/coverage/coverage \
-	  --waivers dv/tests/coverage_waivers.txt --min 90 || st=1; exit $$st
+.PHONY: coverage coverage-report
+coverage: ## make test, then line and branch coverage of rtl/ and the cover points from its runs
+	@st=0; $(MAKE) test COVERAGE=1 || st=1; $(MAKE) coverage-report || st=1; exit $$st
+
+coverage-report: ## Coverage of rtl/ from the counts of the last make test (a step of make ci)
+	@$(PYTHON) scripts/coverage.py --dat-dir $(BUILD)/tests/coverage \
+	  --waivers dv/tests/coverage_waivers.txt --min $(COVERAGE_MIN)
 
 # Long top-level runs outside CI, from dv/tests/list_long; they reuse the builds of make test
 .PHONY: test-long
@@ -131,7 +135,7 @@ test-long: ## Build and run dv/tests/list_long (top level at every PARALLEL and 
 	@mkdir -p $(BUILD)/tests/obj $(BUILD)/tests-long; ln -sfn ../tests/obj $(BUILD)/tests-long/obj
 	@DFTS='$(DFTS)' LW='$(LW)' SNR='$(SNR)' SEED='$(SEED)' FORMAT='$(FORMAT)' PARALLEL='$(PARALLEL)' \
 	  $(PYTHON) scripts/run_tests.py --list dv/tests/list_long --build-dir $(BUILD)/tests-long \
-	  --jobs $(NPROC) --timeout $(TEST_LONG_TIMEOUT) --build-timeout 7200 \
+	  --jobs $(NPROC) --timeout $(TEST_LONG_TIMEOUT) --build-timeout 7200 $(coverage_flag) \
 	  $(foreach t,$(TEST),--test $(t)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
 
 MUTANTS_FLAGS ?=
@@ -153,26 +157,31 @@ format-check: ## Fail if a file under rtl/ or dv/ would be reformatted
 
 # ---------------------------------------------------------------- CI
 # Runs every step even after a failure; the last line printed is 'N passed, N failed',
-# where N counts tests and mutant kills, and every failed step adds to the failures.
-# The tests run in the foreground, and formal, lint, elab and the mutants start
-# with them at a lower priority and fill the cores the tests leave idle.  The
-# steps together keep every core busy, so CI time follows their total CPU time
-# (mostly Verilator builds) rather than any one chain.  The mutants are judged
-# against the test results once make test has written them.  Each log is
-# printed in its place in CI_STEPS.
-CI_STEPS := check-tables format-check test formal lint elab mutants
+# where N counts tests, coverage checks and mutant kills, and every failed step adds
+# to the failures.  The tests run in the foreground, and formal, lint, elab and the
+# mutants start with them at a lower priority and fill the cores the tests leave
+# idle.  The steps together keep every core busy, so CI time follows their total
+# CPU time (mostly Verilator builds) rather than any one chain.  The mutants are
+# judged against the test results once make test has written them, and the
+# coverage is read from the counts of the same test runs.  Each log is printed in
+# its place in CI_STEPS, and the summary gives each step's wall and CPU time (user
+# and sys of the step's whole process tree, from the shell's times).
+CI_STEPS := check-tables format-check test coverage-report formal lint elab mutants
 CI_BACKGROUND := formal lint elab mutants
 CI_NICE ?= 10
 CI_BASELINE_WAIT ?= 7200
+# Children's user and sys seconds from the second line of the times builtin
+ci_cpu = awk 'NR == 2 { split($$0, t, /[ ms]+/); printf "%.0f", t[1] * 60 + t[2] + t[3] * 60 + t[4] }'
 .PHONY: ci
-ci: ## check-tables format-check test formal lint elab mutants, then one 'N passed, N failed' line
-	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci/*.done $(BUILD)/tests/results.json; \
-	pass=0; fail=0; summary=""; \
+ci: ## check-tables format-check test coverage-report formal lint elab mutants, then one 'N passed, N failed' line
+	@mkdir -p $(BUILD)/ci; rm -f $(BUILD)/ci/*.done $(BUILD)/ci/*.times $(BUILD)/tests/results.json; \
+	pass=0; fail=0; cpu=0; summary=""; \
 	for step in $(CI_BACKGROUND); do \
 	  flags=""; [ $$step = mutants ] && \
 	    flags="MUTANTS_FLAGS=--baseline=$(BUILD)/tests/results.json --baseline-wait=$(CI_BASELINE_WAIT)"; \
 	  ( start=$$(date +%s); rc=0; \
 	    nice -n $(CI_NICE) $(MAKE) $$step $${flags:+"$$flags"} > $(BUILD)/ci/$$step.log 2>&1 || rc=$$?; \
+	    times > $(BUILD)/ci/$$step.times; \
 	    echo "$$rc $$(( $$(date +%s) - start ))" > $(BUILD)/ci/$$step.done ) & \
 	done; \
 	for step in $(CI_STEPS); do \
@@ -182,18 +191,23 @@ ci: ## check-tables format-check test formal lint elab mutants, then one 'N pass
 	    cat $(BUILD)/ci/$$step.log; read -r rc secs < $(BUILD)/ci/$$step.done; \
 	    if [ "$$rc" -eq 0 ]; then st=ok; else st=FAILED; fi; \
 	  else \
-	    if $(MAKE) $$step 2>&1 | tee $(BUILD)/ci/$$step.log; then st=ok; else st=FAILED; fi; \
+	    if ( rc=0; $(MAKE) $$step 2>&1 || rc=$$?; times > $(BUILD)/ci/$$step.times; exit $$rc ) \
+	       | tee $(BUILD)/ci/$$step.log; then st=ok; else st=FAILED; fi; \
 	    secs=$$(( $$(date +%s) - start )); \
 	  fi; \
+	  secs_cpu=$$($(ci_cpu) $(BUILD)/ci/$$step.times 2>/dev/null || true); \
+	  cpu=$$((cpu + $${secs_cpu:-0})); \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/ci/$$step.log | tail -1 || true); \
 	  if [ -n "$$line" ]; then \
 	    p=$${line%% passed*}; f=$${line#*passed, }; f=$${f%% failed*}; \
 	    pass=$$((pass + p)); fail=$$((fail + f)); \
 	    [ $$st = FAILED ] && [ "$$f" -eq 0 ] && fail=$$((fail + 1)); \
 	  elif [ $$st = FAILED ]; then fail=$$((fail + 1)); fi; \
-	  summary="$$summary$$(printf '%-13s %-7s %4ss %s' $$step $$st $$secs "$$line")\n"; \
+	  summary="$$summary$$(printf '%-16s %-7s %5s s %6s CPU s  %s' $$step $$st $$secs "$${secs_cpu:-?}" "$$line")\n"; \
 	done; \
+	wait; \
 	echo "==== summary"; printf "$$summary"; \
+	echo "ci: the steps took $$cpu CPU s"; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
 # ---------------------------------------------------------------- OpenROAD flow (outside CI)

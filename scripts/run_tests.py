@@ -59,6 +59,13 @@ OPT_FAST = {
     ("tb_mrd_unwrap", 128): "-O0",
 }
 
+# Line, branch and cover-point counters of --coverage.  The counters keep some
+# combinational loops from being split, hence the UNOPTFLAT waiver.
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
+
+# Configurations built without counters even with --coverage
+NO_COVERAGE = set()
+
 
 class Test:
     def __init__(self, name, top, flist, parallel, plusargs, defines, timeout, known, where):
@@ -334,11 +341,14 @@ def main():
     extra = shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
     coverage_dir = None
     if args.coverage:
-        # Coverage counters keep some combinational loops from being split
-        extra += ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
         coverage_dir = (bdir / "coverage").resolve()
-        shutil.rmtree(coverage_dir, ignore_errors=True)
-        coverage_dir.mkdir(parents=True)
+        # A run of the whole list starts the counts afresh; a partial run
+        # replaces the files of its own tests only
+        if not (args.test or args.filter or args.parallel):
+            shutil.rmtree(coverage_dir, ignore_errors=True)
+        coverage_dir.mkdir(parents=True, exist_ok=True)
+        for t in tests:
+            (coverage_dir / f"{t.name}.dat").unlink(missing_ok=True)
 
     # Build each unique configuration once, the top-level and widest builds first
     # because they take longest, and start a configuration's tests as soon as its
@@ -350,9 +360,12 @@ def main():
     unit_jobs = max(1, args.jobs // workers)
     vjobs = {k: args.jobs if k[0] == "tb_mrd_top" else unit_jobs for k in keys}
     levels = {k: args.opt_fast or OPT_FAST.get((k[0], k[2]), "") for k in keys}
+    counted = {k: args.coverage and (k[0], k[2]) not in NO_COVERAGE for k in keys}
+    flags = {k: extra + (COVERAGE_FLAGS if counted[k] else []) for k in keys}
     # The level is part of the folder name because make does not rebuild objects
     # when only OPT_FAST changes
-    names = {k: f"{k[0]}_p{k[2]}_" + hashlib.sha1(repr(k + ((levels[k],) if levels[k] else ())).encode())
+    names = {k: f"{k[0]}_p{k[2]}_" + hashlib.sha1(repr(
+        k + ((levels[k],) if levels[k] else ()) + (("coverage",) if counted[k] else ())).encode())
              .hexdigest()[:8] for k in keys}
     if keys:
         print(f"building {len(keys)} configuration(s), {workers} at a time, -j {args.jobs} for "
@@ -364,13 +377,13 @@ def main():
     runner = Runner(max(1, args.jobs), history)
     with ThreadPoolExecutor(workers) as build_pool:
         build_futs = {build_pool.submit(build, k, bdir / "obj" / names[k], logs / f"build_{names[k]}.log",
-                                        vjobs[k], args.build_timeout, extra, levels[k]): k for k in keys}
+                                        vjobs[k], args.build_timeout, flags[k], levels[k]): k for k in keys}
         run_futs = []
         for bf in as_completed(build_futs):
             k = build_futs[bf]
             built[k], wall, cpu = bf.result()
             builds[names[k]] = {"built": built[k], "seconds": round(wall, 1), "cpu_seconds": round(cpu, 1),
-                                "opt_fast": levels[k] or "-Os"}
+                                "opt_fast": levels[k] or "-Os", "coverage": counted[k]}
             print(f"{'BUILT' if built[k] else 'BUILD-FAIL':10s} {names[k]:32s} {wall:6.1f}s "
                   f"{cpu:7.1f} CPU s  {logs / ('build_' + names[k] + '.log')}", flush=True)
             for t in tests:
@@ -378,7 +391,7 @@ def main():
                     run_futs.append((t, runner.submit(
                         t, run_one, t, bdir / "obj" / names[k] / "sim", built[k],
                         logs / f"build_{names[k]}.log", logs / f"{t.name}.log", t.timeout or args.timeout,
-                        coverage_dir)))
+                        coverage_dir if counted[k] else None)))
         for t, fut in sorted(run_futs, key=lambda tf: tests.index(tf[0])):
             fut["done"].wait()
             reason, secs, cpu = fut["result"]
