@@ -60,8 +60,9 @@ OPT_FAST = {
 }
 
 # Line, branch and cover-point counters of --coverage.  The counters keep some
-# combinational loops from being split, hence the UNOPTFLAT waiver.
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
+# combinational loops from being split (UNOPTFLAT), and a counter in a function
+# that an assertion calls is taken for a side effect of the assertion (SIDEEFFECT)
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT", "-Wno-SIDEEFFECT"]
 
 # Configurations built without counters even with --coverage
 NO_COVERAGE = set()
