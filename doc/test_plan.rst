@@ -316,15 +316,25 @@ model's point. All run outside CI.
 Coverage
 --------
 
-``make coverage`` builds every test of ``dv/tests/list`` at PARALLEL 16 and 32
-with Verilator's line, branch and cover-point counters and reads the merged
-counts with ``scripts/coverage.py``. A line counts when a block holding it ran,
-a branch arm when it was taken, and a point of a module counts once when any
-instance hit it. The generated constant tables under ``rtl/gen/`` are left out.
-The run passes when line and branch coverage of ``rtl/`` both reach 90% and
+Every build of ``make test`` carries Verilator's line, branch and user
+(cover property) counters, and each run writes its counts to
+``build/tests/coverage/<test>.dat``. ``make ci`` merges them with
+``verilator_coverage`` right after the tests and reads the result with
+``scripts/coverage.py`` (``make coverage-report``), so the coverage comes
+from the same runs that pass or fail. ``make coverage`` runs the tests and
+the report on their own. A line counts when a block holding it ran, a branch
+arm when it was taken, and a point of a module counts once when any instance
+hit it. The generated constant tables under ``rtl/gen/`` are left out. The
+step passes when line and branch coverage of ``rtl/`` both reach 90% and
 every cover point below was hit. Waivers go in
-``dv/tests/coverage_waivers.txt``, each with its reason. The run is outside CI
-because the counters make the simulations about three times slower.
+``dv/tests/coverage_waivers.txt``, each with its reason.
+``make test COVERAGE=0`` builds without the counters.
+
+The counters are cheap here. They keep Verilator from unrolling the loops
+that hold them, so a build with them took 0.5 to 1.4 times the CPU time of
+one without (tb_mrd_sbps at 16 82 against 156 s, tb_mrd_fest at 16 54
+against 38 s, the top level at 16 689 against 620 s), and the runs took 0.9
+to 2.0 times as long (2.0 for tb_mrd_cr at 16, 1.6 for the top level at 16).
 
 .. list-table::
    :header-rows: 1

@@ -59,13 +59,22 @@ OPT_FAST = {
     ("tb_mrd_unwrap", 128): "-O0",
 }
 
+# Verilator unrolls loops of up to 64 passes by default, which turns the slot and
+# stage loops of the datapath into several times more C++ than loops would take.
+# Keeping them rolled cut the build of tb_mrd_sbps at 16 from 156 to 55 CPU s and
+# its run from 18 to 16 CPU s.
+UNROLL_COUNT = 2
+
 # Line, branch and cover-point counters of --coverage.  The counters keep some
 # combinational loops from being split (UNOPTFLAT), and a counter in a function
 # that an assertion calls is taken for a side effect of the assertion (SIDEEFFECT)
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT", "-Wno-SIDEEFFECT"]
 
-# Configurations built without counters even with --coverage
-NO_COVERAGE = set()
+# Configurations built without counters even with --coverage.  The top level at
+# 128 has the longest runs of make test, which the counters would make about 1.6
+# times longer (as at 16), and the unit testbenches at 128 reach the code that
+# exists only at 128.
+NO_COVERAGE = {("tb_mrd_top", 128)}
 
 
 class Test:
@@ -163,9 +172,11 @@ def run_timed(cmd, log, timeout, env=None):
 
 def build(key, obj_dir, log_path, jobs, timeout, extra_flags, opt_fast=""):
     top, flist, parallel, defines = key
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-j", str(jobs),
-           "--x-assign", "unique", "--x-initial", "unique", "-Mdir", str(obj_dir), "-o", "sim",
-           "--top-module", top, f"-GPARALLEL={parallel}"]
+    # Verilator itself on one thread, the C++ compile on the given jobs
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wall", "--build-jobs", str(jobs),
+           "--verilate-jobs", "1",
+           "--x-assign", "unique", "--x-initial", "unique", "--unroll-count", str(UNROLL_COUNT),
+           "-Mdir", str(obj_dir), "-o", "sim", "--top-module", top, f"-GPARALLEL={parallel}"]
     if Path(WAIVERS).exists():
         cmd.append(WAIVERS)
     cmd += extra_flags + list(defines) + ["-f", flist]
