@@ -70,6 +70,10 @@ UNROLL_COUNT = 2
 # that an assertion calls is taken for a side effect of the assertion (SIDEEFFECT)
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT", "-Wno-SIDEEFFECT"]
 
+# The counters made the runs of tb_mrd_cr at 16 (-Os) twice as long, so a run with
+# them gets twice its time-out
+COVERAGE_SLOWDOWN = 2
+
 # Configurations built without counters even with --coverage.  The top level at
 # 128 has the longest runs of make test, which the counters would make about 1.6
 # times longer (as at 16), and the unit testbenches at 128 reach the code that
@@ -402,7 +406,8 @@ def main():
                 if t.key() == k:
                     run_futs.append((t, runner.submit(
                         t, run_one, t, bdir / "obj" / names[k] / "sim", built[k],
-                        logs / f"build_{names[k]}.log", logs / f"{t.name}.log", t.timeout or args.timeout,
+                        logs / f"build_{names[k]}.log", logs / f"{t.name}.log",
+                        (t.timeout or args.timeout) * (COVERAGE_SLOWDOWN if counted[k] else 1),
                         coverage_dir if counted[k] else None)))
         for t, fut in sorted(run_futs, key=lambda tf: tests.index(tf[0])):
             fut["done"].wait()
