@@ -330,11 +330,15 @@ every cover point below was hit. Waivers go in
 ``dv/tests/coverage_waivers.txt``, each with its reason.
 ``make test COVERAGE=0`` builds without the counters.
 
-The counters are cheap here. They keep Verilator from unrolling the loops
-that hold them, so a build with them took 0.5 to 1.4 times the CPU time of
-one without (tb_mrd_sbps at 16 82 against 156 s, tb_mrd_fest at 16 54
-against 38 s, the top level at 16 689 against 620 s), and the runs took 0.9
-to 2.0 times as long (2.0 for tb_mrd_cr at 16, 1.6 for the top level at 16).
+The counters cost little in the build. Verilator does not unroll a loop that
+holds one, so with Verilator's default unrolling a build with counters took
+0.5 to 1.4 times the CPU time of one without (tb_mrd_sbps at 16 82 against
+156 s, tb_mrd_fest at 16 54 against 38 s, the top level at 16 689 against
+620 s). The runs took 0.9 to 2.0 times as long (2.0 for tb_mrd_cr at 16,
+1.6 for the top level at 16), so a run with counters gets twice its
+time-out. The top level at 128 is built without counters, because its runs
+are the longest of ``make test`` and the unit testbenches at 128 reach the
+code that exists only at 128 (``c_two_steps`` is hit in ``cr_unwrap_p128``).
 
 .. list-table::
    :header-rows: 1

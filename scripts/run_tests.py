@@ -61,9 +61,13 @@ OPT_FAST = {
 
 # Verilator unrolls loops of up to 64 passes by default, which turns the slot and
 # stage loops of the datapath into several times more C++ than loops would take.
-# Keeping them rolled cut the build of tb_mrd_sbps at 16 from 156 to 55 CPU s and
-# its run from 18 to 16 CPU s.
-UNROLL_COUNT = 2
+# The configurations below keep them rolled.  That cut the build of tb_mrd_sbps
+# at 16 from 156 to 55 CPU s, with its run from 18 to 16 CPU s, and the build and
+# runs of tb_mrd_cr at 16 with coverage from 429 to 293 CPU s.  The top level
+# unrolls, because its runs took 1.7 times as long rolled while its build
+# saved only 13%.
+ROLLED = set(OPT_FAST) | {("tb_mrd_cr", 16)}
+ROLLED_UNROLL_COUNT = 2
 
 # Line, branch and cover-point counters of --coverage.  The counters keep some
 # combinational loops from being split (UNOPTFLAT), and a counter in a function
@@ -176,11 +180,12 @@ def run_timed(cmd, log, timeout, env=None):
 
 def build(key, obj_dir, log_path, jobs, timeout, extra_flags, opt_fast=""):
     top, flist, parallel, defines = key
+    rolled = ["--unroll-count", str(ROLLED_UNROLL_COUNT)] if (top, parallel) in ROLLED else []
     # Verilator itself on one thread, the C++ compile on the given jobs
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wall", "--build-jobs", str(jobs),
            "--verilate-jobs", "1",
-           "--x-assign", "unique", "--x-initial", "unique", "--unroll-count", str(UNROLL_COUNT),
-           "-Mdir", str(obj_dir), "-o", "sim", "--top-module", top, f"-GPARALLEL={parallel}"]
+           "--x-assign", "unique", "--x-initial", "unique", "-Mdir", str(obj_dir), "-o", "sim",
+           "--top-module", top, f"-GPARALLEL={parallel}"] + rolled
     if Path(WAIVERS).exists():
         cmd.append(WAIVERS)
     cmd += extra_flags + list(defines) + ["-f", flist]
