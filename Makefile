@@ -102,7 +102,7 @@ check-tables: ## Fail if rtl/gen/*.sv differ from a fresh generation
 	$(PYTHON) scripts/gen_tables.py --check
 
 # ---------------------------------------------------------------- tests
-# make test [TEST=name] [FILTER=substring] [DFTS= LW= SNR= SEED= FORMAT= PARALLEL=] [PLUSARGS="+A=1"]
+# make test [TEST=name] [FILTER=substring] [COVERAGE=0] [DFTS= LW= SNR= SEED= FORMAT= PARALLEL=] [PLUSARGS="+A=1"]
 TEST_TIMEOUT ?= 600
 TEST_LONG_TIMEOUT ?= 3600
 # The top level at 128 took over 1800 s to build at -j 4 on a loaded 8-core machine,

@@ -435,6 +435,37 @@ The macro models are written for the proofs, because the platform's own
 models are not part of the repository. The whole run takes about 90 s on
 one core.
 
+Continuous integration
+----------------------
+
+CI runs ``bash .ci/run`` in a clean clone with an empty HOME. The script
+checks that the tools are on the image, installs ccache and SciPy, and calls
+``make ci``, which runs check-tables, format-check, test, coverage-report,
+formal, lint, elab and mutants. Every step runs even after another one
+failed. The tests run in the foreground, and formal, lint, elaboration and
+the mutants start beside them at a lower priority. The mutants are judged
+once the test results are written, and the coverage is read from the counts
+of the same test runs. The summary gives the wall and CPU time of each step
+(user and sys of its whole process tree), and ``.ci/run`` prints the CPU
+time of the whole run before its last line, ``N passed, N failed``. A failed
+step or a missing tool fails the run.
+
+A run must fit in 90 minutes on a 2-core runner, which is 10,800 CPU s, and
+we aim at 9,000 CPU s to keep a margin. On 8 cores it should take about 30
+minutes. The Verilator builds take most of the time, so we keep them cheap:
+
+- Tests that share a testbench and PARALLEL share one build, and that build
+  carries the coverage counters, so nothing is built twice.
+- Unit testbenches whose tests are short are built at -O0 with their loops
+  kept rolled (``OPT_FAST`` and ``ROLLED`` in ``scripts/run_tests.py``).
+- Verilator itself runs on one thread, and the C++ compile takes the jobs.
+- The compiler cache is kept in ``/var/cache/mrd-ccache``, outside the
+  clone, so that the next run on the same machine takes the objects of the
+  last one. The first run on a machine must fit the budget without it.
+- Long runs go to ``dv/tests/list_long`` (``make test-long``). A top-level
+  test at 128 moves there only while an equivalent test at 128 stays in
+  ``dv/tests/list``.
+
 Cases still open
 ----------------
 
