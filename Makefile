@@ -65,7 +65,7 @@ define run_jobs
 	@printf '%s\n' $(2) | xargs -r -P $(NPROC) -I{} $(MAKE) -s $(1)-one JOB={} || true
 	@fails=$$(grep -l '^# RESULT: FAIL' $(BUILD)/$(1)/*.log 2>/dev/null || true); \
 	for f in $$fails; do echo "---- $$f"; grep -E '%(Error|Warning)|error|warning|ERROR|Warning|Found|latch' $$f \
-	  | grep -v '^# RESULT' | head -20; done; \
+	  | grep -v '^# RESULT' | head -20 || true; done; \
 	n=$$(ls $(BUILD)/$(1)/*.log 2>/dev/null | wc -l); nf=$$(echo $$fails | wc -w); \
 	if [ "$$n" -ne "$(words $(2))" ] || [ "$$nf" -ne 0 ]; then \
 	  echo "$(1): FAILED, $$nf of $(words $(2)) job(s) failed"; exit 1; fi; \
