@@ -65,8 +65,12 @@ OPT_FAST = {
 # at 16 from 156 to 55 CPU s, with its run from 18 to 16 CPU s, and the build and
 # runs of tb_mrd_cr at 16 with coverage from 429 to 293 CPU s.  The top level
 # unrolls, because its runs took 1.7 times as long rolled while its build
-# saved only 13%.
-ROLLED = set(OPT_FAST) | {("tb_mrd_cr", 16)}
+# saved only 13%.  The unit testbenches at 128 added below took far longer to
+# build than to run in a clean-clone CI run with unrolled loops (tb_mrd_cr 815
+# against about 60 CPU s, tb_mrd_pilot 145 against 11, tb_mrd_fe 91 against 17,
+# tb_mrd_nco 74 against 4); they have not been timed rolled yet.
+ROLLED = set(OPT_FAST) | {("tb_mrd_cr", 16), ("tb_mrd_cr", 128), ("tb_mrd_pilot", 128),
+                          ("tb_mrd_fe", 128), ("tb_mrd_nco", 128)}
 ROLLED_UNROLL_COUNT = 2
 
 # Line, branch and cover-point counters of --coverage.  The counters keep some
