@@ -333,15 +333,29 @@ model's point. All run outside CI.
 Coverage
 --------
 
-``make coverage`` builds every test of ``dv/tests/list`` at PARALLEL 16 and 32
-with Verilator's line, branch and cover-point counters and reads the merged
-counts with ``scripts/coverage.py``. A line counts when a block holding it ran,
-a branch arm when it was taken, and a point of a module counts once when any
-instance hit it. The generated constant tables under ``rtl/gen/`` are left out.
-The run passes when line and branch coverage of ``rtl/`` both reach 90% and
+Every build of ``make test`` carries Verilator's line, branch and user
+(cover property) counters, and each run writes its counts to
+``build/tests/coverage/<test>.dat``. ``make ci`` merges them with
+``verilator_coverage`` right after the tests and reads the result with
+``scripts/coverage.py`` (``make coverage-report``), so the coverage comes
+from the same runs that pass or fail. ``make coverage`` runs the tests and
+the report on their own. A line counts when a block holding it ran, a branch
+arm when it was taken, and a point of a module counts once when any instance
+hit it. The generated constant tables under ``rtl/gen/`` are left out. The
+step passes when line and branch coverage of ``rtl/`` both reach 90% and
 every cover point below was hit. Waivers go in
-``dv/tests/coverage_waivers.txt``, each with its reason. The run is outside CI
-because the counters make the simulations about three times slower.
+``dv/tests/coverage_waivers.txt``, each with its reason.
+``make test COVERAGE=0`` builds without the counters.
+
+The counters cost little in the build. Verilator does not unroll a loop that
+holds one, so with Verilator's default unrolling a build with counters took
+0.5 to 1.4 times the CPU time of one without (tb_mrd_sbps at 16 82 against
+156 s, tb_mrd_fest at 16 54 against 38 s, the top level at 16 689 against
+620 s). The runs took 0.9 to 2.0 times as long (2.0 for tb_mrd_cr at 16,
+1.6 for the top level at 16), so a run with counters gets twice its
+time-out. The top level at 128 is built without counters, because its runs
+are the longest of ``make test`` and the unit testbenches at 128 reach the
+code that exists only at 128 (``c_two_steps`` is hit in ``cr_unwrap_p128``).
 
 .. list-table::
    :header-rows: 1
@@ -480,6 +494,37 @@ the full AVG_LOG2 range PDR took several minutes, so the progress proof stops
 at 7. The ``mrd_pilot`` and ``mrd_fest`` harnesses read the unit through a
 probe that brings out internal nets by hierarchical name, and cut the blocks
 named in the table, whose outputs then change freely every cycle.
+
+Continuous integration
+----------------------
+
+CI runs ``bash .ci/run`` in a clean clone with an empty HOME. The script
+checks that the tools are on the image, installs ccache and SciPy, and calls
+``make ci``, which runs check-tables, format-check, test, coverage-report,
+formal, lint, elab and mutants. Every step runs even after another one
+failed. The tests run in the foreground, and formal, lint, elaboration and
+the mutants start beside them at a lower priority. The mutants are judged
+once the test results are written, and the coverage is read from the counts
+of the same test runs. The summary gives the wall and CPU time of each step
+(user and sys of its whole process tree), and ``.ci/run`` prints the CPU
+time of the whole run before its last line, ``N passed, N failed``. A failed
+step or a missing tool fails the run.
+
+A run must fit in 90 minutes on a 2-core runner, which is 10,800 CPU s, and
+we aim at 9,000 CPU s to keep a margin. On 8 cores it should take about 30
+minutes. The Verilator builds take most of the time, so we keep them cheap:
+
+- Tests that share a testbench and PARALLEL share one build, and that build
+  carries the coverage counters, so nothing is built twice.
+- Unit testbenches whose tests are short are built at -O0 with their loops
+  kept rolled (``OPT_FAST`` and ``ROLLED`` in ``scripts/run_tests.py``).
+- Verilator itself runs on one thread, and the C++ compile takes the jobs.
+- The compiler cache is kept in ``/var/cache/mrd-ccache``, outside the
+  clone, so that the next run on the same machine takes the objects of the
+  last one. The first run on a machine must fit the budget without it.
+- Long runs go to ``dv/tests/list_long`` (``make test-long``). A top-level
+  test at 128 moves there only while an equivalent test at 128 stays in
+  ``dv/tests/list``.
 
 Cases still open
 ----------------

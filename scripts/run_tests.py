@@ -59,6 +59,35 @@ OPT_FAST = {
     ("tb_mrd_unwrap", 128): "-O0",
 }
 
+# Verilator unrolls loops of up to 64 passes by default, which turns the slot and
+# stage loops of the datapath into several times more C++ than loops would take.
+# The configurations below keep them rolled.  That cut the build of tb_mrd_sbps
+# at 16 from 156 to 55 CPU s, with its run from 18 to 16 CPU s, and the build and
+# runs of tb_mrd_cr at 16 with coverage from 429 to 293 CPU s.  The top level
+# unrolls, because its runs took 1.7 times as long rolled while its build
+# saved only 13%.  The unit testbenches at 128 added below took far longer to
+# build than to run in a clean-clone CI run with unrolled loops (tb_mrd_cr 815
+# against about 60 CPU s, tb_mrd_pilot 145 against 11, tb_mrd_fe 91 against 17,
+# tb_mrd_nco 74 against 4); they have not been timed rolled yet.
+ROLLED = set(OPT_FAST) | {("tb_mrd_cr", 16), ("tb_mrd_cr", 128), ("tb_mrd_pilot", 128),
+                          ("tb_mrd_fe", 128), ("tb_mrd_nco", 128)}
+ROLLED_UNROLL_COUNT = 2
+
+# Line, branch and cover-point counters of --coverage.  The counters keep some
+# combinational loops from being split (UNOPTFLAT), and a counter in a function
+# that an assertion calls is taken for a side effect of the assertion (SIDEEFFECT)
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT", "-Wno-SIDEEFFECT"]
+
+# The counters made the runs of tb_mrd_cr at 16 (-Os) twice as long, so a run with
+# them gets twice its time-out
+COVERAGE_SLOWDOWN = 2
+
+# Configurations built without counters even with --coverage.  The top level at
+# 128 has the longest runs of make test, which the counters would make about 1.6
+# times longer (as at 16), and the unit testbenches at 128 reach the code that
+# exists only at 128.
+NO_COVERAGE = {("tb_mrd_top", 128)}
+
 
 class Test:
     def __init__(self, name, top, flist, parallel, plusargs, defines, timeout, known, where):
@@ -155,9 +184,12 @@ def run_timed(cmd, log, timeout, env=None):
 
 def build(key, obj_dir, log_path, jobs, timeout, extra_flags, opt_fast=""):
     top, flist, parallel, defines = key
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-j", str(jobs),
+    rolled = ["--unroll-count", str(ROLLED_UNROLL_COUNT)] if (top, parallel) in ROLLED else []
+    # Verilator itself on one thread, the C++ compile on the given jobs
+    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wall", "--build-jobs", str(jobs),
+           "--verilate-jobs", "1",
            "--x-assign", "unique", "--x-initial", "unique", "-Mdir", str(obj_dir), "-o", "sim",
-           "--top-module", top, f"-GPARALLEL={parallel}"]
+           "--top-module", top, f"-GPARALLEL={parallel}"] + rolled
     if Path(WAIVERS).exists():
         cmd.append(WAIVERS)
     cmd += extra_flags + list(defines) + ["-f", flist]
@@ -334,11 +366,14 @@ def main():
     extra = shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
     coverage_dir = None
     if args.coverage:
-        # Coverage counters keep some combinational loops from being split
-        extra += ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT"]
         coverage_dir = (bdir / "coverage").resolve()
-        shutil.rmtree(coverage_dir, ignore_errors=True)
-        coverage_dir.mkdir(parents=True)
+        # A run of the whole list starts the counts afresh; a partial run
+        # replaces the files of its own tests only
+        if not (args.test or args.filter or args.parallel):
+            shutil.rmtree(coverage_dir, ignore_errors=True)
+        coverage_dir.mkdir(parents=True, exist_ok=True)
+        for t in tests:
+            (coverage_dir / f"{t.name}.dat").unlink(missing_ok=True)
 
     # Build each unique configuration once, the top-level and widest builds first
     # because they take longest, and start a configuration's tests as soon as its
@@ -350,9 +385,12 @@ def main():
     unit_jobs = max(1, args.jobs // workers)
     vjobs = {k: args.jobs if k[0] == "tb_mrd_top" else unit_jobs for k in keys}
     levels = {k: args.opt_fast or OPT_FAST.get((k[0], k[2]), "") for k in keys}
+    counted = {k: args.coverage and (k[0], k[2]) not in NO_COVERAGE for k in keys}
+    flags = {k: extra + (COVERAGE_FLAGS if counted[k] else []) for k in keys}
     # The level is part of the folder name because make does not rebuild objects
     # when only OPT_FAST changes
-    names = {k: f"{k[0]}_p{k[2]}_" + hashlib.sha1(repr(k + ((levels[k],) if levels[k] else ())).encode())
+    names = {k: f"{k[0]}_p{k[2]}_" + hashlib.sha1(repr(
+        k + ((levels[k],) if levels[k] else ()) + (("coverage",) if counted[k] else ())).encode())
              .hexdigest()[:8] for k in keys}
     if keys:
         print(f"building {len(keys)} configuration(s), {workers} at a time, -j {args.jobs} for "
@@ -364,21 +402,22 @@ def main():
     runner = Runner(max(1, args.jobs), history)
     with ThreadPoolExecutor(workers) as build_pool:
         build_futs = {build_pool.submit(build, k, bdir / "obj" / names[k], logs / f"build_{names[k]}.log",
-                                        vjobs[k], args.build_timeout, extra, levels[k]): k for k in keys}
+                                        vjobs[k], args.build_timeout, flags[k], levels[k]): k for k in keys}
         run_futs = []
         for bf in as_completed(build_futs):
             k = build_futs[bf]
             built[k], wall, cpu = bf.result()
             builds[names[k]] = {"built": built[k], "seconds": round(wall, 1), "cpu_seconds": round(cpu, 1),
-                                "opt_fast": levels[k] or "-Os"}
+                                "opt_fast": levels[k] or "-Os", "coverage": counted[k]}
             print(f"{'BUILT' if built[k] else 'BUILD-FAIL':10s} {names[k]:32s} {wall:6.1f}s "
                   f"{cpu:7.1f} CPU s  {logs / ('build_' + names[k] + '.log')}", flush=True)
             for t in tests:
                 if t.key() == k:
                     run_futs.append((t, runner.submit(
                         t, run_one, t, bdir / "obj" / names[k] / "sim", built[k],
-                        logs / f"build_{names[k]}.log", logs / f"{t.name}.log", t.timeout or args.timeout,
-                        coverage_dir)))
+                        logs / f"build_{names[k]}.log", logs / f"{t.name}.log",
+                        (t.timeout or args.timeout) * (COVERAGE_SLOWDOWN if counted[k] else 1),
+                        coverage_dir if counted[k] else None)))
         for t, fut in sorted(run_futs, key=lambda tf: tests.index(tf[0])):
             fut["done"].wait()
             reason, secs, cpu = fut["result"]
