@@ -342,7 +342,9 @@ The *class* column says how a write takes effect:
      - status
      - 0
      -
-     - Pilot slot of Y minus that of X, signed, when both are framed.
+     - Pilot slot of Y minus that of X modulo 64, from -32 to 31, when
+       both are framed. Y eight symbols late reads 8 wherever the X pilots
+       sit in the block.
    * - 0x018
      - ACTION
      - RESTART [0]

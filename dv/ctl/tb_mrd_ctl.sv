@@ -688,6 +688,12 @@ module tb_mrd_ctl;
     return (v < 0) ? -v : v;
   endfunction
 
+  // Raw slot difference of mrd_pilot wrapped to -32..31
+  function automatic bit [7:0] slot_offset(bit [7:0] raw);
+    int wrapped = int'(raw) % 64;
+    return 8'((wrapped >= 32) ? wrapped - 64 : wrapped);
+  endfunction
+
   // Outputs of this cycle against the DUT
   function automatic void seq_check(bit [31:0] eq_word, bit fest_enable_bit, bit qam);
     bit [1:0] mode, ted;
@@ -734,7 +740,7 @@ module tb_mrd_ctl;
     again = q_state == S_SPREAD && fest_valid && !nco_manual;
     spread_len = spread_cycles(avg_log2);
 
-    offset = int'($signed(xy_offset));
+    offset = int'($signed(slot_offset(xy_offset)));
     fits = abs_int(offset) <= 5;
     rows_wanted = q_state == S_FRAME && framed_x && framed_y && !frame_lock;
     swap_go = rows_wanted && swap && q_rows < 3;
@@ -821,7 +827,7 @@ module tb_mrd_ctl;
     q_swap_req  = next == S_ROWS && swap_go;
     q_shift_req = next == S_ROWS && shift_go;
     q_rot_req   = next == S_ROTATE && rotate_go;
-    if (shift_go) q_offset = xy_offset;
+    if (shift_go) q_offset = slot_offset(xy_offset);
     if (rotate_go) q_angle = xy_phase;
 
     // Counts
@@ -858,7 +864,7 @@ module tb_mrd_ctl;
         pending = m_word[R_MODE][0] != m_com_mode[0];
         return {
           8'd0,
-          (framed_x && framed_y) ? xy_offset : 8'd0,
+          (framed_x && framed_y) ? slot_offset(xy_offset) : 8'd0,
           4'(q_state),
           3'd0,
           m_com_mode[0],
@@ -2486,9 +2492,30 @@ module tb_mrd_ctl;
     lol++;
     expect_lol(lol, "FRAME failures");
 
-    // Three row requests, then a restart for the fourth
+    // Slot differences across the block end. Y 8 late with X in slot 60
+    // gives -56 from mrd_pilot, which reads 8 and restarts. SAME_POL holds
+    // FRAME while STATUS is read.
+    same_pol  = 1'b1;
+    xy_offset = -8'sd56;
+    wait_state(S_FRAME, 64, "FRAME with a raw offset of -56", waited);
+    rd(12'h014);
+    check(last_rdata[15:12] == 4'(S_FRAME) && $signed(last_rdata[23:16]) == 8, $sformatf(
+          "STATUS %h for a raw offset of -56", last_rdata));
+    same_pol = 1'b0;
+    @(negedge clk);
+    check(seq_state_now == 4'(S_RESTART) && !shift_req, "a raw offset of -56 restarts");
+    lol++;
+
+    // Three row requests, then a restart for the fourth. In the first, Y 2
+    // late with X in slot 63 gives -62 from mrd_pilot, a shift of 2.
+    xy_offset = -8'sd62;
+    wait_state(S_ROWS, 700, "ROWS with a raw offset of -62", waited);
+    check(shift_req && $signed(shift_offset) == 2, $sformatf(
+          "a raw offset of -62 shifts by %0d", $signed(shift_offset)));
+    expect_lol(lol, "raw offset of -56");
+    time_state(S_ROWS, 600, spent);
     xy_offset = 8'sd2;
-    for (int n = 0; n < 3; n++) begin
+    for (int n = 1; n < 3; n++) begin
       wait_state(S_ROWS, 700, $sformatf("row request %0d", n + 1), waited);
       check(shift_req && $signed(shift_offset) == 2, "shift of 2");
       time_state(S_ROWS, 600, spent);
@@ -2663,6 +2690,7 @@ module tb_mrd_ctl;
     wr(12'h010, 32'h0);
     wr(12'h060, 32'h0000_FA00);
     idle(2);
+
   endtask
 
   task automatic t_seq_resets();

@@ -81,7 +81,10 @@ module mrd_ctl
     input  logic                                              i_frame_lock,
     input  logic                                              i_swap,
     input  logic                                              i_same_pol,
+    // Only the slot difference modulo a block is used
+    // verilator lint_off UNUSEDSIGNAL
     input  logic         [                  7:0]              i_xy_offset,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic                                              i_slip_x,
     input  logic                                              i_slip_y,
     input  logic         [                  4:0]              i_pilot_err_inc_x,
@@ -212,6 +215,16 @@ module mrd_ctl
       .o_format_change    (format_change)
   );
 
+  // Pilot slot of Y against X. mrd_pilot subtracts the raw slots, so Y eight
+  // symbols late reads -56 when the X pilots sit in slot 60. The delay is only
+  // known modulo a block, and we wrap it to -32..31 for STATUS and the row
+  // requests.
+  logic signed [7:0] slot_offset;
+
+  assign slot_offset = {
+    {(8 - BLOCK_LOG2) {i_xy_offset[BLOCK_LOG2-1]}}, i_xy_offset[BLOCK_LOG2-1:0]
+  };
+
   // Status, monitors and actions
   logic           [WORD_W-1:0] mon_rdata;
   logic                        lock_rise;
@@ -253,7 +266,7 @@ module mrd_ctl
       .i_frame_lock     (i_frame_lock),
       .i_swap           (i_swap),
       .i_same_pol       (i_same_pol),
-      .i_xy_offset      (i_xy_offset),
+      .i_xy_offset      (slot_offset),
       .i_slip_x         (i_slip_x),
       .i_slip_y         (i_slip_y),
       .i_pilot_err_inc_x(i_pilot_err_inc_x),
@@ -296,7 +309,7 @@ module mrd_ctl
       .i_loss_of_frame   (i_loss_of_frame),
       .i_swap            (i_swap),
       .i_same_pol        (i_same_pol),
-      .i_xy_offset       (i_xy_offset),
+      .i_xy_offset       (slot_offset),
       .i_pilot_err_inc_x (i_pilot_err_inc_x),
       .i_pilot_err_inc_y (i_pilot_err_inc_y),
       .i_pol_guard       (i_pol_guard),
