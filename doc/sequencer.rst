@@ -220,7 +220,8 @@ rules below take precedence over this table.
      - ``max(1, 2^AVG_LOG2 * 64 / PARALLEL)`` cycles in the state (2,048,
        1,024, 512 and 256 cycles at the default AVG_LOG2 of 9), with the
        committed AVG_LOG2: FRAME. The count starts again at every accepted
-       estimate while ``NCO_CTRL.MANUAL`` is clear.
+       estimate while ``NCO_CTRL.MANUAL`` is clear. A commit that shortens
+       the fill below the cycles already spent ends SPREAD at once.
      - the exit itself
      -
    * - FRAME

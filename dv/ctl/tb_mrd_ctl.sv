@@ -382,6 +382,7 @@ module tb_mrd_ctl;
     C_SEQ_FREQ_TIMEOUT,
     C_SEQ_SPREAD_AGAIN,
     C_SEQ_SPREAD_DONE,
+    C_SEQ_SPREAD_SHORTENED,
     C_SEQ_FRAME_LOCK,
     C_SEQ_SWAP,
     C_SEQ_SHIFT,
@@ -762,7 +763,7 @@ module tb_mrd_ctl;
         else if (fest_floor_event) give_up = !retry;
         else if (q_timer == 16383) give_up = 1'b1;
       end
-      S_SPREAD: if (q_timer == spread_len - 1 && !again) next = S_FRAME;
+      S_SPREAD: if (q_timer >= spread_len - 1 && !again) next = S_FRAME;
       S_FRAME: begin
         if (frame_lock) next = S_TRACK;
         else if (swap_go || shift_go) next = S_ROWS;
@@ -797,6 +798,8 @@ module tb_mrd_ctl;
         reached[C_SEQ_FREQ_TIMEOUT]++;
       if (again) reached[C_SEQ_SPREAD_AGAIN]++;
       if (q_state == S_SPREAD && next == S_FRAME) reached[C_SEQ_SPREAD_DONE]++;
+      if (q_state == S_SPREAD && next == S_FRAME && q_timer > spread_len - 1)
+        reached[C_SEQ_SPREAD_SHORTENED]++;
       if (q_state == S_FRAME && next == S_TRACK) reached[C_SEQ_FRAME_LOCK]++;
       if (swap_go && next == S_ROWS) reached[C_SEQ_SWAP]++;
       if (shift_go && next == S_ROWS) reached[C_SEQ_SHIFT]++;
@@ -2691,6 +2694,19 @@ module tb_mrd_ctl;
     wr(12'h060, 32'h0000_FA00);
     idle(2);
 
+    // AVG_LOG2 cut from 9 to 4 once SPREAD has counted past the new length,
+    // committed at once without frame lock: FRAME follows the commit
+    seq_setup(1'b0, 1'b1, 1'b1, 9);
+    wr(12'h010, 32'h1);
+    wait_state(S_SPREAD, 5000, "SPREAD at AVG_LOG2 9", waited);
+    idle(spread_cycles(9) / 2);
+    wr(12'h028, 32'h0413_0234);
+    time_state(S_SPREAD, spread_cycles(9), spent);
+    check(seq_state_now == 4'(S_FRAME) && spent < 4 * L_SPEC, $sformatf(
+          "SPREAD left %0d cycles after AVG_LOG2 was cut to 4", spent));
+    wr(12'h010, 32'h0);
+    wr(12'h060, 32'h0000_FA00);
+    settle_commits();
   endtask
 
   task automatic t_seq_resets();

@@ -206,7 +206,8 @@ module mrd_ctl_seq
         else if (fest_fail) fail = 1'b1;
       end
       SEQ_SPREAD: begin
-        if (timer_r == spread_len - 1'b1 && !spread_again) state_nxt = SEQ_FRAME;
+        // A commit can shorten the fill below the count already made
+        if (timer_r >= spread_len - 1'b1 && !spread_again) state_nxt = SEQ_FRAME;
       end
       SEQ_FRAME: begin
         if (i_frame_lock) state_nxt = SEQ_TRACK;
