@@ -616,7 +616,9 @@ sequencer output and register read in every cycle. Directed cases measure
 each state time and time-out in cycles, raise each loss-of-lock cause and each
 acquisition failure, clear and set ``CTRL.ACQUIRE`` in mid-sequence, assert
 each reset in mid-sequence, walk the joint sequence with its fallback and
-saturate ``LOL_COUNT``. A random phase then drives every input. The model
+saturate ``LOL_COUNT``. Two cases give raw slot differences across the block
+end (-56 must read 8 and restart, -62 must shift by 2), and one cuts AVG_LOG2
+from 9 to 4 in mid-SPREAD, which must end SPREAD. A random phase then drives every input. The model
 gives ``o_restart`` and ``o_cr_restart`` separately and empties its EVM window
 at each restart. The NCO testbench compares the frequency after a restart
 with its own model, and the restart of mrd_eqad and mrd_ted is tested in their
