@@ -355,6 +355,16 @@ The joint sequence runs as follows.
    turn, 0.196 rad) twice in a row closes the gate and returns to TRACK, where
    the offset is measured again and the Y rows are turned again.
 
+Note that in JOINT the decision-directed taps also turn each output toward
+the common angle, because mrd_eqad turns its error back by the carrier angle.
+A slow drift of the X to Y phase is therefore taken up by the taps, with the
+time constant of decision-directed adaptation at the reset MU_SHIFT (about
+12,000 cycles at 16 and 1,600 cycles at 128), and the fallback follows only
+an offset that stays over 2,048 for two readings in a row. In the top-level
+``seq_joint`` run at 128, a 0.4 rad move of the Y phase over 2,048 cycles
+gave the readings 1,375, 2,188, 1,345 and 722, so the sequencer stayed in
+JOINT with error-free data. At 16 the same move brings the fallback.
+
 With ``MODE.JOINT_POL`` clear the sequencer stays in TRACK and makes no
 rotation request. Clearing it in ROTATE or JOINT returns to TRACK.
 
