@@ -220,7 +220,8 @@ rules below take precedence over this table.
      - ``max(1, 2^AVG_LOG2 * 64 / PARALLEL)`` cycles in the state (2,048,
        1,024, 512 and 256 cycles at the default AVG_LOG2 of 9), with the
        committed AVG_LOG2: FRAME. The count starts again at every accepted
-       estimate while ``NCO_CTRL.MANUAL`` is clear.
+       estimate while ``NCO_CTRL.MANUAL`` is clear. A commit that shortens
+       the fill below the cycles already spent ends SPREAD at once.
      - the exit itself
      -
    * - FRAME
@@ -353,6 +354,16 @@ The joint sequence runs as follows.
    window. Every later measurement is counted. A magnitude over 2,048 (1/32
    turn, 0.196 rad) twice in a row closes the gate and returns to TRACK, where
    the offset is measured again and the Y rows are turned again.
+
+Note that in JOINT the decision-directed taps also turn each output toward
+the common angle, because mrd_eqad turns its error back by the carrier angle.
+A slow drift of the X to Y phase is therefore taken up by the taps, with the
+time constant of decision-directed adaptation at the reset MU_SHIFT (about
+12,000 cycles at 16 and 1,600 cycles at 128), and the fallback follows only
+an offset that stays over 2,048 for two readings in a row. In the top-level
+``seq_joint`` run at 128, a 0.4 rad move of the Y phase over 2,048 cycles
+gave the readings 1,375, 2,188, 1,345 and 722, so the sequencer stayed in
+JOINT with error-free data. At 16 the same move brings the fallback.
 
 With ``MODE.JOINT_POL`` clear the sequencer stays in TRACK and makes no
 rotation request. Clearing it in ROTATE or JOINT returns to TRACK.
@@ -615,7 +626,9 @@ sequencer output and register read in every cycle. Directed cases measure
 each state time and time-out in cycles, raise each loss-of-lock cause and each
 acquisition failure, clear and set ``CTRL.ACQUIRE`` in mid-sequence, assert
 each reset in mid-sequence, walk the joint sequence with its fallback and
-saturate ``LOL_COUNT``. A random phase then drives every input. The model
+saturate ``LOL_COUNT``. Two cases give raw slot differences across the block
+end (-56 must read 8 and restart, -62 must shift by 2), and one cuts AVG_LOG2
+from 9 to 4 in mid-SPREAD, which must end SPREAD. A random phase then drives every input. The model
 gives ``o_restart`` and ``o_cr_restart`` separately and empties its EVM window
 at each restart. The NCO testbench compares the frequency after a restart
 with its own model, and the restart of mrd_eqad and mrd_ted is tested in their

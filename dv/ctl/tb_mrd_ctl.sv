@@ -382,6 +382,7 @@ module tb_mrd_ctl;
     C_SEQ_FREQ_TIMEOUT,
     C_SEQ_SPREAD_AGAIN,
     C_SEQ_SPREAD_DONE,
+    C_SEQ_SPREAD_SHORTENED,
     C_SEQ_FRAME_LOCK,
     C_SEQ_SWAP,
     C_SEQ_SHIFT,
@@ -688,6 +689,12 @@ module tb_mrd_ctl;
     return (v < 0) ? -v : v;
   endfunction
 
+  // Raw slot difference of mrd_pilot wrapped to -32..31
+  function automatic bit [7:0] slot_offset(bit [7:0] raw);
+    int wrapped = int'(raw) % 64;
+    return 8'((wrapped >= 32) ? wrapped - 64 : wrapped);
+  endfunction
+
   // Outputs of this cycle against the DUT
   function automatic void seq_check(bit [31:0] eq_word, bit fest_enable_bit, bit qam);
     bit [1:0] mode, ted;
@@ -734,7 +741,7 @@ module tb_mrd_ctl;
     again = q_state == S_SPREAD && fest_valid && !nco_manual;
     spread_len = spread_cycles(avg_log2);
 
-    offset = int'($signed(xy_offset));
+    offset = int'($signed(slot_offset(xy_offset)));
     fits = abs_int(offset) <= 5;
     rows_wanted = q_state == S_FRAME && framed_x && framed_y && !frame_lock;
     swap_go = rows_wanted && swap && q_rows < 3;
@@ -756,7 +763,7 @@ module tb_mrd_ctl;
         else if (fest_floor_event) give_up = !retry;
         else if (q_timer == 16383) give_up = 1'b1;
       end
-      S_SPREAD: if (q_timer == spread_len - 1 && !again) next = S_FRAME;
+      S_SPREAD: if (q_timer >= spread_len - 1 && !again) next = S_FRAME;
       S_FRAME: begin
         if (frame_lock) next = S_TRACK;
         else if (swap_go || shift_go) next = S_ROWS;
@@ -791,6 +798,8 @@ module tb_mrd_ctl;
         reached[C_SEQ_FREQ_TIMEOUT]++;
       if (again) reached[C_SEQ_SPREAD_AGAIN]++;
       if (q_state == S_SPREAD && next == S_FRAME) reached[C_SEQ_SPREAD_DONE]++;
+      if (q_state == S_SPREAD && next == S_FRAME && q_timer > spread_len - 1)
+        reached[C_SEQ_SPREAD_SHORTENED]++;
       if (q_state == S_FRAME && next == S_TRACK) reached[C_SEQ_FRAME_LOCK]++;
       if (swap_go && next == S_ROWS) reached[C_SEQ_SWAP]++;
       if (shift_go && next == S_ROWS) reached[C_SEQ_SHIFT]++;
@@ -821,7 +830,7 @@ module tb_mrd_ctl;
     q_swap_req  = next == S_ROWS && swap_go;
     q_shift_req = next == S_ROWS && shift_go;
     q_rot_req   = next == S_ROTATE && rotate_go;
-    if (shift_go) q_offset = xy_offset;
+    if (shift_go) q_offset = slot_offset(xy_offset);
     if (rotate_go) q_angle = xy_phase;
 
     // Counts
@@ -858,7 +867,7 @@ module tb_mrd_ctl;
         pending = m_word[R_MODE][0] != m_com_mode[0];
         return {
           8'd0,
-          (framed_x && framed_y) ? xy_offset : 8'd0,
+          (framed_x && framed_y) ? slot_offset(xy_offset) : 8'd0,
           4'(q_state),
           3'd0,
           m_com_mode[0],
@@ -2486,9 +2495,30 @@ module tb_mrd_ctl;
     lol++;
     expect_lol(lol, "FRAME failures");
 
-    // Three row requests, then a restart for the fourth
+    // Slot differences across the block end. Y 8 late with X in slot 60
+    // gives -56 from mrd_pilot, which reads 8 and restarts. SAME_POL holds
+    // FRAME while STATUS is read.
+    same_pol  = 1'b1;
+    xy_offset = -8'sd56;
+    wait_state(S_FRAME, 64, "FRAME with a raw offset of -56", waited);
+    rd(12'h014);
+    check(last_rdata[15:12] == 4'(S_FRAME) && $signed(last_rdata[23:16]) == 8, $sformatf(
+          "STATUS %h for a raw offset of -56", last_rdata));
+    same_pol = 1'b0;
+    @(negedge clk);
+    check(seq_state_now == 4'(S_RESTART) && !shift_req, "a raw offset of -56 restarts");
+    lol++;
+
+    // Three row requests, then a restart for the fourth. In the first, Y 2
+    // late with X in slot 63 gives -62 from mrd_pilot, a shift of 2.
+    xy_offset = -8'sd62;
+    wait_state(S_ROWS, 700, "ROWS with a raw offset of -62", waited);
+    check(shift_req && $signed(shift_offset) == 2, $sformatf(
+          "a raw offset of -62 shifts by %0d", $signed(shift_offset)));
+    expect_lol(lol, "raw offset of -56");
+    time_state(S_ROWS, 600, spent);
     xy_offset = 8'sd2;
-    for (int n = 0; n < 3; n++) begin
+    for (int n = 1; n < 3; n++) begin
       wait_state(S_ROWS, 700, $sformatf("row request %0d", n + 1), waited);
       check(shift_req && $signed(shift_offset) == 2, "shift of 2");
       time_state(S_ROWS, 600, spent);
@@ -2663,6 +2693,20 @@ module tb_mrd_ctl;
     wr(12'h010, 32'h0);
     wr(12'h060, 32'h0000_FA00);
     idle(2);
+
+    // AVG_LOG2 cut from 9 to 4 once SPREAD has counted past the new length,
+    // committed at once without frame lock: FRAME follows the commit
+    seq_setup(1'b0, 1'b1, 1'b1, 9);
+    wr(12'h010, 32'h1);
+    wait_state(S_SPREAD, 5000, "SPREAD at AVG_LOG2 9", waited);
+    idle(spread_cycles(9) / 2);
+    wr(12'h028, 32'h0413_0234);
+    time_state(S_SPREAD, spread_cycles(9), spent);
+    check(seq_state_now == 4'(S_FRAME) && spent < 4 * L_SPEC, $sformatf(
+          "SPREAD left %0d cycles after AVG_LOG2 was cut to 4", spent));
+    wr(12'h010, 32'h0);
+    wr(12'h060, 32'h0000_FA00);
+    settle_commits();
   endtask
 
   task automatic t_seq_resets();
