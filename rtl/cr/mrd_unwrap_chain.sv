@@ -174,6 +174,48 @@ module mrd_unwrap_chain
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !restart_e2_r && (blk_e2_r == '0) |-> (run_quad[BPW] == hist_quad_r))
   else $error("mrd_unwrap_chain: count moved between blocks");
+
+  // Lead/lag rule with wide arithmetic, as the step of each block should be
+  logic signed [BPW-1:0][1:0] sva_step;
+
+  always_comb begin
+    for (int b = 0; b < BPW; b++) begin
+      int d2;
+      d2 = 2 * (int'($signed(prev_phi[b])) - int'($signed(i_phi[b]))) +
+          int'($signed(prev_theta[b])) + int'($signed(i_theta[b]));
+      if (!est[b]) sva_step[b] = 2'sd0;
+      else if (d2 > ANGLE_QUARTER) sva_step[b] = 2'sd1;
+      else if (d2 < -ANGLE_QUARTER) sva_step[b] = -2'sd1;
+      else sva_step[b] = 2'sd0;
+    end
+  end
+
+  // Count of each block against the count before it, as seen on o_quad
+  // verilog_format: off
+  for (genvar b = 0; b < BPW; b++) begin : g_sva_block
+    a_step_rule :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        est[b] |-> ##2 (step_r[b] == $past(sva_step[b], 2)))
+    else $error("mrd_unwrap_chain: step of block %0d breaks the lead/lag rule", b);
+
+    a_quad_block_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        blk_e2_r[b] |=> ((quad_r[b] - $past(run_quad[b])) != 2'd2))
+    else $error("mrd_unwrap_chain: o_quad of block %0d moved by more than one", b);
+
+    a_quad_invalid_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        blk_e2_r[b] && !$past(est_e1_r[b]) |=> (quad_r[b] == $past(run_quad[b])))
+    else $error("mrd_unwrap_chain: o_quad of block %0d moved without an estimate", b);
+  end
+  // verilog_format: on
+
+  if (BPW > 1) begin : g_sva_pair
+    a_quad_pair_step :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        blk_e2_r[1] && blk_e2_r[0] |=> ((quad_r[1] - quad_r[0]) != 2'd2))
+    else $error("mrd_unwrap_chain: the two blocks of a word are more than one step apart");
+  end
 `endif
 
   // Cover points
