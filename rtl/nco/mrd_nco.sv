@@ -133,6 +133,50 @@ module mrd_nco
       $past(i_rst_n) && $changed(o_freq) |-> |o_side.freq_new);
   // verilog_format: on
 
+`ifndef SYNTHESIS
+  // No valid word within LAT_NCO cycles of reset, and every new frequency
+  // flagged on the first block that starts after the word on i_x LAT_NCO
+  // cycles after it: the second block of that word at 128, otherwise the next
+  // block on the grid counted at the carrier-recovery input from reset
+  localparam int unsigned WORDS_PER_BLOCK = words_per_block(PARALLEL);
+  localparam int unsigned FLAG_SPAN = 2 * LAT_NCO + WORDS_PER_BLOCK;
+
+  logic                         sva_new;
+  logic [        FLAG_SPAN-1:0] sva_new_r;
+  logic [                  1:0] sva_word_r;
+  logic [$clog2(LAT_NCO+1)-1:0] sva_since_r;
+  logic [       BLOCKS_MAX-1:0] sva_flag;
+
+  assign sva_new = i_cfg.manual ? i_cfg_wr : (i_fest_valid || i_restart);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_new_r   <= '0;
+      sva_word_r  <= '0;
+      sva_since_r <= '0;
+    end else begin
+      sva_new_r  <= {sva_new_r[FLAG_SPAN-2:0], sva_new};
+      sva_word_r <= (sva_word_r + 1'b1) & 2'(WORDS_PER_BLOCK - 1);
+      if (32'(sva_since_r) < LAT_NCO) sva_since_r <= sva_since_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    sva_flag = '0;
+    if (BLOCKS > 1) sva_flag[1] = sva_new_r[2*LAT_NCO-1];
+    else sva_flag[0] = (sva_word_r == '0) && (sva_new_r[FLAG_SPAN-1:2*LAT_NCO] != '0);
+  end
+
+  a_side_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (32'(sva_since_r) < LAT_NCO) |-> (o_side == '0))
+  else $error("mrd_nco: sideband out within LAT_NCO of reset");
+
+  a_flag_on_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_side.freq_new == sva_flag)
+  else $error("mrd_nco: new-frequency flag %b where %b was due", o_side.freq_new, sva_flag);
+`endif
+
   // Cover points
   c_new_frequency :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_side.valid && (|o_side.freq_new));
