@@ -237,6 +237,18 @@ module mrd_unwrap
   else $error("mrd_unwrap: o_side is not i_side delayed by lat_cr");
   /* verilator lint_on TICKCOUNT */
 
+  // No valid word leaves before the first word after reset has come through
+  logic [$clog2(LAT+1)-1:0] sva_since_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) sva_since_r <= '0;
+    else if (32'(sva_since_r) < LAT) sva_since_r <= sva_since_r + 1'b1;
+  end
+
+  a_side_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (32'(sva_since_r) < LAT) |-> !o_side.valid)
+  else $error("mrd_unwrap: valid word out within lat_cr of reset");
+
   a_first_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_side.first == (word_in_r == '0))
   else $error("mrd_unwrap: first flag off the block grid");

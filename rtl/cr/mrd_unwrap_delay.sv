@@ -158,6 +158,27 @@ module mrd_unwrap_delay
   a_side_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !primed |=> !side_r.valid)
   else $error("mrd_unwrap_delay: valid word read before the delay line filled");
+
+  // Every word leaves once, DATA_LAT cycles after it entered, and the
+  // section setting of its block SECTIONS_LAT cycles after
+  /* verilator lint_off TICKCOUNT */
+  // verilog_format: off
+  a_side_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n [* DATA_LAT] |=> (o_side == $past(i_side, DATA_LAT)))
+  else $error("mrd_unwrap_delay: o_side is not i_side delayed by DATA_LAT");
+
+  a_data_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n [* DATA_LAT] |=> (o_x == $past(i_x, DATA_LAT) && o_y == $past(i_y, DATA_LAT)))
+  else $error("mrd_unwrap_delay: o_x or o_y is not the input word delayed by DATA_LAT");
+
+  a_sections_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rst_n [* SECTIONS_LAT] |=> (o_sections == $past(sections_in, SECTIONS_LAT)))
+  else $error("mrd_unwrap_delay: o_sections is not the block setting delayed by SECTIONS_LAT");
+  // verilog_format: on
+  /* verilator lint_on TICKCOUNT */
 `endif
 
 endmodule
