@@ -255,7 +255,8 @@ pnr: ## OpenROAD flow of UNIT through PNR_TARGET (default finish)
 # a time-out or a missing tool) fails.
 FORMAL_JOBS ?= mrd_ctl_apb mrd_ctl_irq mrd_ctl_commit mrd_ram_1p:w4_d5 mrd_ram_1p:w4_d8 \
                mrd_ram_1r1w:w4_d6 mrd_ram_1r1w:w4_d8 mrd_ram_macro:ram_1p_w20_d512 \
-               mrd_ram_macro:ram_1r1w_w80_d64
+               mrd_ram_macro:ram_1r1w_w80_d64 mrd_unwrap_chain:p128 mrd_unwrap_chain:p16 \
+               mrd_unwrap_delay:p16 mrd_nco_side:p16 mrd_nco_side:p128
 FORMAL_TIMEOUT ?= 1800
 .PHONY: formal
 formal: ## SymbiYosys proofs of formal/ (FORMAL=prefix runs the matching jobs)
