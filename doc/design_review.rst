@@ -107,7 +107,9 @@ First review
      - The two coarse stages cost only inner and outer ring symbols, with a
        fallback to the whole window. Windows of eight symbols from one
        middle-ring class are a stated limitation.
-     - ``cr_sbps_*`` (noise-free bound on random windows).
+     - ``cr_sbps_*`` (noise-free bound on random windows), and the
+       ``mrd_unwrap_chain`` job of ``make formal`` (the count against the
+       unwrap rule, k-induction).
    * - R8
      - A format change under traffic failed when the two ends switched in
        different frames.
@@ -193,7 +195,8 @@ First review
        128), ``top_fest_slip_*`` in ``dv/tests/list_long`` (2^22 symbols with
        the estimator every 100 µs and a drifting offset, no slip at 16; not
        run at 128), ``mrd_fest_cap`` in ``make formal`` (capture rows, gaps,
-       restarts and buffer content at 16).
+       restarts and buffer content at 16), and ``mrd_nco_side:p128`` (the
+       new-frequency flag on the second block of its word).
 
 Second review
 -------------

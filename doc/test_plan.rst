@@ -317,7 +317,10 @@ Long runs
 ``make ber`` measures, for each format, the SNR at BER 1e-3 of the RTL and
 of a floating-point model of carrier recovery and the pilot logic
 (``dv/model/mrd_float_model.py``) fed the same symbols, over 2^20 symbols
-per point, and prints the gap. ``make slip`` counts cycle slips over 2^22
+per point, and prints the gap. The model's pilot logic follows
+:doc:`pilot`, including SEARCH and the return of both outputs to SEARCH on a
+loss of frame, and ``python3 dv/model/mrd_float_model.py --check`` checks it
+on a synthetic line. ``make slip`` counts cycle slips over 2^22
 symbols per polarization at dfTs = ±1e-3 and 0.5 MHz linewidth at the SNR
 where the model reaches BER 1e-3, which it takes from the results of
 ``make ber`` at the same ``PARALLEL``. ``make slip-fest`` runs the
@@ -386,11 +389,12 @@ Formal proofs
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/``, one job at a
 time, in CI. Each harness instantiates one module, constrains its inputs
 to what its neighbours can send, and checks it against a small reference
-written from :doc:`interface`. Every job but the macro one and
-``mrd_pilot_dec`` uses the PDR engine, so a pass holds in every reachable
-state and has no depth bound. ``mrd_pilot_dec`` is proved by k-induction,
-which closes within eight cycles because each check compares a word with the
-one that entered a fixed number of cycles earlier. A counterexample, an
+written from :doc:`interface`. The pilot decision word, the quadrant chain
+and the unwrap delay line are proved by k-induction, and every other job but
+the macro one by PDR, so a pass holds in every reachable state and has no
+depth bound. The pilot induction closes within eight cycles because each
+check compares a word with the one that entered a fixed number of cycles
+earlier. A counterexample, an
 undecided result or a time-out fails the job. Yosys takes only
 single-expression properties, so the harness reads the module with its own
 assertions ignored, and the same rules are also written as concurrent
@@ -468,6 +472,31 @@ test.
        restart or a reset. No RAM writes outside a capture, and a closed
        capture leaves the final valid run in the buffer, word ``r`` in row
        ``r``.
+   * - ``mrd_unwrap_chain``
+     - PARALLEL 128 and 16
+     - The count of every block follows the unwrap rule for any SBPS
+       angles, spreads, valid pattern and restart. The step is the lead/lag
+       difference rounded to a quarter turn and limited to ±1, with no step
+       on a tie. An invalid block keeps the count, and a restart clears the
+       history of the blocks in its cycle. Along the chain, including the two
+       blocks of one word at 128, the count moves at most one step per
+       block. k-induction at depth 6.
+   * - ``mrd_unwrap``, delay line
+     - PARALLEL 16, symbol 0 of X and symbol 15 of Y watched
+     - Any word leaves ``o_side`` 39 cycles after it entered, its watched
+       symbols leave the delay line after 36 cycles, and its block's section
+       setting reaches the angle stage after 33. No valid word leaves in the
+       first 39 cycles after reset. k-induction at depth 1 over the tagged
+       word, its RAM row and the pointers. The data RAM is the macro branch
+       on the fakeregfile model.
+   * - ``mrd_nco``, sideband
+     - PARALLEL 16 and 128, datapath cut
+     - ``valid``, ``first``, ``commit`` and ``commit_slot`` leave
+       ``LAT_NCO`` cycles after they entered, for any valid pattern, restart
+       and commit. Every new frequency flags exactly one block: at 128 the
+       second block of the word 8 cycles later, below 128 the first
+       block-grid word 9 to 8 + 64/PARALLEL cycles later, and events in that
+       window share the flag.
    * - ``mrd_ram_1p``
      - WIDTH 4, DEPTH 5 and 8
      - A read returns the last write to its address in the next cycle and
@@ -493,7 +522,11 @@ parameters of ``mrd_ctl_seq`` whose defaults are the package values. Over
 the full AVG_LOG2 range PDR took several minutes, so the progress proof stops
 at 7. The ``mrd_pilot`` and ``mrd_fest`` harnesses read the unit through a
 probe that brings out internal nets by hierarchical name, and cut the blocks
-named in the table, whose outputs then change freely every cycle.
+named in the table, whose outputs then change freely every cycle. The
+chain and delay-line harnesses read the module in the same call as the
+harness, with the module's own assertions left out, and reach held registers
+by hierarchical reference to state the invariants that let the induction
+close.
 
 Continuous integration
 ----------------------
