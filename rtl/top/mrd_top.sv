@@ -290,8 +290,7 @@ module mrd_top
   mrd_cr_sym_t [PARALLEL-1:0] cr_out_x;
   mrd_cr_sym_t [PARALLEL-1:0] cr_out_y;
 
-  // Quadrant monitors of the unwrapper, for the slip monitor once the
-  // sequencer reads them
+  // Quadrant outputs of the unwrapper, which only its unit tests read
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] quad_x;
   logic [1:0] quad_y;
