@@ -168,7 +168,10 @@ format-check: ## Fail if a file under rtl/ or dv/ would be reformatted
 # and sys of the step's whole process tree, from the shell's times).
 CI_STEPS := check-tables format-check test coverage-report formal lint elab mutants
 CI_BACKGROUND := formal lint elab mutants
+# Only the mutants run at a lower priority: formal, lint and elab take little
+# CPU but have wall-clock limits that a starved job can miss beside the tests.
 CI_NICE ?= 10
+CI_NICE_STEPS := mutants
 CI_BASELINE_WAIT ?= 7200
 # Children's user and sys seconds from the second line of the times builtin
 ci_cpu = awk 'NR == 2 { split($$0, t, /[ ms]+/); printf "%.0f", t[1] * 60 + t[2] + t[3] * 60 + t[4] }'
@@ -180,7 +183,8 @@ ci: ## check-tables format-check test coverage-report formal lint elab mutants, 
 	  flags=""; [ $$step = mutants ] && \
 	    flags="MUTANTS_FLAGS=--baseline=$(BUILD)/tests/results.json --baseline-wait=$(CI_BASELINE_WAIT)"; \
 	  ( start=$$(date +%s); rc=0; \
-	    nice -n $(CI_NICE) $(MAKE) $$step $${flags:+"$$flags"} > $(BUILD)/ci/$$step.log 2>&1 || rc=$$?; \
+	    prio=0; [[ " $(CI_NICE_STEPS) " == *" $$step "* ]] && prio=$(CI_NICE); \
+	    nice -n $$prio $(MAKE) $$step $${flags:+"$$flags"} > $(BUILD)/ci/$$step.log 2>&1 || rc=$$?; \
 	    times > $(BUILD)/ci/$$step.times; \
 	    echo "$$rc $$(( $$(date +%s) - start ))" > $(BUILD)/ci/$$step.done ) & \
 	done; \

@@ -43,7 +43,7 @@ HEADER = ("# Deliberate test faults (mutants), used only by scripts/mutants.py o
           "# A surviving row may say 'waived: <reason>' in the note column (at most two),\n"
           "# 'known: <reason>' while it is in the known-issues list, or 'equivalent: ...'.\n")
 MAX_WAIVED = 2
-PROOF_TIMEOUT = 900
+PROOF_TIMEOUT = 1800
 
 # ---------------------------------------------------------------- operators
 BINARY = r"(?<=[\w\)\]\}'] )"  # a binary operator follows an operand and a blank

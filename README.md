@@ -87,9 +87,13 @@ make ber        # SNR gap to the floating-point model at BER 1e-3
 make slip       # cycle slips over 2^22 symbols at dfTs = +-1e-3
 make synth      # hierarchical synthesis and slow-corner timing at 128
 make formal     # SymbiYosys proofs of formal/ (also in CI)
-make coverage   # line, branch and cover-point coverage of rtl/ over the tests at 16 and 32
+make coverage  # make test, then line, branch and cover-point coverage of rtl/ from its runs
 make slip-fest  # slips over 2^22 symbols with the estimator every 100 us
 make false-lock # false losses of lock and false slips over 2^22 symbols at BER 1e-3
+make pnr UNIT=mrd_ctl PARALLEL=16   # OpenROAD flow of one unit
+make pnr-summary                    # layout table: cells, area, setup and hold at both corners, DRC
+make netlist-x UNIT=mrd_ctl         # synthesized netlist at 16 leaves reset from X (Icarus)
+make netlist-test UNIT=mrd_ctl      # synthesized netlist at 16 against its unit test
 ```
 
 `make synth` synthesizes each unit at `PARALLEL` = 128 with each unique
@@ -97,7 +101,11 @@ module once (`syn/dedup.py` merges identical copies), and times it with
 OpenSTA at the slow corner before placement. mrd_eq is synthesized as its
 glue plus one output slot (`mrd_eq_mac` at `PARALLEL` = 1), counted 256
 times. `make pnr UNIT=<unit> PARALLEL=16` runs the OpenROAD flow on one unit
-from `syn/config.mk`; it has not been run to completion on any unit.
+from `syn/config.mk` and `syn/constraint.sdc`, and `make pnr-summary` reads
+its reports into the layout table below, timing the routed design with its
+parasitics at the slow (WC) and fast (BC) corners. It fails when a report,
+a section or a figure is missing. The netlist targets need
+`make synth UNIT=<unit> PARALLEL=16` first.
 
 ## Results
 
@@ -119,7 +127,10 @@ from `syn/config.mk`; it has not been run to completion on any unit.
 | Frequency acquisition over ±0.124 turn per symbol, 1,024 points, at 16 | worst 0.003 bin (QPSK) and 0.135 bin (16QAM) noise-free, 0.015 (QPSK 10 dB), 0.024 (16QAM 19 dB) | 0.05 bin QPSK, 1 bin otherwise | `make test-long FILTER=top_fest_acquire` |
 | Slips with the estimator at INTERVAL_US = 100, 2^22 symbols per polarization, dfTs ±1e-3 drifting toward zero, 0.5 MHz, model SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none in either format at 16 and at 128 | none | `make slip-fest` |
 | False losses of lock and slips, 2^22 symbols, dfTs = 1e-3 | none at 16 and at 128 (QPSK 9.8 dB, BER 1.5e-3; 16QAM 16.5 dB, BER 2.5e-3 at 16 and 2.3e-3 at 128) | none | `make false-lock`, `make false-lock PARALLEL=128` |
-| Formal proofs (APB completer, interrupt status, commit, RAM wrappers) | 9 of 9 proved | all | `make formal` |
+| Formal proofs (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, RAM wrappers; depths and sizes in `doc/test_plan.rst`) | @FORMAL@ | all | `make formal` |
+| Mutants | 112 rows: every one killed or proved equal to the original, two waived | survivors get a test or a proof | `make mutants` |
+| Synthesized netlists at 16 from X, Icarus | every control output known after reset in mrd_ctl, mrd_ted, mrd_pilot and mrd_nco; the other units not run | all known | `make netlist-x UNIT=<unit>` |
+| Synthesized netlist at 16 against its unit test | mrd_ctl passes `ctl_p16` (1,019,997 cycles, 0 errors); mrd_ted fails (see known issues); the other units not run | passes | `make netlist-test UNIT=<unit>` |
 
 Synthesis at 128 before placement, slow corner, 2.409 ns (`make synth
 UNIT=<unit>`):
@@ -139,52 +150,60 @@ UNIT=<unit>`):
 | mrd_ted | 51,239 | 6,544 | +561 |
 | mrd_ctl | 7,588 | 958 | +126 |
 
-Every unit meets timing. mrd_eqad grew from 223,681 cells to 993,742 when
+Every unit meets timing. The figures of mrd_fe, mrd_eq, mrd_fest and
+mrd_spread were taken again on the current RTL, apart from end-of-module
+assertions added since, and did not change. The figure of mrd_ctl is of the
+RTL before XY_OFFSET was wrapped to -32..31, and that of mrd_sbps of an
+earlier run (a fresh run was stopped when the machine ran out of memory).
+mrd_eqad grew from 223,681 cells to 993,742 when
 an update at 128 came to take 32 positions of the word (64 error units and a
 32-position step), which keeps its tracking per symbol equal to that at 16.
 mrd_sbps took 1 h 45 min to synthesize, and the other units 1 to 32 minutes
 each on a shared machine.
+
+Place and route at 16, 415 MHz, ASAP7, one unit at a time
+(`make pnr UNIT=<unit> PARALLEL=16`, then `make pnr-summary`). Slack in ps,
+with the number of violating endpoints in parentheses:
+
+| Unit | Laid out | Cells | Area (µm²) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted |
+|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
+@LAYOUT@
+
+The other units have no layout yet. mrd_ted (49,462 cells at 16, the loop
+does not shrink with `PARALLEL`) is past the 40,000 cells that go whole;
+mrd_eq, mrd_eqad, mrd_fe, mrd_nco, mrd_pilot (93,029 cells at 16),
+mrd_sbps and mrd_unwrap are to be laid out as a slice (one equalizer
+filter, one SBPS engine) or at their smallest parameters; mrd_spread and
+mrd_fest were not reached.
 
 ## Known issues
 
 Each line is a failing test, a missed or unmeasured target, an unbuilt
 feature or a known weakness, with its reason.
 
-- Three sequencer tests fail at 128 (`dv/tests/list_long`, known) and pass
-  at 16. `top_seq_joint_p128`: the sequencer stays in JOINT after the Y
-  phase is moved, so the joint-polarization fallback of design review S6 is
-  not shown at 128; the cause is not found. `top_seq_frame_fail_p128`:
-  XY_OFFSET reads -56 where the plant delays Y by 8 symbols; whether the
-  design or the test's reading of the offset at 128 is at fault is not
-  found. `top_seq_lol_pilot_p128`: the test cannot place its pilot errors
-  inside one pilot-error window, because it knows the LOCK cycle only to
-  within about 34 cycles from its APB polling, which is longer than the
-  32-cycle window at 128, so the loss on the pilot-error rate is not shown
-  at 128 (a test fault). The last two fail the same way on the build before
-  the pilot retiming and the adaptation change. The other sequencer tests
-  pass at 128.
-- `top_valid_gap_p128` (`dv/tests/list_long`, known) stops with the
-  sequencer still in SETTLE after the test has waited 3,072 cycles for lock.
-  The test counts its wait in frames, which are 8 times shorter at 128 than
-  at 16, while the sequencer counts its phases in cycles.
 - While the sequencer acquires, SLIPS and PILOT_ERR count only in TRACK,
   ROTATE and JOINT (doc/interface.rst). Slips corrected before LOCK, which
   the 16QAM bring-up at 16 and the QPSK bring-up at 128 see with the Jones
   matrix turning, are therefore not counted. Neither run shows a slip in
   tracking.
-- `make pnr` has not completed on any unit. mrd_ctl at 128, run with no
-  time limit, passed placement, clock-tree synthesis and global routing
-  (+11.5 ps setup, +1.8 ps hold), left 2,018 DRC violations after the first
-  detailed-routing pass (28 minutes) and was killed by the kernel for lack
-  of memory 50 minutes into detailed routing, on a machine shared with
-  other builds. mrd_ctl still has input-to-output paths through the commit
-  marker and settings, the APB completer and the tap window (doc/interface.rst,
-  Commit); the worst is +126 ps before placement. One equalizer output slot
-  is 80,301 cells, so a layout slice must be smaller than one slot. A full
-  `make synth` takes hours because of mrd_sbps.
-- The synthesis figures of mrd_fe, mrd_eq, mrd_fest, mrd_sbps and mrd_spread
-  are of earlier runs. Since then they have changed only by end-of-module
-  assertions and by the RAM package that both RAM wrappers now share.
+- Only mrd_ctl has been laid out. Its first layout at 16 routed with no
+  DRC violation and positive setup slack at both corners, but missed hold at
+  the fast corner by 0.25 ps on one endpoint, because the flow repairs hold
+  at the slow corner only; `syn/config.mk` now repairs hold with a 20 ps
+  margin. mrd_ctl still has input-to-output paths through the commit marker
+  and settings, the APB completer and the tap window (doc/interface.rst,
+  Commit); the worst is the setup path from `i_preset_n` to `o_prdata` at
+  +14 ps after routing. A full `make synth` takes hours because of
+  mrd_sbps.
+- The synthesized mrd_ted at 16 fails `ted_qpsk_p16`
+  (`make netlist-test UNIT=mrd_ted`). Compared block by block in one run,
+  the netlists of the glue, the Mueller-Muller detector and the loop match
+  the RTL, while the mrd_ted_df netlist gives a different error on about 1 in
+  10^4 valid words, by up to 12; with the whole unit as a netlist the code
+  already differs before that. Whether slang reads an expression of the RTL
+  differently from Verilator or the synthesis is at fault is not found. The
+  mrd_pilot netlist test did not finish within 3,600 s on a loaded machine,
+  and mrd_nco and the other units have not been run on their netlists.
 - The estimator slip runs of `make slip-fest` were last run on the build
   before the pilot retiming and the adaptation change.
 - In 16QAM with 10% to 15% invalid words, a residual frequency offset gives
@@ -205,9 +224,7 @@ feature or a known weakness, with its reason.
   inside mrd_fest these inputs come from registers and the unit has
   +307 ps.
 - The timing loop does not pull in 100 ppm at 128 within 8,000 cycles; its
-  acquisition range is ±50 ppm. Mutant M057 (the reset value of a
-  Mueller-Muller valid) survives `ted_qpsk_p16`, because the invalid-word
-  check after reset runs in CMA mode only; it is marked known.
+  acquisition range is ±50 ppm.
 - The Jones matrix at the top turns at 2e-8 rad per symbol in the
   adaptation tests and 1e-7 in the bring-up tests at every `PARALLEL`.
   Radius-directed and decision-directed adaptation keep their gain per
@@ -241,16 +258,10 @@ feature or a known weakness, with its reason.
   steps against the model only.
 - The front-end loops are LMS on products rather than sign-LMS, and their
   speed scales with the signal power.
-- Mutant M006 (a saturation compare in the tap bank) is equal to the
-  original by reading, but its Yosys proof no longer finished in 10 minutes
-  once the tap bank took the adaptation paths, so it is marked known rather
-  than proved.
-- Mutant M142 (the order of the step walk in mrd_eqad_step) is proved
-  equivalent only with four positions an update, as at 16; at 128 it
-  reorders the positions and has not been run against a test there.
-- The floating-point model sends only the output that lost its frame back to
-  HUNT, where doc/pilot.rst sends both outputs to SEARCH. It matters only if
-  a loss of frame happens inside a `make ber` run, and none has.
+- Mutant M142 (the order of the step walk) survives `eqad_cma_qpsk_p128`.
+  It only reorders the sum of a column while the capture is held, so it is
+  equivalent there by argument; the proof covers four positions an update
+  (PARALLEL 16) only, and proofs at eight positions did not finish.
 - When a testbench build times out, `scripts/run_tests.py` records it with
   0 CPU s in its timing table.
 - Two mutants in the carrier recovery are waived as unobservable (a reset
