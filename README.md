@@ -167,9 +167,11 @@ with the number of violating endpoints in parentheses:
 
 | Unit | Laid out | Cells | Area (µm²) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
-@LAYOUT@
+| mrd_ctl | whole, `PARALLEL` 16, flat | 8,186 | 1,007 | 46% | +13.6 (0) | +228.3 (0) | +35.8 (0) | +17.9 (0) | 0 | 0 |
 
-The other units have no layout yet. mrd_ted (49,462 cells at 16, the loop
+The mrd_ctl layout is of its RTL before XY_OFFSET was wrapped to -32..31
+and SPREAD was made to end on a shortened fill, with the 20 ps hold margin
+of `syn/config.mk`. The other units have no layout yet. mrd_ted (49,462 cells at 16, the loop
 does not shrink with `PARALLEL`) is past the 40,000 cells that go whole;
 mrd_eq, mrd_eqad, mrd_fe, mrd_nco, mrd_pilot (93,029 cells at 16),
 mrd_sbps and mrd_unwrap are to be laid out as a slice (one equalizer
@@ -186,15 +188,14 @@ feature or a known weakness, with its reason.
   the 16QAM bring-up at 16 and the QPSK bring-up at 128 see with the Jones
   matrix turning, are therefore not counted. Neither run shows a slip in
   tracking.
-- Only mrd_ctl has been laid out. Its first layout at 16 routed with no
-  DRC violation and positive setup slack at both corners, but missed hold at
-  the fast corner by 0.25 ps on one endpoint, because the flow repairs hold
-  at the slow corner only; `syn/config.mk` now repairs hold with a 20 ps
-  margin. mrd_ctl still has input-to-output paths through the commit marker
-  and settings, the APB completer and the tap window (doc/interface.rst,
-  Commit); the worst is the setup path from `i_preset_n` to `o_prdata` at
-  +14 ps after routing. A full `make synth` takes hours because of
-  mrd_sbps.
+- Only mrd_ctl has been laid out at 16 (layout table). Its first attempt
+  routed with no DRC violation but missed hold at the fast corner by
+  0.25 ps on one endpoint, because the flow repairs hold at the slow corner
+  only; the second, with a 20 ps hold margin, meets every figure. mrd_ctl
+  still has input-to-output paths through the commit marker and settings,
+  the APB completer and the tap window (doc/interface.rst, Commit); the
+  worst is the setup path from `i_preset_n` to `o_prdata`, +13.6 ps after
+  routing. A full `make synth` takes hours because of mrd_sbps.
 - The synthesized mrd_ted at 16 fails `ted_qpsk_p16`
   (`make netlist-test UNIT=mrd_ted`). Compared block by block in one run,
   the netlists of the glue, the Mueller-Muller detector and the loop match
