@@ -127,6 +127,7 @@ a section or a figure is missing. The netlist targets need
 | Frequency acquisition over ±0.124 turn per symbol, 1,024 points, at 16 | worst 0.003 bin (QPSK) and 0.135 bin (16QAM) noise-free, 0.015 (QPSK 10 dB), 0.024 (16QAM 19 dB) | 0.05 bin QPSK, 1 bin otherwise | `make test-long FILTER=top_fest_acquire` |
 | Slips with the estimator at INTERVAL_US = 100, 2^22 symbols per polarization, dfTs ±1e-3 drifting toward zero, 0.5 MHz, model SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none in either format at 16 and at 128 | none | `make slip-fest` |
 | False losses of lock and slips, 2^22 symbols, dfTs = 1e-3 | none at 16 and at 128 (QPSK 9.8 dB, BER 1.5e-3; 16QAM 16.5 dB, BER 2.5e-3 at 16 and 2.3e-3 at 128) | none | `make false-lock`, `make false-lock PARALLEL=128` |
+| Sequencer tests at 128 (`dv/tests/list_long`) | every `top_seq_*_p128` and `top_valid_gap_p128` passes: the frame-failure offset and the valid gap on this build, the joint-polarization fallback (taps slowed in JOINT to their speed in cycles at 16) and the loss on the pilot-error rate (errors placed from the LOCK interrupt) on the build before the XY_OFFSET wrap, the others on earlier builds | pass | `make test-long FILTER=top_seq`, `TEST=top_valid_gap_p128` |
 | Formal proofs (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, RAM wrappers; depths and sizes in `doc/test_plan.rst`) | @FORMAL@ | all | `make formal` |
 | Mutants | 112 rows: every one killed or proved equal to the original, two waived | survivors get a test or a proof | `make mutants` |
 | Synthesized netlists at 16 from X, Icarus | every control output known after reset in mrd_ctl, mrd_ted, mrd_pilot and mrd_nco; the other units not run | all known | `make netlist-x UNIT=<unit>` |
