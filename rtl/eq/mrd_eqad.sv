@@ -1,12 +1,12 @@
 // Equalizer taps and their adaptation. The bank holds the working taps
 // behind the register window and hands a rounded set to mrd_eq. One update
-// captures four positions of a word with their input windows, waits for
-// their errors, walks the tap columns once and hands the new set over, so a
-// capture always sees the taps of the previous update. Between updates we
-// serve row swaps and shifts, the Y rotation and the polarization guard's
-// rebuild, each ending in a hand-over too. A restart with the mode at 0 puts
-// the centre spike into both tap sets at once, drops the pending requests and
-// masks the rest of any walk in flight.
+// captures PARALLEL/4 positions of a word (4 at 16, 32 at 128) with their
+// input windows, waits for their errors, walks the tap columns once and hands
+// the new set over, so a capture always sees the taps of the previous update.
+// Between updates we serve row swaps and shifts, the Y rotation and the
+// polarization guard's rebuild, each ending in a hand-over too. A restart with
+// the mode at 0 puts the centre spike into both tap sets at once, drops the
+// pending requests and masks the rest of any walk in flight.
 module mrd_eqad
   import mrd_pkg::*;
   import mrd_eqad_pkg::*;
