@@ -69,11 +69,14 @@ at 128.
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible and
 Python 3 with NumPy and SciPy. CI runs `bash .ci/run`, which installs what it
-needs and calls `make ci`. A clean-clone
-`.ci/run` took 26 minutes on 8 cores while a synthesis run shared the
-machine (`make test` 1,542 s with formal, lint, elaboration and the mutants
-beside it at a lower priority); the
-top-level tests at 128 outside its set are in `dv/tests/list_long`.
+needs, calls `make ci` and prints the CPU time of each step and of the
+whole run. `make test` builds with Verilator's line, branch and cover-point
+counters (all but the top level at 128), and `make ci` reads coverage from
+those runs. The compiler cache is kept in `/var/cache/mrd-ccache`, outside
+the clone. A clean-clone `.ci/run` with an empty HOME took 1,062 s and
+8,205 CPU s on 8 cores with the cache of an earlier run (335 passed:
+`make test` 207 tests, 23 proofs, 101 mutant rows, coverage 4 checks);
+the top-level tests at 128 outside its set are in `dv/tests/list_long`.
 
 ```
 make lint       # Verilator -Wall and slang at PARALLEL 16 and 128
@@ -128,8 +131,9 @@ a section or a figure is missing. The netlist targets need
 | Slips with the estimator at INTERVAL_US = 100, 2^22 symbols per polarization, dfTs ±1e-3 drifting toward zero, 0.5 MHz, model SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none in either format at 16 and at 128 | none | `make slip-fest` |
 | False losses of lock and slips, 2^22 symbols, dfTs = 1e-3 | none at 16 and at 128 (QPSK 9.8 dB, BER 1.5e-3; 16QAM 16.5 dB, BER 2.5e-3 at 16 and 2.3e-3 at 128) | none | `make false-lock`, `make false-lock PARALLEL=128` |
 | Sequencer tests at 128 (`dv/tests/list_long`) | every `top_seq_*_p128` and `top_valid_gap_p128` passes: the frame-failure offset and the valid gap on this build, the joint-polarization fallback (taps slowed in JOINT to their speed in cycles at 16) and the loss on the pilot-error rate (errors placed from the LOCK interrupt) on the build before the XY_OFFSET wrap, the others on earlier builds | pass | `make test-long FILTER=top_seq`, `TEST=top_valid_gap_p128` |
-| Formal proofs (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, RAM wrappers; depths and sizes in `doc/test_plan.rst`) | @FORMAL@ | all | `make formal` |
-| Mutants | 112 rows: every one killed or proved equal to the original, two waived | survivors get a test or a proof | `make mutants` |
+| Formal proofs (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, RAM wrappers; depths and sizes in `doc/test_plan.rst`) | 23 of 23 proved | all | `make formal` |
+| Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,377 of 2,396), 97% of branches (1,014 of 1,048), 12 of 12 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
+| Mutants | 110 rows: 101 killed, 7 proved equal to the original (M142 at 16 only, argued at 128), two waived | survivors get a test or a proof | `make mutants` |
 | Synthesized netlists at 16 from X, Icarus | every control output known after reset in mrd_ctl, mrd_ted, mrd_pilot and mrd_nco; the other units not run | all known | `make netlist-x UNIT=<unit>` |
 | Synthesized netlist at 16 against its unit test | mrd_ctl passes `ctl_p16` (1,019,997 cycles, 0 errors); mrd_ted fails (see known issues); the other units not run | passes | `make netlist-test UNIT=<unit>` |
 
@@ -241,18 +245,16 @@ feature or a known weakness, with its reason.
 - Not reached in test time: saturation of SLIPS, PILOT_ERR, LOL_COUNT and
   EVM at the top level. `tb_mrd_ctl` checks it at the unit level, with the
   maxima taken from its register table.
-- On 2 cores `make ci` would take about 75 minutes, judged from about
-  9,100 CPU s measured step by step (not run on 2 cores). The mutants (about
-  2,900 s) and the unit testbench builds (about 2,100 s) are the largest
-  parts. Unit testbenches whose tests are short are already built at -O0
-  (the OPT_FAST table of `scripts/run_tests.py`).
-- `make coverage` (not in CI) gave 99% of lines and 96% of branches of
-  `rtl/` over 130 tests at 16 and 32, and 10 of 11 cover points, on the
-  build before the pilot retiming. It failed then on two cover points:
-  `c_swap` of mrd_pilot, whose condition could never hold and has been
-  replaced by both outputs framed on each other's start word, and
-  `c_two_steps` of mrd_unwrap_chain, which exists only at 64 and 128 and is
-  now waived with that reason. It has not been run again since.
+- The CPU time of CI is shown within what 2 cores do in 90 minutes
+  (10,800 CPU s) only with a warm compiler cache (8,205 CPU s). The first
+  clean-clone run of the same tree with an empty cache took 12,615 CPU s,
+  on a machine shared with a layout and other builds whose memory pressure
+  inflated the system time (4,600 of 14,700 CPU s in a partial run). A run
+  with a cold cache on an idle machine has not been measured, and CI has
+  not been run on 2 cores.
+- `mrd_fest`'s `o_busy` and the unwrapper's quadrant and step outputs end
+  unused at the top, behind lint waivers. They are read only by the unit
+  tests and the capture proof.
 - The direction vote is wrong in about 1% of blocks at dfTs = 5e-4 in QPSK
   at 9.8 dB, in runs of tens of blocks; its length was chosen for 1e-3.
 - 16QAM with WINDOW = 8 can settle on a false SBPS minimum and slip (1/256
