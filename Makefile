@@ -159,8 +159,8 @@ format-check: ## Fail if a file under rtl/ or dv/ would be reformatted
 # Runs every step even after a failure; the last line printed is 'N passed, N failed',
 # where N counts tests, coverage checks and mutant kills, and every failed step adds
 # to the failures.  The tests run in the foreground, and formal, lint, elab and the
-# mutants start with them at a lower priority and fill the cores the tests leave
-# idle.  The steps together keep every core busy, so CI time follows their total
+# mutants start with them (the mutants at a lower priority) and fill the cores the
+# tests leave idle.  The steps together keep every core busy, so CI time follows their total
 # CPU time (mostly Verilator builds) rather than any one chain.  The mutants are
 # judged against the test results once make test has written them, and the
 # coverage is read from the counts of the same test runs.  Each log is printed in
