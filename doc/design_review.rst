@@ -4,9 +4,12 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second review later worked further cases
 through it. Each row gives the failing case as found, its severity, the fix
-now in the design, and the test or run that covers it. A row whose test does
-not exist yet says so, and the same item is in the known-issues list of the
-README.
+now in the design, and the tests, proofs or runs that cover it. Test names are
+those of ``dv/tests/list`` (run by ``make test`` and in CI) unless the row says
+``dv/tests/list_long`` (``make test-long``, outside CI), and a name with ``*``
+stands for every test of that prefix in the list it names. Proofs are jobs of ``make formal``.
+Where a fix has no test, or a run was made on an earlier build, the row says
+so.
 
 First review
 ------------
@@ -28,14 +31,21 @@ First review
      - One convention: r = s e^{jφ}, estimates are of φ, the spread is
        positive when φ rises, direction is the sign of Im{m⁴ conj(h⁴)}
        (:doc:`carrier_recovery`).
-     - ``cr_unwrap_*`` (noise-free wraps at ±1e-3).
+     - ``cr_unwrap_*`` and ``cr_wrap_noise_free_*`` (noise-free drift at
+       ±1e-3, the quadrant count stepping exactly at the true wraps),
+       ``cr_spread_track_*`` (a real spread tracked with its sign at ±5e-4
+       and 1e-3), and the proofs ``mrd_unwrap_chain:p16`` and ``:p128`` (the
+       count follows the unwrap rule for any angles and spreads,
+       k-induction at depth 6).
    * - R2
      - Averaging \|θ\| is biased by noise (about 0.22 rad in 16QAM and 0.26
        rad in QPSK at zero residual), so the 0.1 rad deadzone never engaged.
      - high
      - Average cos 4θ and take the arccos of the mean, later replaced by the
        normalized mean of the complex products (see T2).
-     - ``cr_deadzone_zero_residual_*`` at the operating SNR.
+     - ``cr_deadzone_zero_residual_*`` (every spread below the deadzone at
+       zero residual at the operating SNR, at 16 and 128 in CI and at 64 in
+       ``dv/tests/list_long``).
    * - R3
      - Joint-polarization cost enabled while the X and Y phases are
        unrelated: with 0.5 rad between them about 20% of symbols are wrong
@@ -54,7 +64,11 @@ First review
        ``top_adapt_joint_16qam`` (Y launched 0.5 rad ahead, TRACK, ROTATE
        and JOINT under the sequencer, then the BER bound in JOINT), and
        ``top_seq_joint`` (the fallback to TRACK on a Y phase moved by 0.4
-       rad, and JOINT again after a new rotation).
+       rad, and JOINT again after a new rotation). At 128,
+       ``top_adapt_joint_16qam_p128`` runs in CI, and
+       ``top_adapt_joint_qpsk_p128`` and ``top_seq_joint_p128`` in
+       ``dv/tests/list_long``. ``top_seq_joint_p128`` last passed on the
+       build before STATUS.XY_OFFSET was wrapped to -32..31.
    * - R4
      - A polarization swap or a one-symbol X to Y offset after CMA could not
        be seen, because both outputs carried the same start word.
@@ -70,11 +84,8 @@ First review
        offset, then frame lock with offset 0), ``top_adapt_swap_qpsk``,
        ``top_adapt_rows_qpsk`` and ``top_adapt_rows_16qam`` (a swap and an
        offset of 2 or -1 symbols corrected by the sequencer's requests, then
-       frame lock and the BER bound). The two ``rows`` tests count the swap
-       only when their poll sees the FRAME state before ROWS, which a swap
-       reported at once does not give, so they fail on that count, and
-       ``top_adapt_rows_16qam`` ends at a BER of 1.1e-4 against its bound of
-       9.4e-5.
+       frame lock and the BER bound), each also at 128 in
+       ``dv/tests/list_long``.
    * - R5
      - Mueller-Muller timing behind an adaptive equalizer has no restoring
        force, so phase and tap centroid drift together.
@@ -99,7 +110,14 @@ First review
      - high
      - Configuration belongs to ``i_preset_n``, only written registers are
        committed, and ``i_rst_n``-domain registers answer PSLVERR during it.
-     - ``top_reset_rst``, ``top_reset_preset`` and ``ctl_*``.
+     - ``top_reset_rst``, ``top_reset_preset``, ``top_seq_reset_rst`` and
+       ``top_seq_reset_preset`` (each reset alone in traffic with an access
+       in the first cycle after it), ``ctl_*`` (every register and PSLVERR
+       case through both resets against the register model), and the proofs
+       ``mrd_ctl_apb`` (no transfer completes while ``i_preset_n`` is
+       asserted, and an ``i_rst_n``-domain register answers PSLVERR when
+       ``i_rst_n`` is asserted in any cycle of the transfer) and
+       ``mrd_ctl_commit`` (only written registers are committed).
    * - R7
      - The noise-free bound π/(4·2^M) failed for 16QAM at small windows when
        a window was heavy in middle-ring points (0.70 rad off in one case).
@@ -107,15 +125,25 @@ First review
      - The two coarse stages cost only inner and outer ring symbols, with a
        fallback to the whole window. Windows of eight symbols from one
        middle-ring class are a stated limitation.
-     - ``cr_sbps_*`` (noise-free bound on random windows), and the
-       ``mrd_unwrap_chain`` job of ``make formal`` (the count against the
-       unwrap rule, k-induction).
+     - ``cr_sbps_*`` and ``cr_sbps_bound_*`` (the noise-free bound plus the
+       input rounding angle on random windows, about 40,000 blocks per size
+       in ``cr_sbps_bound_*``). Windows without a qualifying symbol are
+       counted and left out of the bound, as the limitation says. The
+       16QAM settings sweep at WINDOW = 8 checks such blocks against the
+       model only.
    * - R8
      - A format change under traffic failed when the two ends switched in
        different frames.
      - medium
      - An announce word, and a commit at the announced boundary.
-     - ``top_format_change`` at 16.
+     - ``top_format_change`` and ``top_format_change_p128`` (a format change
+       under traffic, both ends switching at the announced frame), the same
+       at 32 and 64 and with the scoreboard (``top_format_change_sb*``) in
+       ``dv/tests/list_long``, ``top_seq_format_spread`` (a SPREAD write
+       just before the announced boundary), ``ctl_*`` (commits held for an
+       announced boundary) and the proof ``mrd_ctl_commit`` (between an
+       announce word and its boundary a format commit is made only at the
+       boundary).
    * - R9
      - A slip inside the start word made the frame miss its start word, and
        one miss dropped lock. A restart kept stale framing.
@@ -126,38 +154,37 @@ First review
      - ``slip_sweep`` (every pilot position, start word included) and
        ``pilot_*``. ``mrd_pilot_dec`` in ``make formal`` (every valid word
        leaves once at ``LAT_PILOT`` with its corrected decisions, through
-       restarts and commits, at 16). A restart after a changed polarization
-       assignment has no test yet.
+       restarts and commits, at 16). ``pilot_*`` starts every episode,
+       swapped and same-polarization ones included, with a reset, a restart
+       or a preset after the episode before it, and ``top_adapt_rows_*``
+       restart carrier recovery and the pilot logic at the end of ROWS after
+       a swap, then reach frame lock.
    * - R10
      - mrd_eq and mrd_sbps at 16 are far past 40,000 cells for place and
        route.
      - high
      - Such units are placed and routed as their repeated slice.
-     - ``make synth UNIT=mrd_eq`` and ``UNIT=mrd_eq_mac``: mrd_eq at 128 is
-       20.6 million cells and 2.56 mm² (18,944 cells of glue and 256 slices
-       of 80,301 cells), with +103 ps worst setup slack. mrd_fe is 2.5
-       million cells (+186 ps) and mrd_sbps was 2.4 million in its last
-       run. One equalizer output slot alone is 80,301 cells, so the layout
-       slice must be smaller than one slot.
-       ``make pnr UNIT=mrd_ctl``: at 128, run without a time limit, it
-       passed placement, clock-tree synthesis and global routing (1,031 µm²
-       at 43% utilization, +11.5 ps worst setup slack at the slow corner and
-       +1.8 ps worst hold slack at the fast corner after global routing, no
-       setup, hold, slew or capacitance violations). The first pass of
-       detailed routing left 2,018 DRC violations after 28 minutes, mostly
-       end-of-line keep-out and recheck markers on M2 and M3, and the router
-       was then killed by the kernel's out-of-memory handler at 3.4 GB, 50
-       minutes into detailed routing, while the shared machine was short of
-       memory. No figure after detailed routing or at finish exists yet.
+     - Not covered by a layout yet. No slice of mrd_eq, mrd_sbps or any
+       other unit has been placed and routed. ``make synth UNIT=mrd_eq`` and
+       ``UNIT=mrd_eq_mac`` show the size at 128: one equalizer output slot
+       alone is 80,301 cells, so the layout slice must be smaller than one
+       slot. The only layout is mrd_ctl, placed and routed whole at 16
+       (``make pnr UNIT=mrd_ctl PARALLEL=16``, then ``make pnr-summary``),
+       because it is below 40,000 cells. An earlier run of mrd_ctl at 128
+       without a time limit passed global routing, and its detailed routing
+       was killed by the kernel's out-of-memory handler at 3.4 GB on the
+       shared machine, so no figure after detailed routing exists at 128.
    * - R11
      - An exponential spread average needs two chained carry-propagate adds
        per cycle at 128 (about 2.6 ns).
      - high
      - A running sum over a delay line with one multi-operand add per cycle.
      - ``make synth UNIT=mrd_spread``: +854 ps worst setup slack at 128
-       before placement, 256,066 cells. The worst path runs from a
-       fourth-power output into the direction product of the sample stage,
-       and the normalization stage has +726 ps on its own.
+       before placement, 256,066 cells, taken again on the current RTL. The
+       worst path runs from a fourth-power output into the direction
+       product of the sample stage, and the normalization stage has +726 ps
+       on its own. ``cr_spread_*`` checks the running sums bit-exact against
+       the model at 16 and 128 in CI and at 64 in ``dv/tests/list_long``.
    * - R12
      - A flat synthesis of the 128 build does not finish in usable time.
      - medium
@@ -170,17 +197,24 @@ First review
        capture at 128) and mrd_ted 7.4 (+561 ps).
        mrd_fe and mrd_pilot have their slot datapaths and the EVM sum in per-slot modules, because
        the flat EVM sum alone held technology mapping for over 35 minutes.
-       The largest peak is the timing of mrd_fe at 6.9 GB. mrd_sbps still
-       takes 1 h 45 min, so a run of every unit takes hours.
+       The largest peak is the timing of mrd_fe at 6.9 GB. mrd_sbps took
+       1 h 45 min in its last complete run, on earlier RTL, and a run on the
+       current RTL was killed by the out-of-memory handler after 42 minutes
+       on the shared machine, so a run of every unit takes hours and
+       mrd_sbps has no figure of the current RTL.
    * - R13
      - A mid-block gap at 16 or 32 delayed the block's estimate and broke the
        constant latency.
      - medium
      - Blocks stay aligned to cycles and a block with a missing word gives no
        estimate.
-     - ``cr_sbps_*`` and ``cr_chain_random_p16`` (gaps at 16), ``nco_*``
-       (phase across gaps), ``top_*_latency``, ``cr_chain_random_p32`` and
-       ``cr_valid_gap_p32`` (gaps at 32).
+     - ``cr_sbps_*`` (mid-block gaps), ``cr_chain_random_p16`` and
+       ``cr_valid_gap_p16`` (gaps at every word position at 16),
+       ``cr_chain_random_p32`` and ``cr_valid_gap_p32`` (gaps at 32),
+       ``nco_*`` (phase across gaps), ``top_valid_gap`` and the
+       ``top_*_latency`` tests (the latency with invalid words), and the
+       proofs ``mrd_nco_side`` and ``mrd_unwrap_delay:p16`` (the sideband and
+       the delay line at their latency for any valid pattern).
    * - R14
      - Single-port FFT banks could not serve a butterfly per cycle, and a
        2^22-symbol run is shorter than the 100 µs estimate interval.
@@ -192,9 +226,11 @@ First review
        cycle count, interval refusal), ``ctl_*``, ``top_qpsk_fest_drift``
        (drifting offset with a short interval), ``top_fest_split*`` (an
        update through the real estimator between the two blocks of a word at
-       128), ``top_fest_slip_*`` in ``dv/tests/list_long`` (2^22 symbols with
-       the estimator every 100 µs and a drifting offset, no slip at 16; not
-       run at 128), ``mrd_fest_cap`` in ``make formal`` (capture rows, gaps,
+       128), ``top_fest_slip_*`` in ``dv/tests/list_long`` (``make
+       slip-fest``, 2^22 symbols with the estimator every 100 µs and a
+       drifting offset, no slip at 16 and 128 on the build before the pilot
+       retiming and the adaptation change, not run on this build), the
+       proofs ``mrd_fest_cap:size0`` and ``:sizes`` (capture rows, gaps,
        restarts and buffer content at 16), and ``mrd_nco_side:p128`` (the
        new-frequency flag on the second block of its word).
 
@@ -225,6 +261,9 @@ Second review
        10 ppm off at 16 and 128, and 50, -20 and -50 ppm at 16, and under
        the sequencer in ``top_adapt_rows_*``, ``top_adapt_seq_guard_*`` and
        ``top_adapt_joint_*``), ``top_bringup_*`` (the register defaults).
+       The tests at 50, -20 and -50 ppm and most of the adaptation tests at
+       128 are in ``dv/tests/list_long``. 100 ppm is outside the acquisition
+       range and is not tested.
    * - S2
      - At a QPSK BER of 1e-3 two consecutive missed start words happen about
        three times a second per polarization on the line.
@@ -240,7 +279,9 @@ Second review
      - high
      - The announce word is sent three frames ahead, and the format commits
        at the start of the third frame after it.
-     - ``top_format_change`` at 16 and ``top_format_change_p128``.
+     - ``top_format_change`` and ``top_format_change_p128`` (the commit at
+       the start of the third frame after the announce word),
+       ``top_seq_format_spread_p128``, and the proof ``mrd_ctl_commit``.
    * - S4
      - Two noisy pilots agreeing on one wrong quadrant were taken as a slip,
        about 0.13 false events per 2^22 symbols in QPSK.
@@ -256,7 +297,10 @@ Second review
      - high
      - The sum, count and vote clear at the first block under a new
        AVG_LOG2, and the output stays zero until the window has filled.
-     - ``cr_spread_*`` (AVG_LOG2 changes between blocks).
+     - ``cr_spread_*`` (AVG_LOG2 changes between blocks, bit-exact against
+       the model), and ``top_qpsk_sweep`` and ``top_16qam_sweep`` (random
+       SPREAD commits under traffic against the model, at 16 and 128 in CI
+       and longer in ``dv/tests/list_long``).
    * - S6
      - In joint mode both engines take one angle, so the X to Y difference
        of SBPS angles is always zero and the fallback never triggers.
@@ -315,7 +359,10 @@ compared with the transmitted data.
        symbols.
      - high
      - A vote of 127 samples, wrong in about 3e-9 of blocks.
-     - Top-level ``dfts`` and ``slip_sweep`` runs (slips counted).
+     - ``top_qpsk_dfts_1e-3``, ``top_qpsk_dfts_m1e-3`` and the other
+       ``top_*_dfts_*`` tests (no slip at the residual offsets), ``slip_sweep``
+       and ``make slip`` (no slip in 2^22 symbols per polarization at
+       dfTs = ±1e-3 at the SNR of BER 1e-3, at 16 and 128).
    * - T2
      - The mean of cos 4θ shrinks with the angle noise of the symbols as
        well as with the phase change, so its arccos is biased upward at any
@@ -330,7 +377,8 @@ compared with the transmitted data.
        about the true angle no longer biases the magnitude.
      - ``cr_deadzone_zero_residual_*`` (every spread zero at zero residual at
        the operating SNR), ``cr_spread_track_*`` (a real spread still
-       tracked with its sign), ``make ber``.
+       tracked with its sign), ``make ber`` (a gap of 0.00 dB to the
+       floating-point model at BER 1e-3 in both formats at 16 and 128).
    * - T3
      - The top-level scoreboard sampled the resets of the previous clock edge,
        so after ``i_rst_n`` it dropped the first word and its block grid ran
@@ -340,4 +388,6 @@ compared with the transmitted data.
      - medium (testbench)
      - The scoreboard samples the resets of the edge that takes the word.
        The text now says exactly which word is symbol 0 after reset.
-     - ``top_bitexact_*`` at 16 and 128.
+     - ``top_bitexact_qpsk`` and ``top_bitexact_16qam`` (every decision word
+       against the model from reset on) at 16 in CI, and at 32, 64 and 128
+       in ``dv/tests/list_long``.
