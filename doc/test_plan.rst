@@ -7,6 +7,68 @@ specification or against the transmitted data. ``make test`` runs the list in
 ``dv/tests/list``. Unit testbenches sit under ``dv/<unit>/``, the reference
 model under ``dv/model/`` and the top-level testbench under ``dv/top/``.
 
+Where the checks run
+--------------------
+
+CI runs the first group of targets below through ``make ci``. The others run
+only when called, and their last results, with the build they were run on,
+are listed in the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 62 14
+
+   * - Target
+     - What it runs
+     - In CI
+   * - ``make check-tables``, ``make format-check``
+     - The generated tables of ``rtl/gen/`` against a fresh generation, and
+       Verible formatting of ``rtl/`` and ``dv/``.
+     - yes
+   * - ``make test``
+     - The 207 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
+       128, and the top level at 16 and in part at 128.
+     - yes
+   * - ``make coverage-report``
+     - Line, branch and cover-point coverage of ``rtl/`` from the runs of
+       ``make test`` (Coverage below).
+     - yes
+   * - ``make formal``
+     - The 23 jobs of ``FORMAL_JOBS`` in the Makefile (Formal proofs
+       below).
+     - yes
+   * - ``make lint``, ``make elab``
+     - Verilator ``-Wall`` and slang on every unit top at 16 and 128 and
+       on the RAM wrappers at fixed sizes, and Yosys elaboration of every
+       unit at 16 and of ``mrd_top`` at 16 and 128 (no latch, loop,
+       undriven or multiply driven net).
+     - yes
+   * - ``make mutants``
+     - The 110 rows of ``dv/tests/mutants.tsv``, each a one-line fault in a
+       copy of the RTL that its named test must catch, or a proof that the
+       change is equivalent.
+     - yes
+   * - ``make test-long``
+     - The 193 entries of ``dv/tests/list_long``: the top level at 32 and
+       64, the rest of the top-level tests at 128, the unit tests at 64,
+       the long settings sweeps, adaptation at other clock offsets, the
+       frequency acquisition sweep, and the entries of ``make slip-fest``
+       and ``make false-lock``. Two entries are marked known.
+     - no
+   * - ``make ber``, ``make slip``, ``make slip-fest``, ``make false-lock``
+     - The long runs of 2^20 and 2^22 symbols (Long runs below), at 16 and
+       128.
+     - no
+   * - ``make synth``, ``make pnr``, ``make netlist-x``, ``make
+       netlist-test``
+     - Synthesis at 128, layout at 16, and the synthesized netlist of one
+       unit from X and against its unit test.
+     - no
+
+``make test-long`` as a whole takes many hours, so its groups are run with
+``FILTER`` or ``TEST`` when the code they exercise changes, and some groups
+were last run on earlier builds.
+
 Unit tests
 ----------
 
@@ -27,9 +89,22 @@ Unit tests
      - The butterfly convolution and saturation bit-exact, tap sets changing
        between words, latency and sideband, reset in traffic.
    * - ``tb_mrd_eqad``
-     - ``eqad_*``
+     - ``eqad_p16``, ``eqad_p128``
      - Tap window reads and writes, centre-spike reset, atomic hand-over on
        load, rounding and saturation of the handed-over set.
+   * - ``tb_mrd_eqad_loop``
+     - ``eqad_cma_*``, ``eqad_rde_*``, ``eqad_dd_*``, ``eqad_guard*``,
+       ``eqad_leak_*``, ``eqad_freeze_*``, ``eqad_rows_*``,
+       ``eqad_rotate_*``, ``eqad_restart_*``, ``eqad_bringup_*``,
+       ``eqad_track_*``
+     - mrd_eq and mrd_eqad in a loop behind a channel model: convergence in
+       every mode, the guard, leakage, freeze, row requests, rotation,
+       restart and the sequencer's phases from the centre spike
+       (:doc:`adaptation`).
+   * - ``tb_mrd_eqad_phase``
+     - ``eqad_phase_*``
+     - The X to Y phase bit-exact against its fixed-point model and within
+       its bound of the true offset (:doc:`adaptation`).
    * - ``tb_mrd_nco``
      - ``nco_*``
      - Phase ramp and derotation bit-exact, frequency updates at the block
@@ -91,6 +166,22 @@ Unit tests
        the window sum) are read back against literal values. The sequencer
        cases are listed in :doc:`sequencer`. Both restart outputs are
        compared with the sequencer model in every cycle.
+   * - ``tb_mrd_ted``
+     - ``ted_*`` but ``ted_loop_*``
+     - Acquisition and tracking of a transmitter clock offset through a
+       sampled channel, the hand-over, the main-tap asymmetry, hold, freeze,
+       manual code and reset with invalid words (:doc:`timing`).
+   * - ``tb_mrd_ted_loop``
+     - ``ted_loop_*``
+     - The loop filter against its equations in every cycle
+       (:doc:`timing`).
+
+The list gives the PARALLEL of each test. Most unit tests run at 16 and 128
+in ``dv/tests/list``, the chain tests also at 32 (``cr_chain_random_p32``,
+``cr_valid_gap_p32``) and ``tb_mrd_ctl`` also at 64 (``ctl_p64_s3``). The
+carrier-recovery and pilot unit tests at 64 are in ``dv/tests/list_long``.
+A few unit tests run at one size only, for example ``eqad_rde_p16``,
+``eqad_rotate_p16`` and ``ted_loop_p16``.
 
 Top-level tests
 ---------------
@@ -117,8 +208,16 @@ interrupts and resets in mid-acquisition (``top_seq_*``), the bring-up
 sequence (``top_bringup_*``), and frequency acquisition, drift, an update
 between the blocks of a word, the floor and the interval rules, and the
 decision latency while estimates land (``top_fest_*``).
-``dv/tests/list`` runs these at 16 and 128. ``make test-long`` runs
-``dv/tests/list_long``, the same tests at 32, 64 and 128 and longer sweeps.
+``dv/tests/list`` runs each top-level test at 16, and at 128 a subset:
+traffic in both formats, residual offsets of ±1e-3 in QPSK and 5e-4 in
+16QAM, latency, forced slips, format change, swap and offset, resets, random
+initial state, the estimator's word-split, drift, floor, interval and
+latency tests, both bring-ups, ``top_seq_format_spread_p128`` and
+``top_adapt_joint_16qam_p128``. ``dv/tests/list_long`` holds the traffic
+tests at 32 and 64, every other top-level test at 128, and at 16 the longer
+sweeps, the adaptation at other clock offsets, the frequency acquisition
+sweep and the long slip and false-lock runs. A top-level test at 128 moves to the long list only while a test at
+128 of the same feature stays in ``dv/tests/list``.
 
 The estimator tests at the top read ``FREQ_EST`` every 16 cycles and check
 each new value against the mean plant offset over the capture behind it,
@@ -174,8 +273,9 @@ while SETTLE and CMA do not. The pilot-error windows run from the LOCK cycle,
 which the tests take from the rising edge of ``o_irq`` with only LOCK
 enabled. STATUS polling would bracket it only to a poll period, and at 128
 that is longer than a window. ``top_seq_format_spread`` and both bring-ups also run at 128 in
-``dv/tests/list``, and every other ``top_seq_`` test runs at 128 in
-``dv/tests/list_long``.
+``dv/tests/list``, and every other ``top_seq_`` test but the false-lock
+runs is at 128 in ``dv/tests/list_long``. The false-lock runs are listed at
+16 and run at 128 with ``make false-lock PARALLEL=128``.
 
 .. list-table::
    :header-rows: 1
@@ -387,15 +487,23 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/``, one job at a
-time, in CI. Each harness instantiates one module, constrains its inputs
-to what its neighbours can send, and checks it against a small reference
-written from :doc:`interface`. The pilot decision word, the quadrant chain
-and the unwrap delay line are proved by k-induction, and every other job but
-the macro one by PDR, so a pass holds in every reachable state and has no
-depth bound. The pilot induction closes within eight cycles because each
-check compares a word with the one that entered a fixed number of cycles
-earlier. A counterexample, an
-undecided result or a time-out fails the job. Yosys takes only
+time, in CI. A job is a ``.sby`` file and one of its tasks, and the 23 jobs
+are those of ``FORMAL_JOBS`` in the Makefile. Each harness instantiates one
+module, constrains its inputs to what its neighbours can send, and checks it
+against a small reference written from :doc:`interface`.
+
+Nineteen jobs are unbounded proofs, so a pass holds in every reachable state.
+Fourteen use PDR, and five use k-induction: the pilot decision word at depth
+8, the quadrant chain at depth 6 and the unwrap delay line at depth 1. The
+pilot induction closes within eight cycles because each check compares a
+word with the one that entered a fixed number of cycles earlier. The two
+macro jobs are bounded model checks of 12 cycles from an arbitrary state of
+the wrapper, so they hold only for 12 cycles. The two cover jobs prove
+nothing. They show that the harnesses can reach the cases that their proofs
+are about (a turned 16QAM word, a pilot and a frame start within 12 cycles
+with the alignment cut, and a full capture and a gap within 40 cycles). A
+counterexample, an undecided result, an unreached cover or a time-out of
+1,800 s fails the job. Yosys takes only
 single-expression properties, so the harness reads the module with its own
 assertions ignored, and the same rules are also written as concurrent
 assertions at the end of each module, where Verilator checks them in every
@@ -403,12 +511,14 @@ test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 16 66
+   :widths: 16 18 14 52
 
    * - Module
+     - Jobs
      - Size
      - Proved
    * - ``mrd_ctl_apb``
+     - ``mrd_ctl_apb``
      - as built
      - No transfer completes, writes a register or requests a tap while
        ``i_preset_n`` is asserted. ``PSLVERR`` is given exactly for an
@@ -421,11 +531,13 @@ test.
        tap transfer makes at most one tap read and one tap write, and a
        write with some strobes clear merges the word it read.
    * - ``mrd_ctl_irq``
+     - ``mrd_ctl_irq``
      - as built
      - The status matches a bit-level model: an event sets its bit, a
        written one clears it, and an event with a clear in the same cycle
        leaves it set. ``o_irq`` is the OR of the enabled bits.
    * - ``mrd_ctl_commit``
+     - ``mrd_ctl_commit``
      - PARALLEL 16, joint gate open
      - No commit is made while one is in flight, and a commit stays in
        flight for exactly ``lat_total`` cycles. The committed settings
@@ -440,6 +552,7 @@ test.
        pending is made only at the announced boundary, and it carries the
        format.
    * - ``mrd_ctl_seq`` with ``mrd_ctl_mon``
+     - ``mrd_ctl_seq:progress``, ``:count``, ``:spread_commit``
      - PARALLEL 128, state times of 3 to 7 cycles, AVG_LOG2 up to 7 (every
        value for the count)
      - Every state is left within its time: RESTART after one cycle, SETTLE
@@ -452,6 +565,7 @@ test.
        with frame lock. Every failure goes to RESTART in the next cycle and
        is counted once, so LOL_COUNT equals a count of the failures.
    * - ``mrd_pilot``
+     - ``mrd_pilot_dec:full``, ``:cut``, ``:cover``
      - PARALLEL 16, whole, and with both searches, both picks, the
        alignment, the EVM sums and the ADC-side frame starts cut
      - Every valid word leaves on ``o_dec_valid`` exactly ``LAT_PILOT``
@@ -463,6 +577,7 @@ test.
        of frame and its slot follow the plan. With the alignment cut, the
        plan can be anything.
    * - ``mrd_fest``
+     - ``mrd_fest_cap:size0``, ``:sizes``, ``:cover``
      - PARALLEL 16, FEST.SIZE 0 and 0 to 2, capture RAMs and the FFT back
        end cut
      - In every capture cycle each capture RAM writes its slot pair of the
@@ -473,6 +588,7 @@ test.
        capture leaves the final valid run in the buffer, word ``r`` in row
        ``r``.
    * - ``mrd_unwrap_chain``
+     - ``mrd_unwrap_chain:p128``, ``:p16``
      - PARALLEL 128 and 16
      - The count of every block follows the unwrap rule for any SBPS
        angles, spreads, valid pattern and restart. The step is the lead/lag
@@ -482,6 +598,7 @@ test.
        blocks of one word at 128, the count moves at most one step per
        block. k-induction at depth 6.
    * - ``mrd_unwrap``, delay line
+     - ``mrd_unwrap_delay:p16``
      - PARALLEL 16, symbol 0 of X and symbol 15 of Y watched
      - Any word leaves ``o_side`` 39 cycles after it entered, its watched
        symbols leave the delay line after 36 cycles, and its block's section
@@ -490,6 +607,7 @@ test.
        word, its RAM row and the pointers. The data RAM is the macro branch
        on the fakeregfile model.
    * - ``mrd_nco``, sideband
+     - ``mrd_nco_side:p16``, ``:p128``
      - PARALLEL 16 and 128, datapath cut
      - ``valid``, ``first``, ``commit`` and ``commit_slot`` leave
        ``LAT_NCO`` cycles after they entered, for any valid pattern, restart
@@ -498,13 +616,16 @@ test.
        block-grid word 9 to 8 + 64/PARALLEL cycles later, and events in that
        window share the flag.
    * - ``mrd_ram_1p``
+     - ``mrd_ram_1p:w4_d5``, ``:w4_d8``
      - WIDTH 4, DEPTH 5 and 8
      - A read returns the last write to its address in the next cycle and
        holds until the next read.
    * - ``mrd_ram_1r1w``
+     - ``mrd_ram_1r1w:w4_d6``, ``:w4_d8``
      - WIDTH 4, DEPTH 6 and 8
      - The same, given that no address is read and written in one cycle.
    * - both, macro branch
+     - ``mrd_ram_macro:ram_1p_w20_d512``, ``:ram_1r1w_w80_d64``
      - ``mrd_ram_1p`` WIDTH 20, DEPTH 512 (two fakeram7_256x32 in depth),
        ``mrd_ram_1r1w`` WIDTH 80, DEPTH 64 (two fakeregfile_64x64 in width)
      - The same rules with ``SYNTHESIS`` defined, on macro models whose read
@@ -536,7 +657,9 @@ checks that the tools are on the image, installs ccache and SciPy, and calls
 ``make ci``, which runs check-tables, format-check, test, coverage-report,
 formal, lint, elab and mutants. Every step runs even after another one
 failed. The tests run in the foreground, and formal, lint, elaboration and
-the mutants start beside them at a lower priority. The mutants are judged
+the mutants start beside them. Only the mutants run at a lower priority,
+because formal, lint and elaboration have wall-clock limits that a starved
+job could miss. The mutants are judged
 once the test results are written, and the coverage is read from the counts
 of the same test runs. The summary gives the wall and CPU time of each step
 (user and sys of its whole process tree), and ``.ci/run`` prints the CPU
@@ -545,7 +668,10 @@ step or a missing tool fails the run.
 
 A run must fit in 90 minutes on a 2-core runner, which is 10,800 CPU s, and
 we aim at 9,000 CPU s to keep a margin. On 8 cores it should take about 30
-minutes. The Verilator builds take most of the time, so we keep them cheap:
+minutes. The measured runs are in the README. So far the budget has been met
+only with a warm compiler cache on 8 cores, and CI has not been run on a
+2-core runner. The Verilator builds take most of the time, so we keep them
+cheap:
 
 - Tests that share a testbench and PARALLEL share one build, and that build
   carries the coverage counters, so nothing is built twice.
@@ -559,8 +685,11 @@ minutes. The Verilator builds take most of the time, so we keep them cheap:
   test at 128 moves there only while an equivalent test at 128 stays in
   ``dv/tests/list``.
 
-Cases still open
-----------------
+What is not tested
+------------------
+
+These cases have no test that runs them, or their last run was made on an
+earlier build. Each is also a line of the known issues in the README.
 
 .. list-table::
    :header-rows: 1
@@ -571,4 +700,34 @@ Cases still open
    * - monitors
      - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM at the top level,
        which takes far longer than a top-level run. These are covered in
-       ``tb_mrd_ctl`` only.
+       ``tb_mrd_ctl`` only, with the maxima taken from its register table.
+   * - carrier recovery
+     - 16QAM with 10% to 15% invalid words and a residual frequency offset
+       with the estimator on gives bit errors (``top_16qam_latency`` with
+       ``+FEST=00080010``). No test of the lists runs this setting, and
+       ``top_qpsk_sweep_gaps`` and ``top_16qam_sweep_gaps`` of
+       ``dv/tests/list_long`` are marked known at 16 for the same cause.
+   * - adaptation
+     - Polarization rotation faster than 1e-7 rad per symbol at 128. At 16,
+       1.5e-7 is tracked and 2e-7 misses the 16QAM BER bound.
+   * - timing loop
+     - Clock offsets beyond ±50 ppm. 100 ppm at 128 is not pulled in
+       within 8,000 cycles.
+   * - estimator
+     - ``make slip-fest`` has not been run on this build. Its last runs
+       were on the build before the pilot retiming and the adaptation
+       change.
+   * - mutants
+     - M142 is proved equivalent at 16 only (four positions an update) and
+       argued at 128, because proofs at eight positions did not finish. The
+       two waived rows are argued unobservable, not proved.
+   * - netlists
+     - ``make netlist-x`` has been run for mrd_ctl, mrd_ted, mrd_pilot and
+       mrd_nco, and ``make netlist-test`` passes for mrd_ctl and fails for
+       mrd_ted. The other units have not been run on their netlists.
+   * - layout
+     - Only mrd_ctl has been placed and routed (at 16). No other unit has a
+       layout, and no slice of a large unit has been laid out.
+   * - CI
+     - A run with an empty compiler cache on an idle machine, and a run on
+       a 2-core runner, have not been measured.
