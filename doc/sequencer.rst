@@ -318,7 +318,7 @@ Joint polarization
 Carrier recovery uses the joint cost only when both ``MODE.JOINT_POL`` is set
 and the sequencer's joint gate is open. The gate is open in IDLE and JOINT
 and closed everywhere else, so with ``CTRL.ACQUIRE`` clear the committed
-JOINT_POL is exactly what software wrote, as before.
+JOINT_POL is exactly what software wrote.
 
 The gate reaches carrier recovery through the committed settings. The
 committed JOINT_POL is ``MODE.JOINT_POL AND gate``, and a change of this value
@@ -360,10 +360,13 @@ the common angle, because mrd_eqad turns its error back by the carrier angle.
 A slow drift of the X to Y phase is therefore taken up by the taps, with the
 time constant of decision-directed adaptation at the reset MU_SHIFT (about
 12,000 cycles at 16 and 1,600 cycles at 128), and the fallback follows only
-an offset that stays over 2,048 for two readings in a row. In the top-level
-``seq_joint`` run at 128, a 0.4 rad move of the Y phase over 2,048 cycles
-gave the readings 1,375, 2,188, 1,345 and 722, so the sequencer stayed in
-JOINT with error-free data. At 16 the same move brings the fallback.
+an offset that stays over 2,048 for two readings in a row. In a top-level
+``seq_joint`` run at 128 with the reset MU_SHIFT, a 0.4 rad move of the Y
+phase over 2,048 cycles gave the readings 1,375, 2,188, 1,345 and 722, so
+the sequencer stayed in JOINT with error-free data, while at 16 the same move
+brings the fallback. ``top_seq_joint`` therefore raises MU_SHIFT by
+log2(PARALLEL / 16) once JOINT is reached, so that the taps take as many
+cycles as at 16, and ``top_seq_joint_p128`` then falls back.
 
 With ``MODE.JOINT_POL`` clear the sequencer stays in TRACK and makes no
 rotation request. Clearing it in ROTATE or JOINT returns to TRACK.
@@ -425,8 +428,7 @@ every loop. ``o_cr_restart`` clears only carrier recovery and the pilot
 logic. It is high with ``o_restart``, in the last cycle of ROWS, and in the
 cycle after an ``ACTION.RESTART`` write whatever the state. With
 ``CTRL.ACQUIRE`` clear an ``ACTION.RESTART`` write therefore clears carrier
-recovery and the pilot logic only, as it did before the sequencer, and the
-loops stay under the registers.
+recovery and the pilot logic only, and the loops stay under the registers.
 
 Both are one-cycle synchronous pulses. A unit acts on the pulse in the cycle
 in which it is high, and its state reads cleared from the next cycle on. The
@@ -530,8 +532,7 @@ frame lock is kept. A request already made (an estimate, a row swap or shift,
 a rotation) is still served by its unit. Setting ``CTRL.ACQUIRE`` again
 starts from RESTART.
 
-``ACTION.RESTART`` pulses ``o_cr_restart`` in the cycle after the write, as
-it did before. With ``CTRL.ACQUIRE`` set the sequencer is in RESTART in that
+``ACTION.RESTART`` pulses ``o_cr_restart`` in the cycle after the write. With ``CTRL.ACQUIRE`` set the sequencer is in RESTART in that
 same cycle, so the write also makes the ``o_restart`` pulse, and the sequence
 starts from the beginning with every loop cleared. This restart is not
 counted.
@@ -575,7 +576,7 @@ committed JOINT_POL returns to its default with the rest of the configuration.
 Ports
 -----
 
-These are the sequencer's ports on mrd_ctl beyond those it had before.
+These are the ports of mrd_ctl that serve the sequencer.
 ``o_eq_cfg`` carries the resolved equalizer mode, and ``o_fest_cfg`` carries
 FEST.ENABLE gated as above.
 
