@@ -205,7 +205,7 @@ top level (``make test-long``) the 16QAM tests at 128 then pass with BER
 ``top_adapt_guard_16qam_p128``, ``top_adapt_rows_16qam_p128``,
 ``top_adapt_seq_guard_16qam_p128`` and ``top_adapt_joint_16qam_p128``, Jones
 matrix turning at 2e-8 rad per symbol), and ``top_bringup_16qam_p128`` (1e-7
-rad per symbol) locks with no slip and EVM 592 and 602 against a bound of
+rad per symbol) locks with no slip and EVM 609 and 602 against a bound of
 732.
 
 Radius-directed and decision-directed adaptation therefore keep ``μ`` per
