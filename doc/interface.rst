@@ -220,7 +220,8 @@ Every register is 32 bits at a word address. Unlisted bits read zero and
 ignore writes. An access to an unmapped address, a write to a read-only
 register, or a write whose merged value (after byte strobes) holds an illegal
 field value gets ``PSLVERR``, changes nothing and reads zero. Registers answer
-with no wait state, and the tap window with one.
+with no wait state, and the tap window with one (two for a write with some
+byte strobes clear, which reads the tap first and writes the merged word).
 
 The *class* column says how a write takes effect:
 
