@@ -203,3 +203,34 @@ The clock period is 2.409 ns. At the ASAP7 slow corner a 32-bit add takes
 about 1.1 ns and a 16x16 multiply about 1.5 ns, so a stage holds one narrow
 multiply or two short adds. Multiplies by constants (the SBPS test rotations,
 the spread ring constants) are shift-and-add.
+
+Synthesis and layout
+--------------------
+
+Each unit is constrained on its own, with 40% of the period taken by the
+neighbouring unit on each input and output (``syn/constraint.sdc``), so a
+path that crosses two units meets the clock when both meet their budget.
+
+``make synth`` runs Yosys on each unit at ``PARALLEL`` = 128 with the
+hierarchy kept and each unique module mapped once (``syn/dedup.py`` merges
+identical copies), then times the netlist with OpenSTA at the slow corner
+before placement. mrd_eq is synthesized as its glue without the output
+slots, and one slot (``mrd_eq_mac`` at ``PARALLEL`` = 1) is synthesized
+alone and counted 256 times in the summary.
+
+``make pnr UNIT=<unit> PARALLEL=16`` runs the whole OpenROAD flow on one unit
+from ``syn/config.mk``, and ``make pnr-summary`` times each routed design
+again with its parasitics at the slow (WC) and fast (BC) corners, because
+the flow's own report gives only the worst path over both. It fails when a
+report, a section or a figure is missing. The flow repairs hold at the slow
+corner only, so ``syn/config.mk`` asks for a hold margin of 20 ps to cover
+the fast corner. A unit of up to about 40,000 cells is laid out whole. The
+larger units are meant to be laid out as their repeated slice (one
+equalizer filter, one SBPS engine) or at their smallest parameters.
+
+``make netlist-x UNIT=<unit>`` and ``make netlist-test UNIT=<unit>`` take the
+netlist of ``make synth UNIT=<unit> PARALLEL=16``. The first runs it in
+Icarus from X through reset with idle inputs, and every control output listed
+in ``dv/netlist/control_outputs.txt`` must be known in the last reset cycle
+and for 100 cycles after it. The second runs the unit's own testbench in
+Verilator with the netlist and the ASAP7 cell models in place of the RTL.
