@@ -649,6 +649,27 @@ harness, with the module's own assertions left out, and reach held registers
 by hierarchical reference to state the invariants that let the induction
 close.
 
+Mutants
+-------
+
+``dv/tests/mutants.tsv`` lists deliberate one-line faults of the RTL, each
+with the test that must catch it. ``make mutants`` applies each row to a copy
+of the repository under ``build/mutants/`` and runs its test there. Only a
+failing test is a kill, and a build error or a time-out is not. A row that
+survives fails the run unless its note marks it equivalent or waived. An
+equivalent row gives the parameters at which Yosys proves the mutated module
+equal to the original (``equiv_make`` and ``equiv_induct``), and the proof is
+run again on every run. At most two rows may be waived, each with its reason.
+
+The table has 110 rows, drawn by ``scripts/mutants.py draw`` from a seeded
+shuffle of each unit's lines. 101 are killed and 7 are proved equivalent,
+five of them at PARALLEL 16 or at four positions an update only. For M142
+(the order of the step walk in mrd_eqad) the case at 128 rests on an
+argument, because the proofs at eight positions did not finish. Two rows are
+waived: M014, a reset value that the first word after reset always
+overwrites, and M020, a delayed restart that clears history the reset has
+already cleared.
+
 Continuous integration
 ----------------------
 
