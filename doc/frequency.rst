@@ -163,7 +163,7 @@ Floor
 
 The estimate is discarded when the peak does not stand out of the spectrum::
 
-  P[k] * N <= FLOOR_RATIO * T          FLOOR_RATIO = 16
+  P[k] * N <= 2^FLOOR_LOG2 * T          FLOOR_LOG2 = 4
 
 that is, when the peak is at most 16 times the mean bin power. A pure tone
 gives a ratio of up to ``N``, while Gaussian noise alone gave peaks of 3 to 6
