@@ -594,6 +594,18 @@ Ports
    * - ``i_format``
      - 1
      - Committed format, for the CMA radius and the rings.
+   * - ``i_load``
+     - 1
+     - ``ACTION.TAP_LOAD``, hand the working taps to mrd_eq as one set.
+   * - ``i_tap_req``, ``i_tap_we``, ``i_tap_addr``, ``i_tap_wdata``
+     - 1, 1, 7, 20
+     - Tap window access from mrd_ctl, one of the 88 tap words.
+   * - ``o_tap_ack``, ``o_tap_rdata``
+     - 1, 20
+     - Acknowledge in the cycle after the request, with the word read.
+   * - ``o_taps``
+     - 44 x 24
+     - The rounded set in use, to mrd_eq (12-bit real and imaginary parts).
    * - ``i_side``, ``i_x``, ``i_y``
      -
      - The word entering mrd_eq (only ``valid`` is read).
