@@ -4,12 +4,12 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second review later worked further cases
 through it. Each row gives the failing case as found, its severity, the fix
-now in the design, and the tests, proofs or runs that cover it. Test names are
-those of ``dv/tests/list`` (run by ``make test`` and in CI) unless the row says
-``dv/tests/list_long`` (``make test-long``, outside CI), and a name with ``*``
-stands for every test of that prefix in the list it names. Proofs are jobs of ``make formal``.
-Where a fix has no test, or a run was made on an earlier build, the row says
-so.
+now in the design, and the tests, proofs or runs that cover it. A test named
+in full is in ``dv/tests/list`` (``make test``, in CI) unless the row places
+it in ``dv/tests/list_long`` (``make test-long``, outside CI). A name with
+``*`` stands for every test of that prefix in either list. Proofs are jobs of
+``make formal``. Where a fix has no test, or its last run was made on an
+earlier build, the row says so.
 
 First review
 ------------
