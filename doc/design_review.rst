@@ -299,8 +299,8 @@ Second review
        AVG_LOG2, and the output stays zero until the window has filled.
      - ``cr_spread_*`` (AVG_LOG2 changes between blocks, bit-exact against
        the model), and ``top_qpsk_sweep`` and ``top_16qam_sweep`` (random
-       SPREAD commits under traffic against the model, at 16 and 128 in CI
-       and longer in ``dv/tests/list_long``).
+       SPREAD commits under traffic against the model, at 16 in CI, and at
+       128 and with more steps in ``dv/tests/list_long``).
    * - S6
      - In joint mode both engines take one angle, so the X to Y difference
        of SBPS angles is always zero and the fallback never triggers.
