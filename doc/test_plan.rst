@@ -216,8 +216,7 @@ latency tests, both bring-ups, ``top_seq_format_spread_p128`` and
 ``top_adapt_joint_16qam_p128``. ``dv/tests/list_long`` holds the traffic
 tests at 32 and 64, every other top-level test at 128, and at 16 the longer
 sweeps, the adaptation at other clock offsets, the frequency acquisition
-sweep and the long slip and false-lock runs. A top-level test at 128 moves to the long list only while a test at
-128 of the same feature stays in ``dv/tests/list``.
+sweep and the long slip and false-lock runs.
 
 The estimator tests at the top read ``FREQ_EST`` every 16 cycles and check
 each new value against the mean plant offset over the capture behind it,
