@@ -10,9 +10,9 @@ model under ``dv/model/`` and the top-level testbench under ``dv/top/``.
 Where the checks run
 --------------------
 
-CI runs the first group of targets below through ``make ci``. The others run
-only when called, and their last results, with the build they were run on,
-are listed in the README.
+CI runs the targets marked below through ``make ci``. The others run only
+when called, and their last results, with the build they were run on, are
+listed in the README.
 
 .. list-table::
    :header-rows: 1
@@ -65,9 +65,9 @@ are listed in the README.
        unit from X and against its unit test.
      - no
 
-``make test-long`` as a whole takes many hours, so its groups are run with
-``FILTER`` or ``TEST`` when the code they exercise changes, and some groups
-were last run on earlier builds.
+``make test-long`` is not run as a whole on every change. Its groups are run
+with ``FILTER`` or ``TEST`` when the code they exercise changes, so some
+groups were last run on earlier builds.
 
 Unit tests
 ----------
