@@ -256,7 +256,7 @@ From the centre spike a Jones angle near 45 degrees starts CMA at its saddle
 point. In the equalizer loop testbench (``tb_mrd_eqad_loop``, case
 ``bringup``, QPSK at 9.8 dB and 16QAM at 16.5 dB with ISI and IQ skew), no
 stable CMA step brought a 0.785 rad angle to convergence within 32,768
-cycles. With 65,536 cycles at a step of 2^-4, 16QAM converged in all six seeds
+cycles. With 65,536 cycles at a step of 2^-4, 16QAM converged in all seven seeds
 and QPSK in two of three, the third being pulled in by decision-directed
 adaptation. RDE starts from converged CMA taps, and 16,384 cycles were enough
 in the same runs.
