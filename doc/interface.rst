@@ -749,8 +749,8 @@ Errors
    * - Quadrant slip
      - Corrected after eight agreeing reference pilots, counted, SLIP_X or
        SLIP_Y raised.
-   * - Loss of frame, a gap, more than 16 pilot errors of one output in a
-       frame or a polarization guard event, while locked
+   * - Loss of frame, a gap, more than 16 pilot errors of one output within
+       a frame-long window, or a polarization guard event, while locked
      - Sequencer restart, counted, LOSS_OF_LOCK raised (:doc:`sequencer`).
    * - Frequency estimate or frame not found during acquisition
      - Sequencer restart, counted, LOSS_OF_LOCK raised.

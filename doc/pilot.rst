@@ -126,7 +126,8 @@ return to SEARCH with ``c = 0`` and frame lock is lost.
 
 Pilot errors are the reference pilots that end up counted in steps 1 and 2.
 Loss of lock from pilot errors is declared by the sequencer when an output
-counts more than 16 pilot errors in one frame.
+counts more than 16 pilot errors within one window of a frame's length, with
+the windows timed from the cycle in which LOCK was set (:doc:`sequencer`).
 
 Format announcement
 -------------------
