@@ -263,7 +263,8 @@ Second review
        ``top_adapt_joint_*``), ``top_bringup_*`` (the register defaults).
        The tests at 50, -20 and -50 ppm and most of the adaptation tests at
        128 are in ``dv/tests/list_long``. 100 ppm is outside the acquisition
-       range and is not tested.
+       range of ±50 ppm. It was not pulled in at 128 within 8,000 cycles,
+       and no test of the lists runs it.
    * - S2
      - At a QPSK BER of 1e-3 two consecutive missed start words happen about
        three times a second per polarization on the line.

@@ -731,8 +731,9 @@ earlier build. Each is also a line of the known issues in the README.
      - Polarization rotation faster than 1e-7 rad per symbol at 128. At 16,
        1.5e-7 is tracked and 2e-7 misses the 16QAM BER bound.
    * - timing loop
-     - Clock offsets beyond ±50 ppm. 100 ppm at 128 is not pulled in
-       within 8,000 cycles.
+     - Clock offsets beyond ±50 ppm, the acquisition range. 100 ppm at 128
+       was not pulled in within 8,000 cycles, and no test of the lists runs
+       it.
    * - estimator
      - ``make slip-fest`` has not been run on this build. Its last runs
        were on the build before the pilot retiming and the adaptation
