@@ -679,9 +679,8 @@ formal, lint, elab and mutants. Every step runs even after another one
 failed. The tests run in the foreground, and formal, lint, elaboration and
 the mutants start beside them. Only the mutants run at a lower priority,
 because formal, lint and elaboration have wall-clock limits that a starved
-job could miss. The mutants are judged
-once the test results are written, and the coverage is read from the counts
-of the same test runs. The summary gives the wall and CPU time of each step
+job could miss. The mutants are judged once the test results are written,
+and the coverage is read from the counts of the same test runs. The summary gives the wall and CPU time of each step
 (user and sys of its whole process tree), and ``.ci/run`` prints the CPU
 time of the whole run before its last line, ``N passed, N failed``. A failed
 step or a missing tool fails the run.
@@ -708,7 +707,7 @@ cheap:
 What is not tested
 ------------------
 
-These cases have no test that runs them, or their last run was made on an
+These cases are checked by no test or run, or were last checked on an
 earlier build. Each is also a line of the known issues in the README.
 
 .. list-table::
