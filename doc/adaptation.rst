@@ -200,13 +200,13 @@ positions at 128 its outputs ended radius-directed adaptation at -9.4 and
 -8.2 dB and decision-directed adaptation at 0 dB on one polarization, while
 ``eqad_track_16qam_p16`` passes. With the rule below they end at -15.3 and
 -15.2 dB and at -15.6 dB on both outputs, against a floor of -16.5 dB. At the
-top level (``make test-long``) the 16QAM tests at 128 then pass with BER
-2.5e-5 to 3.6e-5 against a bound of 9.4e-5 (``top_adapt_16qam_p128``,
-``top_adapt_guard_16qam_p128``, ``top_adapt_rows_16qam_p128``,
-``top_adapt_seq_guard_16qam_p128`` and ``top_adapt_joint_16qam_p128``, Jones
-matrix turning at 2e-8 rad per symbol), and ``top_bringup_16qam_p128`` (1e-7
-rad per symbol) locks with no slip and EVM 609 and 602 against a bound of
-732.
+top level the 16QAM tests at 128 then pass with BER 2.5e-5 to 3.6e-5 against
+a bound of 9.4e-5, with the Jones matrix turning at 2e-8 rad per symbol
+(``top_adapt_16qam_p128``, ``top_adapt_guard_16qam_p128``,
+``top_adapt_rows_16qam_p128`` and ``top_adapt_seq_guard_16qam_p128`` in
+``make test-long``, and ``top_adapt_joint_16qam_p128`` in CI), and
+``top_bringup_16qam_p128`` (1e-7 rad per symbol, in CI) locks with no slip
+and EVM 609 and 602 against a bound of 732.
 
 Radius-directed and decision-directed adaptation therefore keep ``μ`` per
 position and sum one position in four symbols, so their gain per symbol,
