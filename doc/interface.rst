@@ -220,7 +220,8 @@ Every register is 32 bits at a word address. Unlisted bits read zero and
 ignore writes. An access to an unmapped address, a write to a read-only
 register, or a write whose merged value (after byte strobes) holds an illegal
 field value gets ``PSLVERR``, changes nothing and reads zero. Registers answer
-with no wait state, and the tap window with one.
+with no wait state, and the tap window with one (two for a write with some
+byte strobes clear, which reads the tap first and writes the merged word).
 
 The *class* column says how a write takes effect:
 
@@ -748,8 +749,8 @@ Errors
    * - Quadrant slip
      - Corrected after eight agreeing reference pilots, counted, SLIP_X or
        SLIP_Y raised.
-   * - Loss of frame, a gap, more than 16 pilot errors of one output in a
-       frame or a polarization guard event, while locked
+   * - Loss of frame, a gap, more than 16 pilot errors of one output within
+       a frame-long window, or a polarization guard event, while locked
      - Sequencer restart, counted, LOSS_OF_LOCK raised (:doc:`sequencer`).
    * - Frequency estimate or frame not found during acquisition
      - Sequencer restart, counted, LOSS_OF_LOCK raised.
