@@ -66,5 +66,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # negative slack (mrd_ctl at 16 missed by 0.25 ps at FF without it).
 export HOLD_SLACK_MARGIN ?= 20
 
+# The port delays refer to a virtual clock that takes the latency of our own
+# tree after CTS, so the flow's repair after CTS runs in that step instead
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(MRD_ROOT)/syn/cts_io_latency.tcl
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60

@@ -8,9 +8,17 @@ set_clock_uncertainty 50 [get_clocks $clk_name]
 
 # Inputs come from, and outputs go to, registers of the neighbouring unit:
 # max delays leave 60% of the period to the unit, min delays check hold.
+# The neighbour's registers hang on the same clock tree as ours, so the port
+# delays refer to a virtual clock whose latency syn/cts_io_latency.tcl sets to
+# the spread of our own tree once it is built.  Against the ideal edge every
+# input register would miss hold by the whole insertion delay.
+set io_clk_name io_clock
+create_clock -name $io_clk_name -period $clk_period
+set_clock_uncertainty 50 [get_clocks $io_clk_name]
+
 set in_ports  [all_inputs -no_clocks]
 set out_ports [all_outputs]
-set_input_delay  -max [expr {0.40 * $clk_period}] -clock $clk_name $in_ports
-set_input_delay  -min [expr {0.05 * $clk_period}] -clock $clk_name $in_ports
-set_output_delay -max [expr {0.40 * $clk_period}] -clock $clk_name $out_ports
-set_output_delay -min [expr {0.05 * $clk_period}] -clock $clk_name $out_ports
+set_input_delay  -max [expr {0.40 * $clk_period}] -clock $io_clk_name $in_ports
+set_input_delay  -min [expr {0.05 * $clk_period}] -clock $io_clk_name $in_ports
+set_output_delay -max [expr {0.40 * $clk_period}] -clock $io_clk_name $out_ports
+set_output_delay -min [expr {0.05 * $clk_period}] -clock $io_clk_name $out_ports
