@@ -302,9 +302,6 @@ Ports
      - 1
      - Acquisition restart from the sequencer (``o_restart`` of mrd_ctl, a
        pulse).
-   * - ``o_busy``
-     - 1
-     - An estimate is running.
    * - ``o_valid``
      - 1
      - One-cycle strobe of an accepted estimate, to the NCO.
@@ -329,7 +326,7 @@ The sequencer pulses ``i_restart`` for one cycle when acquisition starts over
 (:doc:`sequencer`). The estimator acts on it in that cycle:
 
 * The estimate in progress is abandoned, whatever its phase (capture, load,
-  FFT or interpolation), and ``o_busy`` is low from the next cycle.
+  FFT or interpolation), and the estimator is idle from the next cycle.
 * The abandoned estimate gives neither ``o_valid`` nor ``o_floor_event``,
   even when its result would have come in the cycle after the restart. A
   strobe in the restart cycle itself belongs to an estimate that ended before

@@ -1,4 +1,5 @@
-// mrd_fest with the ports of its capture RAMs brought out, for fv_mrd_fest_cap.
+// mrd_fest with its busy flag and the ports of its capture RAMs brought out,
+// for fv_mrd_fest_cap.
 // Read with the RTL, so the hierarchical names resolve.
 module fv_mrd_fest_probe
   import mrd_pkg::*;
@@ -39,12 +40,13 @@ module fv_mrd_fest_probe
       .i_interval_us(i_interval_us),
       .i_req        (i_req),
       .i_restart    (i_restart),
-      .o_busy       (o_busy),
       .o_valid      (),
       .o_freq       (),
       .o_floor      (),
       .o_floor_event()
   );
+
+  assign o_busy = u_dut.busy;
 
   for (genvar p = 0; p < PAIRS; p++) begin : g_pair
     assign o_ram_en[p]   = u_dut.u_cap.g_pair[p].en;

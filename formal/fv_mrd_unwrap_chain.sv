@@ -32,9 +32,11 @@ module fv_mrd_unwrap_chain
       .i_theta    (i_theta),
       .o_phi      (phi),
       .o_theta    (theta),
-      .o_step     (step),
       .o_quad     (quad)
   );
+
+  // The chain keeps its steps inside
+  assign step = u_dut.step_r;
 
   // Start in reset
   logic started_r = 1'b0;

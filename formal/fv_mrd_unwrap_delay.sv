@@ -59,27 +59,22 @@ module fv_mrd_unwrap_delay
   mrd_unwrap #(
       .PARALLEL(PARALLEL)
   ) u_dut (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_side      (i_side),
-      .i_blk_cfg   (i_blk_cfg),
-      .i_x         (i_x),
-      .i_y         (i_y),
-      .i_restart   (i_restart),
-      .i_blk       (i_blk),
-      .i_est_valid (i_est_valid),
-      .i_phi_x     (i_phi_x),
-      .i_phi_y     (i_phi_y),
-      .i_theta_x   (i_theta_x),
-      .i_theta_y   (i_theta_y),
-      .o_side      (side),
-      .o_x         (),
-      .o_y         (),
-      .o_quad_x    (),
-      .o_quad_y    (),
-      .o_step_x    (),
-      .o_step_y    (),
-      .o_step_valid()
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_side     (i_side),
+      .i_blk_cfg  (i_blk_cfg),
+      .i_x        (i_x),
+      .i_y        (i_y),
+      .i_restart  (i_restart),
+      .i_blk      (i_blk),
+      .i_est_valid(i_est_valid),
+      .i_phi_x    (i_phi_x),
+      .i_phi_y    (i_phi_y),
+      .i_theta_x  (i_theta_x),
+      .i_theta_y  (i_theta_y),
+      .o_side     (side),
+      .o_x        (),
+      .o_y        ()
   );
 
   // Environment: start in reset, the first flag on the block grid counted

@@ -91,7 +91,6 @@ module tb_mrd_cr;
   logic [1:0] quad_y;
   logic signed [BPW-1:0][1:0] step_x;
   logic signed [BPW-1:0][1:0] step_y;
-  logic [BPW-1:0] step_valid;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -141,28 +140,33 @@ module tb_mrd_cr;
   mrd_unwrap #(
       .PARALLEL(PARALLEL)
   ) u_unwrap (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_side      (side_in),
-      .i_blk_cfg   (blk_cfg),
-      .i_x         (x_in),
-      .i_y         (y_in),
-      .i_restart   (restart),
-      .i_blk       (sbps_blk),
-      .i_est_valid (est_valid),
-      .i_phi_x     (phi_x),
-      .i_phi_y     (phi_y),
-      .i_theta_x   (theta_x),
-      .i_theta_y   (theta_y),
-      .o_side      (side_out),
-      .o_x         (x_out),
-      .o_y         (y_out),
-      .o_quad_x    (quad_x),
-      .o_quad_y    (quad_y),
-      .o_step_x    (step_x),
-      .o_step_y    (step_y),
-      .o_step_valid(step_valid)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_side     (side_in),
+      .i_blk_cfg  (blk_cfg),
+      .i_x        (x_in),
+      .i_y        (y_in),
+      .i_restart  (restart),
+      .i_blk      (sbps_blk),
+      .i_est_valid(est_valid),
+      .i_phi_x    (phi_x),
+      .i_phi_y    (phi_y),
+      .i_theta_x  (theta_x),
+      .i_theta_y  (theta_y),
+      .o_side     (side_out),
+      .o_x        (x_out),
+      .o_y        (y_out)
   );
+
+  // Steps and counts from inside the unwrapper, the count held for a cycle
+  // to line up with the word that it turned
+  assign step_x = u_unwrap.u_chain_x.step_r;
+  assign step_y = u_unwrap.u_chain_y.step_r;
+
+  always_ff @(posedge clk) begin
+    quad_x <= u_unwrap.u_rotate_x.quad_e5_r[BPW-1];
+    quad_y <= u_unwrap.u_rotate_y.quad_e5_r[BPW-1];
+  end
 
   // Watchdog
   int watchdog_limit = 1000000;
@@ -1069,26 +1073,28 @@ module tb_mrd_cr;
       mask = e.mask;
       steps_due.delete(now);
     end
-    if (step_valid !== mask) begin
-      fail($sformatf("unwrap: o_step_valid %b, expected %b", step_valid, mask));
-    end else begin
-      for (int b = 0; b < int'(BPW); b++) begin
-        int got[2];
-        if (!mask[b]) continue;
-        got[0] = int'($signed(step_x[b]));
-        got[1] = int'($signed(step_y[b]));
-        for (int p = 0; p < 2; p++) begin
-          steps_checked++;
-          if (got[p] != e.result[b].step[p])
-            fail($sformatf(
-                 "unwrap: block %0d pol %0d: step %0d, expected %0d",
-                 e.item[b].number,
-                 p,
-                 got[p],
-                 e.result[b].step[p]
-                 ));
-          check_step(RTL, e.item[b], p, got[p]);
-        end
+    for (int b = 0; b < int'(BPW); b++) begin
+      int got[2];
+      got[0] = int'($signed(step_x[b]));
+      got[1] = int'($signed(step_y[b]));
+      // A position with no estimate two cycles ago must not step
+      if (!mask[b]) begin
+        if (got[0] != 0 || got[1] != 0)
+          fail($sformatf(
+               "unwrap: position %0d: step x %0d y %0d with no estimate", b, got[0], got[1]));
+        continue;
+      end
+      for (int p = 0; p < 2; p++) begin
+        steps_checked++;
+        if (got[p] != e.result[b].step[p])
+          fail($sformatf(
+               "unwrap: block %0d pol %0d: step %0d, expected %0d",
+               e.item[b].number,
+               p,
+               got[p],
+               e.result[b].step[p]
+               ));
+        check_step(RTL, e.item[b], p, got[p]);
       end
     end
 
@@ -1105,7 +1111,7 @@ module tb_mrd_cr;
              "unwrap: word %0d: o_side %h, expected %h", w.word.word, side_out, w.word.side));
       if (quad_x !== 2'(w.quad[0]) || quad_y !== 2'(w.quad[1]))
         fail($sformatf(
-             "unwrap: word %0d: o_quad x %0d y %0d, expected x %0d y %0d",
+             "unwrap: word %0d: count x %0d y %0d, expected x %0d y %0d",
              w.word.word,
              quad_x,
              quad_y,

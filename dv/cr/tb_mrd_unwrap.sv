@@ -46,7 +46,6 @@ module tb_mrd_unwrap;
   logic [1:0] quad_y_out;
   logic signed [BPW-1:0][1:0] step_x_out;
   logic signed [BPW-1:0][1:0] step_y_out;
-  logic [BPW-1:0] step_valid_out;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -54,28 +53,34 @@ module tb_mrd_unwrap;
   mrd_unwrap #(
       .PARALLEL(PARALLEL)
   ) dut (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_side      (side_in),
-      .i_blk_cfg   (cfg_in),
-      .i_x         (x_in),
-      .i_y         (y_in),
-      .i_restart   (restart),
-      .i_blk       (blk_in),
-      .i_est_valid (est_valid_in),
-      .i_phi_x     (phi_x_in),
-      .i_phi_y     (phi_y_in),
-      .i_theta_x   (theta_x_in),
-      .i_theta_y   (theta_y_in),
-      .o_side      (side_out),
-      .o_x         (x_out),
-      .o_y         (y_out),
-      .o_quad_x    (quad_x_out),
-      .o_quad_y    (quad_y_out),
-      .o_step_x    (step_x_out),
-      .o_step_y    (step_y_out),
-      .o_step_valid(step_valid_out)
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_side     (side_in),
+      .i_blk_cfg  (cfg_in),
+      .i_x        (x_in),
+      .i_y        (y_in),
+      .i_restart  (restart),
+      .i_blk      (blk_in),
+      .i_est_valid(est_valid_in),
+      .i_phi_x    (phi_x_in),
+      .i_phi_y    (phi_y_in),
+      .i_theta_x  (theta_x_in),
+      .i_theta_y  (theta_y_in),
+      .o_side     (side_out),
+      .o_x        (x_out),
+      .o_y        (y_out)
   );
+
+  // Steps and counts from inside the unwrapper. The rotation turns a word by
+  // the count of its last block one cycle before the word leaves, so we hold
+  // that count for a cycle to line it up with x_out and y_out.
+  assign step_x_out = dut.u_chain_x.step_r;
+  assign step_y_out = dut.u_chain_y.step_r;
+
+  always_ff @(posedge clk) begin
+    quad_x_out <= dut.u_rotate_x.quad_e5_r[BPW-1];
+    quad_y_out <= dut.u_rotate_y.quad_e5_r[BPW-1];
+  end
 
   // Watchdog
   int watchdog_limit = WATCHDOG_CYCLES;
@@ -261,7 +266,7 @@ module tb_mrd_unwrap;
           fail($sformatf("word %0d: o_side %h, expected %h", e.word.word, side_out, e.word.side));
         if (quad_x_out !== 2'(e.quad[0]) || quad_y_out !== 2'(e.quad[1]))
           fail($sformatf(
-               "word %0d: o_quad x %0d y %0d, expected x %0d y %0d",
+               "word %0d: count x %0d y %0d, expected x %0d y %0d",
                e.word.word,
                quad_x_out,
                quad_y_out,
@@ -317,33 +322,38 @@ module tb_mrd_unwrap;
         mask = e.mask;
         steps_due.delete(now);
       end
-      if (step_valid_out !== mask) begin
-        fail($sformatf("o_step_valid %b, expected %b", step_valid_out, mask));
-      end else begin
-        for (int b = 0; b < int'(BPW); b++) begin
-          if (!mask[b]) continue;
-          steps_checked += 2;
-          if (signed_value(
-                  16'(step_x_out[b]), 2
-              ) == -2 || signed_value(
-                  16'(step_y_out[b]), 2
-              ) == -2)
-            fail($sformatf("block %0d: step beyond one quadrant", e.result[b].block));
-          if (step_x_out[b] !== 2'(e.result[b].step[0]) ||
-              step_y_out[b] !== 2'(e.result[b].step[1]))
+      for (int b = 0; b < int'(BPW); b++) begin
+        // A position with no estimate two cycles ago must not step
+        if (!mask[b]) begin
+          if (step_x_out[b] !== 2'sd0 || step_y_out[b] !== 2'sd0)
             fail($sformatf(
-                 "block %0d: step x %0d y %0d, expected x %0d y %0d",
-                 e.result[b].block,
+                 "position %0d: step x %0d y %0d with no estimate",
+                 b,
                  signed_value(
                      16'(step_x_out[b]), 2
                  ),
                  signed_value(
                      16'(step_y_out[b]), 2
-                 ),
-                 e.result[b].step[0],
-                 e.result[b].step[1]
+                 )
                  ));
+          continue;
         end
+        steps_checked += 2;
+        if (signed_value(16'(step_x_out[b]), 2) == -2 || signed_value(16'(step_y_out[b]), 2) == -2)
+          fail($sformatf("block %0d: step beyond one quadrant", e.result[b].block));
+        if (step_x_out[b] !== 2'(e.result[b].step[0]) || step_y_out[b] !== 2'(e.result[b].step[1]))
+          fail($sformatf(
+               "block %0d: step x %0d y %0d, expected x %0d y %0d",
+               e.result[b].block,
+               signed_value(
+                   16'(step_x_out[b]), 2
+               ),
+               signed_value(
+                   16'(step_y_out[b]), 2
+               ),
+               e.result[b].step[0],
+               e.result[b].step[1]
+               ));
       end
     end
   endtask

@@ -45,12 +45,14 @@ module tb_mrd_fest;
       .i_interval_us(interval_us),
       .i_req        (req),
       .i_restart    (restart),
-      .o_busy       (busy),
       .o_valid      (est_valid),
       .o_freq       (est_freq),
       .o_floor      (est_floor),
       .o_floor_event(floor_event)
   );
+
+  // The estimator has no busy port, so we read its state
+  assign busy = dut.busy;
 
   // Bookkeeping
   int errors = 0;

@@ -27,21 +27,13 @@ module mrd_unwrap
     // lat_cr(PARALLEL) cycles after the input word
     output mrd_side_t                               o_side,
     output mrd_cr_sym_t [PARALLEL-1:0]              o_x,
-    output mrd_cr_sym_t [PARALLEL-1:0]              o_y,
-    // Count applied to the last block of o_x and o_y
-    output logic        [         1:0]              o_quad_x,
-    output logic        [         1:0]              o_quad_y,
-    // Steps of the blocks whose estimates arrived two cycles earlier
-    output logic signed [     BPW-1:0][        1:0] o_step_x,
-    output logic signed [     BPW-1:0][        1:0] o_step_y,
-    output logic        [     BPW-1:0]              o_step_valid
+    output mrd_cr_sym_t [PARALLEL-1:0]              o_y
 );
 
   localparam int unsigned WPB = words_per_block(PARALLEL);
   localparam int unsigned LAT = lat_cr(PARALLEL);
   localparam int unsigned ANGLE_STAGES = 3;
   localparam int unsigned ROTATE_STAGES = 3;
-  localparam int unsigned STEP_LAT = 2;
   localparam int unsigned SECTIONS_LAT = LAT - LAT_UNWRAP;
   localparam int unsigned DATA_LAT = LAT - ROTATE_STAGES;
   localparam int unsigned GROUP_LEN = BLOCK_LEN / SECTIONS_MAX;
@@ -124,7 +116,6 @@ module mrd_unwrap
       .i_theta    (i_theta_x),
       .o_phi      (phi_x),
       .o_theta    (theta_x),
-      .o_step     (o_step_x),
       .o_quad     (quad_x)
   );
 
@@ -140,21 +131,8 @@ module mrd_unwrap
       .i_theta    (i_theta_y),
       .o_phi      (phi_y),
       .o_theta    (theta_y),
-      .o_step     (o_step_y),
       .o_quad     (quad_y)
   );
-
-  logic [STEP_LAT-1:0][BPW-1:0] step_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      step_valid_r <= '0;
-    end else begin
-      step_valid_r <= {step_valid_r[STEP_LAT-2:0], i_blk & i_est_valid};
-    end
-  end
-
-  assign o_step_valid = step_valid_r[STEP_LAT-1];
 
   // Section angles
   logic signed [GROUPS-1:0][TRIG_W-1:0] cos_x;
@@ -196,8 +174,7 @@ module mrd_unwrap
       .i_cos  (cos_x),
       .i_sin  (sin_x),
       .i_quad (quad_x),
-      .o_sym  (o_x),
-      .o_quad (o_quad_x)
+      .o_sym  (o_x)
   );
 
   mrd_unwrap_rotate #(
@@ -209,8 +186,7 @@ module mrd_unwrap
       .i_cos  (cos_y),
       .i_sin  (sin_y),
       .i_quad (quad_y),
-      .o_sym  (o_y),
-      .o_quad (o_quad_y)
+      .o_sym  (o_y)
   );
 
   // Sideband beside the rotation

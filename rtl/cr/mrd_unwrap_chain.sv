@@ -20,8 +20,6 @@ module mrd_unwrap_chain
     // Angle and spread of the block at the angle stage, combinational
     output logic signed [BPW-1:0][ANGLE_W-1:0] o_phi,
     output logic signed [BPW-1:0][ANGLE_W-1:0] o_theta,
-    // Steps, two cycles after the estimates
-    output logic signed [BPW-1:0][        1:0] o_step,
     // Count per block, three cycles after the estimates, held for the block
     output logic        [BPW-1:0][        1:0] o_quad
 );
@@ -151,7 +149,6 @@ module mrd_unwrap_chain
     end
   end
 
-  assign o_step = step_r;
   assign o_quad = quad_r;
 
   // Assertions

@@ -16,9 +16,7 @@ module mrd_unwrap_rotate
     input  logic signed [  GROUPS-1:0][TRIG_W-1:0] i_sin,
     input  logic        [     BPW-1:0][       1:0] i_quad,
     // Three cycles later
-    output mrd_cr_sym_t [PARALLEL-1:0]             o_sym,
-    // Count of the last block in o_sym
-    output logic        [         1:0]             o_quad
+    output mrd_cr_sym_t [PARALLEL-1:0]             o_sym
 );
 
   localparam int unsigned BLOCK_SLOTS = (PARALLEL < BLOCK_LEN) ? PARALLEL : BLOCK_LEN;
@@ -39,18 +37,15 @@ module mrd_unwrap_rotate
   // Quadrant
   logic [BPW-1:0][1:0] quad_e4_r;
   logic [BPW-1:0][1:0] quad_e5_r;
-  logic [1:0] quad_out_r;
   mrd_cr_sym_t [PARALLEL-1:0] sym_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      quad_e4_r  <= '0;
-      quad_e5_r  <= '0;
-      quad_out_r <= '0;
+      quad_e4_r <= '0;
+      quad_e5_r <= '0;
     end else begin
-      quad_e4_r  <= i_quad;
-      quad_e5_r  <= quad_e4_r;
-      quad_out_r <= quad_e5_r[BPW-1];
+      quad_e4_r <= i_quad;
+      quad_e5_r <= quad_e4_r;
     end
   end
 
@@ -71,8 +66,7 @@ module mrd_unwrap_rotate
     sym_r <= sym_nxt;
   end
 
-  assign o_sym  = sym_r;
-  assign o_quad = quad_out_r;
+  assign o_sym = sym_r;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -22,7 +22,6 @@ module mrd_fest
     input  logic                       i_req,
     input  logic                       i_restart,
     // Estimate
-    output logic                       o_busy,
     output logic                       o_valid,
     output logic signed [   NCO_W-1:0] o_freq,
     output logic                       o_floor,
@@ -52,6 +51,7 @@ module mrd_fest
   logic                          req_pend_r;
   mrd_fest_state_e               state_r;
   mrd_fest_state_e               state_nxt;
+  logic                          busy;
 
   // Every 25th microsecond is one cycle longer, so 25 us are exactly 10,376
   // cycles of the 415.04 MHz clock.
@@ -159,7 +159,9 @@ module mrd_fest
     end
   end
 
-  assign o_busy = state_r != FEST_IDLE;
+  // Nothing downstream reads busy. The reference capture below starts on its
+  // rising edge, and the testbenches and the capture proof read it by name.
+  assign busy = state_r != FEST_IDLE;
 
   // Capture buffer, driven one cycle ahead so that it can register its own
   // control copies
@@ -561,7 +563,7 @@ module mrd_fest
 
   a_restart_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_restart |=> !o_busy && !o_valid && !o_floor_event ##1 !o_valid && !o_floor_event);
+      i_restart |=> !busy && !o_valid && !o_floor_event ##1 !o_valid && !o_floor_event);
 
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_valid && o_floor_event));
@@ -581,14 +583,14 @@ module mrd_fest
   logic [WADDR_W-1:0] sva_row;
   logic [  WADDR_W:0] sva_words;
 
-  assign sva_first = o_busy && !sva_busy_r;
+  assign sva_first = busy && !sva_busy_r;
   assign sva_capture = sva_first || sva_run_r;
   assign sva_row = sva_first ? '0 : sva_count_r;
   assign sva_words   = sva_first ? (WADDR_W + 1)'((FEST_N_MAX >> 2) / PARALLEL) << sva_size_r
                                  : sva_words_r;
 
   always_ff @(posedge i_clk) begin
-    sva_busy_r  <= o_busy;
+    sva_busy_r  <= busy;
     sva_size_r  <= i_size;
     sva_words_r <= sva_words;
     if (!sva_capture || !i_rst_n || i_restart) begin

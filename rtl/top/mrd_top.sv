@@ -205,9 +205,6 @@ module mrd_top
 
   // Frequency estimator
   logic fest_req;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic fest_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic fest_valid;
   logic signed [NCO_W-1:0] fest_freq;
   logic fest_floor;
@@ -226,7 +223,6 @@ module mrd_top
       .i_interval_us(fest_cfg.interval_us),
       .i_req        (fest_req),
       .i_restart    (restart),
-      .o_busy       (fest_busy),
       .o_valid      (fest_valid),
       .o_freq       (fest_freq),
       .o_floor      (fest_floor),
@@ -290,15 +286,6 @@ module mrd_top
   mrd_cr_sym_t [PARALLEL-1:0] cr_out_x;
   mrd_cr_sym_t [PARALLEL-1:0] cr_out_y;
 
-  // Quadrant outputs of the unwrapper, which only its unit tests read
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] quad_x;
-  logic [1:0] quad_y;
-  logic signed [BPW-1:0][1:0] step_x;
-  logic signed [BPW-1:0][1:0] step_y;
-  logic [BPW-1:0] step_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   mrd_cr_cfg #(
       .PARALLEL(PARALLEL)
   ) u_cr_cfg (
@@ -344,27 +331,22 @@ module mrd_top
   mrd_unwrap #(
       .PARALLEL(PARALLEL)
   ) u_unwrap (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_side      (cr_in_side),
-      .i_blk_cfg   (cr_blk_cfg),
-      .i_x         (cr_in_x),
-      .i_y         (cr_in_y),
-      .i_restart   (cr_restart),
-      .i_blk       (sbps_blk),
-      .i_est_valid (sbps_est_valid),
-      .i_phi_x     (phi_x),
-      .i_phi_y     (phi_y),
-      .i_theta_x   (theta_x),
-      .i_theta_y   (theta_y),
-      .o_side      (cr_out_side),
-      .o_x         (cr_out_x),
-      .o_y         (cr_out_y),
-      .o_quad_x    (quad_x),
-      .o_quad_y    (quad_y),
-      .o_step_x    (step_x),
-      .o_step_y    (step_y),
-      .o_step_valid(step_valid)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_side     (cr_in_side),
+      .i_blk_cfg  (cr_blk_cfg),
+      .i_x        (cr_in_x),
+      .i_y        (cr_in_y),
+      .i_restart  (cr_restart),
+      .i_blk      (sbps_blk),
+      .i_est_valid(sbps_est_valid),
+      .i_phi_x    (phi_x),
+      .i_phi_y    (phi_y),
+      .i_theta_x  (theta_x),
+      .i_theta_y  (theta_y),
+      .o_side     (cr_out_side),
+      .o_x        (cr_out_x),
+      .o_y        (cr_out_y)
   );
 
   // Pilot, slicer and decision word
