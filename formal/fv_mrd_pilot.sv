@@ -5,6 +5,7 @@
 module fv_mrd_pilot
   import mrd_pkg::*;
   import mrd_pilot_pkg::*;
+  import mrd_pilot_ref_pkg::*;
 #(
     parameter  int unsigned PARALLEL = 16,
     localparam int unsigned BPW      = blocks_per_word(PARALLEL),
@@ -19,13 +20,6 @@ module fv_mrd_pilot
     input mrd_format_e                i_format,
     input logic                       i_restart
 );
-
-  // Axis levels in units of the inner level, -3, -1, +1 or +3
-  typedef logic signed [2:0] level_t;
-  typedef struct packed {
-    level_t re;
-    level_t im;
-  } point_t;
 
   logic                               dec_valid;
   logic     [8*PARALLEL-1:0]          dec_data;
@@ -73,31 +67,6 @@ module fv_mrd_pilot
     if (i_side.commit) assume (i_side.commit_slot < 7'(PARALLEL));
   end
 
-  // Reference slicer
-  function automatic level_t axis(logic signed [CR_W-1:0] value, logic qam);
-    if (!qam) return (value < 0) ? -3'sd1 : 3'sd1;
-    if (value >= 128) return 3'sd3;
-    if (value >= 0) return 3'sd1;
-    if (value >= -128) return -3'sd1;
-    return -3'sd3;
-  endfunction
-
-  // Multiply by exp(-j c pi/2) and Gray-code
-  function automatic logic [3:0] corrected(point_t point, logic [1:0] corr, logic qam);
-    point_t turned;
-    turned = point;
-    for (int i = 0; i < 4; i++) begin
-      if (2'(i) < corr) turned = '{re: turned.im, im: -turned.re};
-    end
-    if (!qam) return {2'b00, turned.re < 0, turned.im < 0};
-    return {
-      turned.re < 0,
-      turned.re == 1 || turned.re == -1,
-      turned.im < 0,
-      turned.im == 1 || turned.im == -1
-    };
-  endfunction
-
   // Reference format, taken in reset and at every commit marker
   mrd_format_e                format_r;
   logic        [PARALLEL-1:0] qam;
@@ -116,18 +85,18 @@ module fv_mrd_pilot
   end
 
   // Words in flight: levels up to the plan, expected bytes after it
-  point_t [           1:0][PARALLEL-1:0] point;
-  point_t [           1:0][PARALLEL-1:0] point_r   [2];
-  logic   [  PARALLEL-1:0]               qam_r     [2];
-  logic   [           3:0]               valid_r;
-  logic   [8*PARALLEL-1:0]               data_r    [2];
-  logic   [  PARALLEL-1:0]               pilot_r   [2];
-  logic   [           1:0]               sof_r;
-  logic   [     SEL_W-1:0]               sof_slot_r[2];
+  ref_point_t [           1:0][PARALLEL-1:0] point;
+  ref_point_t [           1:0][PARALLEL-1:0] point_r   [2];
+  logic       [  PARALLEL-1:0]               qam_r     [2];
+  logic       [           3:0]               valid_r;
+  logic       [8*PARALLEL-1:0]               data_r    [2];
+  logic       [  PARALLEL-1:0]               pilot_r   [2];
+  logic       [           1:0]               sof_r;
+  logic       [     SEL_W-1:0]               sof_slot_r[2];
 
   for (genvar k = 0; k < PARALLEL; k++) begin : g_point
-    assign point[0][k] = '{re: axis(i_x[k].re, qam[k]), im: axis(i_x[k].im, qam[k])};
-    assign point[1][k] = '{re: axis(i_y[k].re, qam[k]), im: axis(i_y[k].im, qam[k])};
+    assign point[0][k] = '{re: ref_axis(i_x[k].re, qam[k]), im: ref_axis(i_x[k].im, qam[k])};
+    assign point[1][k] = '{re: ref_axis(i_y[k].re, qam[k]), im: ref_axis(i_y[k].im, qam[k])};
   end
 
   // Word plan spread to slots: a pilot's correction holds from the slot after it
@@ -151,8 +120,8 @@ module fv_mrd_pilot
         if (mark[b] && seg[0][b].slot == SLOT_W'(k)) pilot_plan[k] = 1'b1;
       end
       data_plan[8*k+:8] = pilot_plan[k] ?
-          8'd0 : {corrected(point_r[1][1][k], corr[1], qam_r[1][k]),
-                  corrected(point_r[1][0][k], corr[0], qam_r[1][k])};
+          8'd0 : {ref_nibble(point_r[1][1][k], corr[1], qam_r[1][k]),
+                  ref_nibble(point_r[1][0][k], corr[0], qam_r[1][k])};
     end
     sof_plan = 1'b0;
     sof_slot_plan = '0;

@@ -19,10 +19,10 @@ cover: depth 12
 smtbmc yices
 
 [script]
-cut: read_slang -U SYNTHESIS --ignore-assertions mrd_pkg.sv mrd_pilot_pkg.sv mrd_pilot_slicer.sv mrd_pilot_argmax.sv mrd_pilot_search.sv mrd_pilot_pick.sv mrd_pilot_track.sv mrd_pilot_align.sv mrd_pilot_demap.sv mrd_pilot_evm_square.sv mrd_pilot_evm_add.sv mrd_pilot_evm.sv mrd_pilot_adc.sv mrd_pilot.sv fv_mrd_pilot_probe.sv --top fv_mrd_pilot_probe -G PARALLEL=16 --blackboxed-module mrd_pilot_search --blackboxed-module mrd_pilot_pick --blackboxed-module mrd_pilot_align --blackboxed-module mrd_pilot_evm --blackboxed-module mrd_pilot_adc
-cover: read_slang -U SYNTHESIS --ignore-assertions mrd_pkg.sv mrd_pilot_pkg.sv mrd_pilot_slicer.sv mrd_pilot_argmax.sv mrd_pilot_search.sv mrd_pilot_pick.sv mrd_pilot_track.sv mrd_pilot_align.sv mrd_pilot_demap.sv mrd_pilot_evm_square.sv mrd_pilot_evm_add.sv mrd_pilot_evm.sv mrd_pilot_adc.sv mrd_pilot.sv fv_mrd_pilot_probe.sv --top fv_mrd_pilot_probe -G PARALLEL=16 --blackboxed-module mrd_pilot_search --blackboxed-module mrd_pilot_pick --blackboxed-module mrd_pilot_align --blackboxed-module mrd_pilot_evm --blackboxed-module mrd_pilot_adc
-full: read_slang -U SYNTHESIS --ignore-assertions mrd_pkg.sv mrd_pilot_pkg.sv mrd_pilot_slicer.sv mrd_pilot_argmax.sv mrd_pilot_search.sv mrd_pilot_pick.sv mrd_pilot_track.sv mrd_pilot_align.sv mrd_pilot_demap.sv mrd_pilot_evm_square.sv mrd_pilot_evm_add.sv mrd_pilot_evm.sv mrd_pilot_adc.sv mrd_pilot.sv fv_mrd_pilot_probe.sv --top fv_mrd_pilot_probe -G PARALLEL=16
-read_slang -D FORMAL mrd_pkg.sv mrd_pilot_pkg.sv fv_mrd_pilot.sv --top fv_mrd_pilot -G PARALLEL=16
+cut: read_slang -U SYNTHESIS --ignore-assertions mrd_pkg.sv mrd_pilot_pkg.sv mrd_pilot_ref_pkg.sv mrd_pilot_slicer.sv mrd_pilot_argmax.sv mrd_pilot_search.sv mrd_pilot_pick.sv mrd_pilot_track.sv mrd_pilot_align.sv mrd_pilot_demap.sv mrd_pilot_evm_square.sv mrd_pilot_evm_add.sv mrd_pilot_evm.sv mrd_pilot_adc.sv mrd_pilot.sv fv_mrd_pilot_probe.sv --top fv_mrd_pilot_probe -G PARALLEL=16 --blackboxed-module mrd_pilot_search --blackboxed-module mrd_pilot_pick --blackboxed-module mrd_pilot_align --blackboxed-module mrd_pilot_evm --blackboxed-module mrd_pilot_adc
+cover: read_slang -U SYNTHESIS --ignore-assertions mrd_pkg.sv mrd_pilot_pkg.sv mrd_pilot_ref_pkg.sv mrd_pilot_slicer.sv mrd_pilot_argmax.sv mrd_pilot_search.sv mrd_pilot_pick.sv mrd_pilot_track.sv mrd_pilot_align.sv mrd_pilot_demap.sv mrd_pilot_evm_square.sv mrd_pilot_evm_add.sv mrd_pilot_evm.sv mrd_pilot_adc.sv mrd_pilot.sv fv_mrd_pilot_probe.sv --top fv_mrd_pilot_probe -G PARALLEL=16 --blackboxed-module mrd_pilot_search --blackboxed-module mrd_pilot_pick --blackboxed-module mrd_pilot_align --blackboxed-module mrd_pilot_evm --blackboxed-module mrd_pilot_adc
+full: read_slang -U SYNTHESIS --ignore-assertions mrd_pkg.sv mrd_pilot_pkg.sv mrd_pilot_ref_pkg.sv mrd_pilot_slicer.sv mrd_pilot_argmax.sv mrd_pilot_search.sv mrd_pilot_pick.sv mrd_pilot_track.sv mrd_pilot_align.sv mrd_pilot_demap.sv mrd_pilot_evm_square.sv mrd_pilot_evm_add.sv mrd_pilot_evm.sv mrd_pilot_adc.sv mrd_pilot.sv fv_mrd_pilot_probe.sv --top fv_mrd_pilot_probe -G PARALLEL=16
+read_slang -U SYNTHESIS -D FORMAL mrd_pkg.sv mrd_pilot_pkg.sv mrd_pilot_ref_pkg.sv fv_mrd_pilot.sv --top fv_mrd_pilot -G PARALLEL=16
 hierarchy -top fv_mrd_pilot
 cutpoint -blackbox
 prep -top fv_mrd_pilot
@@ -30,6 +30,7 @@ prep -top fv_mrd_pilot
 [files]
 ../rtl/common/mrd_pkg.sv
 ../rtl/pilot/mrd_pilot_pkg.sv
+../rtl/pilot/mrd_pilot_ref_pkg.sv
 ../rtl/pilot/mrd_pilot_slicer.sv
 ../rtl/pilot/mrd_pilot_argmax.sv
 ../rtl/pilot/mrd_pilot_search.sv

@@ -427,38 +427,12 @@ module mrd_pilot
 
   // Reference decision word. Levels are in units of the inner level, and the
   // word plan of the alignment is taken as it comes, two cycles after the word.
-  typedef struct packed {
-    logic signed [2:0] re;
-    logic signed [2:0] im;
-  } sva_point_t;
-
-  function automatic logic signed [2:0] sva_axis(logic signed [CR_W-1:0] value, logic square);
-    if (!square) return (value < 0) ? -3'sd1 : 3'sd1;
-    if (value >= 128) return 3'sd3;
-    if (value >= 0) return 3'sd1;
-    if (value >= -128) return -3'sd1;
-    return -3'sd3;
-  endfunction
-
-  function automatic logic [3:0] sva_nibble(sva_point_t point, logic [1:0] corr, logic square);
-    sva_point_t turned;
-    turned = point;
-    for (int i = 0; i < 4; i++) begin
-      if (2'(i) < corr) turned = '{re: turned.im, im: -turned.re};
-    end
-    if (!square) return {2'b00, turned.re < 0, turned.im < 0};
-    return {
-      turned.re < 0,
-      turned.re == 1 || turned.re == -1,
-      turned.im < 0,
-      turned.im == 1 || turned.im == -1
-    };
-  endfunction
+  import mrd_pilot_ref_pkg::*;
 
   mrd_format_e                                sva_format_r;
   logic        [  PARALLEL-1:0]               sva_qam;
-  sva_point_t  [           1:0][PARALLEL-1:0] sva_point;
-  sva_point_t  [           1:0][PARALLEL-1:0] sva_point_r   [2];
+  ref_point_t  [           1:0][PARALLEL-1:0] sva_point;
+  ref_point_t  [           1:0][PARALLEL-1:0] sva_point_r   [2];
   logic        [  PARALLEL-1:0]               sva_qam_r     [2];
   logic        [8*PARALLEL-1:0]               sva_data;
   logic        [  PARALLEL-1:0]               sva_pilot;
@@ -482,12 +456,12 @@ module mrd_pilot
       sva_qam[k] = (i_side.commit && 7'(k) >= i_side.commit_slot) ?
           (i_format == FMT_16QAM) : (sva_format_r == FMT_16QAM);
       sva_point[X][k] = '{
-          re: sva_axis(i_x[k].re, sva_qam[k]),
-          im: sva_axis(i_x[k].im, sva_qam[k])
+          re: ref_axis(i_x[k].re, sva_qam[k]),
+          im: ref_axis(i_x[k].im, sva_qam[k])
       };
       sva_point[Y][k] = '{
-          re: sva_axis(i_y[k].re, sva_qam[k]),
-          im: sva_axis(i_y[k].im, sva_qam[k])
+          re: ref_axis(i_y[k].re, sva_qam[k]),
+          im: ref_axis(i_y[k].im, sva_qam[k])
       };
     end
   end
@@ -507,8 +481,8 @@ module mrd_pilot
         if (mark[b] && seg[X][b].slot == SLOT_W'(k)) sva_pilot[k] = 1'b1;
       end
       sva_data[8*k+:8] = sva_pilot[k] ?
-          8'd0 : {sva_nibble(sva_point_r[1][Y][k], corr[Y], sva_qam_r[1][k]),
-                  sva_nibble(sva_point_r[1][X][k], corr[X], sva_qam_r[1][k])};
+          8'd0 : {ref_nibble(sva_point_r[1][Y][k], corr[Y], sva_qam_r[1][k]),
+                  ref_nibble(sva_point_r[1][X][k], corr[X], sva_qam_r[1][k])};
     end
     sva_sof = 1'b0;
     sva_sof_slot = '0;

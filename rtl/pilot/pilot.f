@@ -1,4 +1,5 @@
 rtl/pilot/mrd_pilot_pkg.sv
+rtl/pilot/mrd_pilot_ref_pkg.sv
 rtl/pilot/mrd_pilot_slicer.sv
 rtl/pilot/mrd_pilot_argmax.sv
 rtl/pilot/mrd_pilot_search.sv
