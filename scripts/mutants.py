@@ -17,7 +17,8 @@
       its catching test exists, or 'equivalent: NAME=VALUE ... [flatten]
       [unmatch=A,B]; <method>', in which case Yosys must prove the mutated
       module equal to the original at those parameters (equiv_make,
-      equiv_induct).  Mutants of one testbench build share the compiler cache.
+      equiv_induct), or with 'sby=FILE:TASK' pass that SymbiYosys job of formal/
+      on the mutated copy.  Mutants of one testbench build share the compiler cache.
 The table (dv/tests/mutants.tsv) has the columns id file line old new operator test note.
 """
 import argparse
@@ -475,11 +476,17 @@ def prove_equivalent(row, bdir):
     prove at, and may go on after a semicolon with the method and run time.
     The word 'flatten' proves through the submodules, and 'unmatch=A,B' leaves
     those signals out of the matching, for a register that differs only while
-    everything it drives is held in reset.
+    everything it drives is held in reset. 'sby=FILE:TASK' runs the SymbiYosys
+    job formal/FILE.sby TASK on a mutated copy of the repository instead, for a
+    mutant whose registers differ from the original's but whose outputs that
+    the job checks against its reference do not.
     """
     module = Path(row["file"]).stem
     words = row["note"].split(":", 1)[1].split(";", 1)[0].split()
-    params = [w for w in words if "=" in w and not w.startswith("unmatch=")]
+    jobs = [w.split("=", 1)[1] for w in words if w.startswith("sby=")]
+    if jobs:
+        return prove_by_sby(row, bdir, jobs[0])
+    params = [w for w in words if "=" in w and not w.startswith(("unmatch=", "sby="))]
     unmatched = [n for w in words if w.startswith("unmatch=") for n in w.split("=", 1)[1].split(",")]
     flat = "flatten" in words
     work = bdir / "equiv" / row["id"]
@@ -524,6 +531,36 @@ def prove_equivalent(row, bdir):
         return True, (f"proved equal to the original by equiv_induct in {time.time() - start:.0f} s "
                       f"({work / 'prove.log'})")
     return False, f"equivalence not proved ({work / 'prove.log'})"
+
+
+def prove_by_sby(row, bdir, job):
+    """Run a SymbiYosys job of formal/ on a mutated copy; a pass is a proof."""
+    sby, _, task = job.partition(":")
+    work = bdir / "equiv" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    tree = work / "tree"
+    copy_repo(repo_files(), tree)
+    ok, msg = apply_row(row, tree)
+    if not ok:
+        return False, msg
+    if not (tree / "formal" / f"{sby}.sby").exists():
+        return False, f"no SymbiYosys job formal/{sby}.sby"
+    run = work / "sby"
+    cmd = ["sby", "-f", f"{sby}.sby"] + ([task] if task else []) + ["-d", str(run)]
+    start = time.time()
+    with open(work / "prove.log", "w") as fh:
+        try:
+            subprocess.run(cmd, cwd=tree / "formal", stdout=fh, stderr=subprocess.STDOUT,
+                           stdin=subprocess.DEVNULL, timeout=PROOF_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return False, f"SymbiYosys job {job} timed out after {PROOF_TIMEOUT} s ({work / 'prove.log'})"
+        except FileNotFoundError:
+            return False, "sby is not installed"
+    status = (run / "status").read_text().split() if (run / "status").exists() else []
+    if status[:1] == ["PASS"]:
+        return True, (f"passed SymbiYosys job {job} on the mutated copy in {time.time() - start:.0f} s "
+                      f"({work / 'prove.log'})")
+    return False, f"SymbiYosys job {job} gave {' '.join(status) or 'no status'} ({work / 'prove.log'})"
 
 
 def build_keys(list_path):
