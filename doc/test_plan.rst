@@ -391,8 +391,8 @@ time, in CI. Each harness instantiates one module, constrains its inputs
 to what its neighbours can send, and checks it against a small reference
 written from :doc:`interface`. The pilot decision word, the quadrant chain
 and the unwrap delay line are proved by k-induction, and every other job but
-the macro one by PDR, so a pass holds in every reachable state and has no
-depth bound. The pilot induction closes within eight cycles because each
+the macro one and the tap step by PDR, so a pass holds in every reachable
+state and has no depth bound. The pilot induction closes within eight cycles because each
 check compares a word with the one that entered a fixed number of cycles
 earlier. A counterexample, an
 undecided result or a time-out fails the job. Yosys takes only
@@ -510,6 +510,15 @@ test.
      - The same rules with ``SYNTHESIS`` defined, on macro models whose read
        word is valid only in the cycle after a read. Bounded at 12 cycles
        from an arbitrary state of the wrapper.
+   * - ``mrd_eqad_step``
+     - PARALLEL 128, 64 and 32 (32, 16 and 8 positions), data path narrowed
+       to one marked position
+     - In one walk the columns are written in order, the first 10 cycles
+       after the start and then one every four cycles, and done comes with
+       the last write, 50 cycles after the start. Two cycles before its write
+       each column sum counts every capture position exactly once, with window
+       sample ``10 - k`` for tap ``k`` and the error of the filter's output.
+       Bounded at 55 cycles from reset, which holds the whole walk.
 
 The harnesses assume an APB4 requester whose address, data and strobes stay
 stable through a transfer, a tap window that acknowledges in the next cycle,
@@ -522,7 +531,19 @@ parameters of ``mrd_ctl_seq`` whose defaults are the package values. Over
 the full AVG_LOG2 range PDR took several minutes, so the progress proof stops
 at 7. The ``mrd_pilot`` and ``mrd_fest`` harnesses read the unit through a
 probe that brings out internal nets by hierarchical name, and cut the blocks
-named in the table, whose outputs then change freely every cycle. The
+named in the table, whose outputs then change freely every cycle. The tap
+step harness reads the column sums through such a probe too. The solver
+picks one capture position, whose windows carry their tap index (``j + 1``
+in X, ``16 (j + 1)`` in Y) while all other windows are zero, and the errors
+are 1 in X and ``j`` in Y, so each column sum counts the reads of that
+position. The column sum is a plain sum of per-position terms that is
+clamped only when the column is finished, so this also shows that the
+written taps do not depend on the order in which the four rounds take the
+positions. With free captures and the step formula as reference, yices did
+not close the first column sum within minutes even at 8 positions, which is
+why the data path is narrowed. One walk from reset covers every walk,
+because the data registers start free and ``mrd_eqad`` starts the step only
+when it is idle. The
 chain and delay-line harnesses read the module in the same call as the
 harness, with the module's own assertions left out, and reach held registers
 by hierarchical reference to state the invariants that let the induction
