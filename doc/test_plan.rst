@@ -535,8 +535,8 @@ named in the table, whose outputs then change freely every cycle. The tap
 step harness reads the column sums through such a probe too. The solver
 picks one capture position, whose windows carry their tap index (``j + 1``
 in X, ``16 (j + 1)`` in Y) while all other windows are zero, and the errors
-are 1 in X and ``j`` in Y, so each column sum counts the reads of that
-position. The column sum is a plain sum of per-position terms that is
+are 1 in X and the imaginary unit in Y, so each column sum counts the reads
+of that position. The column sum is a plain sum of per-position terms that is
 clamped only when the column is finished, so this also shows that the
 written taps do not depend on the order in which the four rounds take the
 positions. With free captures and the step formula as reference, yices did

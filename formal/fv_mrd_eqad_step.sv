@@ -44,7 +44,8 @@ module fv_mrd_eqad_step
   // The data path is narrowed to mark one position, picked by the solver in
   // the reset cycle and held, as mrd_eqad holds the capture. Its windows
   // carry the tap index, every other window is zero, and the errors are 1 in
-  // X and j in Y, so each column sum counts the reads of the picked position.
+  // X and the imaginary unit in Y, so each column sum counts the reads of the
+  // picked position.
   logic [POS_W-1:0] pick_r;
 
   always_ff @(posedge i_clk) begin
@@ -113,7 +114,8 @@ module fv_mrd_eqad_step
   end
 
   // Reference sums. Tap k takes window index 10 - k, and filter f = 2 o + i
-  // has e conj(s) = s in X output and j s in Y output.
+  // has e conj(s) = s.re on the real part in X output and on the imaginary
+  // part in Y output.
   logic signed [31:0] want_re[EQ_FILTERS][EQ_TAPS];
   logic signed [31:0] want_im[EQ_FILTERS][EQ_TAPS];
 
