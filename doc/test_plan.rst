@@ -392,9 +392,9 @@ to what its neighbours can send, and checks it against a small reference
 written from :doc:`interface`. The pilot decision word, the quadrant chain
 and the unwrap delay line are proved by k-induction, and every other job but
 the macro one and the tap step by PDR, so a pass holds in every reachable
-state and has no depth bound. The pilot induction closes within eight cycles because each
-check compares a word with the one that entered a fixed number of cycles
-earlier. A counterexample, an
+state and has no depth bound. The pilot induction closes within eight
+cycles because each check compares a word with the one that entered a fixed
+number of cycles earlier. A counterexample, an
 undecided result or a time-out fails the job. Yosys takes only
 single-expression properties, so the harness reads the module with its own
 assertions ignored, and the same rules are also written as concurrent
@@ -536,15 +536,14 @@ step harness reads the column sums through such a probe too. The solver
 picks one capture position, whose windows carry their tap index (``j + 1``
 in X, ``16 (j + 1)`` in Y) while all other windows are zero, and the errors
 are 1 in X and the imaginary unit in Y, so each column sum counts the reads
-of that position. The column sum is a plain sum of per-position terms that is
-clamped only when the column is finished, so this also shows that the
+of that position. The column sum is a plain sum of per-position terms that
+is clamped only when the column is finished, so this also shows that the
 written taps do not depend on the order in which the four rounds take the
 positions. With free captures and the step formula as reference, yices did
 not close the first column sum within minutes even at 8 positions, which is
 why the data path is narrowed. One walk from reset covers every walk,
 because the data registers start free and ``mrd_eqad`` starts the step only
-when it is idle. The
-chain and delay-line harnesses read the module in the same call as the
+when it is idle. The chain and delay-line harnesses read the module in the same call as the
 harness, with the module's own assertions left out, and reach held registers
 by hierarchical reference to state the invariants that let the induction
 close.
