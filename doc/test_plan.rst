@@ -543,10 +543,10 @@ positions. With free captures and the step formula as reference, yices did
 not close the first column sum within minutes even at 8 positions, which is
 why the data path is narrowed. One walk from reset covers every walk,
 because the data registers start free and ``mrd_eqad`` starts the step only
-when it is idle. The chain and delay-line harnesses read the module in the same call as the
-harness, with the module's own assertions left out, and reach held registers
-by hierarchical reference to state the invariants that let the induction
-close.
+when it is idle. The chain and delay-line harnesses read the module in the
+same call as the harness, with the module's own assertions left out, and
+reach held registers by hierarchical reference to state the invariants that
+let the induction close.
 
 Continuous integration
 ----------------------
