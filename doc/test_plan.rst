@@ -486,7 +486,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/``, one job at a
-time, in CI. A job is a ``.sby`` file and one of its tasks, and the 23 jobs
+time, in CI. A job is a ``.sby`` file and one of its tasks, and the 26 jobs
 are those of ``FORMAL_JOBS`` in the Makefile. Each harness instantiates one
 module, constrains its inputs to what its neighbours can send, and checks it
 against a small reference written from :doc:`interface`.
@@ -497,7 +497,9 @@ Fourteen use PDR, and five use k-induction: the pilot decision word at depth
 pilot induction closes within eight cycles because each check compares a
 word with the one that entered a fixed number of cycles earlier. The two
 macro jobs are bounded model checks of 12 cycles from an arbitrary state of
-the wrapper, so they hold only for 12 cycles. The two cover jobs prove
+the wrapper, so they hold only for 12 cycles. The three tap-step jobs are bounded too:
+each checks one whole walk of the step, 55 cycles from reset, at 8, 16 and
+32 positions (PARALLEL 32, 64 and 128). The two cover jobs prove
 nothing. They show that the harnesses can reach the cases that their proofs
 are about (a turned 16QAM word, a pilot and a frame start within 12 cycles
 with the alignment cut, and a full capture and a gap within 40 cycles). A
@@ -630,6 +632,15 @@ test.
      - The same rules with ``SYNTHESIS`` defined, on macro models whose read
        word is valid only in the cycle after a read. Bounded at 12 cycles
        from an arbitrary state of the wrapper.
+   * - ``mrd_eqad_step``
+     - PARALLEL 128, 64 and 32 (32, 16 and 8 positions), data path narrowed
+       to one marked position
+     - In one walk the columns are written in order, the first 10 cycles
+       after the start and then one every four cycles, and done comes with
+       the last write, 50 cycles after the start. Two cycles before its write
+       each column sum counts every capture position exactly once, with window
+       sample ``10 - k`` for tap ``k`` and the error of the filter's output.
+       Bounded at 55 cycles from reset, which holds the whole walk.
 
 The harnesses assume an APB4 requester whose address, data and strobes stay
 stable through a transfer, a tap window that acknowledges in the next cycle,
@@ -642,11 +653,22 @@ parameters of ``mrd_ctl_seq`` whose defaults are the package values. Over
 the full AVG_LOG2 range PDR took several minutes, so the progress proof stops
 at 7. The ``mrd_pilot`` and ``mrd_fest`` harnesses read the unit through a
 probe that brings out internal nets by hierarchical name, and cut the blocks
-named in the table, whose outputs then change freely every cycle. The
-chain and delay-line harnesses read the module in the same call as the
-harness, with the module's own assertions left out, and reach held registers
-by hierarchical reference to state the invariants that let the induction
-close.
+named in the table, whose outputs then change freely every cycle. The tap
+step harness reads the column sums through such a probe too. The solver
+picks one capture position, whose windows carry their tap index (``j + 1``
+in X, ``16 (j + 1)`` in Y) while all other windows are zero, and the errors
+are 1 in X and the imaginary unit in Y, so each column sum counts the reads
+of that position. The column sum is a plain sum of per-position terms that
+is clamped only when the column is finished, so this also shows that the
+written taps do not depend on the order in which the four rounds take the
+positions. With free captures and the step formula as reference, yices did
+not close the first column sum within minutes even at 8 positions, which is
+why the data path is narrowed. One walk from reset covers every walk,
+because the data registers start free and ``mrd_eqad`` starts the step only
+when it is idle. The chain and delay-line harnesses read the module in the
+same call as the harness, with the module's own assertions left out, and
+reach held registers by hierarchical reference to state the invariants that
+let the induction close.
 
 Mutants
 -------
@@ -657,14 +679,17 @@ of the repository under ``build/mutants/`` and runs its test there. Only a
 failing test is a kill, and a build error or a time-out is not. A row that
 survives fails the run unless its note marks it equivalent or waived. An
 equivalent row gives the parameters at which Yosys proves the mutated module
-equal to the original (``equiv_make`` and ``equiv_induct``), and the proof is
-run again on every run. At most two rows may be waived, each with its reason.
+equal to the original (``equiv_make`` and ``equiv_induct``), or a
+SymbiYosys job that passes on the mutated copy, and the proof is run again
+on every run. At most two rows may be waived, each with its reason.
 
 The table has 110 rows, drawn by ``scripts/mutants.py draw`` from a seeded
 shuffle of each unit's lines. 101 are killed and 7 are proved equivalent,
-five of them at PARALLEL 16 or at four positions an update only. For M142
-(the order of the step walk in mrd_eqad) the case at 128 rests on an
-argument, because the proofs at eight positions did not finish. Two rows are
+five of them at PARALLEL 16 or at four positions an update only. M142 (the
+order of the step walk in mrd_eqad) is decided at 32 positions by the
+tap-step job ``mrd_eqad_step:p128``, which ``make mutants`` runs on the
+mutated copy. Its note gives the part that rests on argument: a column sum
+that counts every position once writes the same tap. Two rows are
 waived: M014, a reset value that the first word after reset always
 overwrites, and M020, a delayed restart that clears history the reset has
 already cleared.
