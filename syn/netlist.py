@@ -6,9 +6,10 @@
 
 test writes OUT_DIR/gates.v (the netlist under a wrapper that takes the
 testbench's parameter), cells.v, tb.f and a one-test list for
-scripts/run_tests.py: TEST, or the first test of the unit's testbench at
-PARALLEL in dv/tests/list.  TEST may also be a test of a module that the
-unit's netlist holds.
+scripts/run_tests.py: TEST, else the unit's entry of NETLIST_TESTS, else the
+first test of the unit's testbench at PARALLEL in dv/tests/list.  TEST may
+also be a test of a module that the unit's netlist holds, or a shortened
+test of SHORT.
 """
 import re
 import sys
@@ -18,6 +19,19 @@ ROOT = Path(__file__).resolve().parent.parent
 CONTROL = ROOT / "dv/netlist/control_outputs.txt"
 RESET_CYCLES = 16
 CHECK_CYCLES = 100
+
+# Shortened tests for the netlist runs, which take one to two orders of
+# magnitude longer than the RTL ones: name, the row of dv/tests/list that it
+# shortens, and the plusargs that it adds or replaces.  tb_mrd_pilot needs at
+# least one episode of each kind for its coverage checks, so 12 of its 48.
+SHORT = {
+    "pilot_e12_p16": ("pilot_p16", ["+EPISODES=12"]),
+}
+
+# Test of each unit when make netlist-test is given no TEST
+NETLIST_TESTS = {
+    "mrd_pilot": "pilot_e12_p16",
+}
 
 
 def top_ports(text, unit):
@@ -50,6 +64,11 @@ def wrap(netlist, unit, parallel, out):
               f"    if (PARALLEL != {parallel}) $fatal(1, \"{unit} netlist is synthesized at PARALLEL "
               f"{parallel}, not %0d\", PARALLEL);",
               "  end"]
+    if any(name == "i_clk" for _, _, name in ports):
+        lines += ["", "  // Clock count for the results",
+                  "  longint unsigned netlist_cycles = 0;",
+                  "  always @(posedge i_clk) netlist_cycles <= netlist_cycles + 1;",
+                  f"  final $display(\"{unit} netlist: %0d clock cycles\", netlist_cycles);"]
     probes = ROOT / "dv/netlist" / f"{unit}_probes.vh"
     if probes.exists():
         lines += ["", probes.read_text().rstrip()]
@@ -110,21 +129,32 @@ def tb_flist(source, netlist, cell_files, out):
     Path(out).write_text("\n".join(words) + "\n")
 
 
+def set_plusargs(words, plusargs):
+    """A list row with each of plusargs added, or replacing the one of the same name."""
+    names = {p.split("=", 1)[0] for p in plusargs}
+    kept = [w for w in words[4:] if w.split("=", 1)[0] not in names]
+    return words[:4] + plusargs + kept
+
+
 def test(netlist, unit, parallel, cell_dir, out_dir, name=""):
     out = Path(out_dir).resolve()
     out.mkdir(parents=True, exist_ok=True)
+    name = name or NETLIST_TESTS.get(unit, "")
+    base, extra = SHORT.get(name, (name, []))
     chosen = None
     for raw in (ROOT / "dv/tests/list").read_text().splitlines():
         words = raw.split("#", 1)[0].split()
         if len(words) < 4 or words[3] != str(parallel):
             continue
         # A named test may be of a module inside the unit, such as tb_mrd_ted_loop
-        if (name and words[0] == name) or (not name and words[1] == f"tb_{unit}"):
-            chosen = words
+        if (base and words[0] == base) or (not base and words[1] == f"tb_{unit}"):
+            chosen = set_plusargs(words, extra)
+            if extra:
+                chosen[0] = name
             break
     if not chosen:
         raise SystemExit(f"netlist.py: no test of tb_{unit} at {parallel} in dv/tests/list"
-                         + (f" named {name}" if name else ""))
+                         + (f" named {base}" if base else ""))
     wrap(netlist, unit, parallel, out / "gates.v")
     cells(cell_dir, out / "cells.v")
     tb_flist(chosen[2], out / "gates.v", [out / "cells.v"], out / "tb.f")
