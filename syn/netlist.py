@@ -49,6 +49,56 @@ def top_ports(text, unit):
     return [(decl[p][0], decl[p][1], p) for p in order]
 
 
+def macro_models(text):
+    """Models of the ASAP7 RAM macros that the netlist instantiates.
+
+    The platform's own models have one port only and OR each write into the
+    word, so we model the macros as the RAM wrappers expect them
+    (doc/test_plan.rst, macro branch): a write replaces the word (fakeregfile
+    under its mask), and the read word is valid only in the cycle after a
+    read and unknown in every other cycle.
+    """
+    models = []
+    for kind, depth, width in sorted(set(re.findall(r"^\s*(fakeram7?|fakeregfile)_(\d+)x(\d+)\s", text, re.M))):
+        name, depth, width = f"{kind}_{depth}x{width}", int(depth), int(width)
+        abits = max(1, (depth - 1).bit_length())
+        if kind == "fakeregfile":
+            models.append(f"""module {name} (rclk, ren_in, raddr_in, rdata_out, wclk, wen_in, waddr_in, wdata_in, wmask_in);
+  input rclk, ren_in, wclk, wen_in;
+  input [{abits - 1}:0] raddr_in, waddr_in;
+  input [{width - 1}:0] wdata_in, wmask_in;
+  output [{width - 1}:0] rdata_out;
+  reg [{width - 1}:0] mem [0:{depth - 1}];
+  reg [{width - 1}:0] word_r;
+  reg valid_r;
+  always @(posedge wclk) if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+  always @(posedge rclk) begin
+    valid_r <= ren_in;
+    if (ren_in) word_r <= mem[raddr_in];
+  end
+  assign rdata_out = valid_r ? word_r : {{{width}{{1'bx}}}};
+endmodule
+""")
+        else:
+            models.append(f"""module {name} (clk, ce_in, we_in, addr_in, wd_in, rd_out);
+  input clk, ce_in, we_in;
+  input [{abits - 1}:0] addr_in;
+  input [{width - 1}:0] wd_in;
+  output [{width - 1}:0] rd_out;
+  reg [{width - 1}:0] mem [0:{depth - 1}];
+  reg [{width - 1}:0] word_r;
+  reg valid_r;
+  always @(posedge clk) begin
+    valid_r <= ce_in && !we_in;
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+    if (ce_in && !we_in) word_r <= mem[addr_in];
+  end
+  assign rd_out = valid_r ? word_r : {{{width}{{1'bx}}}};
+endmodule
+""")
+    return "\n".join(models)
+
+
 def wrap(netlist, unit, parallel, out):
     """The netlist with its top renamed, under a wrapper that takes the testbench's PARALLEL."""
     text = Path(netlist).read_text()
@@ -73,7 +123,7 @@ def wrap(netlist, unit, parallel, out):
     if probes.exists():
         lines += ["", probes.read_text().rstrip()]
     lines += ["endmodule", ""]
-    Path(out).write_text(text + "\n" + "\n".join(lines))
+    Path(out).write_text(text + "\n" + "\n".join(lines) + macro_models(text))
 
 
 def cells(cell_dir, out):
@@ -179,7 +229,8 @@ def control_outputs(unit):
 
 def xtb(netlist, unit, parallel, out):
     """Icarus testbench: reset from X with idle inputs, then every control output must be 0 or 1."""
-    ports = top_ports(Path(netlist).read_text(), unit)
+    text = Path(netlist).read_text()
+    ports = top_ports(text, unit)
     names = {name for _, _, name in ports}
     outputs = [name for d, _, name in ports if d == "output"]
     control = control_outputs(unit)
@@ -216,7 +267,7 @@ def xtb(netlist, unit, parallel, out):
               "    if (errors == 0) $display(\"TEST PASSED\");",
               "    else $display(\"TEST FAILED: %0d unknown control output samples\", errors);",
               "    $finish;", "  end", "endmodule", ""]
-    Path(out).write_text("\n".join(lines))
+    Path(out).write_text("\n".join(lines) + macro_models(text))
 
 
 def main(argv):
