@@ -132,6 +132,12 @@ def cells(cell_dir, out):
     The sequential models take D, CLK and the rest through the delayed_* nets
     that $setuphold drives, so without timing checks those nets are left
     undriven.  Each is tied to its pin here and the specify blocks are dropped.
+
+    Verilator runs the flip-flop primitive altos_dff as blocking assignments
+    in one clocked block, so where flops feed each other (a counter, an
+    accumulator) one of them can take the value of this edge instead of the
+    last.  Each altos_dff is therefore replaced by a flop with a
+    non-blocking assignment.  Icarus (netlist-x) keeps the primitives.
     """
     text = []
     for path in sorted(Path(cell_dir).glob("*RVT*.v")) + [Path(cell_dir) / "empty.v"]:
@@ -142,6 +148,10 @@ def cells(cell_dir, out):
                 continue
             delayed = sorted(set(re.findall(r"\bdelayed_(\w+)", part)))
             part = re.sub(r"(?s)\bspecify\b.*?\bendspecify\b", "", part)
+            part = re.sub(r"(?m)^\s*altos_dff_err\s*\([^;]*\);\n", "", part)
+            part = re.sub(r"(?m)^(\s*)altos_dff\s*\(\s*(\w+)\s*,\s*\w+\s*,\s*(\w+)\s*,\s*(\w+)\s*,\s*\w+\s*\);",
+                          lambda m: f"{m[1]}reg {m[2]}_r;\n{m[1]}always @(posedge {m[3]}) {m[2]}_r <= {m[4]};\n"
+                                    f"{m[1]}assign {m[2]} = {m[2]}_r;", part)
             ties = "".join(f"  assign delayed_{pin} = {pin};\n" for pin in delayed)
             parts[i] = part.replace("endmodule", ties + "endmodule", 1)
         text.append(f"// {path.name}\n" + "".join(parts))
