@@ -3,6 +3,7 @@
 
   syn/netlist.py test NETLIST UNIT PARALLEL CELL_DIR OUT_DIR [TEST]
   syn/netlist.py xtb NETLIST UNIT PARALLEL OUT.v
+  syn/netlist.py compare NETLIST UNIT PARALLEL CELL_DIR OUT_DIR [TEST]
 
 test writes OUT_DIR/gates.v (the netlist under a wrapper that takes the
 testbench's parameter), cells.v, tb.f and a one-test list for
@@ -10,6 +11,12 @@ scripts/run_tests.py: TEST, else the unit's entry of NETLIST_TESTS, else the
 first test of the unit's testbench at PARALLEL in dv/tests/list.  TEST may
 also be a test of a module that the unit's netlist holds, or a shortened
 test of SHORT.
+
+compare writes the same for a run in which the RTL drives the testbench and
+the netlist runs beside it on the same inputs.  Every output is compared at
+each falling clock edge, and the run fails on any difference.  Note that
+outputs which the RTL leaves undefined (data while a strobe is low) may
+differ without a fault.
 """
 import re
 import sys
@@ -196,12 +203,10 @@ def set_plusargs(words, plusargs):
     return words[:4] + plusargs + kept
 
 
-def test(netlist, unit, parallel, cell_dir, out_dir, name=""):
-    out = Path(out_dir).resolve()
-    out.mkdir(parents=True, exist_ok=True)
+def pick(unit, parallel, name):
+    """The list row to run: TEST, else the unit's entry of NETLIST_TESTS, else its first test."""
     name = name or NETLIST_TESTS.get(unit, "")
     base, extra = SHORT.get(name, (name, []))
-    chosen = None
     for raw in (ROOT / "dv/tests/list").read_text().splitlines():
         words = raw.split("#", 1)[0].split()
         if len(words) < 4 or words[3] != str(parallel):
@@ -211,14 +216,78 @@ def test(netlist, unit, parallel, cell_dir, out_dir, name=""):
             chosen = set_plusargs(words, extra)
             if extra:
                 chosen[0] = name
-            break
-    if not chosen:
-        raise SystemExit(f"netlist.py: no test of tb_{unit} at {parallel} in dv/tests/list"
-                         + (f" named {base}" if base else ""))
+            return chosen
+    raise SystemExit(f"netlist.py: no test of tb_{unit} at {parallel} in dv/tests/list"
+                     + (f" named {base}" if base else ""))
+
+
+def test(netlist, unit, parallel, cell_dir, out_dir, name=""):
+    out = Path(out_dir).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    chosen = pick(unit, parallel, name)
     wrap(netlist, unit, parallel, out / "gates.v")
     cells(cell_dir, out / "cells.v")
     tb_flist(chosen[2], out / "gates.v", [out / "cells.v"], out / "tb.f")
     (out / "list").write_text(" ".join([f"netlist_{chosen[0]}", chosen[1], str(out / "tb.f"), *chosen[3:]]) + "\n")
+
+
+def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
+    out = Path(out_dir).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    chosen = pick(unit, parallel, name)
+    text = Path(netlist).read_text()
+    ports = top_ports(text, unit)
+
+    # Every netlist module gets a suffix, so that the RTL modules of the same name stay
+    modules = re.findall(r"^module (\w+)\(", text, re.M)
+    text = re.sub(r"^module (\w+)\(", r"module \1_gates(", text, flags=re.M)
+    text = re.sub(rf"^(\s*)({'|'.join(map(re.escape, modules))})(\s)", r"\1\2_gates\3", text, flags=re.M)
+
+    # The RTL top under another name, so that the wrapper can take its place
+    words, rtl_top = [], None
+    for w in expand(chosen[2]):
+        path = ROOT / w
+        if w.startswith("rtl/") and w.endswith(".sv") and re.search(rf"^\s*module\s+{unit}\b", path.read_text(), re.M):
+            rtl_top = out / f"{unit}_rtl.sv"
+            rtl_top.write_text(re.sub(rf"^(\s*)module\s+{unit}\b", rf"\1module {unit}_rtl", path.read_text(),
+                                      count=1, flags=re.M))
+            words.append(str(rtl_top))
+            continue
+        words.append(str(path) if path.exists() else w)
+    if not rtl_top:
+        raise SystemExit(f"netlist.py: no RTL file of {unit} in {chosen[2]}")
+
+    inputs = [n for d, _, n in ports if d == "input"]
+    outputs = [(n, rng) for d, rng, n in ports if d == "output"]
+    lines = [f"module {unit} #(", f"    parameter int PARALLEL = {parallel}", ") ("]
+    lines += [f"    {d} wire {rng + ' ' if rng else ''}{n}{',' if i < len(ports) - 1 else ''}"
+              for i, (d, rng, n) in enumerate(ports)]
+    lines += [");", f"  {unit}_rtl #(.PARALLEL(PARALLEL)) u_rtl (.*);", ""]
+    lines += [f"  wire {rng + ' ' if rng else ''}gates_{n};" for n, rng in outputs]
+    lines += [f"  {unit}_gates u_gates ("]
+    conn = [f"      .{n}({n})" for n in inputs] + [f"      .{n}(gates_{n})" for n, _ in outputs]
+    lines += [c + ("," if i < len(conn) - 1 else "") for i, c in enumerate(conn)]
+    lines += ["  );", "", "  // Outputs compared at each falling edge",
+              "  longint unsigned cycle = 0;",
+              f"  int unsigned differ[{len(outputs)}];",
+              "  always @(posedge i_clk) cycle <= cycle + 1;",
+              "  always @(negedge i_clk) begin"]
+    for k, (n, _) in enumerate(outputs):
+        lines += [f"    if ({n} !== gates_{n}) begin",
+                  f"      if (differ[{k}] < 5) $display(\"compare cycle %0d: {n} RTL %h netlist %h\", cycle, {n}, gates_{n});",
+                  f"      differ[{k}]++;", "    end"]
+    lines += ["  end", "", "  final begin", "    int unsigned total = 0;"]
+    for k, (n, _) in enumerate(outputs):
+        lines += [f"    if (differ[{k}] != 0) $display(\"compare: {n} differs in %0d cycles\", differ[{k}]);",
+                  f"    total += differ[{k}];"]
+    lines += [f"    $display(\"compare: {unit} netlist and RTL over %0d cycles, %0d output samples differ\", cycle, total);",
+              "    if (total != 0) $display(\"TEST FAILED: the netlist differs from the RTL\");", "  end",
+              "endmodule", ""]
+    (out / "gates.v").write_text(text + "\n" + "\n".join(lines) + macro_models(text))
+    cells(cell_dir, out / "cells.v")
+    words += [str(out / "cells.v"), str(out / "gates.v")]
+    (out / "tb.f").write_text("\n".join(words) + "\n")
+    (out / "list").write_text(" ".join([f"compare_{chosen[0]}", chosen[1], str(out / "tb.f"), *chosen[3:]]) + "\n")
 
 
 def control_outputs(unit):
@@ -281,7 +350,7 @@ def xtb(netlist, unit, parallel, out):
 
 
 def main(argv):
-    commands = {"test": (test, (5, 6)), "xtb": (xtb, (4,))}
+    commands = {"test": (test, (5, 6)), "xtb": (xtb, (4,)), "compare": (compare, (5, 6))}
     if len(argv) < 2 or argv[1] not in commands or len(argv) - 2 not in commands[argv[1]][1]:
         raise SystemExit(__doc__)
     commands[argv[1]][0](*argv[2:])
