@@ -7,10 +7,9 @@
 
 test writes OUT_DIR/gates.v (the netlist under a wrapper that takes the
 testbench's parameter), cells.v, tb.f and a one-test list for
-scripts/run_tests.py: TEST, else the unit's entry of NETLIST_TESTS, else the
-first test of the unit's testbench at PARALLEL in dv/tests/list.  TEST may
-also be a test of a module that the unit's netlist holds, or a shortened
-test of SHORT.
+scripts/run_tests.py: TEST, or the first test of the unit's testbench at
+PARALLEL in dv/tests/list.  TEST may also be a test of a module that the
+unit's netlist holds.
 
 compare writes the same for a run in which the RTL drives the testbench and
 the netlist runs beside it on the same inputs.  Every output is compared at
@@ -26,19 +25,6 @@ ROOT = Path(__file__).resolve().parent.parent
 CONTROL = ROOT / "dv/netlist/control_outputs.txt"
 RESET_CYCLES = 16
 CHECK_CYCLES = 100
-
-# Shortened tests for the netlist runs, which take one to two orders of
-# magnitude longer than the RTL ones: name, the row of dv/tests/list that it
-# shortens, and the plusargs that it adds or replaces.  tb_mrd_pilot needs at
-# least one episode of each kind for its coverage checks, so 12 of its 48.
-SHORT = {
-    "pilot_e12_p16": ("pilot_p16", ["+EPISODES=12"]),
-}
-
-# Test of each unit when make netlist-test is given no TEST
-NETLIST_TESTS = {
-    "mrd_pilot": "pilot_e12_p16",
-}
 
 
 def top_ports(text, unit):
@@ -196,29 +182,17 @@ def tb_flist(source, netlist, cell_files, out):
     Path(out).write_text("\n".join(words) + "\n")
 
 
-def set_plusargs(words, plusargs):
-    """A list row with each of plusargs added, or replacing the one of the same name."""
-    names = {p.split("=", 1)[0] for p in plusargs}
-    kept = [w for w in words[4:] if w.split("=", 1)[0] not in names]
-    return words[:4] + plusargs + kept
-
-
 def pick(unit, parallel, name):
-    """The list row to run: TEST, else the unit's entry of NETLIST_TESTS, else its first test."""
-    name = name or NETLIST_TESTS.get(unit, "")
-    base, extra = SHORT.get(name, (name, []))
+    """The list row to run: TEST, or the unit's first test at PARALLEL."""
     for raw in (ROOT / "dv/tests/list").read_text().splitlines():
         words = raw.split("#", 1)[0].split()
         if len(words) < 4 or words[3] != str(parallel):
             continue
         # A named test may be of a module inside the unit, such as tb_mrd_ted_loop
-        if (base and words[0] == base) or (not base and words[1] == f"tb_{unit}"):
-            chosen = set_plusargs(words, extra)
-            if extra:
-                chosen[0] = name
-            return chosen
+        if (name and words[0] == name) or (not name and words[1] == f"tb_{unit}"):
+            return words
     raise SystemExit(f"netlist.py: no test of tb_{unit} at {parallel} in dv/tests/list"
-                     + (f" named {base}" if base else ""))
+                     + (f" named {name}" if name else ""))
 
 
 def test(netlist, unit, parallel, cell_dir, out_dir, name=""):
