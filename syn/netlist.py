@@ -27,6 +27,17 @@ RESET_CYCLES = 16
 CHECK_CYCLES = 100
 
 
+def write(path, text):
+    """Write text to path unless it already holds it.
+
+    An unchanged file keeps its date, so that Verilator (--skip-identical)
+    does not convert the netlist again on a rerun.
+    """
+    path = Path(path)
+    if not path.exists() or path.read_text() != text:
+        path.write_text(text)
+
+
 def top_ports(text, unit):
     """Direction, width and name of each port of module UNIT, in order."""
     m = re.search(rf"^module {unit}\((.*?)\);\n(.*?)^endmodule", text, re.M | re.S)
@@ -116,7 +127,7 @@ def wrap(netlist, unit, parallel, out):
     if probes.exists():
         lines += ["", probes.read_text().rstrip()]
     lines += ["endmodule", ""]
-    Path(out).write_text(text + "\n" + "\n".join(lines) + macro_models(text))
+    write(out, text + "\n" + "\n".join(lines) + macro_models(text))
 
 
 def cells(cell_dir, out):
@@ -148,7 +159,7 @@ def cells(cell_dir, out):
             ties = "".join(f"  assign delayed_{pin} = {pin};\n" for pin in delayed)
             parts[i] = part.replace("endmodule", ties + "endmodule", 1)
         text.append(f"// {path.name}\n" + "".join(parts))
-    Path(out).write_text("\n".join(text))
+    write(out, "\n".join(text))
 
 
 def expand(flist):
@@ -179,7 +190,7 @@ def tb_flist(source, netlist, cell_files, out):
                 continue
         words.append(str(path) if path.exists() else w)
     words += [str(Path(f).resolve()) for f in cell_files] + [str(Path(netlist).resolve())]
-    Path(out).write_text("\n".join(words) + "\n")
+    write(out, "\n".join(words) + "\n")
 
 
 def pick(unit, parallel, name):
@@ -202,7 +213,7 @@ def test(netlist, unit, parallel, cell_dir, out_dir, name=""):
     wrap(netlist, unit, parallel, out / "gates.v")
     cells(cell_dir, out / "cells.v")
     tb_flist(chosen[2], out / "gates.v", [out / "cells.v"], out / "tb.f")
-    (out / "list").write_text(" ".join([f"netlist_{chosen[0]}", chosen[1], str(out / "tb.f"), *chosen[3:]]) + "\n")
+    write(out / "list", " ".join([f"netlist_{chosen[0]}", chosen[1], str(out / "tb.f"), *chosen[3:]]) + "\n")
 
 
 def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
@@ -223,7 +234,7 @@ def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
         path = ROOT / w
         if w.startswith("rtl/") and w.endswith(".sv") and re.search(rf"^\s*module\s+{unit}\b", path.read_text(), re.M):
             rtl_top = out / f"{unit}_rtl.sv"
-            rtl_top.write_text(re.sub(rf"^(\s*)module\s+{unit}\b", rf"\1module {unit}_rtl", path.read_text(),
+            write(rtl_top, re.sub(rf"^(\s*)module\s+{unit}\b", rf"\1module {unit}_rtl", path.read_text(),
                                       count=1, flags=re.M))
             words.append(str(rtl_top))
             continue
@@ -257,11 +268,11 @@ def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
     lines += [f"    $display(\"compare: {unit} netlist and RTL over %0d cycles, %0d output samples differ\", cycle, total);",
               "    if (total != 0) $display(\"TEST FAILED: the netlist differs from the RTL\");", "  end",
               "endmodule", ""]
-    (out / "gates.v").write_text(text + "\n" + "\n".join(lines) + macro_models(text))
+    write(out / "gates.v", text + "\n" + "\n".join(lines) + macro_models(text))
     cells(cell_dir, out / "cells.v")
     words += [str(out / "cells.v"), str(out / "gates.v")]
-    (out / "tb.f").write_text("\n".join(words) + "\n")
-    (out / "list").write_text(" ".join([f"compare_{chosen[0]}", chosen[1], str(out / "tb.f"), *chosen[3:]]) + "\n")
+    write(out / "tb.f", "\n".join(words) + "\n")
+    write(out / "list", " ".join([f"compare_{chosen[0]}", chosen[1], str(out / "tb.f"), *chosen[3:]]) + "\n")
 
 
 def control_outputs(unit):
@@ -320,7 +331,7 @@ def xtb(netlist, unit, parallel, out):
               "    if (errors == 0) $display(\"TEST PASSED\");",
               "    else $display(\"TEST FAILED: %0d unknown control output samples\", errors);",
               "    $finish;", "  end", "endmodule", ""]
-    Path(out).write_text("\n".join(lines) + macro_models(text))
+    write(out, "\n".join(lines) + macro_models(text))
 
 
 def main(argv):
