@@ -303,6 +303,8 @@ pnr-sta:
 #                                  must be 0 or 1 in the last reset cycle and 100 after it
 # make netlist-test UNIT=mrd_ctl [TEST=ctl_p16]   the unit testbench in Verilator with the
 #                                  netlist and the ASAP7 cell models in place of the RTL
+# make netlist-test ... NET_MODE=compare   the RTL drives the testbench and the netlist
+#                                  runs beside it; every output must match each cycle
 # Both take the netlist at PARALLEL (default 16) from $(BUILD)/syn/<unit>.
 NET_P = $(or $(PARALLEL),16)
 NET_NETLIST = $(abspath $(BUILD))/syn/$(SYN_UNIT)/results/asap7/$(SYN_UNIT)_PARALLEL_$(NET_P)/base/1_2_yosys.v
@@ -311,6 +313,11 @@ NET_TIMEOUT ?= 3600
 # Many small C++ files: Verilator otherwise groups its output into one file per
 # build job, which the compiler cannot take for a large netlist in 3 GB
 NET_SPLIT ?= --output-groups 64 --output-split 4000 --output-split-cfuncs 4000
+# Without the DFG pass the conversion of mrd_nco held 1.86 GB; with it, it was
+# stopped by the 6 GB memory group at 2.04 GB while other jobs ran
+NET_VFLAGS ?= -fno-dfg
+NET_MODE ?= test
+NET_OUT = $(NET_DIR)$(if $(filter compare,$(NET_MODE)),/compare)
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 .PHONY: netlist-x netlist-test netlist-check
 netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from X with every control output known
@@ -325,9 +332,9 @@ netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from
 	  grep -E '^cycle|TEST' $(NET_DIR)/x.log | head -10; exit 1; fi
 
 netlist-test: netlist-check ## Verilator: UNIT's own testbench on its synthesized netlist (TEST= picks the test)
-	@$(PYTHON) syn/netlist.py test $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(CELL_DIR) $(NET_DIR) $(TEST)
-	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps $(NET_SPLIT)" \
-	  $(PYTHON) scripts/run_tests.py --list $(NET_DIR)/list --build-dir $(NET_DIR)/tests --jobs $(NPROC) \
+	@$(PYTHON) syn/netlist.py $(NET_MODE) $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(CELL_DIR) $(NET_OUT) $(TEST)
+	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps $(NET_SPLIT) $(NET_VFLAGS)" \
+	  $(PYTHON) scripts/run_tests.py --list $(NET_OUT)/list --build-dir $(NET_OUT)/tests --jobs $(NPROC) \
 	  --timeout $(NET_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT)
 
 netlist-check:
