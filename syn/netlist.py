@@ -261,7 +261,11 @@ def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
         lines += [f"    if ({n} !== gates_{n}) begin",
                   f"      if (differ[{k}] < 5) $display(\"compare cycle %0d: {n} RTL %h netlist %h\", cycle, {n}, gates_{n});",
                   f"      differ[{k}]++;", "    end"]
-    lines += ["  end", "", "  final begin", "    int unsigned total = 0;"]
+    lines += ["  end"]
+    probes = ROOT / "dv/netlist" / f"{unit}_probes.vh"
+    if probes.exists():
+        lines += ["", probes.read_text().rstrip()]
+    lines += ["", "  final begin", "    int unsigned total = 0;"]
     for k, (n, _) in enumerate(outputs):
         lines += [f"    if (differ[{k}] != 0) $display(\"compare: {n} differs in %0d cycles\", differ[{k}]);",
                   f"    total += differ[{k}];"]
