@@ -304,7 +304,8 @@ pnr-sta:
 # make netlist-test UNIT=mrd_ctl [TEST=ctl_p16]   the unit testbench in Verilator with the
 #                                  netlist and the ASAP7 cell models in place of the RTL
 # make netlist-test ... NET_MODE=compare   the RTL drives the testbench and the netlist
-#                                  runs beside it; every output must match each cycle
+#                                  runs beside it on the same inputs; a control output
+#                                  that differs out of reset fails, data are reported
 # Both take the netlist at PARALLEL (default 16) from $(BUILD)/syn/<unit>.
 NET_P = $(or $(PARALLEL),16)
 NET_NETLIST = $(abspath $(BUILD))/syn/$(SYN_UNIT)/results/asap7/$(SYN_UNIT)_PARALLEL_$(NET_P)/base/1_2_yosys.v
