@@ -3,12 +3,21 @@
 
   syn/netlist.py test NETLIST UNIT PARALLEL CELL_DIR OUT_DIR [TEST]
   syn/netlist.py xtb NETLIST UNIT PARALLEL OUT.v
+  syn/netlist.py compare NETLIST UNIT PARALLEL CELL_DIR OUT_DIR [TEST]
 
 test writes OUT_DIR/gates.v (the netlist under a wrapper that takes the
 testbench's parameter), cells.v, tb.f and a one-test list for
 scripts/run_tests.py: TEST, or the first test of the unit's testbench at
 PARALLEL in dv/tests/list.  TEST may also be a test of a module that the
 unit's netlist holds.
+
+compare writes the same for a run in which the RTL drives the testbench and
+the netlist runs beside it on the same inputs.  Every output is compared at
+each falling clock edge from the first edge after reset, each difference is
+counted, and the run fails when an output of dv/netlist/control_outputs.txt
+differs.  Data outputs are only reported, because a register without reset
+starts from different random values in the two models and keeps them until
+it is first loaded.
 """
 import re
 import sys
@@ -18,6 +27,17 @@ ROOT = Path(__file__).resolve().parent.parent
 CONTROL = ROOT / "dv/netlist/control_outputs.txt"
 RESET_CYCLES = 16
 CHECK_CYCLES = 100
+
+
+def write(path, text):
+    """Write text to path unless it already holds it.
+
+    An unchanged file keeps its date, so that Verilator (--skip-identical)
+    does not convert the netlist again on a rerun.
+    """
+    path = Path(path)
+    if not path.exists() or path.read_text() != text:
+        path.write_text(text)
 
 
 def top_ports(text, unit):
@@ -35,6 +55,56 @@ def top_ports(text, unit):
     return [(decl[p][0], decl[p][1], p) for p in order]
 
 
+def macro_models(text):
+    """Models of the ASAP7 RAM macros that the netlist instantiates.
+
+    The platform's own models have one port only and OR each write into the
+    word, so we model the macros as the RAM wrappers expect them
+    (doc/test_plan.rst, macro branch): a write replaces the word (fakeregfile
+    under its mask), and the read word is valid only in the cycle after a
+    read and unknown in every other cycle.
+    """
+    models = []
+    for kind, depth, width in sorted(set(re.findall(r"^\s*(fakeram7?|fakeregfile)_(\d+)x(\d+)\s", text, re.M))):
+        name, depth, width = f"{kind}_{depth}x{width}", int(depth), int(width)
+        abits = max(1, (depth - 1).bit_length())
+        if kind == "fakeregfile":
+            models.append(f"""module {name} (rclk, ren_in, raddr_in, rdata_out, wclk, wen_in, waddr_in, wdata_in, wmask_in);
+  input rclk, ren_in, wclk, wen_in;
+  input [{abits - 1}:0] raddr_in, waddr_in;
+  input [{width - 1}:0] wdata_in, wmask_in;
+  output [{width - 1}:0] rdata_out;
+  reg [{width - 1}:0] mem [0:{depth - 1}];
+  reg [{width - 1}:0] word_r;
+  reg valid_r;
+  always @(posedge wclk) if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+  always @(posedge rclk) begin
+    valid_r <= ren_in;
+    if (ren_in) word_r <= mem[raddr_in];
+  end
+  assign rdata_out = valid_r ? word_r : {{{width}{{1'bx}}}};
+endmodule
+""")
+        else:
+            models.append(f"""module {name} (clk, ce_in, we_in, addr_in, wd_in, rd_out);
+  input clk, ce_in, we_in;
+  input [{abits - 1}:0] addr_in;
+  input [{width - 1}:0] wd_in;
+  output [{width - 1}:0] rd_out;
+  reg [{width - 1}:0] mem [0:{depth - 1}];
+  reg [{width - 1}:0] word_r;
+  reg valid_r;
+  always @(posedge clk) begin
+    valid_r <= ce_in && !we_in;
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+    if (ce_in && !we_in) word_r <= mem[addr_in];
+  end
+  assign rd_out = valid_r ? word_r : {{{width}{{1'bx}}}};
+endmodule
+""")
+    return "\n".join(models)
+
+
 def wrap(netlist, unit, parallel, out):
     """The netlist with its top renamed, under a wrapper that takes the testbench's PARALLEL."""
     text = Path(netlist).read_text()
@@ -50,11 +120,16 @@ def wrap(netlist, unit, parallel, out):
               f"    if (PARALLEL != {parallel}) $fatal(1, \"{unit} netlist is synthesized at PARALLEL "
               f"{parallel}, not %0d\", PARALLEL);",
               "  end"]
+    if any(name == "i_clk" for _, _, name in ports):
+        lines += ["", "  // Clock count for the results",
+                  "  longint unsigned netlist_cycles = 0;",
+                  "  always @(posedge i_clk) netlist_cycles <= netlist_cycles + 1;",
+                  f"  final $display(\"{unit} netlist: %0d clock cycles\", netlist_cycles);"]
     probes = ROOT / "dv/netlist" / f"{unit}_probes.vh"
     if probes.exists():
         lines += ["", probes.read_text().rstrip()]
     lines += ["endmodule", ""]
-    Path(out).write_text(text + "\n" + "\n".join(lines))
+    write(out, text + "\n" + "\n".join(lines) + macro_models(text))
 
 
 def cells(cell_dir, out):
@@ -63,6 +138,12 @@ def cells(cell_dir, out):
     The sequential models take D, CLK and the rest through the delayed_* nets
     that $setuphold drives, so without timing checks those nets are left
     undriven.  Each is tied to its pin here and the specify blocks are dropped.
+
+    Verilator runs the flip-flop primitive altos_dff as blocking assignments
+    in one clocked block, so where flops feed each other (a counter, an
+    accumulator) one of them can take the value of this edge instead of the
+    last.  Each altos_dff is therefore replaced by a flop with a
+    non-blocking assignment.  Icarus (netlist-x) keeps the primitives.
     """
     text = []
     for path in sorted(Path(cell_dir).glob("*RVT*.v")) + [Path(cell_dir) / "empty.v"]:
@@ -73,10 +154,14 @@ def cells(cell_dir, out):
                 continue
             delayed = sorted(set(re.findall(r"\bdelayed_(\w+)", part)))
             part = re.sub(r"(?s)\bspecify\b.*?\bendspecify\b", "", part)
+            part = re.sub(r"(?m)^\s*altos_dff_err\s*\([^;]*\);\n", "", part)
+            part = re.sub(r"(?m)^(\s*)altos_dff\s*\(\s*(\w+)\s*,\s*\w+\s*,\s*(\w+)\s*,\s*(\w+)\s*,\s*\w+\s*\);",
+                          lambda m: f"{m[1]}reg {m[2]}_r;\n{m[1]}always @(posedge {m[3]}) {m[2]}_r <= {m[4]};\n"
+                                    f"{m[1]}assign {m[2]} = {m[2]}_r;", part)
             ties = "".join(f"  assign delayed_{pin} = {pin};\n" for pin in delayed)
             parts[i] = part.replace("endmodule", ties + "endmodule", 1)
         text.append(f"// {path.name}\n" + "".join(parts))
-    Path(out).write_text("\n".join(text))
+    write(out, "\n".join(text))
 
 
 def expand(flist):
@@ -107,28 +192,103 @@ def tb_flist(source, netlist, cell_files, out):
                 continue
         words.append(str(path) if path.exists() else w)
     words += [str(Path(f).resolve()) for f in cell_files] + [str(Path(netlist).resolve())]
-    Path(out).write_text("\n".join(words) + "\n")
+    write(out, "\n".join(words) + "\n")
 
 
-def test(netlist, unit, parallel, cell_dir, out_dir, name=""):
-    out = Path(out_dir).resolve()
-    out.mkdir(parents=True, exist_ok=True)
-    chosen = None
+def pick(unit, parallel, name):
+    """The list row to run: TEST, or the unit's first test at PARALLEL."""
     for raw in (ROOT / "dv/tests/list").read_text().splitlines():
         words = raw.split("#", 1)[0].split()
         if len(words) < 4 or words[3] != str(parallel):
             continue
         # A named test may be of a module inside the unit, such as tb_mrd_ted_loop
         if (name and words[0] == name) or (not name and words[1] == f"tb_{unit}"):
-            chosen = words
-            break
-    if not chosen:
-        raise SystemExit(f"netlist.py: no test of tb_{unit} at {parallel} in dv/tests/list"
-                         + (f" named {name}" if name else ""))
+            return words
+    raise SystemExit(f"netlist.py: no test of tb_{unit} at {parallel} in dv/tests/list"
+                     + (f" named {name}" if name else ""))
+
+
+def test(netlist, unit, parallel, cell_dir, out_dir, name=""):
+    out = Path(out_dir).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    chosen = pick(unit, parallel, name)
     wrap(netlist, unit, parallel, out / "gates.v")
     cells(cell_dir, out / "cells.v")
     tb_flist(chosen[2], out / "gates.v", [out / "cells.v"], out / "tb.f")
-    (out / "list").write_text(" ".join([f"netlist_{chosen[0]}", chosen[1], str(out / "tb.f"), *chosen[3:]]) + "\n")
+    write(out / "list", " ".join([f"netlist_{chosen[0]}", chosen[1], str(out / "tb.f"), *chosen[3:]]) + "\n")
+
+
+def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
+    out = Path(out_dir).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    chosen = pick(unit, parallel, name)
+    text = Path(netlist).read_text()
+    ports = top_ports(text, unit)
+
+    # Every netlist module gets a suffix, so that the RTL modules of the same name stay
+    modules = re.findall(r"^module (\w+)\(", text, re.M)
+    text = re.sub(r"^module (\w+)\(", r"module \1_gates(", text, flags=re.M)
+    text = re.sub(rf"^(\s*)({'|'.join(map(re.escape, modules))})(\s)", r"\1\2_gates\3", text, flags=re.M)
+
+    # The RTL top under another name, so that the wrapper can take its place
+    words, rtl_top = [], None
+    for w in expand(chosen[2]):
+        path = ROOT / w
+        if w.startswith("rtl/") and w.endswith(".sv") and re.search(rf"^\s*module\s+{unit}\b", path.read_text(), re.M):
+            rtl_top = out / f"{unit}_rtl.sv"
+            write(rtl_top, re.sub(rf"^(\s*)module\s+{unit}\b", rf"\1module {unit}_rtl", path.read_text(),
+                                      count=1, flags=re.M))
+            words.append(str(rtl_top))
+            continue
+        words.append(str(path) if path.exists() else w)
+    if not rtl_top:
+        raise SystemExit(f"netlist.py: no RTL file of {unit} in {chosen[2]}")
+
+    inputs = [n for d, _, n in ports if d == "input"]
+    outputs = [(n, rng) for d, rng, n in ports if d == "output"]
+    lines = [f"module {unit} #(", f"    parameter int PARALLEL = {parallel}", ") ("]
+    lines += [f"    {d} wire {rng + ' ' if rng else ''}{n}{',' if i < len(ports) - 1 else ''}"
+              for i, (d, rng, n) in enumerate(ports)]
+    lines += [");", f"  {unit}_rtl #(.PARALLEL(PARALLEL)) u_rtl (.*);", ""]
+    lines += [f"  wire {rng + ' ' if rng else ''}gates_{n};" for n, rng in outputs]
+    lines += [f"  {unit}_gates u_gates ("]
+    conn = [f"      .{n}({n})" for n in inputs] + [f"      .{n}(gates_{n})" for n, _ in outputs]
+    lines += [c + ("," if i < len(conn) - 1 else "") for i, c in enumerate(conn)]
+    resets = " || ".join(f"!{n}" for n in inputs if n in ("i_rst_n", "i_preset_n")) or "1'b0"
+    control = set(control_outputs(unit))
+    lines += ["  );", "", "  // Outputs compared at each falling edge out of reset",
+              "  longint unsigned cycle = 0;",
+              "  bit in_reset = 1'b1;",
+              f"  int unsigned differ[{len(outputs)}];",
+              "  always @(posedge i_clk) begin",
+              "    cycle <= cycle + 1;",
+              f"    in_reset <= {resets};",
+              "  end",
+              "  always @(negedge i_clk) if (!in_reset) begin"]
+    for k, (n, _) in enumerate(outputs):
+        lines += [f"    if ({n} !== gates_{n}) begin",
+                  f"      if (differ[{k}] < 5) $display(\"compare cycle %0d: {n} RTL %h netlist %h\", cycle, {n}, gates_{n});",
+                  f"      differ[{k}]++;", "    end"]
+    lines += ["  end"]
+    probes = ROOT / "dv/netlist" / f"{unit}_probes.vh"
+    if probes.exists():
+        lines += ["", probes.read_text().rstrip()]
+    lines += ["", "  final begin", "    int unsigned total = 0;", "    int unsigned control = 0;"]
+    for k, (n, _) in enumerate(outputs):
+        kind = "control" if n in control else "data"
+        lines += [f"    if (differ[{k}] != 0) $display(\"compare: {n} ({kind}) differs in %0d cycles\", differ[{k}]);",
+                  f"    total += differ[{k}];"]
+        if n in control:
+            lines += [f"    control += differ[{k}];"]
+    lines += [f"    $display(\"compare: {unit} netlist and RTL over %0d cycles, %0d output samples differ, %0d of them control\",",
+              "             cycle, total, control);",
+              "    if (control != 0) $display(\"TEST FAILED: a control output of the netlist differs from the RTL\");",
+              "  end", "endmodule", ""]
+    write(out / "gates.v", text + "\n" + "\n".join(lines) + macro_models(text))
+    cells(cell_dir, out / "cells.v")
+    words += [str(out / "cells.v"), str(out / "gates.v")]
+    write(out / "tb.f", "\n".join(words) + "\n")
+    write(out / "list", " ".join([f"compare_{chosen[0]}", chosen[1], str(out / "tb.f"), *chosen[3:]]) + "\n")
 
 
 def control_outputs(unit):
@@ -149,7 +309,8 @@ def control_outputs(unit):
 
 def xtb(netlist, unit, parallel, out):
     """Icarus testbench: reset from X with idle inputs, then every control output must be 0 or 1."""
-    ports = top_ports(Path(netlist).read_text(), unit)
+    text = Path(netlist).read_text()
+    ports = top_ports(text, unit)
     names = {name for _, _, name in ports}
     outputs = [name for d, _, name in ports if d == "output"]
     control = control_outputs(unit)
@@ -186,11 +347,11 @@ def xtb(netlist, unit, parallel, out):
               "    if (errors == 0) $display(\"TEST PASSED\");",
               "    else $display(\"TEST FAILED: %0d unknown control output samples\", errors);",
               "    $finish;", "  end", "endmodule", ""]
-    Path(out).write_text("\n".join(lines))
+    write(out, "\n".join(lines) + macro_models(text))
 
 
 def main(argv):
-    commands = {"test": (test, (5, 6)), "xtb": (xtb, (4,))}
+    commands = {"test": (test, (5, 6)), "xtb": (xtb, (4,)), "compare": (compare, (5, 6))}
     if len(argv) < 2 or argv[1] not in commands or len(argv) - 2 not in commands[argv[1]][1]:
         raise SystemExit(__doc__)
     commands[argv[1]][0](*argv[2:])
