@@ -320,6 +320,8 @@ def main():
                     help="results file whose CPU times order the runs (default: <build-dir>/results.json)")
     ap.add_argument("--coverage", action="store_true",
                     help="build with line, branch and cover-point coverage and write <build-dir>/coverage/<test>.dat")
+    ap.add_argument("--build-only", action="store_true",
+                    help="build the configurations of the selected tests and run none of them")
     args = ap.parse_args()
     os.chdir(ROOT)  # list, filelists and --build-dir are relative to the repository root
     # Builds and runs are sessions of their own, so an interrupt stops them here
@@ -412,7 +414,7 @@ def main():
             print(f"{'BUILT' if built[k] else 'BUILD-FAIL':10s} {names[k]:32s} {wall:6.1f}s "
                   f"{cpu:7.1f} CPU s  {logs / ('build_' + names[k] + '.log')}", flush=True)
             for t in tests:
-                if t.key() == k:
+                if t.key() == k and not args.build_only:
                     run_futs.append((t, runner.submit(
                         t, run_one, t, bdir / "obj" / names[k] / "sim", built[k],
                         logs / f"build_{names[k]}.log", logs / f"{t.name}.log",
@@ -433,10 +435,15 @@ def main():
             print(f"{status:10s} {t.name:32s} {secs:6.1f}s {cpu:7.1f} CPU s  {logs / (t.name + '.log')}"
                   + (f"  ({reason})" if reason else ""), flush=True)
     # Written whole and renamed, because the mutants of make ci wait for it
-    (bdir / "results.json.tmp").write_text(json.dumps(results, indent=1) + "\n")
-    (bdir / "results.json.tmp").replace(bdir / "results.json")
+    if not args.build_only:
+        (bdir / "results.json.tmp").write_text(json.dumps(results, indent=1) + "\n")
+        (bdir / "results.json.tmp").replace(bdir / "results.json")
     (bdir / "builds.json").write_text(json.dumps(builds, indent=1) + "\n")
 
+    if args.build_only:
+        failed = sum(1 for b in builds.values() if not b["built"]) + len(errors)
+        print(f"{len(builds) - failed} built, {failed} failed")
+        return 1 if failed else 0
     failed = counts["FAIL"] + len(errors)
     if counts["KNOWN-FAIL"] or counts["XPASS"]:
         print(f"known failing: {counts['KNOWN-FAIL']}, known but passing (XPASS): {counts['XPASS']}")
