@@ -85,8 +85,12 @@ COVERAGE_SLOWDOWN = 2
 # Configurations built without counters even with --coverage.  The top level at
 # 128 has the longest runs of make test, which the counters would make about 1.6
 # times longer (as at 16), and the unit testbenches at 128 reach the code that
-# exists only at 128.
-NO_COVERAGE = {("tb_mrd_top", 128)}
+# exists only at 128.  The loop of mrd_eqad with mrd_eq and the carrier-recovery
+# chain at 128 are also left out: their runs and builds are the longest of the
+# unit testbenches, and the coverage of rtl/ read from the other runs of a CI
+# run was the same to the point without them (mrd_unwrap_chain's cover point at
+# 128 is hit by cr_unwrap_p128).
+NO_COVERAGE = {("tb_mrd_top", 128), ("tb_mrd_eqad_loop", 128), ("tb_mrd_cr", 128)}
 
 
 class Test:
