@@ -92,15 +92,12 @@ COVERAGE_SLOWDOWN = 2
 # 128 is hit by cr_unwrap_p128).
 NO_COVERAGE = {("tb_mrd_top", 128), ("tb_mrd_eqad_loop", 128), ("tb_mrd_cr", 128)}
 
-# RTL files without counters in the rolled builds of the other testbenches.
-# Each adder of the constant multipliers of mrd_sbps_rotate sits in a loop over
-# the digits, and these two files took over 90% of the counter increments of the
-# top-level and chain runs.  tb_mrd_sbps keeps their counters, and the coverage
-# of rtl/ read from a CI run was the same without the counts of the other
-# testbenches in these files.  A build that unrolls keeps them: without a
-# counter Verilator unrolls the digit loops, which took the C++ of the top
-# level at 16 from 65 to 117 MB and its cold build from about 650 to over
-# 1,700 CPU s.
+# RTL files without counters in every testbench but their own.  Each adder of
+# the constant multipliers of mrd_sbps_rotate sits in a loop over the digits,
+# and a counter there keeps Verilator from folding the loop, so these two files
+# took over 90% of the counter increments of the top-level and chain runs.
+# tb_mrd_sbps keeps their counters, and the coverage of rtl/ read from a CI run
+# was the same without the counts of the other testbenches in these files.
 UNCOUNTED_FILES = ("rtl/cr/mrd_sbps_rotate.sv", "rtl/cr/mrd_sbps_cost.sv")
 UNCOUNTED_KEEP = {"tb_mrd_sbps"}
 
@@ -209,7 +206,7 @@ def build(key, obj_dir, log_path, jobs, timeout, extra_flags, opt_fast=""):
     if Path(WAIVERS).exists():
         cmd.append(WAIVERS)
     obj_dir.mkdir(parents=True, exist_ok=True)
-    if rolled and "--coverage-line" in extra_flags and top not in UNCOUNTED_KEEP:
+    if "--coverage-line" in extra_flags and top not in UNCOUNTED_KEEP:
         config = obj_dir / "uncounted.vlt"
         config.write_text("`verilator_config\n" +
                           "".join(f'coverage_off -file "*{f}"\n' for f in UNCOUNTED_FILES))
