@@ -85,8 +85,21 @@ COVERAGE_SLOWDOWN = 2
 # Configurations built without counters even with --coverage.  The top level at
 # 128 has the longest runs of make test, which the counters would make about 1.6
 # times longer (as at 16), and the unit testbenches at 128 reach the code that
-# exists only at 128.
-NO_COVERAGE = {("tb_mrd_top", 128)}
+# exists only at 128.  The loop of mrd_eqad with mrd_eq and the carrier-recovery
+# chain at 128 are also left out: their runs and builds are the longest of the
+# unit testbenches, and the coverage of rtl/ read from the other runs of a CI
+# run was the same to the point without them (mrd_unwrap_chain's cover point at
+# 128 is hit by cr_unwrap_p128).
+NO_COVERAGE = {("tb_mrd_top", 128), ("tb_mrd_eqad_loop", 128), ("tb_mrd_cr", 128)}
+
+# RTL files without counters in every testbench but their own.  Each adder of
+# the constant multipliers of mrd_sbps_rotate sits in a loop over the digits,
+# and a counter there keeps Verilator from folding the loop, so these two files
+# took over 90% of the counter increments of the top-level and chain runs.
+# tb_mrd_sbps keeps their counters, and the coverage of rtl/ read from a CI run
+# was the same without the counts of the other testbenches in these files.
+UNCOUNTED_FILES = ("rtl/cr/mrd_sbps_rotate.sv", "rtl/cr/mrd_sbps_cost.sv")
+UNCOUNTED_KEEP = {"tb_mrd_sbps"}
 
 
 class Test:
@@ -192,10 +205,15 @@ def build(key, obj_dir, log_path, jobs, timeout, extra_flags, opt_fast=""):
            "--top-module", top, f"-GPARALLEL={parallel}"] + rolled
     if Path(WAIVERS).exists():
         cmd.append(WAIVERS)
+    obj_dir.mkdir(parents=True, exist_ok=True)
+    if "--coverage-line" in extra_flags and top not in UNCOUNTED_KEEP:
+        config = obj_dir / "uncounted.vlt"
+        config.write_text("`verilator_config\n" +
+                          "".join(f'coverage_off -file "*{f}"\n' for f in UNCOUNTED_FILES))
+        cmd.append(str(config))
     cmd += extra_flags + list(defines) + ["-f", flist]
     if opt_fast:
         cmd += ["-MAKEFLAGS", f"OPT_FAST={opt_fast}"]
-    obj_dir.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ)
     if "OBJCACHE" not in env and shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
@@ -320,6 +338,8 @@ def main():
                     help="results file whose CPU times order the runs (default: <build-dir>/results.json)")
     ap.add_argument("--coverage", action="store_true",
                     help="build with line, branch and cover-point coverage and write <build-dir>/coverage/<test>.dat")
+    ap.add_argument("--build-only", action="store_true",
+                    help="build the configurations of the selected tests and run none of them")
     args = ap.parse_args()
     os.chdir(ROOT)  # list, filelists and --build-dir are relative to the repository root
     # Builds and runs are sessions of their own, so an interrupt stops them here
@@ -412,7 +432,7 @@ def main():
             print(f"{'BUILT' if built[k] else 'BUILD-FAIL':10s} {names[k]:32s} {wall:6.1f}s "
                   f"{cpu:7.1f} CPU s  {logs / ('build_' + names[k] + '.log')}", flush=True)
             for t in tests:
-                if t.key() == k:
+                if t.key() == k and not args.build_only:
                     run_futs.append((t, runner.submit(
                         t, run_one, t, bdir / "obj" / names[k] / "sim", built[k],
                         logs / f"build_{names[k]}.log", logs / f"{t.name}.log",
@@ -433,10 +453,15 @@ def main():
             print(f"{status:10s} {t.name:32s} {secs:6.1f}s {cpu:7.1f} CPU s  {logs / (t.name + '.log')}"
                   + (f"  ({reason})" if reason else ""), flush=True)
     # Written whole and renamed, because the mutants of make ci wait for it
-    (bdir / "results.json.tmp").write_text(json.dumps(results, indent=1) + "\n")
-    (bdir / "results.json.tmp").replace(bdir / "results.json")
+    if not args.build_only:
+        (bdir / "results.json.tmp").write_text(json.dumps(results, indent=1) + "\n")
+        (bdir / "results.json.tmp").replace(bdir / "results.json")
     (bdir / "builds.json").write_text(json.dumps(builds, indent=1) + "\n")
 
+    if args.build_only:
+        failed = sum(1 for b in builds.values() if not b["built"]) + len(errors)
+        print(f"{len(builds) - failed} built, {failed} failed")
+        return 1 if failed else 0
     failed = counts["FAIL"] + len(errors)
     if counts["KNOWN-FAIL"] or counts["XPASS"]:
         print(f"known failing: {counts['KNOWN-FAIL']}, known but passing (XPASS): {counts['XPASS']}")
