@@ -203,8 +203,8 @@ positions at 128 its outputs ended radius-directed adaptation at -9.4 and
 top level the 16QAM tests at 128 then pass with BER 2.5e-5 to 3.6e-5 against
 a bound of 9.4e-5, with the Jones matrix turning at 2e-8 rad per symbol
 (``top_adapt_16qam_p128``, ``top_adapt_guard_16qam_p128``,
-``top_adapt_rows_16qam_p128`` and ``top_adapt_seq_guard_16qam_p128`` in
-``make test-long``, and ``top_adapt_joint_16qam_p128`` in CI), and
+``top_adapt_rows_16qam_p128``, ``top_adapt_seq_guard_16qam_p128`` and
+``top_adapt_joint_16qam_p128`` in ``make test-long``), and
 ``top_bringup_16qam_p128`` (1e-7 rad per symbol, in CI) locks with no slip
 and EVM 609 and 602 against a bound of 732.
 

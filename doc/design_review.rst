@@ -65,9 +65,9 @@ First review
        and JOINT under the sequencer, then the BER bound in JOINT), and
        ``top_seq_joint`` (the fallback to TRACK on a Y phase moved by 0.4
        rad, and JOINT again after a new rotation). At 128,
-       ``top_adapt_joint_16qam_p128`` runs in CI, and
-       ``top_adapt_joint_qpsk_p128`` and ``top_seq_joint_p128`` in
-       ``dv/tests/list_long``. ``top_seq_joint_p128`` last passed on the
+       ``top_bringup_16qam_p128`` passes through JOINT in CI, and
+       ``top_adapt_joint_qpsk_p128``, ``top_adapt_joint_16qam_p128`` and
+       ``top_seq_joint_p128`` run in ``dv/tests/list_long``. ``top_seq_joint_p128`` last passed on the
        build before STATUS.XY_OFFSET was wrapped to -32..31.
    * - R4
      - A polarization swap or a one-symbol X to Y offset after CMA could not

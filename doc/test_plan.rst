@@ -212,8 +212,8 @@ decision latency while estimates land (``top_fest_*``).
 traffic in both formats, residual offsets of ±1e-3 in QPSK and 5e-4 in
 16QAM, latency, forced slips, format change, swap and offset, resets, random
 initial state, the estimator's word-split, drift, floor, interval and
-latency tests, both bring-ups, ``top_seq_format_spread_p128`` and
-``top_adapt_joint_16qam_p128``. ``dv/tests/list_long`` holds the traffic
+latency tests, the 16QAM bring-up (which passes through JOINT) and
+``top_seq_format_spread_p128``. ``dv/tests/list_long`` holds the traffic
 tests at 32 and 64, every other top-level test at 128, and at 16 the longer
 sweeps, the adaptation at other clock offsets, the frequency acquisition
 sweep and the long slip and false-lock runs.
@@ -271,7 +271,7 @@ because a wait counted in frames alone gets eight times shorter from 16 to 128
 while SETTLE and CMA do not. The pilot-error windows run from the LOCK cycle,
 which the tests take from the rising edge of ``o_irq`` with only LOCK
 enabled. STATUS polling would bracket it only to a poll period, and at 128
-that is longer than a window. ``top_seq_format_spread`` and both bring-ups also run at 128 in
+that is longer than a window. ``top_seq_format_spread`` and the 16QAM bring-up also run at 128 in
 ``dv/tests/list``, and every other ``top_seq_`` test but the false-lock
 runs is at 128 in ``dv/tests/list_long``. The false-lock runs are listed at
 16 and run at 128 with ``make false-lock PARALLEL=128``.
@@ -406,9 +406,10 @@ must show the following.
        the outputs must agree, each within 0.1 rad modulo a quarter turn.
        The tracking run is made in JOINT.
 
-``dv/tests/list`` runs these at 16 and ``top_adapt_joint_16qam_p128`` at
-128. ``dv/tests/list_long`` runs the rest at 128 and the acquisition at 50,
--20 and -50 ppm at 16.
+``dv/tests/list`` runs these at 16. ``dv/tests/list_long`` runs them all at
+128, and the acquisition at 50, -20 and -50 ppm at 16. The joint adaptation
+at 128 in CI comes from ``top_bringup_16qam_p128``, which passes through
+JOINT.
 
 Long runs
 ---------
@@ -458,6 +459,12 @@ holds one, so with Verilator's default unrolling a build with counters took
 time-out. The top level at 128 is built without counters, because its runs
 are the longest of ``make test`` and the unit testbenches at 128 reach the
 code that exists only at 128 (``c_two_steps`` is hit in ``cr_unwrap_p128``).
+The mrd_eqad loop and the carrier-recovery chain at 128 are built without
+counters too, and mrd_sbps_rotate and mrd_sbps_cost carry counters only in
+tb_mrd_sbps, which covers them in full. Without those two counters the
+top-level runs at 16 took 1,351 instead of 2,077 CPU s, while the top-level
+build at 16 grew from 1,224 to 1,698 CPU s, because Verilator then unrolls
+their digit loops.
 
 .. list-table::
    :header-rows: 1
