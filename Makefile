@@ -220,15 +220,26 @@ ci: ## check-tables format-check test coverage-report formal lint elab mutants, 
 # make pnr UNIT=mrd_nco PARALLEL=16   the whole flow to PNR_TARGET (default finish)
 # SYN_PARAMS overrides the top parameters, e.g. SYN_PARAMS="WIDTH 64 DEPTH 256" UNIT=mrd_ram_1p
 # Synthesis keeps the hierarchy and maps each unique module once (syn/dedup.tcl).
-# mrd_eq is run without its mrd_eq_mac, which is run as a one-slot slice
-# (PARALLEL 1) and counted 2*PARALLEL times in the summary.
+# Two units are too large to map whole, so each is run as its glue with a
+# repeated slice left out (SYN_SLICES_<unit>), and the slice is run on its own
+# at SYN_SLICE_PARAMS_<slice>.  The summary counts the slice as many times as
+# the glue instantiates it (syn/report.py).  mrd_eq leaves out mrd_eq_mac,
+# which is run as one slot (PARALLEL 1); mrd_sbps leaves out mrd_sbps_chain,
+# the X and Y engines of one block position, which has no parameters.
+# make synth UNIT=<unit> runs the unit's slices after it.
 FLOW_HOME ?= /opt/orfs/flow
-SYN_UNITS ?= mrd_fe mrd_eq mrd_eq_mac mrd_eqad mrd_nco mrd_fest mrd_sbps mrd_spread mrd_unwrap mrd_pilot mrd_ted mrd_ctl
+SYN_UNITS ?= mrd_fe mrd_eq mrd_eqad mrd_nco mrd_fest mrd_sbps mrd_spread mrd_unwrap mrd_pilot mrd_ted mrd_ctl
 SYN_JOBS ?= 2
+SYN_SLICES_mrd_eq = mrd_eq_mac
+SYN_SLICES_mrd_sbps = mrd_sbps_chain
+SYN_SLICE_PARAMS_mrd_eq_mac = PARALLEL 1
+SYN_SLICE_PARAMS_mrd_sbps_chain =
+SYN_SLICES = $(foreach v,$(filter SYN_SLICES_%,$(.VARIABLES)),$($(v)))
+SYN_RUNS = $(foreach u,$(1),$(u) $(SYN_SLICES_$(u)))
 SYN_UNIT = $(or $(UNIT),mrd_nco)
 SYN_P = $(or $(PARALLEL),128)
-SYN_PARAMS ?= PARALLEL $(if $(filter mrd_eq_mac,$(SYN_UNIT)),1,$(SYN_P))
-SYN_BLACKBOXES ?= $(if $(filter mrd_eq,$(SYN_UNIT)),mrd_eq_mac)
+SYN_PARAMS ?= $(if $(filter $(SYN_UNIT),$(SYN_SLICES)),$(SYN_SLICE_PARAMS_$(SYN_UNIT)),PARALLEL $(SYN_P))
+SYN_BLACKBOXES ?= $(SYN_SLICES_$(SYN_UNIT))
 PNR_TARGET ?= finish
 SYN_DIR = $(BUILD)/syn/$(SYN_UNIT)
 FLOW = mkdir -p $(SYN_DIR) && cd $(SYN_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
@@ -241,16 +252,16 @@ space := $(subst ,, )
 .PHONY: synth synth-one synth-sta synth-summary pnr
 synth: ## Hierarchical synthesis and slow-corner timing of SYN_UNITS at 128 (UNIT= runs one)
 ifeq ($(UNIT),)
-	@st=0; printf '%s\n' $(SYN_UNITS) | xargs -r -P $(SYN_JOBS) -I{} $(MAKE) -s synth-one UNIT={} NPROC=1 || st=1; \
+	@st=0; printf '%s\n' $(call SYN_RUNS,$(SYN_UNITS)) | xargs -r -P $(SYN_JOBS) -I{} $(MAKE) -s synth-one UNIT={} NPROC=1 || st=1; \
 	$(MAKE) -s synth-summary || st=1; exit $$st
 else
-	@$(MAKE) -s synth-one
+	@for run in $(call SYN_RUNS,$(UNIT)); do $(MAKE) -s synth-one UNIT=$$run; done
 	@$(MAKE) -s synth-summary SYN_UNITS=$(UNIT)
 endif
 
 synth-one:
 	@rm -rf $(SYN_DIR); mkdir -p $(SYN_DIR); log=$(abspath $(SYN_DIR))/synth.log; start=$$(date +%s); \
-	echo "synth $(SYN_UNIT) ($(SYN_PARAMS)$(if $(SYN_BLACKBOXES), without $(SYN_BLACKBOXES)))"; \
+	echo "synth $(SYN_UNIT) ($(or $(SYN_PARAMS),no parameters)$(if $(SYN_BLACKBOXES), without $(SYN_BLACKBOXES)))"; \
 	if { $(FLOW) do-yosys-canonicalize do-yosys && cd $(ROOT) && $(MAKE) -s synth-sta; } > $$log 2>&1; \
 	then echo "synth $(SYN_UNIT): done in $$(( $$(date +%s) - start )) s"; \
 	else echo "synth $(SYN_UNIT): FAILED, see $$log"; exit 1; fi
@@ -262,7 +273,8 @@ synth-sta: ## Repeat the timing of UNIT on its synthesized netlist
 	  MRD_REPORT=$(SYN_REPORTS) /usr/bin/time -f 'sta: %e s, %M KB peak' sta -no_splash -exit $(ROOT)/syn/sta.tcl
 
 synth-summary: ## Table of cells, area and worst slack per unit from $(BUILD)/syn
-	@$(PYTHON) syn/report.py --build $(BUILD)/syn $(SYN_UNITS)
+	@$(PYTHON) syn/report.py --build $(BUILD)/syn \
+	  $(foreach u,$(SYN_UNITS),$(u)$(if $(SYN_SLICES_$(u)),=$(subst $(space),$(comma),$(SYN_SLICES_$(u)))))
 
 pnr: ## OpenROAD flow of UNIT through PNR_TARGET (default finish)
 	$(FLOW) $(PNR_TARGET)

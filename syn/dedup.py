@@ -10,7 +10,9 @@ others get a numbered suffix.
   syn/dedup.py IN.rtlil OUT.rtlil MAP.tsv TOP
 
 MAP.tsv lists every module under TOP with its instance count and the first
-instance it stands for.
+instance it stands for. A left-out module (a black box) is listed too, and
+BOXES.tsv beside MAP.tsv gives its instances per parameter set, which the
+flow drops from the netlist.
 """
 import re
 import sys
@@ -74,8 +76,36 @@ def body_key(lines):
     return "\n".join(AUTO_NAME.sub(number, ln) for ln in body)
 
 
+def box_params(lines, boxes):
+    """Parameters of every black-box cell of a module, as (type, "NAME=VALUE ...")."""
+    out, cur = [], None
+    for line in lines:
+        parts = line.split()
+        if parts[:1] == ["cell"]:
+            cur = (parts[1], []) if parts[1] in boxes else None
+        elif parts[:1] == ["end"] and cur is not None:
+            out.append((cur[0], " ".join(sorted(cur[1]))))
+            cur = None
+        elif cur is not None and parts[:1] == ["parameter"]:
+            cur[1].append(f"{parts[-2].lstrip(chr(92))}={const_value(parts[-1])}")
+    return out
+
+
+def const_value(text):
+    """A binary RTLIL constant (32'00...101) as a decimal string, else as written."""
+    m = re.fullmatch(r"(\d+)'([01]+)", text)
+    if m:
+        return str(int(m.group(2), 2))
+    return text
+
+
 def base_name(name):
     return name.lstrip("\\").split("$", 1)[0]
+
+
+def box_path(map_path):
+    return map_path[:-len("modules.tsv")] + "boxes.tsv" if map_path.endswith("modules.tsv") \
+        else map_path + ".boxes"
 
 
 def main():
@@ -112,8 +142,10 @@ def main():
     kept = [n for n in order if n not in canon]
 
     # A left-out module is an empty box, and OpenSTA reads no parameters on
-    # an instance, so its instances lose them
+    # an instance, so its instances lose them.  Their parameters are kept in
+    # BOXES.tsv, where the summary reads how many slices a box stands for.
     boxes = {n for n in names if "attribute \\blackbox 1" in by_name[n]}
+    box_cells = {n: box_params(by_name[n], boxes) for n in names}
     for n in kept:
         lines, inside = [], False
         for ln in by_name[n]:
@@ -139,9 +171,12 @@ def main():
 
     # Instance counts under the top
     count = defaultdict(int)
+    box_count = defaultdict(int)
 
     def walk(n, k):
         count[full[n]] += k
+        for box, params in box_cells[n]:
+            box_count[(full[box].lstrip(chr(92)), params)] += k
         for c in children[n]:
             walk(c, k)
 
@@ -161,6 +196,10 @@ def main():
         for n in kept:
             if count[rename[n]]:
                 f.write(f"{rename[n].lstrip(chr(92))}\t{count[rename[n]]}\t{n.lstrip(chr(92))}\n")
+    with open(box_path(map_path), "w") as f:
+        f.write("module\tinstances\tparameters\n")
+        for (box, params), k in sorted(box_count.items()):
+            f.write(f"{box}\t{k}\t{params or '-'}\n")
     merged = len(names) - len(kept)
     print(f"syn_dedup: {len(names)} modules, {merged} merged, {len(kept)} kept")
     return 0
