@@ -5,8 +5,10 @@
   syn/report.py --pnr build/syn --sta build/pnr-summary UNIT...
 
 The first reads what synth-one left in build/syn/<unit> and writes
-build/syn/summary.md, with mrd_eq counted as its glue plus 2*PARALLEL
-mrd_eq_mac slices.  The second reads the flow's reports and logs of each
+build/syn/summary.md. UNIT=SLICE,... names a unit synthesized without the
+modules SLICE, each run on its own, and counts each slice as often as the
+unit's synth_boxes.tsv instantiates it (mrd_eq=mrd_eq_mac,
+mrd_sbps=mrd_sbps_chain).  The second reads the flow's reports and logs of each
 layout and the corner timing of syn/pnr_sta.tcl, and writes summary.md beside
 the latter.  Either fails when a report, a section or a figure is missing.
 """
@@ -25,8 +27,14 @@ def only(paths, what):
     return paths[0]
 
 
+def text_of(path):
+    if not path.exists():
+        raise FileNotFoundError(f"no {path}")
+    return path.read_text()
+
+
 def module_stats(stat_text):
-    """Local cells, area and sequential area per module from synth_stat.txt."""
+    """Local cells and area per module from synth_stat.txt."""
     stats, cur = {}, None
     for line in stat_text.splitlines():
         m = re.match(r"=== (.+) ===", line)
@@ -46,10 +54,10 @@ def module_stats(stat_text):
 
 def first_path(report):
     """Start, end, slack and the logic of the first path of an OpenSTA report."""
-    text = report.read_text() if report.exists() else ""
+    text = text_of(report)
     m_start = re.search(r"Startpoint: (\S+)", text)
     if not m_start:
-        return None
+        raise ValueError(f"no path in {report}")
     block = text[m_start.start():]
     block = block[:block.find("slack") + 20]
     end = re.search(r"Endpoint: (\S+)", block).group(1)
@@ -67,114 +75,211 @@ def first_path(report):
 
 
 def runtime(log):
-    text = log.read_text() if log.exists() else ""
+    text = text_of(log)
     secs, peak = 0.0, 0
-    for m in re.finditer(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec.*?Peak memory: (\d+)KB", text):
-        h, mi, s, kb = m.groups()
+    runs = re.findall(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec.*?Peak memory: (\d+)KB", text)
+    if not runs:
+        raise ValueError(f"no Yosys run time in {log}")
+    for h, mi, s, kb in runs:
         secs += int(h or 0) * 3600 + int(mi) * 60 + float(s)
         peak = max(peak, int(kb))
-    runs = re.findall(r"sta: ([\d.]+) s, (\d+) KB peak", text)
-    sta_secs, sta_kb = (float(runs[-1][0]), int(runs[-1][1])) if runs else (None, None)
-    return secs, peak, sta_secs, sta_kb
+    sta = re.findall(r"sta: ([\d.]+) s, (\d+) KB peak", text)
+    if not sta:
+        raise ValueError(f"no OpenSTA run time in {log}")
+    return secs, peak, float(sta[-1][0]), int(sta[-1][1])
+
+
+def table(path, columns):
+    """Rows of a tab-separated report with its header checked."""
+    lines = text_of(path).splitlines()
+    if not lines or lines[0].split("\t") != columns:
+        raise ValueError(f"{path} does not start with the header {' '.join(columns)}")
+    rows = []
+    for line in lines[1:]:
+        fields = line.split("\t")
+        if len(fields) != len(columns):
+            raise ValueError(f"{path}: unparsed line '{line}'")
+        rows.append(fields)
+    return rows
 
 
 def unit_data(build, unit):
     udir = build / unit
     rep = only(udir.glob("reports/asap7/*/base"), f"{unit} reports")
-    stats = module_stats((rep / "synth_stat.txt").read_text())
-    counts = {}
-    for line in (rep / "synth_modules.tsv").read_text().splitlines()[1:]:
-        name, inst, first = line.split("\t")
-        counts[name] = (int(inst), first)
-    slacks = {}
-    for line in (rep / "sta_modules.tsv").read_text().splitlines()[1:]:
-        name, s_all, s_reg = line.split("\t")
-        slacks[name] = (s_all, s_reg)
+    stats = module_stats(text_of(rep / "synth_stat.txt"))
+    counts = {name: (int(inst), first) for name, inst, first in
+              table(rep / "synth_modules.tsv", ["module", "instances", "first_instance"])}
+    slacks = {name: (s_all, s_reg) for name, s_all, s_reg in
+              table(rep / "sta_modules.tsv", ["module", "slack_all", "slack_reg2reg"])}
+    boxes = table(rep / "synth_boxes.tsv", ["module", "instances", "parameters"])
+    boxed = {name for name, _, _ in boxes}
+
+    # Modules left out of synthesis have no cells here, every other one must
     modules = []
     for name, (inst, first) in counts.items():
         st = stats.get(name, {})
-        modules.append({"name": name, "inst": inst, "first": first,
-                        "cells": st.get("cells", 0), "area": st.get("area", 0.0),
-                        "slack": slacks.get(name, ("n/a", "n/a"))})
+        if name in boxed:
+            if name in slacks and slacks[name] != ("left out", "left out"):
+                raise ValueError(f"{unit}: black box {name} was timed")
+            modules.append({"name": name, "inst": inst, "first": first, "cells": 0, "area": 0.0,
+                            "slack": ("left out", "left out"), "box": True})
+            continue
+        if "cells" not in st or "area" not in st:
+            raise ValueError(f"{unit}: no cells or area of {name} in synth_stat.txt")
+        if name not in slacks:
+            raise ValueError(f"{unit}: no timing of {name} in sta_modules.tsv")
+        modules.append({"name": name, "inst": inst, "first": first, "cells": st["cells"],
+                        "area": st["area"], "slack": slacks[name], "box": False})
     cells = sum(m["cells"] * m["inst"] for m in modules)
     area = sum(m["area"] * m["inst"] for m in modules)
     path = first_path(rep / f"sta_{unit}.txt")
     secs, peak, sta_secs, sta_kb = runtime(udir / "synth.log")
     params = rep.parent.name[len(unit) + 1:]
-    return {"unit": unit, "params": params, "modules": modules, "cells": cells, "area": area,
-            "path": path, "secs": secs, "peak_mb": peak / 1024, "sta_secs": sta_secs,
-            "sta_mb": (sta_kb or 0) / 1024}
+    return {"unit": unit, "params": params or "none", "modules": modules, "boxes": boxes,
+            "cells": cells, "area": area, "path": path, "secs": secs, "peak_mb": peak / 1024,
+            "sta_secs": sta_secs, "sta_mb": sta_kb / 1024}
+
+
+def slice_copies(glue, piece):
+    """Slices that the glue's instances of a left-out module stand for.
+
+    Every parameter of the slice run must be on each instance with the same
+    value, except PARALLEL: an instance at PARALLEL P stands for P/p slices of
+    PARALLEL p.  Other instance parameters are localparams of the box and are
+    not compared.
+    """
+    own = dict(zip(piece["params"].split("_")[::2], piece["params"].split("_")[1::2])) \
+        if piece["params"] != "none" else {}
+    copies = 0
+    rows = [row for row in glue["boxes"] if row[0] == piece["unit"]]
+    if not rows:
+        raise ValueError(f"no instance of {piece['unit']}")
+    for _, inst, params in rows:
+        given = dict(p.split("=", 1) for p in params.split()) if params != "-" else {}
+        scale = 1
+        for name, value in own.items():
+            if name not in given:
+                raise ValueError(f"{piece['unit']} instance without {name}")
+            if name == "PARALLEL":
+                if int(given[name]) % int(value):
+                    raise ValueError(f"PARALLEL {given[name]} is no multiple of {value}")
+                scale = int(given[name]) // int(value)
+            elif given[name] != value:
+                raise ValueError(f"{piece['unit']} instance has {name}={given[name]}, "
+                                 f"the slice {value}")
+        copies += int(inst) * scale
+    return copies
 
 
 def fmt_slack(path):
-    return "n/a" if path is None else f"{path['slack']:.0f}"
+    return f"{path['slack']:.0f}"
 
 
 def synth_main(args):
+    # UNIT or UNIT=SLICE,SLICE: a unit synthesized without its slices
+    plan = {}
+    for word in args.units:
+        unit, _, rest = word.partition("=")
+        plan[unit] = [s for s in rest.split(",") if s]
+    runs = [r for unit, pieces in plan.items() for r in [unit] + pieces]
+
     data, missing = {}, []
-    for unit in args.units:
+    for run in runs:
         try:
-            data[unit] = unit_data(args.build, unit)
+            data[run] = unit_data(args.build, run)
         except (FileNotFoundError, ValueError) as err:
+            missing.append(f"{run}: {err}")
+
+    # Every left-out module but the RAM macros must be a slice run of its own
+    for run in runs:
+        if run not in data:
+            continue
+        left = {m["name"] for m in data[run]["modules"] if m["box"] and not m["name"].startswith("fake")}
+        left -= set(plan.get(run, []))
+        if left:
+            missing.append(f"{run}: left out and not counted: {', '.join(sorted(left))}")
+            del data[run]
+
+    # A glue with its slices; its worst path is the worst of all runs
+    for unit, pieces in plan.items():
+        if not pieces or unit not in data:
+            continue
+        glue = data[unit]
+        notes = []
+        try:
+            for piece in pieces:
+                if piece not in data:
+                    raise ValueError(f"no run of {piece}")
+                copies = slice_copies(glue, data[piece])
+                glue["cells"] += copies * data[piece]["cells"]
+                glue["area"] += copies * data[piece]["area"]
+                data[piece]["copies"] = copies
+                notes.append(f"{copies} x {piece}")
+        except ValueError as err:
             missing.append(f"{unit}: {err}")
+            del data[unit]
+            continue
+        glue["note"] = "glue and " + ", ".join(notes)
+        glue["glue_path"] = glue["path"]
+        for piece in pieces:
+            p = data[piece]["path"]
+            if p["slack"] < glue["path"]["slack"]:
+                glue["path"] = dict(p, start=f"{piece}/{p['start']}", end=f"{piece}/{p['end']}")
 
-    # The equalizer is its glue plus 2*PARALLEL one-slot MAC slices
-    if "mrd_eq" in data and "mrd_eq_mac" in data:
-        eq, mac = data["mrd_eq"], data["mrd_eq_mac"]
-        parallel = int(eq["params"].split("_")[-1])
-        copies = 2 * parallel
-        eq["cells"] += copies * mac["cells"]
-        eq["area"] += copies * mac["area"]
-        eq["note"] = f"includes {copies} x mrd_eq_mac slice"
-        if mac["path"] and (eq["path"] is None or mac["path"]["slack"] < eq["path"]["slack"]):
-            eq["path"] = dict(mac["path"], start="mrd_eq_mac/" + mac["path"]["start"],
-                              end="mrd_eq_mac/" + mac["path"]["end"])
-
+    slices = {piece for pieces in plan.values() for piece in pieces}
     out = ["# make synth: ASAP7, slow corner (SS), 2409 ps, before placement", ""]
     out += ["| Unit | Parameters | Cells | Area (um2) | Worst slack (ps) | Worst path | "
             "Logic cells | Synthesis | STA |",
             "|---|---|---:|---:|---:|---|---:|---:|---:|"]
     total_cells = total_area = 0
-    for unit in args.units:
-        if unit not in data:
+    for run in runs:
+        if run not in data:
             continue
-        d = data[unit]
+        d = data[run]
         p = d["path"]
-        if unit != "mrd_eq_mac":
+        if run not in slices:
             total_cells += d["cells"]
             total_area += d["area"]
-        where = "n/a" if p is None else f"{p['start']} -> {p['end']}"
-        note = f" ({d['note']})" if "note" in d else ""
-        sta = "n/a" if d["sta_secs"] is None else f"{d['sta_secs']:.0f} s, {d['sta_mb']:.0f} MB"
-        out.append(f"| {unit}{note} | {d['params']} | {d['cells']:,} | {d['area']:,.0f} | "
-                   f"{fmt_slack(p)} | {where} | {'' if p is None else p['depth']} | "
-                   f"{d['secs']:.0f} s, {d['peak_mb']:.0f} MB | {sta} |")
-    out += ["", f"Sum of the units above (mrd_eq with its slices): {total_cells:,} cells, "
-            f"{total_area:,.0f} um2.", ""]
+        name = f"{run} ({d['note']})" if "note" in d else \
+            f"{run} (slice, counted {d['copies']} times)" if "copies" in d else run
+        out.append(f"| {name} | {d['params']} | {d['cells']:,} | {d['area']:,.0f} | "
+                   f"{fmt_slack(p)} | {p['start']} -> {p['end']} | {p['depth']} | "
+                   f"{d['secs']:.0f} s, {d['peak_mb']:.0f} MB | {d['sta_secs']:.0f} s, {d['sta_mb']:.0f} MB |")
+    out += ["", "Sum of the units above (glue with its slices, slices not again): "
+            f"{total_cells:,} cells, {total_area:,.0f} um2.", ""]
 
     out += ["## Unique modules", "",
             "| Unit | Module | Instances | Cells each | Area each (um2) | Slack (ps) | "
             "Slack reg to reg (ps) | First instance |",
             "|---|---|---:|---:|---:|---:|---:|---|"]
-    for unit in args.units:
-        if unit not in data:
+    for run in runs:
+        if run not in data:
             continue
-        for m in data[unit]["modules"]:
+        for m in data[run]["modules"]:
             s_all, s_reg = m["slack"]
-            out.append(f"| {unit} | {m['name']} | {m['inst']} | {m['cells']:,} | {m['area']:,.1f} | "
+            out.append(f"| {run} | {m['name']} | {m['inst']} | {m['cells']:,} | {m['area']:,.1f} | "
                        f"{s_all} | {s_reg} | {m['first']} |")
     out += ["", "## Worst paths", ""]
-    for unit in args.units:
-        p = data.get(unit, {}).get("path")
-        if p:
-            out.append(f"- {unit}: slack {p['slack']:.0f} ps, {p['depth']} logic cells through "
-                       f"{', '.join(p['scopes']) or '(top)'}; {p['start']} -> {p['end']}")
+    for run in runs:
+        if run not in data:
+            continue
+        d = data[run]
+        p = d.get("glue_path", d["path"])
+        label = f"{run} glue" if "glue_path" in d else run
+        out.append(f"- {label}: slack {p['slack']:.0f} ps, {p['depth']} logic cells through "
+                   f"{', '.join(p['scopes']) or '(top)'}; {p['start']} -> {p['end']}")
+    cut = [f"{unit} and {', '.join(pieces)}" for unit, pieces in plan.items() if pieces and unit in data]
+    if cut:
+        out += ["", "A path from a glue into one of its slices, or back, is timed in neither run "
+                "as a whole. The slice run times it from or to its ports against the IO budget of "
+                "syn/constraint.sdc, and the glue run leaves the nets at the box untimed. "
+                "Cuts: " + "; ".join(cut) + "."]
     if missing:
         out += ["", "## Missing", ""] + [f"- {m}" for m in missing]
     text = "\n".join(out) + "\n"
     (args.build / "summary.md").write_text(text)
     print(text, end="")
-    return 1 if missing else 0
+    return 1 if missing or not data else 0
 
 
 class Missing(Exception):
