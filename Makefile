@@ -220,28 +220,41 @@ ci: ## check-tables format-check test coverage-report formal lint elab mutants, 
 # make pnr UNIT=mrd_nco PARALLEL=16   the whole flow to PNR_TARGET (default finish)
 # SYN_PARAMS overrides the top parameters, e.g. SYN_PARAMS="WIDTH 64 DEPTH 256" UNIT=mrd_ram_1p
 # Synthesis keeps the hierarchy and maps each unique module once (syn/dedup.tcl).
-# Two units are too large to map whole, so each is run as its glue with a
-# repeated slice left out (SYN_SLICES_<unit>), and the slice is run on its own
-# at SYN_SLICE_PARAMS_<slice>.  The summary counts the slice as many times as
-# the glue instantiates it (syn/report.py).  mrd_eq leaves out mrd_eq_mac,
-# which is run as one slot (PARALLEL 1); mrd_sbps leaves out mrd_sbps_chain,
-# the X and Y engines of one block position, which has no parameters.
+# A unit too large to map in one run is run as its glue with a repeated slice
+# left out (SYN_SLICES_<unit>), and each slice is run on its own, at
+# SYN_SLICE_PARAMS_<slice> or at the parameters given after @ (slice@NAME=V,NAME=V).
+# A slice may leave out slices of its own.  The summary counts each slice as
+# many times as its glue instantiates it with those parameters, and fails when
+# a left-out instance is matched by no slice run (syn/report.py).
+#   mrd_eq leaves out mrd_eq_mac, run as one slot (PARALLEL 1).
+#   mrd_sbps leaves out mrd_sbps_chain, the X and Y engines of one block
+#   position, and the chain leaves out its stage rotations (one run per STAGE,
+#   1 to SBPS_STAGES_MAX of mrd_pkg) and its cost slot.  Together they needed
+#   2.2 GB, the largest share of a 6 GB memory group shared with other runs.
 # make synth UNIT=<unit> runs the unit's slices after it.
 FLOW_HOME ?= /opt/orfs/flow
 SYN_UNITS ?= mrd_fe mrd_eq mrd_eqad mrd_nco mrd_fest mrd_sbps mrd_spread mrd_unwrap mrd_pilot mrd_ted mrd_ctl
 SYN_JOBS ?= 2
+SBPS_STAGES := $(shell sed -n 's/.*SBPS_STAGES_MAX *= *\([0-9]*\);.*/\1/p' rtl/common/mrd_pkg.sv)
 SYN_SLICES_mrd_eq = mrd_eq_mac
 SYN_SLICES_mrd_sbps = mrd_sbps_chain
+SYN_SLICES_mrd_sbps_chain = mrd_sbps_cost $(foreach stage,$(shell seq 1 $(SBPS_STAGES)),mrd_sbps_rotate@STAGE=$(stage))
 SYN_SLICE_PARAMS_mrd_eq_mac = PARALLEL 1
 SYN_SLICE_PARAMS_mrd_sbps_chain =
-SYN_SLICES = $(foreach v,$(filter SYN_SLICES_%,$(.VARIABLES)),$($(v)))
-SYN_RUNS = $(foreach u,$(1),$(u) $(SYN_SLICES_$(u)))
-SYN_UNIT = $(or $(UNIT),mrd_nco)
+SYN_SLICE_PARAMS_mrd_sbps_cost =
+syn_module = $(word 1,$(subst @, ,$(1)))
+syn_given = $(subst $(comma), ,$(subst =, ,$(word 2,$(subst @, ,$(1)))))
+SYN_SLICES = $(foreach v,$(filter SYN_SLICES_%,$(.VARIABLES)),$(foreach s,$($(v)),$(call syn_module,$(s))))
+SYN_RUNS = $(foreach u,$(1),$(u) $(call SYN_RUNS,$(SYN_SLICES_$(call syn_module,$(u)))))
+# glue=slice+slice for syn/report.py
+SYN_PLAN = $(foreach u,$(call SYN_RUNS,$(1)),$(u)$(if $(SYN_SLICES_$(call syn_module,$(u))),=$(subst $(space),+,$(strip $(SYN_SLICES_$(call syn_module,$(u)))))))
+SYN_RUN = $(or $(UNIT),mrd_nco)
+SYN_UNIT = $(call syn_module,$(SYN_RUN))
 SYN_P = $(or $(PARALLEL),128)
-SYN_PARAMS ?= $(if $(filter $(SYN_UNIT),$(SYN_SLICES)),$(SYN_SLICE_PARAMS_$(SYN_UNIT)),PARALLEL $(SYN_P))
-SYN_BLACKBOXES ?= $(SYN_SLICES_$(SYN_UNIT))
+SYN_PARAMS ?= $(if $(findstring @,$(SYN_RUN)),$(call syn_given,$(SYN_RUN)),$(if $(filter $(SYN_UNIT),$(SYN_SLICES)),$(SYN_SLICE_PARAMS_$(SYN_UNIT)),PARALLEL $(SYN_P)))
+SYN_BLACKBOXES ?= $(sort $(foreach s,$(SYN_SLICES_$(SYN_UNIT)),$(call syn_module,$(s))))
 PNR_TARGET ?= finish
-SYN_DIR = $(BUILD)/syn/$(SYN_UNIT)
+SYN_DIR = $(BUILD)/syn/$(SYN_UNIT)$(if $(findstring @,$(SYN_RUN)),_$(subst $(space),_,$(strip $(SYN_PARAMS))))
 FLOW = mkdir -p $(SYN_DIR) && cd $(SYN_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(ROOT)/syn/config.mk MRD_ROOT=$(ROOT) MRD_UNIT=$(SYN_UNIT) MRD_PARAMS='$(SYN_PARAMS)' \
   MRD_BLACKBOXES='$(SYN_BLACKBOXES)' WORK_HOME=$(abspath $(SYN_DIR)) NUM_CORES=$(NPROC)
@@ -273,8 +286,7 @@ synth-sta: ## Repeat the timing of UNIT on its synthesized netlist
 	  MRD_REPORT=$(SYN_REPORTS) /usr/bin/time -f 'sta: %e s, %M KB peak' sta -no_splash -exit $(ROOT)/syn/sta.tcl
 
 synth-summary: ## Table of cells, area and worst slack per unit from $(BUILD)/syn
-	@$(PYTHON) syn/report.py --build $(BUILD)/syn \
-	  $(foreach u,$(SYN_UNITS),$(u)$(if $(SYN_SLICES_$(u)),=$(subst $(space),$(comma),$(SYN_SLICES_$(u)))))
+	@$(PYTHON) syn/report.py --build $(BUILD)/syn $(call SYN_PLAN,$(SYN_UNITS))
 
 pnr: ## OpenROAD flow of UNIT through PNR_TARGET (default finish)
 	$(FLOW) $(PNR_TARGET)

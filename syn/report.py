@@ -5,10 +5,10 @@
   syn/report.py --pnr build/syn --sta build/pnr-summary UNIT...
 
 The first reads what synth-one left in build/syn/<unit> and writes
-build/syn/summary.md. UNIT=SLICE,... names a unit synthesized without the
-modules SLICE, each run on its own, and counts each slice as often as the
-unit's synth_boxes.tsv instantiates it (mrd_eq=mrd_eq_mac,
-mrd_sbps=mrd_sbps_chain).  The second reads the flow's reports and logs of each
+build/syn/summary.md. UNIT=SLICE+... names a unit synthesized without the
+modules SLICE, each run on its own (SLICE may be MODULE@NAME=V,NAME=V), and
+counts each slice as often as the unit's synth_boxes.tsv instantiates it with
+matching parameters (mrd_eq=mrd_eq_mac).  The second reads the flow's reports and logs of each
 layout and the corner timing of syn/pnr_sta.tcl, and writes summary.md beside
 the latter.  Either fails when a report, a section or a figure is missing.
 """
@@ -103,8 +103,20 @@ def table(path, columns):
     return rows
 
 
-def unit_data(build, unit):
-    udir = build / unit
+def run_parts(run):
+    """Module, parameters and directory name of a run, MODULE or MODULE@NAME=V,NAME=V."""
+    module, _, given = run.partition("@")
+    params = {}
+    for pair in filter(None, given.split(",")):
+        name, _, value = pair.partition("=")
+        params[name] = value
+    folder = module + "".join(f"_{n}_{v}" for n, v in params.items()) if given else module
+    return module, params, folder
+
+
+def unit_data(build, run):
+    unit, given, folder = run_parts(run)
+    udir = build / folder
     rep = only(udir.glob("reports/asap7/*/base"), f"{unit} reports")
     stats = module_stats(text_of(rep / "synth_stat.txt"))
     counts = {name: (int(inst), first) for name, inst, first in
@@ -135,39 +147,54 @@ def unit_data(build, unit):
     path = first_path(rep / f"sta_{unit}.txt")
     secs, peak, sta_secs, sta_kb = runtime(udir / "synth.log")
     params = rep.parent.name[len(unit) + 1:]
-    return {"unit": unit, "params": params or "none", "modules": modules, "boxes": boxes,
+    words = params.split("_") if params else []
+    if given:
+        own = given
+    elif len(words) % 2 == 0:
+        own = dict(zip(words[::2], words[1::2]))
+    else:
+        raise ValueError(f"cannot read the parameters of {rep.parent.name}")
+    return {"unit": unit, "run": run, "own": own, "params": params or "none", "modules": modules, "boxes": boxes,
             "cells": cells, "area": area, "path": path, "secs": secs, "peak_mb": peak / 1024,
             "sta_secs": sta_secs, "sta_mb": sta_kb / 1024}
 
 
-def slice_copies(glue, piece):
-    """Slices that the glue's instances of a left-out module stand for.
+def matches(params, piece):
+    """Slices of a piece that one left-out instance stands for, or 0.
 
-    Every parameter of the slice run must be on each instance with the same
+    Every parameter of the slice run must be on the instance with the same
     value, except PARALLEL: an instance at PARALLEL P stands for P/p slices of
     PARALLEL p.  Other instance parameters are localparams of the box and are
     not compared.
     """
-    own = dict(zip(piece["params"].split("_")[::2], piece["params"].split("_")[1::2])) \
-        if piece["params"] != "none" else {}
-    copies = 0
-    rows = [row for row in glue["boxes"] if row[0] == piece["unit"]]
-    if not rows:
-        raise ValueError(f"no instance of {piece['unit']}")
-    for _, inst, params in rows:
-        given = dict(p.split("=", 1) for p in params.split()) if params != "-" else {}
-        scale = 1
-        for name, value in own.items():
-            if name not in given:
-                raise ValueError(f"{piece['unit']} instance without {name}")
-            if name == "PARALLEL":
-                if int(given[name]) % int(value):
-                    raise ValueError(f"PARALLEL {given[name]} is no multiple of {value}")
-                scale = int(given[name]) // int(value)
-            elif given[name] != value:
-                raise ValueError(f"{piece['unit']} instance has {name}={given[name]}, "
-                                 f"the slice {value}")
-        copies += int(inst) * scale
+    given = dict(p.split("=", 1) for p in params.split()) if params != "-" else {}
+    scale = 1
+    for name, value in piece["own"].items():
+        if name not in given:
+            raise ValueError(f"{piece['unit']} instance without {name}")
+        if name == "PARALLEL":
+            if int(given[name]) % int(value):
+                raise ValueError(f"PARALLEL {given[name]} is no multiple of {value}")
+            scale = int(given[name]) // int(value)
+        elif given[name] != value:
+            return 0
+    return scale
+
+
+def slice_copies(glue, pieces):
+    """Copies of each slice run in a glue; every left-out instance must match exactly one."""
+    copies = {piece["run"]: 0 for piece in pieces}
+    for module, inst, params in glue["boxes"]:
+        if module.startswith("fake"):
+            continue
+        hits = [(piece, matches(params, piece)) for piece in pieces if piece["unit"] == module]
+        hits = [(piece, scale) for piece, scale in hits if scale]
+        if len(hits) != 1:
+            raise ValueError(f"{inst} x {module} ({params}) matched by {len(hits)} slice runs")
+        copies[hits[0][0]["run"]] += int(inst) * hits[0][1]
+    for run, count in copies.items():
+        if not count:
+            raise ValueError(f"no instance of {run}")
     return copies
 
 
@@ -176,12 +203,18 @@ def fmt_slack(path):
 
 
 def synth_main(args):
-    # UNIT or UNIT=SLICE,SLICE: a unit synthesized without its slices
+    # RUN or RUN=SLICE+SLICE: a run synthesized without its slices, which are
+    # runs of their own and may have slices in turn
     plan = {}
     for word in args.units:
-        unit, _, rest = word.partition("=")
-        plan[unit] = [s for s in rest.split(",") if s]
-    runs = [r for unit, pieces in plan.items() for r in [unit] + pieces]
+        head, sep, rest = word.partition("=")
+        if sep and "@" not in head:
+            plan[head] = [s for s in rest.split("+") if s]
+        else:
+            plan[word] = []
+    runs = list(plan)
+    for pieces in plan.values():
+        runs += [p for p in pieces if p not in runs]
 
     data, missing = {}, []
     for run in runs:
@@ -190,41 +223,44 @@ def synth_main(args):
         except (FileNotFoundError, ValueError) as err:
             missing.append(f"{run}: {err}")
 
-    # Every left-out module but the RAM macros must be a slice run of its own
-    for run in runs:
-        if run not in data:
-            continue
-        left = {m["name"] for m in data[run]["modules"] if m["box"] and not m["name"].startswith("fake")}
-        left -= set(plan.get(run, []))
-        if left:
-            missing.append(f"{run}: left out and not counted: {', '.join(sorted(left))}")
-            del data[run]
+    # A glue with its slices, innermost first; its worst path is the worst of all
+    done = set()
 
-    # A glue with its slices; its worst path is the worst of all runs
-    for unit, pieces in plan.items():
-        if not pieces or unit not in data:
-            continue
+    def combine(unit):
+        if unit in done:
+            return
+        done.add(unit)
+        pieces = plan.get(unit, [])
+        for piece in pieces:
+            combine(piece)
+        if unit not in data:
+            return
         glue = data[unit]
-        notes = []
         try:
-            for piece in pieces:
-                if piece not in data:
-                    raise ValueError(f"no run of {piece}")
-                copies = slice_copies(glue, data[piece])
-                glue["cells"] += copies * data[piece]["cells"]
-                glue["area"] += copies * data[piece]["area"]
-                data[piece]["copies"] = copies
-                notes.append(f"{copies} x {piece}")
+            lost = [p for p in pieces if p not in data]
+            if lost:
+                raise ValueError(f"no figures of {', '.join(lost)}")
+            copies = slice_copies(glue, [data[p] for p in pieces])
         except ValueError as err:
             missing.append(f"{unit}: {err}")
             del data[unit]
-            continue
-        glue["note"] = "glue and " + ", ".join(notes)
+            return
+        notes = []
+        for piece in pieces:
+            glue["cells"] += copies[piece] * data[piece]["cells"]
+            glue["area"] += copies[piece] * data[piece]["area"]
+            data[piece]["copies"] = copies[piece]
+            notes.append(f"{copies[piece]} x {piece}")
+        if pieces:
+            glue["note"] = "glue and " + ", ".join(notes)
         glue["glue_path"] = glue["path"]
         for piece in pieces:
             p = data[piece]["path"]
             if p["slack"] < glue["path"]["slack"]:
                 glue["path"] = dict(p, start=f"{piece}/{p['start']}", end=f"{piece}/{p['end']}")
+
+    for run in runs:
+        combine(run)
 
     slices = {piece for pieces in plan.values() for piece in pieces}
     out = ["# make synth: ASAP7, slow corner (SS), 2409 ps, before placement", ""]
@@ -264,8 +300,8 @@ def synth_main(args):
         if run not in data:
             continue
         d = data[run]
-        p = d.get("glue_path", d["path"])
-        label = f"{run} glue" if "glue_path" in d else run
+        p = d["glue_path"]
+        label = f"{run} glue" if plan.get(run) else run
         out.append(f"- {label}: slack {p['slack']:.0f} ps, {p['depth']} logic cells through "
                    f"{', '.join(p['scopes']) or '(top)'}; {p['start']} -> {p['end']}")
     cut = [f"{unit} and {', '.join(pieces)}" for unit, pieces in plan.items() if pieces and unit in data]
