@@ -229,8 +229,10 @@ ci: ## check-tables format-check test coverage-report formal lint elab mutants, 
 #   mrd_eq leaves out mrd_eq_mac, run as one slot (PARALLEL 1).
 #   mrd_sbps leaves out mrd_sbps_chain, the X and Y engines of one block
 #   position, and the chain leaves out its stage rotations (one run per STAGE,
-#   1 to SBPS_STAGES_MAX of mrd_pkg) and its cost slot.  Together they needed
-#   2.2 GB, the largest share of a 6 GB memory group shared with other runs.
+#   1 to SBPS_STAGES_MAX of mrd_pkg), because the whole chain took 2.2 GB
+#   and was the first process to be killed in a shared memory group.  The
+#   cost slot stays in the chain, so that its registered sums are timed
+#   through the stage compare into the window and angle registers.
 # make synth UNIT=<unit> runs the unit's slices after it.
 FLOW_HOME ?= /opt/orfs/flow
 SYN_UNITS ?= mrd_fe mrd_eq mrd_eqad mrd_nco mrd_fest mrd_sbps mrd_spread mrd_unwrap mrd_pilot mrd_ted mrd_ctl
@@ -238,10 +240,9 @@ SYN_JOBS ?= 2
 SBPS_STAGES := $(shell sed -n 's/.*SBPS_STAGES_MAX *= *\([0-9]*\);.*/\1/p' rtl/common/mrd_pkg.sv)
 SYN_SLICES_mrd_eq = mrd_eq_mac
 SYN_SLICES_mrd_sbps = mrd_sbps_chain
-SYN_SLICES_mrd_sbps_chain = mrd_sbps_cost $(foreach stage,$(shell seq 1 $(SBPS_STAGES)),mrd_sbps_rotate@STAGE=$(stage))
+SYN_SLICES_mrd_sbps_chain = $(foreach stage,$(shell seq 1 $(SBPS_STAGES)),mrd_sbps_rotate@STAGE=$(stage))
 SYN_SLICE_PARAMS_mrd_eq_mac = PARALLEL 1
 SYN_SLICE_PARAMS_mrd_sbps_chain =
-SYN_SLICE_PARAMS_mrd_sbps_cost =
 syn_module = $(word 1,$(subst @, ,$(1)))
 syn_given = $(subst $(comma), ,$(subst =, ,$(word 2,$(subst @, ,$(1)))))
 SYN_SLICES = $(foreach v,$(filter SYN_SLICES_%,$(.VARIABLES)),$(foreach s,$($(v)),$(call syn_module,$(s))))
