@@ -197,11 +197,13 @@ First review
        capture at 128) and mrd_ted 7.4 (+561 ps).
        mrd_fe and mrd_pilot have their slot datapaths and the EVM sum in per-slot modules, because
        the flat EVM sum alone held technology mapping for over 35 minutes.
-       The largest peak is the timing of mrd_fe at 6.9 GB. mrd_sbps took
-       1 h 45 min in its last complete run, on earlier RTL, and a run on the
-       current RTL was killed by the out-of-memory handler after 42 minutes
-       on the shared machine, so a run of every unit takes hours and
-       mrd_sbps has no figure of the current RTL.
+       The largest peak is the timing of mrd_fe at 6.9 GB. mrd_sbps runs as
+       nine pieces (its glue, one ``mrd_sbps_chain`` without its stage
+       rotations, and one ``mrd_sbps_rotate`` per STAGE) of 7 to 22 minutes
+       and at most 0.5 GB in Yosys, and the summary counts each piece as
+       often as the design instantiates it: 2,414,154 cells, +15 ps from the
+       stage-2 rotation's ports with the IO budget, +681 ps inside the chain.
+       Paths that cross a cut are timed only against the IO budget.
    * - R13
      - A mid-block gap at 16 or 32 delayed the block's estimate and broke the
        constant latency.
