@@ -230,8 +230,8 @@ First review
        update through the real estimator between the two blocks of a word at
        128), ``top_fest_slip_*`` in ``dv/tests/list_long`` (``make
        slip-fest``, 2^22 symbols with the estimator every 100 µs and a
-       drifting offset, no slip at 16 and 128 on the build before the pilot
-       retiming and the adaptation change, not run on this build), the
+       drifting offset, no slip at 16 and 128; at 128 a run is shorter than
+       one interval, so only the first estimate lands), the
        proofs ``mrd_fest_cap:size0`` and ``:sizes`` (capture rows, gaps,
        restarts and buffer content at 16), and ``mrd_nco_side:p128`` (the
        new-frequency flag on the second block of its word).

@@ -766,12 +766,14 @@ earlier build. Each is also a line of the known issues in the README.
        was not pulled in within 8,000 cycles, and no test of the lists runs
        it.
    * - estimator
-     - ``make slip-fest`` has not been run on this build. Its last runs
-       were on the build before the pilot retiming and the adaptation
-       change.
+     - At 128 a ``make slip-fest`` run of 2^22 symbols (32,768 cycles) is
+       shorter than one 100 µs interval (41,504 cycles), so it sees only the
+       estimate started with the counted run. Repeated estimates under
+       drift run at 16 only.
    * - mutants
-     - M142 is proved equivalent at 16 only (four positions an update) and
-       argued at 128, because proofs at eight positions did not finish. The
+     - M142 is decided at 128 by a bounded proof that every column sum
+       counts each capture position once, and the step from there to equal
+       taps is argued (the sum is exact and clamped only when finished). The
        two waived rows are argued unobservable, not proved.
    * - netlists
      - ``make netlist-x`` has been run for mrd_ctl, mrd_ted, mrd_pilot and
