@@ -168,12 +168,13 @@ First review
        other unit has been placed and routed. ``make synth UNIT=mrd_eq`` and
        ``UNIT=mrd_eq_mac`` show the size at 128: one equalizer output slot
        alone is 80,301 cells, so the layout slice must be smaller than one
-       slot. The only layout is mrd_ctl, placed and routed whole at 16
-       (``make pnr UNIT=mrd_ctl PARALLEL=16``, then ``make pnr-summary``),
-       because it is below 40,000 cells. An earlier run of mrd_ctl at 128
-       without a time limit passed global routing, and its detailed routing
-       was killed by the kernel's out-of-memory handler at 3.4 GB on the
-       shared machine, so no figure after detailed routing exists at 128.
+       slot. At 16 every unit but mrd_ctl (7,472 cells) and mrd_ted (49,462)
+       is over 90,000 cells. mrd_ctl is placed and routed whole at 16
+       (``make pnr UNIT=mrd_ctl PARALLEL=16 MRD_HIER=0``, then
+       ``make pnr-summary``) with no DRC violation and every net routed, and
+       misses setup at the slow corner by 2.6 ps on seven input-to-output
+       paths. mrd_ted passed CTS and global routing at 16, and its detailed
+       routing was stopped for memory.
    * - R11
      - An exponential spread average needs two chained carry-propagate adds
        per cycle at 128 (about 2.6 ns).
