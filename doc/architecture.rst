@@ -210,13 +210,25 @@ Synthesis and layout
 Each unit is constrained on its own, with 40% of the period taken by the
 neighbouring unit on each input and output (``syn/constraint.sdc``), so a
 path that crosses two units meets the clock when both meet their budget.
+The port delays refer to a virtual clock (``io_clock``). In a layout,
+``syn/cts_io_latency.tcl`` runs right after clock tree synthesis and gives
+that clock the smallest and largest latency of the unit's own tree, because
+the neighbouring units' registers hang on the same tree. The flow's timing
+repair after CTS then runs in that step. Against the ideal edge every input
+register of mrd_ted missed hold by the insertion delay.
 
 ``make synth`` runs Yosys on each unit at ``PARALLEL`` = 128 with the
 hierarchy kept and each unique module mapped once (``syn/dedup.py`` merges
 identical copies), then times the netlist with OpenSTA at the slow corner
-before placement. mrd_eq is synthesized as its glue without the output
-slots, and one slot (``mrd_eq_mac`` at ``PARALLEL`` = 1) is synthesized
-alone and counted 256 times in the summary.
+before placement. mrd_eq and mrd_sbps are synthesized as their glue with
+the repeated modules left out, plus one run of each left-out module
+(``SYN_SLICES_<unit>`` in the Makefile). mrd_eq leaves out its output slots
+(``mrd_eq_mac`` at ``PARALLEL`` = 1), and mrd_sbps its two engines
+(``mrd_sbps_chain``), whose run in turn leaves out the stage rotations, run
+once per STAGE. ``syn/dedup.py`` lists each left-out instance with its
+parameters, and the summary counts each slice as often as the design
+instantiates it. A path that crosses a cut is timed only against the IO
+budget on each side.
 
 ``make pnr UNIT=<unit> PARALLEL=16`` runs the whole OpenROAD flow on one unit
 from ``syn/config.mk``, and ``make pnr-summary`` times each routed design
@@ -234,3 +246,8 @@ Icarus from X through reset with idle inputs, and every control output listed
 in ``dv/netlist/control_outputs.txt`` must be known in the last reset cycle
 and for 100 cycles after it. The second runs the unit's own testbench in
 Verilator with the netlist and the ASAP7 cell models in place of the RTL.
+Its copy of the cell models replaces the flop primitive with a flop written
+with a non-blocking assignment, because Verilator runs the primitive as
+blocking code and flops that feed each other then race. ``NET_MODE=compare``
+runs the netlist beside the RTL, with the RTL driving the testbench, and fails
+on the first control output that differs.
