@@ -212,9 +212,16 @@ module mrd_ctl_cfg
   assign o_ted_manual = ted_r.manual;
   assign o_ted_kp     = ted_r.kp_shift;
   assign o_ted_ki     = ted_r.ki_shift;
-  assign o_ctrl       = ctrl_v;
   assign o_evm_log2   = evm_log2_r;
   assign o_irq_enable = irq_enable_r;
+
+  // ACQUIRE drops in the first preset cycle, so the sequencer is in IDLE from
+  // the next one. FORCE_FORMAT comes from the register, because it decides a
+  // commit launch and i_preset_n must not reach o_cr_cfg.
+  always_comb begin
+    o_ctrl         = ctrl_r;
+    o_ctrl.acquire = ctrl_v.acquire;
+  end
 
   // Assertions
   a_fest_range :

@@ -185,7 +185,10 @@ module mrd_ctl_commit
       boundary  = 1'b1;
       format_go = format_pending;
     end
-    launch = i_preset_n && (busy_r == '0) && boundary &&
+    // i_preset_n stays out of the launch, so its reset tree does not reach
+    // o_cr_cfg. A launch in the first preset cycle is overwritten by the
+    // defaults at the next edge, like a commit in flight.
+    launch = (busy_r == '0) && boundary &&
         (mode_written_r || sbps_written_r || spread_written_r || format_go || joint_go) &&
         (!defer || format_go);
   end
