@@ -164,14 +164,32 @@ module fv_mrd_ctl_commit
   assign announced = announced_r || (i_frame_lock && i_announce);
 
   always_ff @(posedge i_clk) begin
+    // A commit due in the first preset cycle is still made from the state
+    // before the reset, so the marker checks hold in the preset cycles too
     if (started_r && !i_preset_n) begin
-      f_preset_no_commit : assert (!commit && !busy && !commit_done);
+      f_preset_status : assert (!busy && !commit_done);
     end
     if (started_r && i_preset_n) begin
       // One marker in flight, for LATENCY cycles
       f_busy : assert (busy == (commit || flight_r != '0));
       f_done : assert (commit_done == (flight_r == 1));
       f_format_change : assert (format_change == (commit_done && format_flight_r));
+
+      // Status and read back of the shadows
+      f_pending : assert (format_pending == (shadow_r.format != cfg.format));
+      f_format_status : assert (format == (cfg.format == FMT_16QAM));
+      case (i_sel)
+        REG_MODE:
+        f_read_mode : assert (rdata == {27'd0, shadow_r.joint_pol, 3'd0, shadow_r.format});
+        REG_SBPS: f_read_sbps : assert (rdata == {26'd0, shadow_r.window, 1'b0, shadow_r.stages});
+        REG_SPREAD:
+        f_read_spread :
+        assert (rdata == {3'd0, shadow_r.deadzone, 5'd0, shadow_r.sections, 1'b0,
+                                          shadow_r.ring_l, shadow_r.avg_log2});
+        default: f_read_other : assert (rdata == '0);
+      endcase
+    end
+    if (started_r) begin
       if (commit) begin
         f_one_in_flight : assert (flight_r == '0);
       end
@@ -230,20 +248,6 @@ module fv_mrd_ctl_commit
           f_others_not_held : assert (commit);
         end
       end
-
-      // Status and read back of the shadows
-      f_pending : assert (format_pending == (shadow_r.format != cfg.format));
-      f_format_status : assert (format == (cfg.format == FMT_16QAM));
-      case (i_sel)
-        REG_MODE:
-        f_read_mode : assert (rdata == {27'd0, shadow_r.joint_pol, 3'd0, shadow_r.format});
-        REG_SBPS: f_read_sbps : assert (rdata == {26'd0, shadow_r.window, 1'b0, shadow_r.stages});
-        REG_SPREAD:
-        f_read_spread :
-        assert (rdata == {3'd0, shadow_r.deadzone, 5'd0, shadow_r.sections, 1'b0,
-                                          shadow_r.ring_l, shadow_r.avg_log2});
-        default: f_read_other : assert (rdata == '0);
-      endcase
     end
   end
 

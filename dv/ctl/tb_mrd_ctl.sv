@@ -332,6 +332,7 @@ module tb_mrd_ctl;
     C_CONFIG_IN_RST,
     C_PRESET_WAIT,
     C_PRESET_PULSE_READ,
+    C_PRESET_COMMIT,
     C_FIRST_AFTER_RST,
     C_FIRST_AFTER_PRESET,
     C_TAP_READ,
@@ -1149,8 +1150,15 @@ module tb_mrd_ctl;
     m_tap_load_next = 1'b0;
     m_nco_wr_next   = 1'b0;
 
-    // Resets act at once
-    if (!preset_n) preset_model();
+    // Resets act at once. A commit due in the first preset cycle is still
+    // launched from the registers as they were, and gives no events.
+    if (!preset_n) begin
+      commit_step();
+      if (m_launch_now) reached[C_PRESET_COMMIT]++;
+      ev_commit_done   = 1'b0;
+      ev_format_change = 1'b0;
+      preset_model();
+    end
     if (!rst_n) rst_model();
 
     // The sequencer sees the committed set of the cycle before
@@ -1177,10 +1185,6 @@ module tb_mrd_ctl;
           ted_manual == m_word[R_TED_CTRL][0] && ted_kp == m_word[R_TED_CTRL][19:16] &&
                 ted_ki == m_word[R_TED_CTRL][23:20],
           "o_ted_*");
-    end else begin
-      ev_commit_done   = 1'b0;
-      ev_format_change = 1'b0;
-      check(!commit, "o_commit during i_preset_n");
     end
 
     // Register values that the sequencer sees in this cycle
@@ -1989,6 +1993,24 @@ module tb_mrd_ctl;
       adc_sof = 1'b1;
       @(negedge clk);
       adc_sof = 1'b0;
+      idle(L_SPEC + 2);
+    end
+    // A frame start in the first cycle of i_preset_n launches the waiting
+    // commit, and the defaults follow in the next cycle
+    for (int n = 0; n < 2; n++) begin
+      if (n == 0) wr(12'h024, 32'h0000_0016);
+      else wr(12'h020, 32'h0000_0011);
+      idle(2);
+      adc_sof           = 1'b1;
+      adc_sof_slot      = 7'($urandom_range(PARALLEL - 1));
+      adc_sof_announced = (n == 1);
+      preset_n          = 1'b0;
+      @(negedge clk);
+      adc_sof           = 1'b0;
+      adc_sof_announced = 1'b0;
+      idle(2);
+      preset_n = 1'b1;
+      expect_read(12'h024, 32'h0000_0026, "SBPS after a commit in the first preset cycle");
       idle(L_SPEC + 2);
     end
     frame_lock = 1'b0;
