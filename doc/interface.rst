@@ -202,6 +202,16 @@ pending flags. Traffic continues under the default settings. With
 the APB completer accepts no transfer: ``o_pready`` is low, so a transfer
 started then completes in the first cycle after the reset ends.
 
+A commit that falls due in the first cycle of ``i_preset_n`` is still
+launched from the registers as they were before the reset. ``o_commit`` is set
+and ``o_cr_cfg`` shows the new settings in that cycle, and from the next cycle
+on the committed settings are the defaults. No COMMIT_DONE or FORMAT_CHANGE
+event is raised for it. Like any marker in flight at a preset, its marker
+brings the units the settings on ``o_cr_cfg`` when it reaches them, which are
+the defaults unless a new commit has been launched since the reset. The reset
+is kept out of the launch so that its buffer tree has no path to ``o_commit``
+and ``o_cr_cfg``.
+
 ``i_rst_n`` clears the datapath valid pipeline, every loop, the sequencer,
 the monitors, the counters, ``IRQ_STATUS`` and the equalizer taps (back to
 the centre spike), and keeps the configuration. Words on the ADC lanes are
@@ -704,8 +714,9 @@ Because the marker rides on the word that enters in the launch cycle,
 ``o_commit``, ``o_commit_slot`` and ``o_cr_cfg`` are decoded in that cycle
 from the frame boundary that mrd_pilot gives for the ADC input. They are the
 only outputs of mrd_ctl, besides the APB completer and the tap window, with a
-combinational path from an input port. Registering them would need the
-boundary one cycle earlier from mrd_pilot.
+combinational path from an input port. These paths start at ``i_frame_lock``,
+``i_adc_sof``, ``i_adc_sof_slot``, ``i_adc_sof_announced`` and ``i_announce``.
+Registering them would need the boundary one cycle earlier from mrd_pilot.
 
 A format change is the exception. A written ``MODE.FORMAT`` that differs from
 the committed format is pending (``STATUS.FORMAT_PENDING``). With frame lock
