@@ -387,6 +387,7 @@ module tb_mrd_ctl;
     C_SEQ_FRAME_LOCK,
     C_SEQ_SWAP,
     C_SEQ_SHIFT,
+    C_SEQ_OFFSET_HELD,
     C_SEQ_SHIFT_FAR,
     C_SEQ_ROW_LIMIT,
     C_SEQ_FRAME_TIMEOUT,
@@ -639,6 +640,8 @@ module tb_mrd_ctl;
   bit        q_rot_req;
   bit [ 7:0] q_offset;
   bit [15:0] q_angle;
+  bit        q_offset_known;
+  bit        q_angle_known;
   bit        w_restart_req;
 
   function automatic void seq_reset();
@@ -713,9 +716,11 @@ module tb_mrd_ctl;
     check(fest_req == q_fest_req, $sformatf("o_fest_req %0b in state %0d", fest_req, q_state));
     check(swap_req == q_swap_req, $sformatf("o_swap_req %0b", swap_req));
     check(shift_req == q_shift_req, $sformatf("o_shift_req %0b", shift_req));
-    if (shift_req) check(shift_offset == q_offset, $sformatf("o_xy_offset %0d", shift_offset));
+    if (q_offset_known)
+      check(shift_offset == q_offset, $sformatf(
+            "o_xy_offset %0d, expected %0d", $signed(shift_offset), $signed(q_offset)));
     check(rot_req == q_rot_req, $sformatf("o_rot_req %0b", rot_req));
-    if (rot_req)
+    if (q_angle_known)
       check(rot_angle == q_angle, $sformatf(
             "o_rot_angle %0d, expected %0d", rot_angle, $signed(q_angle)));
   endfunction
@@ -831,8 +836,17 @@ module tb_mrd_ctl;
     q_swap_req  = next == S_ROWS && swap_go;
     q_shift_req = next == S_ROWS && shift_go;
     q_rot_req   = next == S_ROTATE && rotate_go;
-    if (shift_go) q_offset = slot_offset(xy_offset);
-    if (rotate_go) q_angle = xy_phase;
+    // The offset and angle change only with their requests and hold after
+    if (q_shift_req && rst_n) begin
+      q_offset       = slot_offset(xy_offset);
+      q_offset_known = 1'b1;
+    end
+    if (q_rot_req && rst_n) begin
+      q_angle       = xy_phase;
+      q_angle_known = 1'b1;
+    end
+    if (shift_go && !(q_shift_req && rst_n) && q_offset_known && slot_offset(xy_offset) != q_offset)
+      reached[C_SEQ_OFFSET_HELD]++;
 
     // Counts
     if (q_state != S_FREQ) q_discards = 0;
@@ -2549,6 +2563,17 @@ module tb_mrd_ctl;
     @(negedge clk);
     check(seq_state_now == 4'(S_RESTART), "the fourth row request restarts");
     lol++;
+    // A shift due in the cycle in which i_preset_n clears ACQUIRE is not
+    // requested, and the offset of the last request holds
+    same_pol  = 1'b1;
+    xy_offset = 8'sd3;
+    wait_state(S_FRAME, 8192, "FRAME after the row limit", waited);
+    same_pol = 1'b0;
+    preset_n = 1'b0;
+    @(negedge clk);
+    preset_n = 1'b1;
+    check(seq_state_now == 4'(S_IDLE) && !shift_req && $signed(shift_offset) == 2, $sformatf(
+          "offset %0d after a shift cut by i_preset_n", $signed(shift_offset)));
     framed_x  = 1'b0;
     framed_y  = 1'b0;
     xy_offset = 8'd0;

@@ -302,8 +302,8 @@ module mrd_ctl_seq
   end
 
   always_ff @(posedge i_clk) begin
-    if (shift_go) xy_offset_r <= i_xy_offset;
-    if (rotate_go) rot_angle_r <= i_xy_phase;
+    if (i_rst_n && state_nxt == SEQ_ROWS && shift_go) xy_offset_r <= i_xy_offset;
+    if (i_rst_n && state_nxt == SEQ_ROTATE && rotate_go) rot_angle_r <= i_xy_phase;
   end
 
   // Outputs
