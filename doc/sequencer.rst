@@ -618,6 +618,11 @@ FEST.ENABLE gated as above.
      - Restart of mrd_spread, mrd_unwrap, mrd_pilot and the X to Y phase
        window.
 
+``o_xy_offset`` and ``o_rot_angle`` take a new value only together with their
+request and hold it until the next request, through both resets. Their
+registers have no reset, so before the first request their value is not
+defined.
+
 Verification
 ------------
 
@@ -629,7 +634,10 @@ acquisition failure, clear and set ``CTRL.ACQUIRE`` in mid-sequence, assert
 each reset in mid-sequence, walk the joint sequence with its fallback and
 saturate ``LOL_COUNT``. Two cases give raw slot differences across the block
 end (-56 must read 8 and restart, -62 must shift by 2), and one cuts AVG_LOG2
-from 9 to 4 in mid-SPREAD, which must end SPREAD. A random phase then drives every input. The model
+from 9 to 4 in mid-SPREAD, which must end SPREAD. The offset and angle are
+compared in every cycle from their first request on, and one case lets
+``i_preset_n`` clear ACQUIRE in the cycle of a due shift, which must leave the
+offset of the last request. A random phase then drives every input. The model
 gives ``o_restart`` and ``o_cr_restart`` separately and empties its EVM window
 at each restart. The NCO testbench compares the frequency after a restart
 with its own model, and the restart of mrd_eqad and mrd_ted is tested in their

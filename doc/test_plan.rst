@@ -157,7 +157,8 @@ Unit tests
    * - ``tb_mrd_ctl``
      - ``ctl_*``
      - Every register, byte strobes, every PSLVERR case, resets and the first
-       access after each, W1C and counter collisions, commit rules, and commits held for an
+       access after each, W1C and counter collisions, commit rules, a commit
+       launched in the first cycle of ``i_preset_n``, and commits held for an
        announced format boundary. A SPREAD write is swept over the three
        frames before an announced format start, with the announce word found
        when mrd_pilot finds it, and the format must commit at that start
@@ -558,7 +559,8 @@ test.
        for an announced format boundary. Reads return the shadows. Between
        an announce word and its boundary, a commit with a format change
        pending is made only at the announced boundary, and it carries the
-       format.
+       format. The marker rules also hold in the first cycle of
+       ``i_preset_n``, where a waiting commit is still made.
    * - ``mrd_ctl_seq`` with ``mrd_ctl_mon``
      - ``mrd_ctl_seq:progress``, ``:count``, ``:spread_commit``
      - PARALLEL 128, state times of 3 to 7 cycles, AVG_LOG2 up to 7 (every
