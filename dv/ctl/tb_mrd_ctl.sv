@@ -332,6 +332,7 @@ module tb_mrd_ctl;
     C_CONFIG_IN_RST,
     C_PRESET_WAIT,
     C_PRESET_PULSE_READ,
+    C_PRESET_COMMIT,
     C_FIRST_AFTER_RST,
     C_FIRST_AFTER_PRESET,
     C_TAP_READ,
@@ -386,6 +387,7 @@ module tb_mrd_ctl;
     C_SEQ_FRAME_LOCK,
     C_SEQ_SWAP,
     C_SEQ_SHIFT,
+    C_SEQ_OFFSET_HELD,
     C_SEQ_SHIFT_FAR,
     C_SEQ_ROW_LIMIT,
     C_SEQ_FRAME_TIMEOUT,
@@ -638,6 +640,8 @@ module tb_mrd_ctl;
   bit        q_rot_req;
   bit [ 7:0] q_offset;
   bit [15:0] q_angle;
+  bit        q_offset_known;
+  bit        q_angle_known;
   bit        w_restart_req;
 
   function automatic void seq_reset();
@@ -712,9 +716,11 @@ module tb_mrd_ctl;
     check(fest_req == q_fest_req, $sformatf("o_fest_req %0b in state %0d", fest_req, q_state));
     check(swap_req == q_swap_req, $sformatf("o_swap_req %0b", swap_req));
     check(shift_req == q_shift_req, $sformatf("o_shift_req %0b", shift_req));
-    if (shift_req) check(shift_offset == q_offset, $sformatf("o_xy_offset %0d", shift_offset));
+    if (q_offset_known)
+      check(shift_offset == q_offset, $sformatf(
+            "o_xy_offset %0d, expected %0d", $signed(shift_offset), $signed(q_offset)));
     check(rot_req == q_rot_req, $sformatf("o_rot_req %0b", rot_req));
-    if (rot_req)
+    if (q_angle_known)
       check(rot_angle == q_angle, $sformatf(
             "o_rot_angle %0d, expected %0d", rot_angle, $signed(q_angle)));
   endfunction
@@ -830,8 +836,17 @@ module tb_mrd_ctl;
     q_swap_req  = next == S_ROWS && swap_go;
     q_shift_req = next == S_ROWS && shift_go;
     q_rot_req   = next == S_ROTATE && rotate_go;
-    if (shift_go) q_offset = slot_offset(xy_offset);
-    if (rotate_go) q_angle = xy_phase;
+    // The offset and angle change only with their requests and hold after
+    if (q_shift_req && rst_n) begin
+      q_offset       = slot_offset(xy_offset);
+      q_offset_known = 1'b1;
+    end
+    if (q_rot_req && rst_n) begin
+      q_angle       = xy_phase;
+      q_angle_known = 1'b1;
+    end
+    if (shift_go && !(q_shift_req && rst_n) && q_offset_known && slot_offset(xy_offset) != q_offset)
+      reached[C_SEQ_OFFSET_HELD]++;
 
     // Counts
     if (q_state != S_FREQ) q_discards = 0;
@@ -1149,8 +1164,15 @@ module tb_mrd_ctl;
     m_tap_load_next = 1'b0;
     m_nco_wr_next   = 1'b0;
 
-    // Resets act at once
-    if (!preset_n) preset_model();
+    // Resets act at once. A commit due in the first preset cycle is still
+    // launched from the registers as they were, and gives no events.
+    if (!preset_n) begin
+      commit_step();
+      if (m_launch_now) reached[C_PRESET_COMMIT]++;
+      ev_commit_done   = 1'b0;
+      ev_format_change = 1'b0;
+      preset_model();
+    end
     if (!rst_n) rst_model();
 
     // The sequencer sees the committed set of the cycle before
@@ -1177,10 +1199,6 @@ module tb_mrd_ctl;
           ted_manual == m_word[R_TED_CTRL][0] && ted_kp == m_word[R_TED_CTRL][19:16] &&
                 ted_ki == m_word[R_TED_CTRL][23:20],
           "o_ted_*");
-    end else begin
-      ev_commit_done   = 1'b0;
-      ev_format_change = 1'b0;
-      check(!commit, "o_commit during i_preset_n");
     end
 
     // Register values that the sequencer sees in this cycle
@@ -1991,6 +2009,24 @@ module tb_mrd_ctl;
       adc_sof = 1'b0;
       idle(L_SPEC + 2);
     end
+    // A frame start in the first cycle of i_preset_n launches the waiting
+    // commit, and the defaults follow in the next cycle
+    for (int n = 0; n < 2; n++) begin
+      if (n == 0) wr(12'h024, 32'h0000_0016);
+      else wr(12'h020, 32'h0000_0011);
+      idle(2);
+      adc_sof           = 1'b1;
+      adc_sof_slot      = 7'($urandom_range(PARALLEL - 1));
+      adc_sof_announced = (n == 1);
+      preset_n          = 1'b0;
+      @(negedge clk);
+      adc_sof           = 1'b0;
+      adc_sof_announced = 1'b0;
+      idle(2);
+      preset_n = 1'b1;
+      expect_read(12'h024, 32'h0000_0026, "SBPS after a commit in the first preset cycle");
+      idle(L_SPEC + 2);
+    end
     frame_lock = 1'b0;
     idle(2);
   endtask
@@ -2527,6 +2563,17 @@ module tb_mrd_ctl;
     @(negedge clk);
     check(seq_state_now == 4'(S_RESTART), "the fourth row request restarts");
     lol++;
+    // A shift due in the cycle in which i_preset_n clears ACQUIRE is not
+    // requested, and the offset of the last request holds
+    same_pol  = 1'b1;
+    xy_offset = 8'sd3;
+    wait_state(S_FRAME, 8192, "FRAME after the row limit", waited);
+    same_pol = 1'b0;
+    preset_n = 1'b0;
+    @(negedge clk);
+    preset_n = 1'b1;
+    check(seq_state_now == 4'(S_IDLE) && !shift_req && $signed(shift_offset) == 2, $sformatf(
+          "offset %0d after a shift cut by i_preset_n", $signed(shift_offset)));
     framed_x  = 1'b0;
     framed_y  = 1'b0;
     xy_offset = 8'd0;
