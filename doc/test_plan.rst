@@ -493,16 +493,18 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/``, one job at a
-time, in CI. A job is a ``.sby`` file and one of its tasks, and the 26 jobs
+time, in CI. A job is a ``.sby`` file and one of its tasks, and the 28 jobs
 are those of ``FORMAL_JOBS`` in the Makefile. Each harness instantiates one
 module, constrains its inputs to what its neighbours can send, and checks it
 against a small reference written from :doc:`interface`.
 
-Nineteen jobs are unbounded proofs, so a pass holds in every reachable state.
-Fourteen use PDR, and five use k-induction: the pilot decision word at depth
-8, the quadrant chain at depth 6 and the unwrap delay line at depth 1. The
-pilot induction closes within eight cycles because each check compares a
-word with the one that entered a fixed number of cycles earlier. The two
+Twenty-one jobs are unbounded proofs, so a pass holds in every reachable
+state. Fourteen use PDR, and seven use k-induction: the pilot decision word
+at depth 8, the quadrant chain at depth 6, the unwrap delay line at depth 1
+and the SBPS block tracking at depth 32. The pilot induction closes within
+eight cycles because each check compares a word with the one that entered a
+fixed number of cycles earlier, and the SBPS one needs the 30 cycles that a
+block flag takes through the unit. The two
 macro jobs are bounded model checks of 12 cycles from an arbitrary state of
 the wrapper, so they hold only for 12 cycles. The three tap-step jobs are bounded too:
 each checks one whole walk of the step, 55 cycles from reset, at 8, 16 and
@@ -595,6 +597,16 @@ test.
        restart or a reset. No RAM writes outside a capture, and a closed
        capture leaves the final valid run in the buffer, word ``r`` in row
        ``r``.
+   * - ``mrd_sbps``, block tracking
+     - ``mrd_sbps_grid:p16``, ``:p32``
+     - PARALLEL 16 and 32, engines' data path cut
+     - With ``first`` on the block grid and any valid pattern, settings and
+       resets, the word number, the block and estimate flags and the block
+       settings that the unit hands to its gather and chain engines match a
+       reference of the grid in every cycle after the first reset, and so do
+       ``o_blk`` and ``o_est_valid``, ``LAT_SBPS`` cycles after the block's
+       last word. A block takes the settings of its first word and is valid
+       when all its words are. k-induction at depth 32.
    * - ``mrd_unwrap_chain``
      - ``mrd_unwrap_chain:p128``, ``:p16``
      - PARALLEL 128 and 16
@@ -658,10 +670,15 @@ The macro models are written for the proofs, because the platform's own
 models are not part of the repository. We lower the sequencer times through
 parameters of ``mrd_ctl_seq`` whose defaults are the package values. Over
 the full AVG_LOG2 range PDR took several minutes, so the progress proof stops
-at 7. The ``mrd_pilot`` and ``mrd_fest`` harnesses read the unit through a
-probe that brings out internal nets by hierarchical name, and cut the blocks
-named in the table, whose outputs then change freely every cycle. The tap
-step harness reads the column sums through such a probe too. The solver
+at 7. The ``mrd_pilot``, ``mrd_fest`` and ``mrd_sbps`` harnesses read the
+unit through a probe that brings out internal nets by hierarchical name, and
+cut the blocks named in the table, whose outputs then change freely every
+cycle. The SBPS harness holds the grid count at zero during a reset, as
+``mrd_top`` does, so ``first`` is set in every reset cycle after the first.
+It has to, because the unit's settings register also takes the words of
+reset cycles, and with ``first`` free there the settings check fails on the
+unchanged design. The tap step harness reads the column sums through such a
+probe too. The solver
 picks one capture position, whose windows carry their tap index (``j + 1``
 in X, ``16 (j + 1)`` in Y) while all other windows are zero, and the errors
 are 1 in X and the imaginary unit in Y, so each column sum counts the reads
@@ -696,10 +713,14 @@ five of them at PARALLEL 16 or at four positions an update only. M142 (the
 order of the step walk in mrd_eqad) is decided at 32 positions by the
 tap-step job ``mrd_eqad_step:p128``, which ``make mutants`` runs on the
 mutated copy. Its note gives the part that rests on argument: a column sum
-that counts every position once writes the same tap. Two rows are
-waived: M014, a reset value that the first word after reset always
-overwrites, and M020, a delayed restart that clears history the reset has
-already cleared.
+that counts every position once writes the same tap. M014 (the reset value
+of the SBPS word count) passes ``mrd_sbps_grid:p16`` on the mutated copy in
+the same way. The grid sets ``first`` on the first word after a reset, so
+the reset value is never read, and the job shows every input of the engines
+unchanged. M020 (the reset value of the delayed restart in the quadrant
+chain) is proved equal to the original by Yosys at PARALLEL 16 with that
+register left unmatched, because the stray restart only selects a zero count
+where the reset has already cleared the history.
 
 Continuous integration
 ----------------------
@@ -773,8 +794,9 @@ earlier build. Each is also a line of the known issues in the README.
    * - mutants
      - M142 is decided at 128 by a bounded proof that every column sum
        counts each capture position once, and the step from there to equal
-       taps is argued (the sum is exact and clamped only when finished). The
-       two waived rows are argued unobservable, not proved.
+       taps is argued (the sum is exact and clamped only when finished).
+       M014 is proved at the inputs of the SBPS engines, and that equal
+       inputs give equal angles rests on the engines being unchanged.
    * - netlists
      - ``make netlist-x`` has been run for mrd_ctl, mrd_ted, mrd_pilot and
        mrd_nco, and ``make netlist-test`` passes for mrd_ctl and fails for
