@@ -34,7 +34,7 @@ listed in the README.
        ``make test`` (Coverage below).
      - yes
    * - ``make formal``
-     - The 26 jobs of ``FORMAL_JOBS`` in the Makefile (Formal proofs
+     - The 28 jobs of ``FORMAL_JOBS`` in the Makefile (Formal proofs
        below).
      - yes
    * - ``make lint``, ``make elab``
