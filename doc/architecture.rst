@@ -99,7 +99,8 @@ its data. Each unit delays it by exactly its own latency.
      - The word holds the first symbol of a processing block. Always set at
        64 and 128. It is set at the carrier-recovery input from a word count
        that starts at the release of ``i_rst_n``, so the pipeline bubbles
-       after a reset fall on the same block grid.
+       after a reset fall on the same block grid. The count stays at zero
+       while ``i_rst_n`` is asserted, so ``first`` is set in reset cycles.
    * - ``freq_new[b]``
      - Set by mrd_nco on the block where a new frequency starts, so
        mrd_spread clears its average there.
