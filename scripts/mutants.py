@@ -344,20 +344,26 @@ def copy_repo(files, dest):
         shutil.copy2(ROOT / f, dest / f)
 
 
+def find_line(row, lines):
+    """Index of the row's line in lines (its number, else the one line that reads old)."""
+    num = int(row["line"])
+    hits = [i for i, ln in enumerate(lines) if ln.strip() == row["old"]]
+    if 0 < num <= len(lines) and lines[num - 1].strip() == row["old"]:
+        return num - 1, ""
+    if len(hits) == 1:
+        return hits[0], f"line moved to {hits[0] + 1}"
+    return None, f"line {num} no longer reads '{row['old']}'"
+
+
 def apply_row(row, copy):
     """Apply the row's change in the copy; returns (ok, message)."""
     path = copy / row["file"]
     if not path.exists():
         return False, f"file {row['file']} is gone"
     lines = path.read_text().splitlines(keepends=True)
-    num = int(row["line"])
-    hits = [i for i, ln in enumerate(lines) if ln.strip() == row["old"]]
-    if 0 < num <= len(lines) and lines[num - 1].strip() == row["old"]:
-        idx, msg = num - 1, ""
-    elif len(hits) == 1:
-        idx, msg = hits[0], f"line moved to {hits[0] + 1}"
-    else:
-        return False, f"line {num} no longer reads '{row['old']}'"
+    idx, msg = find_line(row, lines)
+    if idx is None:
+        return False, msg
     indent = lines[idx][:len(lines[idx]) - len(lines[idx].lstrip())]
     lines[idx] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -493,8 +499,14 @@ def prove_equivalent(row, bdir):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     lines = (ROOT / row["file"]).read_text().split("\n")
-    idx = int(row["line"]) - 1
-    lines[idx] = lines[idx].replace(row["old"], row["new"], 1)
+    idx, msg = find_line(row, lines)
+    if idx is None:
+        return False, msg
+    # The gate must differ from the original, or the proof shows nothing
+    mutated = lines[idx].replace(row["old"], row["new"], 1)
+    if mutated == lines[idx]:
+        return False, f"line {idx + 1} is unchanged by the row"
+    lines[idx] = mutated
     gate = "\n".join(lines).replace(f"module {module}", f"module {module}_mutant", 1)
     (work / "gate.sv").write_text(gate)
     sizes = " ".join(f"-G {p}" for p in params)
