@@ -40,7 +40,8 @@ COLUMNS = ["id", "file", "line", "old", "new", "operator", "test", "note"]
 HEADER = ("# Deliberate test faults (mutants), used only by scripts/mutants.py on temporary copies\n"
           "# of the repository: they are not bugs and never part of the product.  Each row is a\n"
           "# one-line change of an RTL line and the test that must catch it.  Rows are appended by\n"
-          "# 'mutants.py draw' and leave only if they do not build or their line is gone.\n"
+          "# 'mutants.py draw'.  A row whose line changes moves to the line that now does its job,\n"
+          "# and leaves only with its logic; a fault that does not build is replaced by a new draw.\n"
           "# A surviving row may say 'waived: <reason>' in the note column (at most two),\n"
           "# 'known: <reason>' while it is in the known-issues list, or 'equivalent: ...'.\n")
 MAX_WAIVED = 2
@@ -643,7 +644,7 @@ def cmd_run(args):
         ok, msg = apply_row(row, copy)
         if not ok:
             shutil.rmtree(copy, ignore_errors=True)
-            return "GONE", msg + " (remove the row)"
+            return "GONE", msg + " (move the row to the line that does its job now)"
         # One build job and one simulation per mutant, and as many mutants
         # at a time as there are CPUs
         found, build_cpu, test_cpu, first = run_tests(copy, [test], copy / "build" / "t", 1,
@@ -727,8 +728,8 @@ def cmd_run(args):
     if n_waived > MAX_WAIVED:
         print(f"mutants: {n_waived} rows are waived, at most {MAX_WAIVED} are allowed")
         failed_rows.append("waivers")
-    print("mutants: " + ", ".join(f"{k.lower()} {v}" for k, v in sorted(results.items())) if results
-          else "mutants: table has no rows")
+    print(f"mutants: {len(rows)} rows, " + ", ".join(f"{k.lower()} {v}" for k, v in sorted(results.items()))
+          if results else "mutants: table has no rows")
     print(f"mutants: CPU s of the builds {cpu['build']:.0f}, of the test runs {cpu['test']:.0f}, "
           f"of the baseline {cpu['baseline']:.0f}")
     print(f"{results.get('KILLED', 0)} passed, {len(failed_rows)} failed")
