@@ -44,7 +44,7 @@ listed in the README.
        undriven or multiply driven net).
      - yes
    * - ``make mutants``
-     - The 110 rows of ``dv/tests/mutants.tsv``, each a one-line fault in a
+     - The 111 rows of ``dv/tests/mutants.tsv``, each a one-line fault in a
        copy of the RTL that its named test must catch, or a proof that the
        change is equivalent.
      - yes
@@ -686,20 +686,170 @@ of the repository under ``build/mutants/`` and runs its test there. Only a
 failing test is a kill, and a build error or a time-out is not. A row that
 survives fails the run unless its note marks it equivalent or waived. An
 equivalent row gives the parameters at which Yosys proves the mutated module
-equal to the original (``equiv_make`` and ``equiv_induct``), or a
-SymbiYosys job that passes on the mutated copy, and the proof is run again
-on every run. At most two rows may be waived, each with its reason.
+equal to the original (``equiv_make`` and ``equiv_induct``), or a SymbiYosys
+job that passes on the mutated copy, and the proof is run again on every run.
+The proof finds the row's line the same way the run does, and it fails if
+the mutated module reads the same as the original. At most two rows may be
+waived, each with its reason.
 
-The table has 110 rows, drawn by ``scripts/mutants.py draw`` from a seeded
-shuffle of each unit's lines. 101 are killed and 7 are proved equivalent,
-five of them at PARALLEL 16 or at four positions an update only. M142 (the
-order of the step walk in mrd_eqad) is decided at 32 positions by the
-tap-step job ``mrd_eqad_step:p128``, which ``make mutants`` runs on the
-mutated copy. Its note gives the part that rests on argument: a column sum
-that counts every position once writes the same tap. Two rows are
-waived: M014, a reset value that the first word after reset always
-overwrites, and M020, a delayed restart that clears history the reset has
-already cleared.
+The rows were drawn by ``scripts/mutants.py draw`` from a seeded shuffle of
+each unit's lines. When an RTL change moves or rewrites a row's line, the row
+follows the line that now does the same job with the same fault. A row leaves
+the table only when its logic leaves the design. A fault that does not build
+is neither a kill nor a survivor, so it is replaced by a new draw.
+
+Results
+~~~~~~~
+
+``make ci`` runs the whole table. Under ``==== make mutants`` its log gives
+a line per row, then the counts (``mutants: 111 rows, equivalent 7, killed
+102, survived-waived 2``) and the kills as ``102 passed, 0 failed``, which the
+summary of ``make ci`` repeats for the step and adds to the total. The nine rows with a note were also run on their own
+(``make mutants MUTANTS_FLAGS="--id M001,M006,M014,M020,M045,M053,M059,M142,M162"``),
+and M045 once more after the fix described below:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 46 16
+
+   * - Row
+     - Fault
+     - How it is decided
+     - Time
+   * - M001
+     - mrd_fe_iq, ``<`` to ``<=`` on the lower clamp of the skew accumulator
+     - ``equiv_induct`` at PARALLEL 16
+     - 4 s
+   * - M006
+     - mrd_eqad_taps, ``<`` to ``<=`` on the tap saturation
+     - ``equiv_induct`` at the tap bank's only size
+     - 98 s
+   * - M045
+     - mrd_eqad_phase, ``<`` to ``<=`` on a sign test before a negation
+     - ``equiv_induct`` at PARALLEL 16
+     - 6 s
+   * - M053
+     - mrd_ted_loop, ``>`` to ``>=`` on the upper clamp of the proportional term
+     - ``equiv_induct`` at the default parameters
+     - 1 s
+   * - M059
+     - mrd_ted_df, ``>>>`` to ``>>`` where the cast drops the fill bits
+     - ``equiv_induct`` at PARALLEL 16
+     - 1 s
+   * - M142
+     - mrd_eqad_step, the order in which the rounds take the positions
+     - SymbiYosys job ``mrd_eqad_step:p128`` on the mutated copy
+     - 69 s
+   * - M162
+     - mrd_pilot, a stray restart in the first cycle after reset
+     - ``equiv_induct`` through the flattened unit at PARALLEL 16, with
+       the restart register unmatched
+     - 61 s
+   * - M014
+     - mrd_sbps, reset value of the word counter
+     - waived, survives ``cr_sbps_p16``
+     - ``-``
+   * - M020
+     - mrd_unwrap_chain, delayed restart set in reset
+     - waived, survives ``cr_unwrap_p16``
+     - ``-``
+
+To check that the proofs can fail, M001 with ``RHO_MIN + 1`` and M053 with
+``STEP_MAX >>> 4`` were given to the same Yosys script, and both failed (1
+and 29 unproven cells). The M142 job checks that the mutant writes the same columns in the same
+cycles and that every column sum takes each capture position exactly once
+with the right tap, error and window. The sums are plain modular sums, so the
+order does not change the taps. The same job fails within 22 s when the line
+is changed to take one position four times. At 16 the line makes no
+difference (one position a round). The row was first marked equivalent at
+four positions, where the mutated module is the original, so that proof
+showed nothing. It is now proved at 128.
+
+Earlier runs replaced the text on the row's recorded line number only. M045's line had moved from 55 to 51 when the phase outputs were
+removed, so its proof compared two identical modules and proved nothing. The
+proof now follows a moved line as the run does, and M045 is proved on its
+mutated line.
+
+History of the table
+~~~~~~~~~~~~~~~~~~~~
+
+Row ids were given per branch and renumbered when branches were merged (the
+timing-loop rows M041 to M050 became M051 to M060, so the detector shift row
+M049 is M059 today). The history below is matched by file and fault text,
+over every branch.
+
+Two rows were redrawn because their faults did not build:
+
+- M030 was first drawn on the sign extension of the tap read data in
+  mrd_ctl_apb (``WORD_W - TAP_W`` to ``+``) and replaced by the row on
+  ``rst_hit_r`` under the same id.
+- M071 was drawn on the sequencer state encoding in mrd_ctl_pkg
+  (``SEQ_FRAME = 4'd7`` to ``4'd8``) and replaced by M088 on the commit
+  logic.
+
+Applied to today's lines, both still fail to build: the first gives a
+72-bit value for a 32-bit register, which Verilator ``-Wall`` stops on, and
+the second overlaps ``SEQ_ROWS``.
+
+Five rows were moved when the RTL changed, each with the same fault on the
+line that does its job now:
+
+- M026 (the search length on an entry in the first block, 1 to 2) moved
+  when the SEARCH entry became a last select in mrd_pilot_search.
+- M039 (the lower integrator clamp of mrd_ted_loop) moved when the sum was
+  widened by one bit. The cast went from ``INTEG_W + 1`` to ``INTEG_W - 1``
+  and now goes from ``INTEG_W + 2`` to ``INTEG_W - 2``. Both narrowed casts
+  turn INTEG_MIN into zero, so the clamp fires on every negative sum.
+- M047 (the ROWS restart one cycle late, ``- 1`` to ``+ 1``) moved from the
+  restart output to ``o_rows_restart`` and then to the ROWS_CYCLES
+  parameter.
+- M063 (the step lead added instead of subtracted) kept its line when a
+  size cast was put around it.
+- M072 (the sign of the first sine) moved from mrd_nco_rot to
+  mrd_trig_lookup, which the NCO and the unwrapper now share.
+
+Eleven rows had their line numbers updated without a change of text
+(M028, M041, M043, M044, M045, M048, M049, M050, M065, M066 and M069).
+
+Four faults left the table because their lines were removed. Each was run
+with the scripts and test list of the last commit that still had its line
+(``mutants.py run`` with a one-row table in a worktree of that commit), and
+each was killed there. On the commit just before each row was dropped its
+line was already gone, and the run reports it as such.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 27 30 36
+
+   * - Row
+     - Fault
+     - Last run with its line
+     - Now
+   * - M018
+     - mrd_spread_theta, ``>>>`` to ``>>`` in the mean of the cosine sum
+     - 16785f9, killed by ``cr_spread_p16`` (theta wrong from cycle 3,537)
+     - Left with its logic. The mean vector is now normalized by its
+       length in mrd_spread_norm, which works on magnitudes with the sign
+       kept apart, so no line shifts a signed sum.
+   * - M029
+     - mrd_ctl, the unbuilt polarization-guard interrupt event tied to 1
+     - 16785f9, killed by ``ctl_p16`` (IRQ_STATUS read at cycle 62)
+     - Back as M173, on the line that now feeds that event from
+       ``i_pol_guard``, and killed by ``ctl_p16`` at the same read.
+   * - M042
+     - mrd_eqad_phase, inverted lower clamp of the per-polarization mean
+     - ba2e9c9, killed by ``eqad_phase_qpsk_p16`` (180 errors)
+     - Left with the per-polarization phase outputs, which nothing read.
+       The X to Y phase wraps and has no clamp.
+   * - M046
+     - mrd_eqad_phase, ``>>>`` to ``>>`` in the per-polarization mean
+     - ba2e9c9, killed by ``eqad_phase_qpsk_p16`` (153 errors)
+     - Left with the same outputs.
+
+Rows that once survived and were listed as known (M025, M026, M035, M039
+and M057) are killed by their directed tests now, and the earlier notes that
+called a row equivalent without a proof have been replaced by proofs that
+run on every ``make mutants``.
 
 Continuous integration
 ----------------------
