@@ -703,9 +703,12 @@ Results
 
 ``make ci`` runs the whole table. Under ``==== make mutants`` its log gives
 a line per row, then the counts (``mutants: 111 rows, equivalent 7, killed
-102, survived-waived 2``) and the kills as ``102 passed, 0 failed``, which the
-summary of ``make ci`` repeats for the step and adds to the total. The nine rows with a note were also run on their own
-(``make mutants MUTANTS_FLAGS="--id M001,M006,M014,M020,M045,M053,M059,M142,M162"``),
+102, survived-waived 2``) and the kills as ``102 passed, 0 failed``, which
+the summary of ``make ci`` repeats for the step and adds to the total. Our
+last ``make mutants NPROC=2 MUTANT_WORKERS=2`` on this tree, on a shared
+machine, gave these counts in 46 minutes, with 1,235 CPU s of builds, 1,018
+of test runs and 742 of the baseline. The nine rows with a note were also
+run on their own (``make mutants MUTANTS_FLAGS="--id M001,M006,M014,M020,M045,M053,M059,M142,M162"``),
 and M045 once more after the fix described below:
 
 .. list-table::
