@@ -40,7 +40,8 @@ COLUMNS = ["id", "file", "line", "old", "new", "operator", "test", "note"]
 HEADER = ("# Deliberate test faults (mutants), used only by scripts/mutants.py on temporary copies\n"
           "# of the repository: they are not bugs and never part of the product.  Each row is a\n"
           "# one-line change of an RTL line and the test that must catch it.  Rows are appended by\n"
-          "# 'mutants.py draw' and leave only if they do not build or their line is gone.\n"
+          "# 'mutants.py draw'.  A row whose line changes moves to the line that now does its job,\n"
+          "# and leaves only with its logic; a fault that does not build is replaced by a new draw.\n"
           "# A surviving row may say 'waived: <reason>' in the note column (at most two),\n"
           "# 'known: <reason>' while it is in the known-issues list, or 'equivalent: ...'.\n")
 MAX_WAIVED = 2
@@ -344,20 +345,26 @@ def copy_repo(files, dest):
         shutil.copy2(ROOT / f, dest / f)
 
 
+def find_line(row, lines):
+    """Index of the row's line in lines (its number, else the one line that reads old)."""
+    num = int(row["line"])
+    hits = [i for i, ln in enumerate(lines) if ln.strip() == row["old"]]
+    if 0 < num <= len(lines) and lines[num - 1].strip() == row["old"]:
+        return num - 1, ""
+    if len(hits) == 1:
+        return hits[0], f"line moved to {hits[0] + 1}"
+    return None, f"line {num} no longer reads '{row['old']}'"
+
+
 def apply_row(row, copy):
     """Apply the row's change in the copy; returns (ok, message)."""
     path = copy / row["file"]
     if not path.exists():
         return False, f"file {row['file']} is gone"
     lines = path.read_text().splitlines(keepends=True)
-    num = int(row["line"])
-    hits = [i for i, ln in enumerate(lines) if ln.strip() == row["old"]]
-    if 0 < num <= len(lines) and lines[num - 1].strip() == row["old"]:
-        idx, msg = num - 1, ""
-    elif len(hits) == 1:
-        idx, msg = hits[0], f"line moved to {hits[0] + 1}"
-    else:
-        return False, f"line {num} no longer reads '{row['old']}'"
+    idx, msg = find_line(row, lines)
+    if idx is None:
+        return False, msg
     indent = lines[idx][:len(lines[idx]) - len(lines[idx].lstrip())]
     lines[idx] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -493,8 +500,14 @@ def prove_equivalent(row, bdir):
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
     lines = (ROOT / row["file"]).read_text().split("\n")
-    idx = int(row["line"]) - 1
-    lines[idx] = lines[idx].replace(row["old"], row["new"], 1)
+    idx, msg = find_line(row, lines)
+    if idx is None:
+        return False, msg
+    # The gate must differ from the original, or the proof shows nothing
+    mutated = lines[idx].replace(row["old"], row["new"], 1)
+    if mutated == lines[idx]:
+        return False, f"line {idx + 1} is unchanged by the row"
+    lines[idx] = mutated
     gate = "\n".join(lines).replace(f"module {module}", f"module {module}_mutant", 1)
     (work / "gate.sv").write_text(gate)
     sizes = " ".join(f"-G {p}" for p in params)
@@ -631,7 +644,7 @@ def cmd_run(args):
         ok, msg = apply_row(row, copy)
         if not ok:
             shutil.rmtree(copy, ignore_errors=True)
-            return "GONE", msg + " (remove the row)"
+            return "GONE", msg + " (move the row to the line that does its job now)"
         # One build job and one simulation per mutant, and as many mutants
         # at a time as there are CPUs
         found, build_cpu, test_cpu, first = run_tests(copy, [test], copy / "build" / "t", 1,
@@ -715,8 +728,8 @@ def cmd_run(args):
     if n_waived > MAX_WAIVED:
         print(f"mutants: {n_waived} rows are waived, at most {MAX_WAIVED} are allowed")
         failed_rows.append("waivers")
-    print("mutants: " + ", ".join(f"{k.lower()} {v}" for k, v in sorted(results.items())) if results
-          else "mutants: table has no rows")
+    print(f"mutants: {len(rows)} rows, " + ", ".join(f"{k.lower()} {v}" for k, v in sorted(results.items()))
+          if results else "mutants: table has no rows")
     print(f"mutants: CPU s of the builds {cpu['build']:.0f}, of the test runs {cpu['test']:.0f}, "
           f"of the baseline {cpu['baseline']:.0f}")
     print(f"{results.get('KILLED', 0)} passed, {len(failed_rows)} failed")
