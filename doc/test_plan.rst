@@ -654,6 +654,7 @@ test.
        word is valid only in the cycle after a read. Bounded at 12 cycles
        from an arbitrary state of the wrapper.
    * - ``mrd_eqad_step``
+     - ``mrd_eqad_step:p128``, ``:p64``, ``:p32``
      - PARALLEL 128, 64 and 32 (32, 16 and 8 positions), data path narrowed
        to one marked position
      - In one walk the columns are written in order, the first 10 cycles
