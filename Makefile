@@ -292,6 +292,59 @@ synth-summary: ## Table of cells, area and worst slack per unit from $(BUILD)/sy
 pnr: ## OpenROAD flow of UNIT through PNR_TARGET (default finish)
 	$(FLOW) $(PNR_TARGET)
 
+# ---------------------------------------------------------------- layout slices at 16 (outside CI)
+# make pnr-slices [PNR_UNITS=mrd_fe] [PNR_TARGET=synth]
+# Every unit is laid out at 16 on its own, flat.  A unit of up to about
+# 40,000 cells goes whole, a larger one as the part that holds its slowest
+# paths (module@NAME=V,NAME=V, no @ for a module without parameters).  The
+# slices run one after another, each in PNR_SLICES_BUILD/<module>, which
+# make pnr-summary PNR_BUILD=$(BUILD)/pnr reads.  A stopped run resumes where
+# it stopped, because the flow keeps its finished steps.
+# Slices that are no module of the design (mrd_eq_slice) are wrappers in
+# syn/slices, read after the RTL.
+PNR_SLICES_BUILD ?= $(BUILD)/pnr
+PNR_SLICE_FILES := $(addprefix $(ROOT)/,$(RTL_FILES)) $(sort $(wildcard $(ROOT)/syn/slices/*.sv))
+PNR_UNITS ?= mrd_ctl mrd_ted mrd_fe mrd_eq mrd_eqad mrd_nco mrd_fest mrd_sbps mrd_spread mrd_unwrap mrd_pilot
+PNR_SLICES ?= $(foreach unit,$(PNR_UNITS),$(PNR_SLICES_$(unit)))
+# whole
+PNR_SLICES_mrd_ctl = mrd_ctl@PARALLEL=16
+# whole
+PNR_SLICES_mrd_ted = mrd_ted@PARALLEL=16
+# DC removal takes the unit's slowest path, from the settings port into its
+# output register; one skew filter slot stands for the 32 that make up most
+# of the area
+PNR_SLICES_mrd_fe = mrd_fe_dc@PARALLEL=16 mrd_fe_skew_slot
+# one complex filter of one output slot, window and taps registered
+PNR_SLICES_mrd_eq = mrd_eq_slice
+# the tap step over four of its 32 positions
+PNR_SLICES_mrd_eqad = mrd_eqad_step@POSITIONS=4
+# one slot of the NCO rotation
+PNR_SLICES_mrd_nco = mrd_nco_rot
+# butterflies and the power and peak stage, the slowest paths between registers
+PNR_SLICES_mrd_fest = mrd_fest_slice
+# stage-2 test rotations and cost sums of one engine, window registered
+PNR_SLICES_mrd_sbps = mrd_sbps_slice@STAGE=2
+# one fourth-power pipeline, whose ring-constant product is the slowest stage
+PNR_SLICES_mrd_spread = mrd_spread_pow4
+# quadrant chain and section angles of one polarization, estimate ports
+# through the block select into the tilt product
+PNR_SLICES_mrd_unwrap = mrd_unwrap_slice@PARALLEL=16
+# frame search of one polarization, the slowest paths between registers
+PNR_SLICES_mrd_pilot = mrd_pilot_search@PARALLEL=16
+.PHONY: pnr-slices
+pnr-slices: ## Flat OpenROAD flow of every layout slice (PNR_SLICES) through PNR_TARGET, one at a time
+	@st=0; mkdir -p $(PNR_SLICES_BUILD); \
+	for slice in $(PNR_SLICES); do \
+	  module=$${slice%%@*}; params=; \
+	  case $$slice in *@*) params=$$(echo $${slice#*@} | tr ',=' '  ');; esac; \
+	  log=$(abspath $(PNR_SLICES_BUILD))/$$module.log; start=$$(date +%s); \
+	  echo "pnr $$module ($${params:-no parameters}) to $(PNR_TARGET)"; \
+	  if $(MAKE) -s pnr UNIT=$$module SYN_PARAMS="$$params" SYN_BLACKBOXES= MRD_HIER=0 \
+	       SYN_DIR=$(PNR_SLICES_BUILD)/$$module PNR_TARGET=$(PNR_TARGET) VERILOG_FILES='$(PNR_SLICE_FILES)' > $$log 2>&1; \
+	  then echo "pnr $$module: done in $$(( $$(date +%s) - start )) s"; \
+	  else echo "pnr $$module: FAILED, see $$log"; st=1; fi; \
+	done; exit $$st
+
 # make pnr-summary [UNIT=mrd_ctl] [PNR_BUILD=/other/build/syn]
 # Every unit with a layout in PNR_BUILD (or UNIT) is timed again at both corners
 # on its routed database and SPEF (syn/pnr_sta.tcl), because the flow's final
