@@ -1,7 +1,9 @@
-// Layout slice of mrd_fest: the butterflies of both polarizations and the
-// power and peak stage behind them, which hold the unit's slowest paths between
-// registers. Bank outputs, twiddles, bin addresses and stage flags come from
-// registers in the unit, so they are registered here.
+// Layout slice of mrd_fest: the X butterfly and the power and peak stage behind
+// it, which hold the unit's slowest paths between registers. Bank outputs,
+// twiddles, bin addresses and stage flags come from registers in the unit, so
+// they are registered here. The Y butterfly is left out to stay near 40,000
+// cells, and its outputs, which are registers in the unit, come from input
+// registers instead.
 module mrd_fest_slice
   import mrd_fest_pkg::*;
 (
@@ -9,8 +11,8 @@ module mrd_fest_slice
     input  logic                        i_rst_n,
     input  mrd_fest_val_t               i_x_a,
     input  mrd_fest_val_t               i_x_b,
-    input  mrd_fest_val_t               i_y_a,
-    input  mrd_fest_val_t               i_y_b,
+    input  mrd_fest_val_t               i_y_top,
+    input  mrd_fest_val_t               i_y_bot,
     input  logic signed   [   TW_W-1:0] i_cos,
     input  logic signed   [   TW_W-1:0] i_sin,
     input  logic                        i_live,
@@ -28,8 +30,8 @@ module mrd_fest_slice
 
   mrd_fest_val_t              x_a_r;
   mrd_fest_val_t              x_b_r;
-  mrd_fest_val_t              y_a_r;
-  mrd_fest_val_t              y_b_r;
+  mrd_fest_val_t              y_top_r;
+  mrd_fest_val_t              y_bot_r;
   logic signed   [  TW_W-1:0] cos_r;
   logic signed   [  TW_W-1:0] sin_r;
   logic                       live_r;
@@ -40,8 +42,6 @@ module mrd_fest_slice
   logic          [ADDR_W-1:0] bin_bot_r;
   mrd_fest_val_t              x_top;
   mrd_fest_val_t              x_bot;
-  mrd_fest_val_t              y_top;
-  mrd_fest_val_t              y_bot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -57,8 +57,8 @@ module mrd_fest_slice
     end
     x_a_r     <= i_x_a;
     x_b_r     <= i_x_b;
-    y_a_r     <= i_y_a;
-    y_b_r     <= i_y_b;
+    y_top_r   <= i_y_top;
+    y_bot_r   <= i_y_bot;
     cos_r     <= i_cos;
     sin_r     <= i_sin;
     bin_top_r <= i_bin_top;
@@ -77,19 +77,7 @@ module mrd_fest_slice
       .o_bot  (x_bot)
   );
 
-  mrd_fest_bfly u_bfly_y (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_a    (y_a_r),
-      .i_b    (y_b_r),
-      .i_cos  (cos_r),
-      .i_sin  (sin_r),
-      .i_live (live_r),
-      .o_top  (y_top),
-      .o_bot  (y_bot)
-  );
-
-  // A single bin read back takes the top inputs, as in the unit
+  // A single bin read back enters on the X top input, as in the unit
   mrd_fest_peak u_peak (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -100,8 +88,8 @@ module mrd_fest_slice
       .i_bin_bot     (bin_bot_r),
       .i_x_top       (single_r ? x_a_r : x_top),
       .i_x_bot       (x_bot),
-      .i_y_top       (single_r ? y_a_r : y_top),
-      .i_y_bot       (y_bot),
+      .i_y_top       (y_top_r),
+      .i_y_bot       (y_bot_r),
       .o_peak_pow    (o_peak_pow),
       .o_peak_bin    (o_peak_bin),
       .o_total       (o_total),
