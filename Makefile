@@ -301,7 +301,8 @@ pnr: ## OpenROAD flow of UNIT through PNR_TARGET (default finish)
 # make pnr-summary PNR_BUILD=$(BUILD)/pnr reads.  A stopped run resumes where
 # it stopped, because the flow keeps its finished steps.
 # Slices that are no module of the design (mrd_eq_slice) are wrappers in
-# syn/slices, read after the RTL.
+# syn/slices, read after the RTL.  They register the inputs that the unit
+# drives from registers, because a port takes the whole IO budget.
 PNR_SLICES_BUILD ?= $(BUILD)/pnr
 PNR_SLICE_FILES := $(addprefix $(ROOT)/,$(RTL_FILES)) $(sort $(wildcard $(ROOT)/syn/slices/*.sv))
 PNR_UNITS ?= mrd_ctl mrd_ted mrd_fe mrd_eq mrd_eqad mrd_nco mrd_fest mrd_sbps mrd_spread mrd_unwrap mrd_pilot
@@ -310,26 +311,26 @@ PNR_SLICES ?= $(foreach unit,$(PNR_UNITS),$(PNR_SLICES_$(unit)))
 PNR_SLICES_mrd_ctl = mrd_ctl@PARALLEL=16
 # whole
 PNR_SLICES_mrd_ted = mrd_ted@PARALLEL=16
-# DC removal takes the unit's slowest path, from the settings port into its
-# output register; one skew filter slot stands for the 32 that make up most
-# of the area
+# DC removal holds the slowest path, from the settings port into its output
+# register, and one skew filter slot stands for the 32 that fill most of the area
 PNR_SLICES_mrd_fe = mrd_fe_dc@PARALLEL=16 mrd_fe_skew_slot
-# one complex filter of one output slot, window and taps registered
+# one complex filter of one output slot (a whole slot is 80,301 cells)
 PNR_SLICES_mrd_eq = mrd_eq_slice
 # the tap step over four of its 32 positions
 PNR_SLICES_mrd_eqad = mrd_eqad_step@POSITIONS=4
 # one slot of the NCO rotation
 PNR_SLICES_mrd_nco = mrd_nco_rot
-# butterflies and the power and peak stage, the slowest paths between registers
+# X butterfly and the power and peak stage, the slowest paths between registers
 PNR_SLICES_mrd_fest = mrd_fest_slice
-# stage-2 test rotations and cost sums of one engine, window registered
+# test rotations of one stage slot of one engine, the slowest paths of the chain
 PNR_SLICES_mrd_sbps = mrd_sbps_slice@STAGE=2
-# one fourth-power pipeline, whose ring-constant product is the slowest stage
-PNR_SLICES_mrd_spread = mrd_spread_pow4
+# one fourth-power pipeline of the sample stage, which holds the slowest paths
+PNR_SLICES_mrd_spread = mrd_spread_slice
 # quadrant chain and section angles of one polarization, estimate ports
 # through the block select into the tilt product
 PNR_SLICES_mrd_unwrap = mrd_unwrap_slice@PARALLEL=16
 # frame search of one polarization, the slowest paths between registers
+# (the slowest of all run from the input through the slicer in the glue)
 PNR_SLICES_mrd_pilot = mrd_pilot_search@PARALLEL=16
 .PHONY: pnr-slices
 pnr-slices: ## Flat OpenROAD flow of every layout slice (PNR_SLICES) through PNR_TARGET, one at a time
