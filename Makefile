@@ -322,8 +322,9 @@ PNR_SLICES_mrd_eqad = mrd_eqad_step@POSITIONS=4
 PNR_SLICES_mrd_nco = mrd_nco_rot
 # X butterfly and the power and peak stage, the slowest paths between registers
 PNR_SLICES_mrd_fest = mrd_fest_slice
-# test rotations of one stage slot of one engine, the slowest paths of the chain
-PNR_SLICES_mrd_sbps = mrd_sbps_slice@STAGE=2
+# decisions and cost sums of one stage slot of one engine; the test rotations
+# hold the chain's slowest paths, but one stage of them is 66,623 cells
+PNR_SLICES_mrd_sbps = mrd_sbps_slice
 # one fourth-power pipeline of the sample stage, which holds the slowest paths
 PNR_SLICES_mrd_spread = mrd_spread_slice
 # quadrant chain and section angles of one polarization, estimate ports

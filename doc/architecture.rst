@@ -236,9 +236,8 @@ again with its parasitics at the slow (WC) and fast (BC) corners, because
 the flow's own report gives only the worst path over both. It fails when a
 report, a section or a figure is missing. The flow repairs hold at the slow
 corner only, so ``syn/config.mk`` asks for a hold margin of 20 ps to cover
-the fast corner. A unit of up to about 40,000 cells is laid out whole. The
-larger units are meant to be laid out as their repeated slice (one
-equalizer filter, one SBPS engine) or at their smallest parameters.
+the fast corner. A unit of up to about 40,000 cells is laid out whole, and a
+larger one as a slice (see Layout slices).
 
 ``make netlist-x UNIT=<unit>`` and ``make netlist-test UNIT=<unit>`` take the
 netlist of ``make synth UNIT=<unit> PARALLEL=16``. The first runs it in
@@ -251,3 +250,117 @@ with a non-blocking assignment, because Verilator runs the primitive as
 blocking code and flops that feed each other then race. ``NET_MODE=compare``
 runs the netlist beside the RTL, with the RTL driving the testbench, and fails
 on the first control output that differs.
+
+Layout slices
+-------------
+
+Every unit is laid out at ``PARALLEL`` = 16 on its own and flat, with the
+constraints of ``syn/constraint.sdc``. mrd_ctl and mrd_ted go whole. The
+other units are far past the 40,000 cells that the flow handles in the
+memory we have (detailed routing of mrd_ted, at 49,462 cells, had reached
+12.9 GB), so each is laid out as a slice of up to about 40,000 cells that
+keeps the unit's slowest paths. We chose each slice by the module that holds
+the worst endpoints when the synthesized unit at 16 is timed before
+placement at the slow corner with its unit constraints (the slack figures
+below). mrd_eq and mrd_sbps were not synthesized whole at 16, and their
+slices follow the sliced synthesis at 128 and the timing of the slice
+itself.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 12 10 44
+
+   * - Unit
+     - Slice
+     - Parameters
+     - Cells after synthesis
+     - Why
+   * - mrd_ctl
+     - whole
+     - ``PARALLEL`` 16
+     - 6,949
+     - Small enough.
+   * - mrd_ted
+     - whole
+     - ``PARALLEL`` 16
+     - 49,462
+     - Whole. It is the largest layout we run.
+   * - mrd_fe
+     - ``mrd_fe_dc``, ``mrd_fe_skew_slot``
+     - ``PARALLEL`` 16, none
+     - 3,035, 6,451
+     - The unit's worst path (+643.7 ps) runs from the settings port into
+       the DC removal output register. The skew filter slot is repeated 32
+       times and makes up most of the unit's 346,175 cells.
+   * - mrd_eq
+     - ``mrd_eq_slice``
+     - none
+     - 40,588
+     - One complex filter of one output slot. A whole slot is 80,301 cells.
+   * - mrd_eqad
+     - ``mrd_eqad_step``
+     - ``POSITIONS`` 4
+     - 30,602
+     - The tap step at four of its 32 positions.
+   * - mrd_nco
+     - ``mrd_nco_rot``
+     - none
+     - 9,259
+     - One slot of the rotation.
+   * - mrd_fest
+     - ``mrd_fest_slice``
+     - none
+     - 38,464
+     - The power and peak stage holds the worst path between registers
+       (+495.0 ps), behind the X butterfly (+516.5 ps). With both
+       butterflies the slice is 49,009 cells.
+   * - mrd_sbps
+     - ``mrd_sbps_slice``
+     - none
+     - 27,778
+     - The decisions and cost sums of one stage slot of one engine
+       (``mrd_sbps_cost``). The stage-2 test rotations in front of them
+       hold the slowest paths, but they alone are 66,623 cells. In one
+       netlist with the window registered, the rotations had +661.4 ps
+       and the cost sums +699.8 ps (the chain has +681 ps at 128).
+   * - mrd_spread
+     - ``mrd_spread_slice``
+     - none
+     - 9,590
+     - One fourth-power pipeline (``mrd_spread_pow4``). Its ring-constant
+       product (+774.2 ps) and the direction product that its output feeds
+       (+774.0 ps) are the unit's worst paths. The sample stage that holds
+       three of them and the products is 53,312 cells. Synthesized alone,
+       the same product maps shorter and has +1,134 ps.
+   * - mrd_unwrap
+     - ``mrd_unwrap_slice``
+     - ``PARALLEL`` 16
+     - 8,889
+     - The worst path (+185.0 ps) runs from the estimate ports through the
+       block select of the quadrant chain into the tilt product of the
+       section angle.
+   * - mrd_pilot
+     - ``mrd_pilot_search``
+     - ``PARALLEL`` 16
+     - 7,922
+     - The frame search holds the worst path between registers (+989.5 ps).
+
+A slice port takes the unit IO budget, 40% of the period, also where the unit
+drives it from a register. A module timed that way can miss where the unit
+has slack (``mrd_fest_peak`` alone misses by 388 ps at 128), so the slices
+that are not modules of the design (``syn/slices``) register such inputs, and
+the paths start from flops as they do in the unit. They are read for layout
+only and are not in ``rtl/mrd.f``. ``mrd_fe_skew_slot`` is laid out as it
+is, so its sample ports take the budget although the unit drives them from
+registers (+413 ps before placement). In ``mrd_eq_slice`` the second filter of
+the slot gets zero taps and samples, and ``mrd_fest_slice`` leaves out the Y
+butterfly and takes its outputs from input registers. The tap registers of
+mrd_eq fan out to every slot of the word, which a one-slot slice does not
+show. Paths that no slice holds are the settings paths in the glue of
+mrd_fest (+383.2 ps from ``i_interval_us``) and mrd_pilot (+798.8 ps from
+``i_side`` through the slicer).
+
+``make pnr-slices`` runs the flow on each slice in turn, each in
+``build/pnr/<module>``, and ``make pnr-summary PNR_BUILD=build/pnr`` gives
+their table. ``PNR_UNITS`` picks units (``make pnr-slices PNR_UNITS=mrd_fe``),
+and ``PNR_TARGET=synth`` stops after synthesis.
