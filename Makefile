@@ -316,7 +316,7 @@ PNR_SLICES_mrd_ted = mrd_ted@PARALLEL=16
 PNR_SLICES_mrd_fe = mrd_fe_dc@PARALLEL=16 mrd_fe_skew_slot
 # one complex filter of one output slot (a whole slot is 80,301 cells)
 PNR_SLICES_mrd_eq = mrd_eq_slice
-# the tap step over four of its 32 positions
+# the tap step, with the four capture positions that the unit has at 16
 PNR_SLICES_mrd_eqad = mrd_eqad_step@POSITIONS=4
 # one slot of the NCO rotation
 PNR_SLICES_mrd_nco = mrd_nco_rot

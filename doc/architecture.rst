@@ -301,7 +301,8 @@ itself.
      - ``mrd_eqad_step``
      - ``POSITIONS`` 4
      - 30,602
-     - The tap step at four of its 32 positions.
+     - The tap step, with the four capture positions that the unit has at
+       16.
    * - mrd_nco
      - ``mrd_nco_rot``
      - none
