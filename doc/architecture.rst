@@ -357,9 +357,9 @@ registers (+413 ps before placement). In ``mrd_eq_slice`` the second filter of
 the slot gets zero taps and samples, and ``mrd_fest_slice`` leaves out the Y
 butterfly and takes its outputs from input registers. The tap registers of
 mrd_eq fan out to every slot of the word, which a one-slot slice does not
-show. Paths that no slice holds are the settings paths in the glue of
-mrd_fest (+383.2 ps from ``i_interval_us``) and mrd_pilot (+798.8 ps from
-``i_side`` through the slicer).
+show. No slice holds the input paths in the glue of mrd_fest (+383.2 ps from
+the ``i_interval_us`` setting into the interval counter) and mrd_pilot
+(+798.8 ps from the sideband ``i_side`` through the slicer).
 
 ``make pnr-slices`` runs the flow on each slice in turn, each in
 ``build/pnr/<module>``, and ``make pnr-summary PNR_BUILD=build/pnr`` gives
