@@ -359,8 +359,8 @@ butterfly and takes its outputs from input registers. The tap registers of
 mrd_eq fan out to every slot of the word, which a one-slot slice does not
 show. No slice holds the input paths in the glue of mrd_fest (+383.2 ps from
 the ``i_interval_us`` setting through the interval compare into the stage
-counter) and mrd_pilot
-(+798.8 ps from the sideband ``i_side`` through the slicer).
+counter) and mrd_pilot (+798.8 ps from the sideband ``i_side`` through the
+slicer).
 
 ``make pnr-slices`` runs the flow on each slice in turn, each in
 ``build/pnr/<module>``, and ``make pnr-summary PNR_BUILD=build/pnr`` gives
