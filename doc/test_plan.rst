@@ -26,8 +26,8 @@ listed in the README.
        Verible formatting of ``rtl/`` and ``dv/``.
      - yes
    * - ``make test``
-     - The 207 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
-       128, and the top level at 16 and in part at 128.
+     - The 197 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
+       128, and the top level at 16 and its short runs at 128.
      - yes
    * - ``make coverage-report``
      - Line, branch and cover-point coverage of ``rtl/`` from the runs of
@@ -49,8 +49,9 @@ listed in the README.
        change is equivalent.
      - yes
    * - ``make test-long``
-     - The 193 entries of ``dv/tests/list_long``: the top level at 32 and
-       64, the rest of the top-level tests at 128, the unit tests at 64,
+     - The 203 entries of ``dv/tests/list_long``: the top level at 32 and
+       64, the rest of the top-level tests at 128, the long runs of the
+       adaptation loop at 128, the unit tests at 64,
        the long settings sweeps, adaptation at other clock offsets, the
        frequency acquisition sweep, and the entries of ``make slip-fest``
        and ``make false-lock``. Two entries are marked known.
@@ -407,9 +408,9 @@ must show the following.
        The tracking run is made in JOINT.
 
 ``dv/tests/list`` runs these at 16. ``dv/tests/list_long`` runs them all at
-128, and the acquisition at 50, -20 and -50 ppm at 16. The joint adaptation
-at 128 in CI comes from ``top_bringup_16qam_p128``, which passes through
-JOINT.
+128, and the acquisition at 50, -20 and -50 ppm at 16. At 128 the joint
+adaptation runs only there, in ``top_bringup_16qam_p128`` (which passes
+through JOINT) and the ``adapt_joint`` tests.
 
 Long runs
 ---------
@@ -456,15 +457,31 @@ holds one, so with Verilator's default unrolling a build with counters took
 156 s, tb_mrd_fest at 16 54 against 38 s, the top level at 16 689 against
 620 s). The runs took 0.9 to 2.0 times as long (2.0 for tb_mrd_cr at 16,
 1.6 for the top level at 16), so a run with counters gets twice its
-time-out. The top level at 128 is built without counters, because its runs
-are the longest of ``make test`` and the unit testbenches at 128 reach the
-code that exists only at 128 (``c_two_steps`` is hit in ``cr_unwrap_p128``).
-The mrd_eqad loop and the carrier-recovery chain at 128 are built without
-counters too, and mrd_sbps_rotate and mrd_sbps_cost carry counters only in
-tb_mrd_sbps, which covers them in full. Without those two counters the
-top-level runs at 16 took 1,351 instead of 2,077 CPU s, while the top-level
-build at 16 grew from 1,224 to 1,698 CPU s, because Verilator then unrolls
-their digit loops.
+time-out.
+
+Not every build needs its counters, so we leave them out wherever the report
+stays the same without them. We checked each change by reading the counts of
+a CI run again without the builds or files in question, and the report came
+out identical:
+
+- No build counts ``dv/`` or ``rtl/gen/``, which the report does not read.
+  The testbench code took 15% to 88% of the counter increments of a run.
+- The top level at 16 counts only ``mrd_pkg``, ``mrd_eqad_taps``,
+  ``mrd_fest_interp`` and ``mrd_top``, the files with points that no unit
+  run reached. The rest of the RTL took 98% of the increments of its runs.
+- The top level at 128, the mrd_eqad loop at 128, and tb_mrd_cr at 16, 32
+  and 128 are built without counters, and so are tb_mrd_pilot at 16,
+  tb_mrd_ctl at 16 and 64, and tb_mrd_ted at 16. The unit testbenches at 128
+  reach the code that exists only at 128 (``c_two_steps`` is hit in
+  ``cr_unwrap_p128``).
+- mrd_sbps_rotate and mrd_sbps_cost carry counters only in tb_mrd_sbps,
+  which covers them in full. A counter in their digit loops kept the runs of
+  the top level at 16 at 2,077 instead of 1,351 CPU s.
+
+The catch is that a line reached only from the top level in some other file
+would show as missed. The list is in ``scripts/run_tests.py``
+(``COUNTED_ONLY``, ``NO_COVERAGE``), and a drop in the report after an RTL
+change may mean that a file has to be added to it.
 
 .. list-table::
    :header-rows: 1
@@ -718,23 +735,29 @@ time of the whole run before its last line, ``N passed, N failed``. A failed
 step or a missing tool fails the run.
 
 A run must fit in 90 minutes on a 2-core runner, which is 10,800 CPU s, and
-we aim at 9,000 CPU s to keep a margin. On 8 cores it should take about 30
-minutes. The measured runs are in the README. So far the budget has been met
-only with a warm compiler cache on 8 cores, and CI has not been run on a
-2-core runner. The Verilator builds take most of the time, so we keep them
-cheap:
+we aim at 9,500 CPU s with a cold compiler cache to keep a margin. On 8 cores
+it should take about 30 minutes. The measured runs are in the README. CI has
+not been run on a 2-core runner. The Verilator builds take most of the time,
+so we keep them cheap:
 
-- Tests that share a testbench and PARALLEL share one build, and that build
-  carries the coverage counters, so nothing is built twice.
+- Tests that share a testbench and PARALLEL share one build, so nothing is
+  built twice.
 - Unit testbenches whose tests are short are built at -O0 with their loops
-  kept rolled (``OPT_FAST`` and ``ROLLED`` in ``scripts/run_tests.py``).
+  kept rolled, and the top level at 128 is built at -O0 with its loops
+  unrolled (``OPT_FAST`` and ``ROLLED`` in ``scripts/run_tests.py``). At
+  -O0 g++ takes about an eighth of its -Os time on the top level's code,
+  and the runs take about 2.6 times as long.
+- Counters go only where the report needs them (Coverage above).
 - Verilator itself runs on one thread, and the C++ compile takes the jobs.
 - The compiler cache is kept in ``/var/cache/mrd-ccache``, outside the
   clone, so that the next run on the same machine takes the objects of the
   last one. The first run on a machine must fit the budget without it.
-- Long runs go to ``dv/tests/list_long`` (``make test-long``). A top-level
-  test at 128 moves there only while an equivalent test at 128 stays in
-  ``dv/tests/list``.
+- Long runs go to ``dv/tests/list_long`` (``make test-long``). A test at 128
+  moves there only while the same test stays in ``dv/tests/list`` at 16.
+  The top level at 128 keeps its short runs in CI. Its bring-up and the
+  estimator runs of 14 to 139 CPU s went to the long list, and so did the
+  CMA, decision-directed and guard runs of the mrd_eqad loop at 128, which
+  took 55 to 179 CPU s. The loop's tracking run at 128 stays in CI.
 
 What is not tested
 ------------------

@@ -33,10 +33,15 @@ WAIVERS = "rtl/lint_waivers.vlt"
 # g++ level of the model's fast code (Verilator's OPT_FAST, default -Os) per unit
 # testbench and PARALLEL.  A configuration is listed where its tests are short
 # enough that the CPU time saved in the build is more than the run time it adds,
-# judged from the build and run CPU times of make test.  The top level and the
-# long unit runs keep -Os.  -O1 builds took as long as -Os ones on these
-# testbenches, so -O0 is the only lower level used.
+# judged from the build and run CPU times of make test.  The top level at 16 and
+# the long unit runs keep -Os.  -O1 builds took as long as -Os ones on these
+# testbenches, so -O0 is the only lower level used.  At -O0 g++ took 4.5 instead
+# of 34 CPU s on a file of the top level's fast code, and 10 instead of 93 on its
+# largest testbench coroutine, while a run of tb_mrd_fest at 128 took 2.6 times
+# as long.  The top level at 128 keeps only short runs in CI, so it is built at
+# -O0 too.
 OPT_FAST = {
+    ("tb_mrd_top", 128): "-O0",
     ("tb_mrd_cr", 32): "-O0",
     ("tb_mrd_ctl", 16): "-O0",
     ("tb_mrd_ctl", 64): "-O0",
@@ -69,8 +74,9 @@ OPT_FAST = {
 # build than to run in a clean-clone CI run with unrolled loops (tb_mrd_cr 815
 # against about 60 CPU s, tb_mrd_pilot 145 against 11, tb_mrd_fe 91 against 17,
 # tb_mrd_nco 74 against 4); they have not been timed rolled yet.
-ROLLED = set(OPT_FAST) | {("tb_mrd_cr", 16), ("tb_mrd_cr", 128), ("tb_mrd_pilot", 128),
-                          ("tb_mrd_fe", 128), ("tb_mrd_nco", 128)}
+ROLLED = set(OPT_FAST) - {("tb_mrd_top", 128)} | {("tb_mrd_cr", 16), ("tb_mrd_cr", 128),
+                                                  ("tb_mrd_pilot", 128), ("tb_mrd_fe", 128),
+                                                  ("tb_mrd_nco", 128)}
 ROLLED_UNROLL_COUNT = 2
 
 # Line, branch and cover-point counters of --coverage.  The counters keep some
@@ -89,8 +95,16 @@ COVERAGE_SLOWDOWN = 2
 # chain at 128 are also left out: their runs and builds are the longest of the
 # unit testbenches, and the coverage of rtl/ read from the other runs of a CI
 # run was the same to the point without them (mrd_unwrap_chain's cover point at
-# 128 is hit by cr_unwrap_p128).
-NO_COVERAGE = {("tb_mrd_top", 128), ("tb_mrd_eqad_loop", 128), ("tb_mrd_cr", 128)}
+# 128 is hit by cr_unwrap_p128).  The same holds for the rolled unit builds
+# below, whose counts were all reached by other runs as well.
+NO_COVERAGE = {("tb_mrd_top", 128), ("tb_mrd_eqad_loop", 128), ("tb_mrd_cr", 128),
+               ("tb_mrd_cr", 16), ("tb_mrd_cr", 32), ("tb_mrd_pilot", 16),
+               ("tb_mrd_ctl", 16), ("tb_mrd_ctl", 64), ("tb_mrd_ted", 16)}
+
+# The report reads rtl/ only and skips rtl/gen/, and no testbench file holds a
+# cover point, so the counters of dv/ and rtl/gen/ are left out of every build.
+# They took 15% to 88% of the counter increments of a run.
+UNREAD_PREFIXES = ("dv/", "rtl/gen/")
 
 # RTL files without counters in every testbench but their own.  Each adder of
 # the constant multipliers of mrd_sbps_rotate sits in a loop over the digits,
@@ -100,6 +114,23 @@ NO_COVERAGE = {("tb_mrd_top", 128), ("tb_mrd_eqad_loop", 128), ("tb_mrd_cr", 128
 # was the same without the counts of the other testbenches in these files.
 UNCOUNTED_FILES = ("rtl/cr/mrd_sbps_rotate.sv", "rtl/cr/mrd_sbps_cost.sv")
 UNCOUNTED_KEEP = {"tb_mrd_sbps"}
+
+# The only RTL files whose counts in a CI run came from the top level at 16
+# alone.  Its build counts these and nothing else, which left 2% of the counter
+# increments of its runs.  A line reached only from the top level in another
+# file will show as missed in the report.
+COUNTED_ONLY = {("tb_mrd_top", 16): ("rtl/common/mrd_pkg.sv", "rtl/eq/mrd_eqad_taps.sv",
+                                     "rtl/fest/mrd_fest_interp.sv", "rtl/top/mrd_top.sv")}
+
+
+def uncounted_files(top, parallel):
+    """Source files of the repository that a counted build of (top, parallel) leaves without counters."""
+    only = COUNTED_ONLY.get((top, parallel))
+    files = sorted(p.as_posix() for d in ("rtl", "dv") for pattern in ("*.sv", "*.svh")
+                   for p in Path(d).rglob(pattern))
+    return [f for f in files if f.startswith(UNREAD_PREFIXES)
+            or (only is not None and f not in only)
+            or (f in UNCOUNTED_FILES and top not in UNCOUNTED_KEEP)]
 
 
 class Test:
@@ -206,10 +237,10 @@ def build(key, obj_dir, log_path, jobs, timeout, extra_flags, opt_fast=""):
     if Path(WAIVERS).exists():
         cmd.append(WAIVERS)
     obj_dir.mkdir(parents=True, exist_ok=True)
-    if "--coverage-line" in extra_flags and top not in UNCOUNTED_KEEP:
+    if "--coverage-line" in extra_flags:
         config = obj_dir / "uncounted.vlt"
         config.write_text("`verilator_config\n" +
-                          "".join(f'coverage_off -file "*{f}"\n' for f in UNCOUNTED_FILES))
+                          "".join(f'coverage_off -file "*{f}"\n' for f in uncounted_files(top, parallel)))
         cmd.append(str(config))
     cmd += extra_flags + list(defines) + ["-f", flist]
     if opt_fast:
