@@ -563,6 +563,13 @@ def prove_by_sby(row, bdir, job):
     return False, f"SymbiYosys job {job} gave {' '.join(status) or 'no status'} ({work / 'prove.log'})"
 
 
+# The tests of the mrd_eqad loop report a failure only at their end, and at -O0
+# they took about seven times as long as at -Os (eqad_dd_qpsk_p16 109 against 16
+# CPU s).  Its mutants differ from each other in one small C++ file and share
+# the large testbench file through the compiler cache, so they are built at -Os.
+OPT_FAST_BY_BUILD = {("tb_mrd_eqad_loop", 16): "-Os"}
+
+
 def build_keys(list_path):
     """Test name to its testbench build (top, file list, PARALLEL, defines)."""
     sys.path.insert(0, str(ROOT / "scripts"))
@@ -634,8 +641,9 @@ def cmd_run(args):
             return "GONE", msg + " (remove the row)"
         # One build job and one simulation per mutant, and as many mutants
         # at a time as there are CPUs
+        opt_fast = OPT_FAST_BY_BUILD.get(keys[test][::2], args.opt_fast)
         found, build_cpu, test_cpu, first = run_tests(copy, [test], copy / "build" / "t", 1,
-                                                      args.timeout, mutant_env(copy), args.opt_fast,
+                                                      args.timeout, mutant_env(copy), opt_fast,
                                                       stop_early=not args.full_run)
         cpu["build"] += build_cpu
         cpu["test"] += test_cpu
