@@ -746,7 +746,8 @@ so we keep them cheap:
   kept rolled, and the top level at 128 is built at -O0 with its loops
   unrolled (``OPT_FAST`` and ``ROLLED`` in ``scripts/run_tests.py``). At
   -O0 g++ takes about an eighth of its -Os time on the top level's code,
-  and the runs take about 2.6 times as long.
+  and the top-level runs take about seven times as long, so only a build
+  with short runs pays.
 - Counters go only where the report needs them (Coverage above).
 - Verilator itself runs on one thread, and the C++ compile takes the jobs.
 - The compiler cache is kept in ``/var/cache/mrd-ccache``, outside the

@@ -37,9 +37,10 @@ WAIVERS = "rtl/lint_waivers.vlt"
 # the long unit runs keep -Os.  -O1 builds took as long as -Os ones on these
 # testbenches, so -O0 is the only lower level used.  At -O0 g++ took 4.5 instead
 # of 34 CPU s on a file of the top level's fast code, and 10 instead of 93 on its
-# largest testbench coroutine, while a run of tb_mrd_fest at 128 took 2.6 times
-# as long.  The top level at 128 keeps only short runs in CI, so it is built at
-# -O0 too.
+# largest testbench coroutine.  The top level at 128 keeps only short runs in CI,
+# so it is built at -O0 too: in a cold CI run its build took 425 CPU s, against
+# 1,493 to 1,682 at -Os in earlier CI runs, and its 21 runs 491 CPU s, about
+# seven times their time at -Os.
 OPT_FAST = {
     ("tb_mrd_top", 128): "-O0",
     ("tb_mrd_cr", 32): "-O0",
@@ -95,8 +96,9 @@ COVERAGE_SLOWDOWN = 2
 # chain at 128 are also left out: their runs and builds are the longest of the
 # unit testbenches, and the coverage of rtl/ read from the other runs of a CI
 # run was the same to the point without them (mrd_unwrap_chain's cover point at
-# 128 is hit by cr_unwrap_p128).  The same holds for the rolled unit builds
-# below, whose counts were all reached by other runs as well.
+# 128 is hit by cr_unwrap_p128).  The same held for tb_mrd_cr at 16 and 32,
+# tb_mrd_pilot at 16, tb_mrd_ctl at 16 and 64 and tb_mrd_ted at 16, whose loops
+# are kept rolled anyway, so their builds do not grow without the counters.
 NO_COVERAGE = {("tb_mrd_top", 128), ("tb_mrd_eqad_loop", 128), ("tb_mrd_cr", 128),
                ("tb_mrd_cr", 16), ("tb_mrd_cr", 32), ("tb_mrd_pilot", 16),
                ("tb_mrd_ctl", 16), ("tb_mrd_ctl", 64), ("tb_mrd_ted", 16)}
