@@ -460,28 +460,30 @@ holds one, so with Verilator's default unrolling a build with counters took
 time-out.
 
 Not every build needs its counters, so we leave them out wherever the report
-stays the same without them. We checked each change by reading the counts of
-a CI run again without the builds or files in question, and the report came
-out identical:
+stays the same without them. We checked the whole set at once by reading the
+counts of a CI run again with the left-out builds and files removed, and the
+report came out identical:
 
 - No build counts ``dv/`` or ``rtl/gen/``, which the report does not read.
   The testbench code took 15% to 88% of the counter increments of a run.
-- The top level at 16 counts only ``mrd_pkg``, ``mrd_eqad_taps``,
-  ``mrd_fest_interp`` and ``mrd_top``, the files with points that no unit
-  run reached. The rest of the RTL took 98% of the increments of its runs.
-- The top level at 128, the mrd_eqad loop at 128, and tb_mrd_cr at 16, 32
-  and 128 are built without counters, and so are tb_mrd_pilot at 16,
-  tb_mrd_ctl at 16 and 64, and tb_mrd_ted at 16. The unit testbenches at 128
-  reach the code that exists only at 128 (``c_two_steps`` is hit in
-  ``cr_unwrap_p128``).
+- The top level at 16 counts only ``mrd_pkg``, ``mrd_cr_cfg``,
+  ``mrd_ctl_seq``, ``mrd_eqad_taps``, ``mrd_fest_interp`` and ``mrd_top``,
+  the files with points that no other counted run reached. The rest of the
+  RTL took 98% of the increments of its runs, and without them its 70 runs
+  took 851 instead of 1,307 CPU s.
+- The top level at 128, the mrd_eqad loop at 128, tb_mrd_cr at 16, 32 and
+  128, tb_mrd_ctl at 16 and 64, and tb_mrd_ted at 16 are built without
+  counters. The unit testbenches at 128 reach the code that exists only at
+  128 (``c_two_steps`` is hit in ``cr_unwrap_p128``).
 - mrd_sbps_rotate and mrd_sbps_cost carry counters only in tb_mrd_sbps,
   which covers them in full. A counter in their digit loops kept the runs of
   the top level at 16 at 2,077 instead of 1,351 CPU s.
 
-The catch is that a line reached only from the top level in some other file
-would show as missed. The list is in ``scripts/run_tests.py``
-(``COUNTED_ONLY``, ``NO_COVERAGE``), and a drop in the report after an RTL
-change may mean that a file has to be added to it.
+Dropping the builds one at a time is not enough, because two builds can
+each cover what the other leaves. A line reached only from the top level in
+some other file would show as missed. The sets are in
+``scripts/run_tests.py`` (``COUNTED_ONLY``, ``NO_COVERAGE``), and a drop in
+the report after an RTL change may mean that a file has to be added.
 
 .. list-table::
    :header-rows: 1

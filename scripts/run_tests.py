@@ -97,11 +97,12 @@ COVERAGE_SLOWDOWN = 2
 # unit testbenches, and the coverage of rtl/ read from the other runs of a CI
 # run was the same to the point without them (mrd_unwrap_chain's cover point at
 # 128 is hit by cr_unwrap_p128).  The same held for tb_mrd_cr at 16 and 32,
-# tb_mrd_pilot at 16, tb_mrd_ctl at 16 and 64 and tb_mrd_ted at 16, whose loops
-# are kept rolled anyway, so their builds do not grow without the counters.
+# tb_mrd_ctl at 16 and 64 and tb_mrd_ted at 16, together with the counted files
+# of the top level at 16 below.  Their loops are kept rolled anyway, so their
+# builds do not grow without the counters.
 NO_COVERAGE = {("tb_mrd_top", 128), ("tb_mrd_eqad_loop", 128), ("tb_mrd_cr", 128),
-               ("tb_mrd_cr", 16), ("tb_mrd_cr", 32), ("tb_mrd_pilot", 16),
-               ("tb_mrd_ctl", 16), ("tb_mrd_ctl", 64), ("tb_mrd_ted", 16)}
+               ("tb_mrd_cr", 16), ("tb_mrd_cr", 32), ("tb_mrd_ctl", 16), ("tb_mrd_ctl", 64),
+               ("tb_mrd_ted", 16)}
 
 # The report reads rtl/ only and skips rtl/gen/, and no testbench file holds a
 # cover point, so the counters of dv/ and rtl/gen/ are left out of every build.
@@ -117,11 +118,12 @@ UNREAD_PREFIXES = ("dv/", "rtl/gen/")
 UNCOUNTED_FILES = ("rtl/cr/mrd_sbps_rotate.sv", "rtl/cr/mrd_sbps_cost.sv")
 UNCOUNTED_KEEP = {"tb_mrd_sbps"}
 
-# The only RTL files whose counts in a CI run came from the top level at 16
-# alone.  Its build counts these and nothing else, which left 2% of the counter
-# increments of its runs.  A line reached only from the top level in another
-# file will show as missed in the report.
-COUNTED_ONLY = {("tb_mrd_top", 16): ("rtl/common/mrd_pkg.sv", "rtl/eq/mrd_eqad_taps.sv",
+# The RTL files whose counts in a CI run came only from the top level at 16
+# once the builds of NO_COVERAGE had none.  Its build counts these and nothing
+# else, which left 2% of the counter increments of its runs.  A line reached
+# only from the top level in another file will show as missed in the report.
+COUNTED_ONLY = {("tb_mrd_top", 16): ("rtl/common/mrd_pkg.sv", "rtl/cr/mrd_cr_cfg.sv",
+                                     "rtl/ctl/mrd_ctl_seq.sv", "rtl/eq/mrd_eqad_taps.sv",
                                      "rtl/fest/mrd_fest_interp.sv", "rtl/top/mrd_top.sv")}
 
 
