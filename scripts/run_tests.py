@@ -40,7 +40,9 @@ WAIVERS = "rtl/lint_waivers.vlt"
 # largest testbench coroutine.  The top level at 128 keeps only short runs in CI,
 # so it is built at -O0 too: in a cold CI run its build took 425 CPU s, against
 # 1,493 to 1,682 at -Os in earlier CI runs, and its 21 runs 491 CPU s, about
-# seven times their time at -Os.
+# seven times their time at -Os.  Scaled by code size from the top level at 16
+# in the same run, an -Os build would have taken about 880 CPU s, so the two
+# levels were close in that run.
 OPT_FAST = {
     ("tb_mrd_top", 128): "-O0",
     ("tb_mrd_cr", 32): "-O0",
