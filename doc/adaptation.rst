@@ -205,7 +205,7 @@ a bound of 9.4e-5, with the Jones matrix turning at 2e-8 rad per symbol
 (``top_adapt_16qam_p128``, ``top_adapt_guard_16qam_p128``,
 ``top_adapt_rows_16qam_p128``, ``top_adapt_seq_guard_16qam_p128`` and
 ``top_adapt_joint_16qam_p128`` in ``make test-long``), and
-``top_bringup_16qam_p128`` (1e-7 rad per symbol, in CI) locks with no slip
+``top_bringup_16qam_p128`` (1e-7 rad per symbol, in ``make test-long``) locks with no slip
 and EVM 609 and 602 against a bound of 732.
 
 Radius-directed and decision-directed adaptation therefore keep ``μ`` per

@@ -65,10 +65,11 @@ First review
        and JOINT under the sequencer, then the BER bound in JOINT), and
        ``top_seq_joint`` (the fallback to TRACK on a Y phase moved by 0.4
        rad, and JOINT again after a new rotation). At 128,
-       ``top_bringup_16qam_p128`` passes through JOINT in CI, and
+       ``top_bringup_16qam_p128``, which passes through JOINT,
        ``top_adapt_joint_qpsk_p128``, ``top_adapt_joint_16qam_p128`` and
-       ``top_seq_joint_p128`` run in ``dv/tests/list_long``. ``top_seq_joint_p128`` last passed on the
-       build before STATUS.XY_OFFSET was wrapped to -32..31.
+       ``top_seq_joint_p128`` run in ``dv/tests/list_long``. The last run of
+       ``top_seq_joint_p128`` passed on the RTL before the row offset and
+       the angle of mrd_ctl_seq were made to load only with their requests.
    * - R4
      - A polarization swap or a one-symbol X to Y offset after CMA could not
        be seen, because both outputs carried the same start word.
