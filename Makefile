@@ -226,6 +226,9 @@ ci: ## check-tables format-check test coverage-report formal lint elab mutants, 
 # A slice may leave out slices of its own.  The summary counts each slice as
 # many times as its glue instantiates it with those parameters, and fails when
 # a left-out instance is matched by no slice run (syn/report.py).
+#   mrd_fe leaves out its skew and IQ corrections, one run of each at the
+#   unit's PARALLEL counted twice (X and Y), because the timing of the whole
+#   unit peaked at 6.9 GB.
 #   mrd_eq leaves out mrd_eq_mac, run as one slot (PARALLEL 1).
 #   mrd_sbps leaves out mrd_sbps_chain, the X and Y engines of one block
 #   position, and the chain leaves out its stage rotations (one run per STAGE,
@@ -238,9 +241,12 @@ FLOW_HOME ?= /opt/orfs/flow
 SYN_UNITS ?= mrd_fe mrd_eq mrd_eqad mrd_nco mrd_fest mrd_sbps mrd_spread mrd_unwrap mrd_pilot mrd_ted mrd_ctl
 SYN_JOBS ?= 2
 SBPS_STAGES := $(shell sed -n 's/.*SBPS_STAGES_MAX *= *\([0-9]*\);.*/\1/p' rtl/common/mrd_pkg.sv)
+SYN_SLICES_mrd_fe = mrd_fe_skew mrd_fe_iq
 SYN_SLICES_mrd_eq = mrd_eq_mac
 SYN_SLICES_mrd_sbps = mrd_sbps_chain
 SYN_SLICES_mrd_sbps_chain = $(foreach stage,$(shell seq 1 $(SBPS_STAGES)),mrd_sbps_rotate@STAGE=$(stage))
+SYN_SLICE_PARAMS_mrd_fe_skew = PARALLEL $(SYN_P)
+SYN_SLICE_PARAMS_mrd_fe_iq = PARALLEL $(SYN_P)
 SYN_SLICE_PARAMS_mrd_eq_mac = PARALLEL 1
 SYN_SLICE_PARAMS_mrd_sbps_chain =
 syn_module = $(word 1,$(subst @, ,$(1)))
