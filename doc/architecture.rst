@@ -220,9 +220,12 @@ register of mrd_ted missed hold by the insertion delay.
 ``make synth`` runs Yosys on each unit at ``PARALLEL`` = 128 with the
 hierarchy kept and each unique module mapped once (``syn/dedup.py`` merges
 identical copies), then times the netlist with OpenSTA at the slow corner
-before placement. mrd_eq and mrd_sbps are synthesized as their glue with
-the repeated modules left out, plus one run of each left-out module
-(``SYN_SLICES_<unit>`` in the Makefile). mrd_eq leaves out its output slots
+before placement. mrd_fe, mrd_eq and mrd_sbps are synthesized as their
+glue with the repeated modules left out, plus one run of each left-out module
+(``SYN_SLICES_<unit>`` in the Makefile). mrd_fe leaves out its skew and IQ
+corrections (``mrd_fe_skew`` and ``mrd_fe_iq`` at the unit's ``PARALLEL``,
+each instantiated once per polarization), because the timing of the whole
+unit at 128 needed 6.9 GB. mrd_eq leaves out its output slots
 (``mrd_eq_mac`` at ``PARALLEL`` = 1), and mrd_sbps its two engines
 (``mrd_sbps_chain``), whose run in turn leaves out the stage rotations, run
 once per STAGE. ``syn/dedup.py`` lists each left-out instance with its
