@@ -52,16 +52,25 @@ def module_stats(stat_text):
     return stats
 
 
-def first_path(report):
-    """Start, end, slack and the logic of the first path of an OpenSTA report."""
+def synth_worst_path(report):
+    """Start, end, slack and the logic of the worst path of an OpenSTA report.
+
+    The report lists its paths group by group (core_clock, then io_clock for
+    the ports), so the first path is not always the worst.
+    """
     text = text_of(report)
-    m_start = re.search(r"Startpoint: (\S+)", text)
-    if not m_start:
+    starts = list(re.finditer(r"^Startpoint: (\S+)", text, re.M))
+    if not starts:
         raise ValueError(f"no path in {report}")
-    block = text[m_start.start():]
-    block = block[:block.find("slack") + 20]
-    end = re.search(r"Endpoint: (\S+)", block).group(1)
-    slack = float(re.search(r"(-?[\d.]+)\s+slack", block).group(1))
+    paths = []
+    for i, m_start in enumerate(starts):
+        block = text[m_start.start():starts[i + 1].start() if i + 1 < len(starts) else len(text)]
+        m_slack = re.search(r"(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", block)
+        m_end = re.search(r"Endpoint: (\S+)", block)
+        if not m_slack or not m_end:
+            raise ValueError(f"{report}: path from {m_start.group(1)} without endpoint or slack")
+        paths.append((float(m_slack.group(1)), m_start, m_end.group(1), block[:m_slack.end()]))
+    slack, m_start, end, block = min(paths, key=lambda path: path[0])
     arrival = block.split("data arrival time")[0]
     cells = re.findall(r"\s(\S+)/\S+ \((\w+?)_ASAP7_75t_R\)", arrival)
     logic = [(inst, kind) for inst, kind in cells if not kind.startswith(("DFF", "DHL", "DLL"))]
@@ -140,11 +149,15 @@ def unit_data(build, run):
             raise ValueError(f"{unit}: no cells or area of {name} in synth_stat.txt")
         if name not in slacks:
             raise ValueError(f"{unit}: no timing of {name} in sta_modules.tsv")
+        # slack_all of sta_modules.tsv is the worst path of the first group only
+        s_all, s_reg = slacks[name]
+        if s_all != "none":
+            s_all = f"{min(float(s_all), synth_worst_path(rep / f'sta_{name}.txt')['slack']):.1f}"
         modules.append({"name": name, "inst": inst, "first": first, "cells": st["cells"],
-                        "area": st["area"], "slack": slacks[name], "box": False})
+                        "area": st["area"], "slack": (s_all, s_reg), "box": False})
     cells = sum(m["cells"] * m["inst"] for m in modules)
     area = sum(m["area"] * m["inst"] for m in modules)
-    path = first_path(rep / f"sta_{unit}.txt")
+    path = synth_worst_path(rep / f"sta_{unit}.txt")
     secs, peak, sta_secs, sta_kb = runtime(udir / "synth.log")
     params = rep.parent.name[len(unit) + 1:]
     words = params.split("_") if params else []
