@@ -190,21 +190,27 @@ First review
      - A flat synthesis of the 128 build does not finish in usable time.
      - medium
      - Hierarchical synthesis, each unique module once.
-     - ``make synth UNIT=<unit>``: mrd_unwrap takes 11 minutes (it was
-       stopped after 75 minutes before its rotation was split into
-       one-symbol slots), mrd_fe 10, mrd_eq_mac 11, mrd_pilot 5.5,
-       mrd_spread 4.5 and mrd_ctl under one. On a shared, loaded machine
-       mrd_eqad took 32 minutes (+653 ps, 993,742 cells with the 32-position
-       capture at 128) and mrd_ted 7.4 (+561 ps).
-       mrd_fe and mrd_pilot have their slot datapaths and the EVM sum in per-slot modules, because
-       the flat EVM sum alone held technology mapping for over 35 minutes.
-       The largest peak is the timing of mrd_fe at 6.9 GB. mrd_sbps runs as
-       nine pieces (its glue, one ``mrd_sbps_chain`` without its stage
-       rotations, and one ``mrd_sbps_rotate`` per STAGE) of 7 to 22 minutes
-       and at most 0.5 GB in Yosys, and the summary counts each piece as
-       often as the design instantiates it: 2,414,154 cells, +15 ps from the
-       stage-2 rotation's ports with the IO budget, +681 ps inside the chain.
-       Paths that cross a cut are timed only against the IO budget.
+     - ``make synth``, two runs at a time on a shared machine with a load of
+       8 to 32 on its eight cores: mrd_unwrap took 24 minutes, mrd_ted 23,
+       mrd_eqad 22, mrd_pilot 20, mrd_nco 18.5, mrd_fe 17 in its three
+       runs, mrd_spread 16, mrd_fest 15, mrd_eq 6 and mrd_ctl under one.
+       mrd_unwrap was stopped after 75 minutes before its rotation was split
+       into one-symbol slots. mrd_fe and mrd_pilot have their slot datapaths
+       and the EVM sum in per-slot modules, because the flat EVM sum alone
+       held technology mapping for over 35 minutes. The timing of mrd_fe as
+       a whole peaked at 6.9 GB, so it now runs as its glue plus one
+       ``mrd_fe_skew`` and one ``mrd_fe_iq`` run, each counted twice, with a
+       peak of 2.4 GB. The largest peak is now the timing of mrd_unwrap at
+       3.6 GB. mrd_sbps runs as nine pieces (its glue, one
+       ``mrd_sbps_chain`` without its stage rotations, and one
+       ``mrd_sbps_rotate`` per STAGE) of 1.5 to 8 minutes and at most
+       0.5 GB in Yosys, and the summary counts each piece as often as the
+       design instantiates it: 2,414,154 cells, +15 ps from the stage-2
+       rotation's ports with the IO budget, +681 ps inside the chain.
+       Paths that cross a cut are timed only against the IO budget. Every
+       unit and every slice has positive setup slack. The smallest are
+       +15 ps (mrd_sbps), +101 ps (mrd_unwrap), +103 ps (mrd_eq_mac) and
+       +159 ps (mrd_ctl, from an input port to an output port).
    * - R13
      - A mid-block gap at 16 or 32 delayed the block's estimate and broke the
        constant latency.
