@@ -231,7 +231,10 @@ unit at 128 needed 6.9 GB. mrd_eq leaves out its output slots
 once per STAGE. ``syn/dedup.py`` lists each left-out instance with its
 parameters, and the summary counts each slice as often as the design
 instantiates it. A path that crosses a cut is timed only against the IO
-budget on each side.
+budget on each side. The worst path of a unit is taken over both path
+groups, because a path from an input port to an output port is timed on
+``io_clock`` and can be worse than every path of ``core_clock`` (mrd_ctl
+has +159 ps on such a path and +600 ps on its registers).
 
 ``make pnr UNIT=<unit> PARALLEL=16`` runs the whole OpenROAD flow on one unit
 from ``syn/config.mk``, and ``make pnr-summary`` times each routed design
