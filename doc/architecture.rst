@@ -234,7 +234,7 @@ instantiates it. A path that crosses a cut is timed only against the IO
 budget on each side. The worst path of a unit is taken over both path
 groups, because a path from an input port to an output port is timed on
 ``io_clock`` and can be worse than every path of ``core_clock`` (mrd_ctl
-has +159 ps on such a path and +600 ps on its registers).
+has +159 ps on such a path and +600 ps on the paths into its registers).
 
 ``make pnr UNIT=<unit> PARALLEL=16`` runs the whole OpenROAD flow on one unit
 from ``syn/config.mk``, and ``make pnr-summary`` times each routed design
