@@ -221,15 +221,21 @@ register of mrd_ted missed hold by the insertion delay.
 ``make synth`` runs Yosys on each unit at ``PARALLEL`` = 128 with the
 hierarchy kept and each unique module mapped once (``syn/dedup.py`` merges
 identical copies), then times the netlist with OpenSTA at the slow corner
-before placement. mrd_eq and mrd_sbps are synthesized as their glue with
-the repeated modules left out, plus one run of each left-out module
-(``SYN_SLICES_<unit>`` in the Makefile). mrd_eq leaves out its output slots
+before placement. mrd_fe, mrd_eq and mrd_sbps are synthesized as their
+glue with the repeated modules left out, plus one run of each left-out module
+(``SYN_SLICES_<unit>`` in the Makefile). mrd_fe leaves out its skew and IQ
+corrections (``mrd_fe_skew`` and ``mrd_fe_iq`` at the unit's ``PARALLEL``,
+each instantiated once per polarization), because the timing of the whole
+unit at 128 needed 6.9 GB. mrd_eq leaves out its output slots
 (``mrd_eq_mac`` at ``PARALLEL`` = 1), and mrd_sbps its two engines
 (``mrd_sbps_chain``), whose run in turn leaves out the stage rotations, run
 once per STAGE. ``syn/dedup.py`` lists each left-out instance with its
 parameters, and the summary counts each slice as often as the design
 instantiates it. A path that crosses a cut is timed only against the IO
-budget on each side.
+budget on each side. The worst path of a unit is taken over both path
+groups, because a path from an input port to an output port is timed on
+``io_clock`` and can be worse than every path of ``core_clock`` (mrd_ctl
+has +159 ps on such a path and +600 ps on the paths into its registers).
 
 ``make pnr UNIT=<unit> PARALLEL=16`` runs the whole OpenROAD flow on one unit
 from ``syn/config.mk``, and ``make pnr-summary`` times each routed design
