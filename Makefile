@@ -332,8 +332,12 @@ pnr-sta:
 #                                  runs beside it on the same inputs; a control output
 #                                  that differs out of reset fails, data are reported
 # Both take the netlist at PARALLEL (default 16) from $(BUILD)/syn/<unit>.
+# A unit synthesized without its slices gets their netlists from their own
+# runs (mrd_eq: one mrd_eq_mac slot, instantiated once per slot).
 NET_P = $(or $(PARALLEL),16)
 NET_NETLIST = $(abspath $(BUILD))/syn/$(SYN_UNIT)/results/asap7/$(SYN_UNIT)_PARALLEL_$(NET_P)/base/1_2_yosys.v
+net_slice = $(abspath $(BUILD))/syn/$(1)/results/asap7/$(1)_$(subst $(space),_,$(strip $(SYN_SLICE_PARAMS_$(1))))/base/1_2_yosys.v
+NET_SLICES = $(foreach s,$(SYN_SLICES_$(SYN_UNIT)),--slice $(call syn_module,$(s))=$(call net_slice,$(call syn_module,$(s))))
 NET_DIR = $(abspath $(BUILD))/netlist/$(SYN_UNIT)_p$(NET_P)
 NET_TIMEOUT ?= 3600
 # Many small C++ files: Verilator otherwise groups its output into one file per
@@ -343,11 +347,15 @@ NET_SPLIT ?= --output-groups 64 --output-split 4000 --output-split-cfuncs 4000
 # stopped by the 6 GB memory group at 2.04 GB while other jobs ran
 NET_VFLAGS ?= -fno-dfg
 NET_MODE ?= test
+# Units whose flat model does not fit 4 GB in Verilator are converted as
+# hierarchical blocks, one per netlist module below the unit
+NET_HIER ?= $(if $(filter $(SYN_UNIT),mrd_fe mrd_eq mrd_sbps),1,0)
+NET_HIER_FLAGS = $(if $(filter 1,$(NET_HIER)),--hierarchical)
 NET_OUT = $(NET_DIR)$(if $(filter compare,$(NET_MODE)),/compare)
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 .PHONY: netlist-x netlist-test netlist-check
 netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from X with every control output known
-	@$(PYTHON) syn/netlist.py xtb $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(NET_DIR)/tb_x.v; \
+	@$(PYTHON) syn/netlist.py xtb $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(NET_DIR)/tb_x.v $(NET_SLICES) || exit 1; \
 	if ! iverilog -g2012 -o $(NET_DIR)/x.vvp $(NET_DIR)/tb_x.v $(NET_NETLIST) $(CELL_DIR)/*RVT*.v \
 	    $(CELL_DIR)/empty.v > $(NET_DIR)/x_build.log 2>&1; then \
 	  echo "FAIL netlist-x $(SYN_UNIT) p$(NET_P): build, see $(NET_DIR)/x_build.log"; exit 1; fi; \
@@ -358,8 +366,9 @@ netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from
 	  grep -E '^cycle|TEST' $(NET_DIR)/x.log | head -10; exit 1; fi
 
 netlist-test: netlist-check ## Verilator: UNIT's own testbench on its synthesized netlist (TEST= picks the test)
-	@$(PYTHON) syn/netlist.py $(NET_MODE) $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(CELL_DIR) $(NET_OUT) $(TEST)
-	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps $(NET_SPLIT) $(NET_VFLAGS)" \
+	@$(PYTHON) syn/netlist.py $(NET_MODE) $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(CELL_DIR) $(NET_OUT) $(TEST) $(NET_SLICES) \
+	  $(if $(NET_HIER_FLAGS),--hier)
+	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps $(NET_SPLIT) $(NET_VFLAGS) $(NET_HIER_FLAGS)" \
 	  $(PYTHON) scripts/run_tests.py --list $(NET_OUT)/list --build-dir $(NET_OUT)/tests --jobs $(NPROC) \
 	  --timeout $(NET_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT)
 

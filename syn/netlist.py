@@ -5,6 +5,13 @@
   syn/netlist.py xtb NETLIST UNIT PARALLEL OUT.v
   syn/netlist.py compare NETLIST UNIT PARALLEL CELL_DIR OUT_DIR [TEST]
 
+Each command also takes --slice MODULE=NETLIST, once per module that the
+unit's synthesis left out (SYN_SLICES_<unit> in the Makefile).  The slice's
+netlist is added under the unit's netlist; a one-slot slice of
+SLOT_SLICES is instantiated once per slot of the unit.  With --hier, test
+and compare mark every module below the unit as a hierarchical block for
+Verilator --hierarchical.
+
 test writes OUT_DIR/gates.v (the netlist under a wrapper that takes the
 testbench's parameter), cells.v, tb.f and a one-test list for
 scripts/run_tests.py: TEST, or the first test of the unit's testbench at
@@ -27,6 +34,18 @@ ROOT = Path(__file__).resolve().parent.parent
 CONTROL = ROOT / "dv/netlist/control_outputs.txt"
 RESET_CYCLES = 16
 CHECK_CYCLES = 100
+
+# One-slot slices: module, output that holds one word per slot, and the
+# window inputs with the elements that one slot reads.  Slot s of the
+# unit's module reads window elements s to s + SPAN - 1, and an unpacked
+# array port holds element 0 in its top bits.
+SLOT_SLICES = {
+    "mrd_eq_mac": {"slot_output": "o_sym", "windows": ("i_win_a", "i_win_b"), "span": 11},
+}
+
+# --slice MODULE=NETLIST and --hier from the command line
+slices = {}
+options = {"hier": False}
 
 
 def write(path, text):
@@ -53,6 +72,86 @@ def top_ports(text, unit):
     if missing:
         raise SystemExit(f"netlist.py: no declaration of {', '.join(missing)} in {unit}")
     return [(decl[p][0], decl[p][1], p) for p in order]
+
+
+def rename_modules(text, suffix):
+    """Every module of text and its instances renamed with suffix."""
+    modules = re.findall(r"^module (\w+)\(", text, re.M)
+    text = re.sub(r"^module (\w+)\(", rf"module \1{suffix}(", text, flags=re.M)
+    if modules:
+        text = re.sub(rf"^(\s*)({'|'.join(map(re.escape, modules))})(\s)", rf"\1\2{suffix}\3", text, flags=re.M)
+    return text
+
+
+def slot_slice(module, text, parallel):
+    """MODULE at PARALLEL slots from its one-slot netlist, renamed MODULE_slot."""
+    shape = SLOT_SLICES[module]
+    ports = top_ports(text, module)
+    widths = {}
+    for _, rng, name in ports:
+        m = re.match(r"\[(\d+):(\d+)\]", rng)
+        widths[name] = int(m[1]) - int(m[2]) + 1 if m else 1
+    slots = int(parallel)
+    unit_width = {}
+    for _, _, name in ports:
+        if name in shape["windows"]:
+            element = widths[name] // shape["span"]
+            unit_width[name] = element * (shape["span"] + slots - 1)
+        elif name == shape["slot_output"]:
+            unit_width[name] = widths[name] * slots
+        else:
+            unit_width[name] = widths[name]
+    lines = [f"module {module}({', '.join(n for _, _, n in ports)});"]
+    for direction, _, name in ports:
+        rng = f"[{unit_width[name] - 1}:0] " if unit_width[name] > 1 else ""
+        lines.append(f"  {direction} {rng}{name};")
+    lines += ["  genvar s;", f"  for (s = 0; s < {slots}; s = s + 1) begin : g_slot",
+              f"    {module}_slot u_slot ("]
+    conn = []
+    for _, _, name in ports:
+        if name in shape["windows"]:
+            element = widths[name] // shape["span"]
+            conn.append(f"      .{name}({name}[{element}*({slots - 1}-s) +: {widths[name]}])")
+        elif name == shape["slot_output"]:
+            conn.append(f"      .{name}({name}[{widths[name]}*s +: {widths[name]}])")
+        else:
+            conn.append(f"      .{name}({name})")
+    lines += [c + ("," if i < len(conn) - 1 else "") for i, c in enumerate(conn)]
+    lines += ["    );", "  end", "endmodule", ""]
+    return rename_modules(text, "_slot") + "\n" + "\n".join(lines)
+
+
+def slice_text(glue, parallel):
+    """The netlists of the slices that GLUE instantiates, to go under it."""
+    parts = []
+    for module, path in slices.items():
+        if not re.search(rf"^\s*{module}\s", glue, re.M):
+            raise SystemExit(f"netlist.py: the netlist has no instance of the slice {module}")
+        if not Path(path).exists():
+            raise SystemExit(f"netlist.py: no netlist of the slice {module} ({path})")
+        text = Path(path).read_text()
+        parts.append(slot_slice(module, text, parallel) if module in SLOT_SLICES else text)
+    return "\n".join(parts)
+
+
+def load(netlist, parallel):
+    """The unit's netlist with its slices."""
+    glue = Path(netlist).read_text()
+    return glue + "\n" + slice_text(glue, parallel) if slices else glue
+
+
+def hier_blocks(text, unit):
+    """Every module below UNIT marked as a Verilator hierarchical block.
+
+    Verilator otherwise flattens the whole netlist into one model, and the
+    conversion of mrd_fe (346,175 cells) was stopped by the 4 GB memory
+    group.  As blocks, each module is converted once however often it is
+    instantiated.
+    """
+    if not options["hier"]:
+        return text
+    return re.sub(rf"^(module (?!{unit}\()\w+\(.*?\);\n)", r"\1  /*verilator hier_block*/\n", text,
+                  flags=re.M | re.S)
 
 
 def macro_models(text):
@@ -107,7 +206,7 @@ endmodule
 
 def wrap(netlist, unit, parallel, out):
     """The netlist with its top renamed, under a wrapper that takes the testbench's PARALLEL."""
-    text = Path(netlist).read_text()
+    text = hier_blocks(load(netlist, parallel), unit)
     ports = top_ports(text, unit)
     text, n = re.subn(rf"^module {unit}\(", f"module {unit}_gates(", text, flags=re.M)
     if n != 1:
@@ -222,13 +321,11 @@ def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
     out = Path(out_dir).resolve()
     out.mkdir(parents=True, exist_ok=True)
     chosen = pick(unit, parallel, name)
-    text = Path(netlist).read_text()
+    text = hier_blocks(load(netlist, parallel), unit)
     ports = top_ports(text, unit)
 
     # Every netlist module gets a suffix, so that the RTL modules of the same name stay
-    modules = re.findall(r"^module (\w+)\(", text, re.M)
-    text = re.sub(r"^module (\w+)\(", r"module \1_gates(", text, flags=re.M)
-    text = re.sub(rf"^(\s*)({'|'.join(map(re.escape, modules))})(\s)", r"\1\2_gates\3", text, flags=re.M)
+    text = rename_modules(text, "_gates")
 
     # The RTL top under another name, so that the wrapper can take its place
     words, rtl_top = [], None
@@ -309,7 +406,9 @@ def control_outputs(unit):
 
 def xtb(netlist, unit, parallel, out):
     """Icarus testbench: reset from X with idle inputs, then every control output must be 0 or 1."""
-    text = Path(netlist).read_text()
+    glue = Path(netlist).read_text()
+    below = slice_text(glue, parallel) if slices else ""
+    text = glue + "\n" + below
     ports = top_ports(text, unit)
     names = {name for _, _, name in ports}
     outputs = [name for d, _, name in ports if d == "output"]
@@ -347,10 +446,20 @@ def xtb(netlist, unit, parallel, out):
               "    if (errors == 0) $display(\"TEST PASSED\");",
               "    else $display(\"TEST FAILED: %0d unknown control output samples\", errors);",
               "    $finish;", "  end", "endmodule", ""]
-    write(out, "\n".join(lines) + macro_models(text))
+    # The unit's own netlist is compiled beside this file, its slices only here
+    write(out, "\n".join(lines) + below + macro_models(text))
 
 
 def main(argv):
+    argv = list(argv)
+    while "--slice" in argv:
+        i = argv.index("--slice")
+        module, _, path = argv[i + 1].partition("=")
+        slices[module] = path
+        del argv[i:i + 2]
+    if "--hier" in argv:
+        options["hier"] = True
+        argv.remove("--hier")
     commands = {"test": (test, (5, 6)), "xtb": (xtb, (4,)), "compare": (compare, (5, 6))}
     if len(argv) < 2 or argv[1] not in commands or len(argv) - 2 not in commands[argv[1]][1]:
         raise SystemExit(__doc__)
