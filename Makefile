@@ -338,6 +338,10 @@ NET_P = $(or $(PARALLEL),16)
 NET_NETLIST = $(abspath $(BUILD))/syn/$(SYN_UNIT)/results/asap7/$(SYN_UNIT)_PARALLEL_$(NET_P)/base/1_2_yosys.v
 net_slice = $(abspath $(BUILD))/syn/$(1)/results/asap7/$(1)_$(subst $(space),_,$(strip $(SYN_SLICE_PARAMS_$(1))))/base/1_2_yosys.v
 NET_SLICES = $(foreach s,$(SYN_SLICES_$(SYN_UNIT)),--slice $(call syn_module,$(s))=$(call net_slice,$(call syn_module,$(s))))
+# Slices that netlist-x replaces by unknown outputs, because Icarus took
+# 3.2 GB for the 346,175 cells of mrd_fe and mrd_eq has 2,575,136.  The
+# control outputs of mrd_eq come from its glue alone.
+NET_X_STUBS ?= $(if $(filter $(SYN_UNIT),mrd_eq),mrd_eq_mac)
 NET_DIR = $(abspath $(BUILD))/netlist/$(SYN_UNIT)_p$(NET_P)
 NET_TIMEOUT ?= 3600
 # Many small C++ files: Verilator otherwise groups its output into one file per
@@ -351,11 +355,15 @@ NET_MODE ?= test
 # hierarchical blocks, one per netlist module below the unit
 NET_HIER ?= $(if $(filter $(SYN_UNIT),mrd_fe mrd_eq mrd_sbps),1,0)
 NET_HIER_FLAGS = $(if $(filter 1,$(NET_HIER)),--hierarchical)
+# Cell instances written as the functions of their models, because the
+# 80,301-cell slot of mrd_eq did not fit as instances even as a block
+NET_ASSIGN ?= $(if $(filter $(SYN_UNIT),mrd_eq),1,0)
 NET_OUT = $(NET_DIR)$(if $(filter compare,$(NET_MODE)),/compare)
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 .PHONY: netlist-x netlist-test netlist-check
 netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from X with every control output known
-	@$(PYTHON) syn/netlist.py xtb $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(NET_DIR)/tb_x.v $(NET_SLICES) || exit 1; \
+	@$(PYTHON) syn/netlist.py xtb $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(NET_DIR)/tb_x.v $(NET_SLICES) \
+	  $(foreach m,$(NET_X_STUBS),--stub $(m)) || exit 1; \
 	if ! iverilog -g2012 -o $(NET_DIR)/x.vvp $(NET_DIR)/tb_x.v $(NET_NETLIST) $(CELL_DIR)/*RVT*.v \
 	    $(CELL_DIR)/empty.v > $(NET_DIR)/x_build.log 2>&1; then \
 	  echo "FAIL netlist-x $(SYN_UNIT) p$(NET_P): build, see $(NET_DIR)/x_build.log"; exit 1; fi; \
@@ -367,7 +375,7 @@ netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from
 
 netlist-test: netlist-check ## Verilator: UNIT's own testbench on its synthesized netlist (TEST= picks the test)
 	@$(PYTHON) syn/netlist.py $(NET_MODE) $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(CELL_DIR) $(NET_OUT) $(TEST) $(NET_SLICES) \
-	  $(if $(NET_HIER_FLAGS),--hier)
+	  $(if $(NET_HIER_FLAGS),--hier) $(if $(filter 1,$(NET_ASSIGN)),--assign)
 	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps $(NET_SPLIT) $(NET_VFLAGS) $(NET_HIER_FLAGS)" \
 	  $(PYTHON) scripts/run_tests.py --list $(NET_OUT)/list --build-dir $(NET_OUT)/tests --jobs $(NPROC) \
 	  --timeout $(NET_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT)

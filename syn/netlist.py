@@ -8,9 +8,11 @@
 Each command also takes --slice MODULE=NETLIST, once per module that the
 unit's synthesis left out (SYN_SLICES_<unit> in the Makefile).  The slice's
 netlist is added under the unit's netlist; a one-slot slice of
-SLOT_SLICES is instantiated once per slot of the unit.  With --hier, test
+SLOT_SLICES is instantiated once per slot of the unit.  --stub MODULE
+replaces a slice by its ports with every output unknown.  With --hier, test
 and compare mark every module below the unit as a hierarchical block for
-Verilator --hierarchical.
+Verilator --hierarchical, and with --assign they write every cell instance
+as the function of its model.
 
 test writes OUT_DIR/gates.v (the netlist under a wrapper that takes the
 testbench's parameter), cells.v, tb.f and a one-test list for
@@ -43,9 +45,10 @@ SLOT_SLICES = {
     "mrd_eq_mac": {"slot_output": "o_sym", "windows": ("i_win_a", "i_win_b"), "span": 11},
 }
 
-# --slice MODULE=NETLIST and --hier from the command line
+# --slice MODULE=NETLIST, --stub MODULE and --hier from the command line
 slices = {}
-options = {"hier": False}
+stubs = set()
+options = {"hier": False, "assign": False}
 
 
 def write(path, text):
@@ -121,6 +124,19 @@ def slot_slice(module, text, parallel):
     return rename_modules(text, "_slot") + "\n" + "\n".join(lines)
 
 
+def x_stub(text, module):
+    """MODULE of text with its ports only and every output unknown."""
+    ports = top_ports(text, module)
+    lines = [f"module {module}({', '.join(n for _, _, n in ports)});"]
+    for direction, rng, name in ports:
+        lines.append(f"  {direction} {rng + ' ' if rng else ''}{name};")
+    for direction, rng, name in ports:
+        if direction == "output":
+            width = int(re.match(r"\[(\d+):", rng)[1]) + 1 if rng else 1
+            lines.append(f"  assign {name} = {{{width}{{1'bx}}}};")
+    return "\n".join(lines + ["endmodule", ""])
+
+
 def slice_text(glue, parallel):
     """The netlists of the slices that GLUE instantiates, to go under it."""
     parts = []
@@ -130,7 +146,9 @@ def slice_text(glue, parallel):
         if not Path(path).exists():
             raise SystemExit(f"netlist.py: no netlist of the slice {module} ({path})")
         text = Path(path).read_text()
-        parts.append(slot_slice(module, text, parallel) if module in SLOT_SLICES else text)
+        if module in SLOT_SLICES:
+            text = slot_slice(module, text, parallel)
+        parts.append(x_stub(text, module) if module in stubs else text)
     return "\n".join(parts)
 
 
@@ -152,6 +170,80 @@ def hier_blocks(text, unit):
         return text
     return re.sub(rf"^(module (?!{unit}\()\w+\(.*?\);\n)", r"\1  /*verilator hier_block*/\n", text,
                   flags=re.M | re.S)
+
+
+def cell_functions(cell_dir):
+    """Output expressions of the ASAP7 combinational cells, and the plain flops.
+
+    The models are networks of and, or, not and buf primitives, which we
+    fold into one expression per output.  Of the flops, only the rising-edge
+    DFFHQx4 with its Q buffered from the state is taken.
+    """
+    functions, flops = {}, set()
+    for path in sorted(Path(cell_dir).glob("*RVT*.v")):
+        for part in re.split(r"(?m)^(?=module )", path.read_text()):
+            m = re.match(r"module (\w+)\s*\(", part)
+            if not m:
+                continue
+            name = m[1]
+            body = re.sub(r"(?s)\bspecify\b.*?\bendspecify\b", "", part)
+            if "altos_" in body:
+                if re.match(r"DFFHQx\d", name) and re.search(r"^\s*buf\s*\(Q,", body, re.M):
+                    flops.add(name)
+                continue
+            outputs = [w for d in re.findall(r"^\s*output\s+([^;]+);", body, re.M) for w in re.split(r"\s*,\s*", d.strip())]
+            gates = {}
+            for kind, args in re.findall(r"^\s*(and|or|not|buf)\s*\(([^;]*)\)\s*;", body, re.M):
+                words = [a.strip() for a in args.split(",")]
+                gates[words[0]] = (kind, words[1:])
+
+            def fold(net, depth=0):
+                if net not in gates or depth > 50:
+                    return net
+                kind, ins = gates[net]
+                terms = [fold(i, depth + 1) for i in ins]
+                if kind == "not":
+                    return f"~{terms[0]}"
+                if kind == "buf":
+                    return terms[0]
+                return "(" + (" & " if kind == "and" else " | ").join(terms) + ")"
+
+            if outputs and all(o in gates for o in outputs):
+                functions[name] = {o: fold(o) for o in outputs}
+    return functions, flops
+
+
+def cells_as_assigns(text, cell_dir):
+    """Every cell instance of text written as assignments and flops.
+
+    With the 80,301-cell mrd_eq_mac slot as cell instances, the Verilator
+    run that plans the hierarchical blocks of mrd_eq was stopped by the 4 GB
+    memory group at 3.8 GB.  Each instance becomes the expression of its
+    cell model, and each flop an always block with a non-blocking
+    assignment as in cells().
+    """
+    functions, flops = cell_functions(cell_dir)
+    count = [0]
+
+    def replace(m):
+        cell, pins = m[1], dict(re.findall(r"^\s*\.(\w+)\((.*)\),?\s*$", m[3], re.M))
+        if cell in flops:
+            count[0] += 1
+            reg = f"cell_q_{count[0]}"
+            return (f"  reg {reg};\n  always @(posedge {pins['CLK']}) {reg} <= {pins['D']};\n"
+                    f"  assign {pins['Q']} = {reg};\n")
+        if cell not in functions:
+            raise SystemExit(f"netlist.py: no function of cell {cell} for --assign")
+        lines = []
+        for out, expr in functions[cell].items():
+            if not pins.get(out, "").strip():
+                continue
+            term = re.sub(r"\b[A-Za-z_]\w*\b", lambda w: f"({pins[w[0]]})" if w[0] in pins else w[0], expr)
+            lines.append(f"  assign {pins[out]} = {term};\n")
+        return "".join(lines)
+
+    return re.sub(r"^(?:\s*\(\*[^\n]*\*\)\n)?\s*(\w+_ASAP7_75t_[RLS]L?)\s+(\S+)\s*\((.*?)\n\s*\);\n",
+                  replace, text, flags=re.M | re.S)
 
 
 def macro_models(text):
@@ -204,9 +296,12 @@ endmodule
     return "\n".join(models)
 
 
-def wrap(netlist, unit, parallel, out):
+def wrap(netlist, unit, parallel, cell_dir, out):
     """The netlist with its top renamed, under a wrapper that takes the testbench's PARALLEL."""
-    text = hier_blocks(load(netlist, parallel), unit)
+    text = load(netlist, parallel)
+    if options["assign"]:
+        text = cells_as_assigns(text, cell_dir)
+    text = hier_blocks(text, unit)
     ports = top_ports(text, unit)
     text, n = re.subn(rf"^module {unit}\(", f"module {unit}_gates(", text, flags=re.M)
     if n != 1:
@@ -311,7 +406,7 @@ def test(netlist, unit, parallel, cell_dir, out_dir, name=""):
     out = Path(out_dir).resolve()
     out.mkdir(parents=True, exist_ok=True)
     chosen = pick(unit, parallel, name)
-    wrap(netlist, unit, parallel, out / "gates.v")
+    wrap(netlist, unit, parallel, cell_dir, out / "gates.v")
     cells(cell_dir, out / "cells.v")
     tb_flist(chosen[2], out / "gates.v", [out / "cells.v"], out / "tb.f")
     write(out / "list", " ".join([f"netlist_{chosen[0]}", chosen[1], str(out / "tb.f"), *chosen[3:]]) + "\n")
@@ -321,7 +416,10 @@ def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
     out = Path(out_dir).resolve()
     out.mkdir(parents=True, exist_ok=True)
     chosen = pick(unit, parallel, name)
-    text = hier_blocks(load(netlist, parallel), unit)
+    text = load(netlist, parallel)
+    if options["assign"]:
+        text = cells_as_assigns(text, cell_dir)
+    text = hier_blocks(text, unit)
     ports = top_ports(text, unit)
 
     # Every netlist module gets a suffix, so that the RTL modules of the same name stay
@@ -457,9 +555,16 @@ def main(argv):
         module, _, path = argv[i + 1].partition("=")
         slices[module] = path
         del argv[i:i + 2]
+    while "--stub" in argv:
+        i = argv.index("--stub")
+        stubs.add(argv[i + 1])
+        del argv[i:i + 2]
     if "--hier" in argv:
         options["hier"] = True
         argv.remove("--hier")
+    if "--assign" in argv:
+        options["assign"] = True
+        argv.remove("--assign")
     commands = {"test": (test, (5, 6)), "xtb": (xtb, (4,)), "compare": (compare, (5, 6))}
     if len(argv) < 2 or argv[1] not in commands or len(argv) - 2 not in commands[argv[1]][1]:
         raise SystemExit(__doc__)
