@@ -355,6 +355,9 @@ NET_MODE ?= test
 # hierarchical blocks, one per netlist module below the unit
 NET_HIER ?= $(if $(filter $(SYN_UNIT),mrd_fe mrd_eq mrd_sbps),1,0)
 NET_HIER_FLAGS = $(if $(filter 1,$(NET_HIER)),--hierarchical)
+# One job for blocks: the block makefile of Verilator 5.052 has two targets on
+# one rule, and with -j 2 it converted the mrd_eq slot twice at the same time
+NET_JOBS = $(if $(NET_HIER_FLAGS),1,$(NPROC))
 # Cell instances written as the functions of their models, because the
 # 80,301-cell slot of mrd_eq did not fit as instances even as a block
 NET_ASSIGN ?= $(if $(filter $(SYN_UNIT),mrd_eq),1,0)
@@ -377,7 +380,7 @@ netlist-test: netlist-check ## Verilator: UNIT's own testbench on its synthesize
 	@$(PYTHON) syn/netlist.py $(NET_MODE) $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(CELL_DIR) $(NET_OUT) $(TEST) $(NET_SLICES) \
 	  $(if $(NET_HIER_FLAGS),--hier) $(if $(filter 1,$(NET_ASSIGN)),--assign)
 	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps $(NET_SPLIT) $(NET_VFLAGS) $(NET_HIER_FLAGS)" \
-	  $(PYTHON) scripts/run_tests.py --list $(NET_OUT)/list --build-dir $(NET_OUT)/tests --jobs $(NPROC) \
+	  $(PYTHON) scripts/run_tests.py --list $(NET_OUT)/list --build-dir $(NET_OUT)/tests --jobs $(NET_JOBS) \
 	  --timeout $(NET_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT)
 
 netlist-check:

@@ -24,9 +24,11 @@ compare writes the same for a run in which the RTL drives the testbench and
 the netlist runs beside it on the same inputs.  Every output is compared at
 each falling clock edge from the first edge after reset, each difference is
 counted, and the run fails when an output of dv/netlist/control_outputs.txt
-differs.  Data outputs are only reported, because a register without reset
-starts from different random values in the two models and keeps them until
-it is first loaded.
+differs.  An output of dv/netlist/held_outputs.txt also fails the run when
+it differs in or after the first cycle of its strobe in the RTL, and its
+differences before that are counted apart.  Other data outputs are only
+reported, because a register without reset starts from different random
+values in the two models and keeps them until it is first loaded.
 """
 import re
 import sys
@@ -34,6 +36,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 CONTROL = ROOT / "dv/netlist/control_outputs.txt"
+HELD = ROOT / "dv/netlist/held_outputs.txt"
 RESET_CYCLES = 16
 CHECK_CYCLES = 100
 
@@ -451,18 +454,30 @@ def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
     lines += [c + ("," if i < len(conn) - 1 else "") for i, c in enumerate(conn)]
     resets = " || ".join(f"!{n}" for n in inputs if n in ("i_rst_n", "i_preset_n")) or "1'b0"
     control = set(control_outputs(unit))
+    held = held_outputs(unit)
+    names = {n for _, _, n in ports}
+    for n, strobe in held.items():
+        if n not in names or strobe not in names:
+            raise SystemExit(f"netlist.py: {unit} has no port {n} or {strobe} ({HELD})")
     lines += ["  );", "", "  // Outputs compared at each falling edge out of reset",
               "  longint unsigned cycle = 0;",
               "  bit in_reset = 1'b1;",
               f"  int unsigned differ[{len(outputs)}];",
+              f"  int unsigned undefined[{len(outputs)}];",
+              f"  bit armed[{len(outputs)}];",
               "  always @(posedge i_clk) begin",
               "    cycle <= cycle + 1;",
               f"    in_reset <= {resets};",
               "  end",
               "  always @(negedge i_clk) if (!in_reset) begin"]
     for k, (n, _) in enumerate(outputs):
-        lines += [f"    if ({n} !== gates_{n}) begin",
-                  f"      if (differ[{k}] < 5) $display(\"compare cycle %0d: {n} RTL %h netlist %h\", cycle, {n}, gates_{n});",
+        if n in held:
+            lines += [f"    if ({held[n]} === 1'b1) armed[{k}] = 1'b1;",
+                      f"    if ({n} !== gates_{n} && !armed[{k}]) undefined[{k}]++;",
+                      f"    else if ({n} !== gates_{n}) begin"]
+        else:
+            lines += [f"    if ({n} !== gates_{n}) begin"]
+        lines += [f"      if (differ[{k}] < 5) $display(\"compare cycle %0d: {n} RTL %h netlist %h\", cycle, {n}, gates_{n});",
                   f"      differ[{k}]++;", "    end"]
     lines += ["  end"]
     probes = ROOT / "dv/netlist" / f"{unit}_probes.vh"
@@ -470,14 +485,16 @@ def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
         lines += ["", probes.read_text().rstrip()]
     lines += ["", "  final begin", "    int unsigned total = 0;", "    int unsigned control = 0;"]
     for k, (n, _) in enumerate(outputs):
-        kind = "control" if n in control else "data"
+        kind = "control" if n in control else f"held from {held[n]}" if n in held else "data"
         lines += [f"    if (differ[{k}] != 0) $display(\"compare: {n} ({kind}) differs in %0d cycles\", differ[{k}]);",
                   f"    total += differ[{k}];"]
-        if n in control:
+        if n in held:
+            lines += [f"    $display(\"compare: {n} before the first {held[n]}: %0d cycles differ (undefined)\", undefined[{k}]);"]
+        if n in control or n in held:
             lines += [f"    control += differ[{k}];"]
-    lines += [f"    $display(\"compare: {unit} netlist and RTL over %0d cycles, %0d output samples differ, %0d of them control\",",
+    lines += [f"    $display(\"compare: {unit} netlist and RTL over %0d cycles, %0d output samples differ, %0d of them control or held\",",
               "             cycle, total, control);",
-              "    if (control != 0) $display(\"TEST FAILED: a control output of the netlist differs from the RTL\");",
+              "    if (control != 0) $display(\"TEST FAILED: a control or held output of the netlist differs from the RTL\");",
               "  end", "endmodule", ""]
     write(out / "gates.v", text + "\n" + "\n".join(lines) + macro_models(text))
     cells(cell_dir, out / "cells.v")
@@ -500,6 +517,18 @@ def control_outputs(unit):
     if unit not in table:
         raise SystemExit(f"netlist.py: {unit} is not in {CONTROL}")
     return table[unit]
+
+
+def held_outputs(unit):
+    """Output and its strobe for each held output of UNIT."""
+    held = {}
+    for raw in HELD.read_text().splitlines():
+        words = raw.split("#", 1)[0].split()
+        if len(words) == 3 and words[0] == unit:
+            held[words[1]] = words[2]
+        elif words and len(words) != 3:
+            raise SystemExit(f"netlist.py: unparsed line in {HELD}: {raw}")
+    return held
 
 
 def xtb(netlist, unit, parallel, out):
