@@ -333,15 +333,20 @@ pnr-sta:
 #                                  that differs out of reset fails, data are reported
 # Both take the netlist at PARALLEL (default 16) from $(BUILD)/syn/<unit>.
 # A unit synthesized without its slices gets their netlists from their own
-# runs (mrd_eq: one mrd_eq_mac slot, instantiated once per slot).
+# runs (mrd_eq: one mrd_eq_mac slot, instantiated once per slot; mrd_sbps:
+# its chain, and one stage rotation per STAGE).
 NET_P = $(or $(PARALLEL),16)
 NET_NETLIST = $(abspath $(BUILD))/syn/$(SYN_UNIT)/results/asap7/$(SYN_UNIT)_PARALLEL_$(NET_P)/base/1_2_yosys.v
-net_slice = $(abspath $(BUILD))/syn/$(1)/results/asap7/$(1)_$(subst $(space),_,$(strip $(SYN_SLICE_PARAMS_$(1))))/base/1_2_yosys.v
-NET_SLICES = $(foreach s,$(SYN_SLICES_$(SYN_UNIT)),--slice $(call syn_module,$(s))=$(call net_slice,$(call syn_module,$(s))))
-# Slices that netlist-x replaces by unknown outputs, because Icarus took
-# 3.2 GB for the 346,175 cells of mrd_fe and mrd_eq has 2,575,136.  The
-# control outputs of mrd_eq come from its glue alone.
-NET_X_STUBS ?= $(if $(filter $(SYN_UNIT),mrd_eq),mrd_eq_mac)
+net_params = $(subst $(space),_,$(strip $(if $(findstring @,$(1)),$(call syn_given,$(1)),$(SYN_SLICE_PARAMS_$(call syn_module,$(1))))))
+net_slice = $(abspath $(BUILD))/syn/$(call syn_module,$(1))$(if $(findstring @,$(1)),_$(call net_params,$(1)))/results/asap7/$(call syn_module,$(1))_$(call net_params,$(1))/base/1_2_yosys.v
+NET_SLICES = $(foreach s,$(filter-out $(SYN_UNIT),$(call SYN_RUNS,$(SYN_UNIT))),--slice $(s)=$(call net_slice,$(s)))
+# Modules that netlist-x replaces by unknown outputs, because Icarus took
+# 3.2 GB for the 346,175 cells of mrd_fe.  They carry only data, so the
+# control outputs of mrd_eq come from its glue and those of mrd_sbps from
+# registers of its glue and chain.
+NET_X_STUBS_mrd_eq = mrd_eq_mac
+NET_X_STUBS_mrd_sbps = mrd_sbps_rotate mrd_sbps_cost
+NET_X_STUBS ?= $(NET_X_STUBS_$(SYN_UNIT))
 NET_DIR = $(abspath $(BUILD))/netlist/$(SYN_UNIT)_p$(NET_P)
 NET_TIMEOUT ?= 3600
 # Many small C++ files: Verilator otherwise groups its output into one file per

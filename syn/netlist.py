@@ -5,11 +5,12 @@
   syn/netlist.py xtb NETLIST UNIT PARALLEL OUT.v
   syn/netlist.py compare NETLIST UNIT PARALLEL CELL_DIR OUT_DIR [TEST]
 
-Each command also takes --slice MODULE=NETLIST, once per module that the
-unit's synthesis left out (SYN_SLICES_<unit> in the Makefile).  The slice's
-netlist is added under the unit's netlist; a one-slot slice of
-SLOT_SLICES is instantiated once per slot of the unit.  --stub MODULE
-replaces a slice by its ports with every output unknown.  With --hier, test
+Each command also takes --slice MODULE[@NAME=VALUE]=NETLIST, once per module
+that the unit's synthesis left out (SYN_SLICES_<unit> in the Makefile).  The
+slice's netlist is added under the unit's netlist; a one-slot slice of
+SLOT_SLICES is instantiated once per slot of the unit, and a slice of
+PARAM_SLICES is renamed after its parameter value.  --stub MODULE replaces
+a module below the unit's netlist by its ports with every output unknown.  With --hier, test
 and compare mark every module below the unit as a hierarchical block for
 Verilator --hierarchical, and with --assign they write every cell instance
 as the function of its model.
@@ -46,6 +47,13 @@ CHECK_CYCLES = 100
 # array port holds element 0 in its top bits.
 SLOT_SLICES = {
     "mrd_eq_mac": {"slot_output": "o_sym", "windows": ("i_win_a", "i_win_b"), "span": 11},
+}
+
+# Slices run once per value of a parameter: the parameter, and the part of
+# an instance name that gives the value less the offset (the stage slot
+# g_slot[k] of mrd_sbps_chain holds STAGE k + 1)
+PARAM_SLICES = {
+    "mrd_sbps_rotate": {"parameter": "STAGE", "instance": r"g_slot\[(\d+)\]", "offset": 1},
 }
 
 # --slice MODULE=NETLIST, --stub MODULE and --hier from the command line
@@ -140,19 +148,64 @@ def x_stub(text, module):
     return "\n".join(lines + ["endmodule", ""])
 
 
+def stub_module(text, name):
+    """The definition of module NAME in text replaced by its X stub."""
+    m = re.search(rf"(?ms)^module {re.escape(name)}\(.*?^endmodule\n?", text)
+    if not m:
+        raise SystemExit(f"netlist.py: no module {name} to replace by a stub")
+    return text[:m.start()] + x_stub(m[0], name) + text[m.end():]
+
+
 def slice_text(glue, parallel):
     """The netlists of the slices that GLUE instantiates, to go under it."""
-    parts = []
-    for module, path in slices.items():
-        if not re.search(rf"^\s*{module}\s", glue, re.M):
-            raise SystemExit(f"netlist.py: the netlist has no instance of the slice {module}")
+    parts, copies = [], {}
+    for key, path in slices.items():
         if not Path(path).exists():
-            raise SystemExit(f"netlist.py: no netlist of the slice {module} ({path})")
+            raise SystemExit(f"netlist.py: no netlist of the slice {key} ({path})")
+        module, _, given = key.partition("@")
         text = Path(path).read_text()
-        if module in SLOT_SLICES:
-            text = slot_slice(module, text, parallel)
-        parts.append(x_stub(text, module) if module in stubs else text)
-    return "\n".join(parts)
+        if given:
+            name, _, value = given.partition("=")
+            if module not in PARAM_SLICES or PARAM_SLICES[module]["parameter"] != name:
+                raise SystemExit(f"netlist.py: {key} is not a slice of PARAM_SLICES")
+            copies.setdefault(module, {})[value] = rename_modules(text, f"_{name}{value}")
+            continue
+        parts.append(slot_slice(module, text, parallel) if module in SLOT_SLICES else text)
+    text = "\n".join(parts)
+
+    for module, netlists in copies.items():
+        shape = PARAM_SLICES[module]
+        if re.search(rf"^\s*{module}\s", glue, re.M):
+            raise SystemExit(f"netlist.py: {module} must be below another slice")
+
+        def instance(m):
+            index = re.search(shape["instance"], m[3])
+            value = str(int(index[1]) + shape["offset"]) if index else None
+            if value not in netlists:
+                raise SystemExit(f"netlist.py: no netlist of {module} for instance {m[3]}")
+            return f"{m[1]}{module}_{shape['parameter']}{value}{m[2]}{m[3]}"
+
+        text = re.sub(rf"^(\s*){module}(\s+)(\S+)", instance, text, flags=re.M)
+        text += "\n" + "\n".join(netlists.values())
+        if module in stubs:
+            for value in netlists:
+                text = stub_module(text, f"{module}_{shape['parameter']}{value}")
+
+    for key in slices:
+        module = key.partition("@")[0]
+        if not re.search(rf"^\s*{module}(_\w+)?\s", glue + text, re.M):
+            raise SystemExit(f"netlist.py: the netlist has no instance of the slice {module}")
+    for module in stubs - set(copies):
+        text = stub_module(text, module)
+
+    # Modules left without an instance by a stub would be elaborated as roots
+    while True:
+        unused = [m for m in re.findall(r"^module (\w+)\(", text, re.M)
+                  if not re.search(rf"^\s*{m}\s", glue + text, re.M)]
+        if not unused:
+            return text
+        for m in unused:
+            text = re.sub(rf"(?ms)^(?:\(\*[^\n]*\*\)\n)*module {m}\(.*?^endmodule\n?", "", text)
 
 
 def load(netlist, parallel):
@@ -581,7 +634,7 @@ def main(argv):
     argv = list(argv)
     while "--slice" in argv:
         i = argv.index("--slice")
-        module, _, path = argv[i + 1].partition("=")
+        module, _, path = argv[i + 1].rpartition("=")
         slices[module] = path
         del argv[i:i + 2]
     while "--stub" in argv:
