@@ -364,8 +364,9 @@ NET_HIER_FLAGS = $(if $(filter 1,$(NET_HIER)),--hierarchical)
 # one rule, and with -j 2 it converted the mrd_eq slot twice at the same time
 NET_JOBS = $(if $(NET_HIER_FLAGS),1,$(NPROC))
 # Cell instances written as the functions of their models, because the
-# 80,301-cell slot of mrd_eq did not fit as instances even as a block
-NET_ASSIGN ?= $(if $(filter $(SYN_UNIT),mrd_eq),1,0)
+# 80,301-cell slot of mrd_eq did not fit as instances even as a block (the
+# chain of mrd_sbps has 81,949 cells of its own)
+NET_ASSIGN ?= $(if $(filter $(SYN_UNIT),mrd_eq mrd_sbps),1,0)
 NET_OUT = $(NET_DIR)$(if $(filter compare,$(NET_MODE)),/compare)
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 .PHONY: netlist-x netlist-test netlist-check
