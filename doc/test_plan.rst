@@ -776,9 +776,17 @@ earlier build. Each is also a line of the known issues in the README.
        taps is argued (the sum is exact and clamped only when finished). The
        two waived rows are argued unobservable, not proved.
    * - netlists
-     - ``make netlist-x`` has been run for mrd_ctl, mrd_ted, mrd_pilot and
-       mrd_nco, and ``make netlist-test`` passes for mrd_ctl and fails for
-       mrd_ted. The other units have not been run on their netlists.
+     - The top level at 16 is too large to synthesize here, so each unit's
+       netlist at 16 is run against its own unit test and from X instead.
+       ``make netlist-test`` and ``make netlist-x`` pass for every unit but
+       mrd_sbps, which passes ``make netlist-x`` only: its Verilator build
+       does not fit the 4 GB memory group. mrd_eq and mrd_sbps are assembled
+       from the netlists of their synthesis slices. In ``make netlist-x``
+       the mrd_eq_mac slots, the SBPS stage rotations and the SBPS cost
+       slots are replaced by outputs driven X, because Icarus does not fit
+       them; they carry only data, so every control output is still
+       checked. For mrd_eq, every cell is simulated as the function of its
+       ASAP7 model, checked against the model on every input combination.
    * - layout
      - Only mrd_ctl has been placed and routed (at 16). No other unit has a
        layout, and no slice of a large unit has been laid out.
