@@ -779,8 +779,11 @@ earlier build. Each is also a line of the known issues in the README.
      - The top level at 16 is too large to synthesize here, so each unit's
        netlist at 16 is run against its own unit test and from X instead.
        ``make netlist-test`` and ``make netlist-x`` pass for every unit but
-       mrd_sbps, which passes ``make netlist-x`` only: its Verilator build
-       does not fit the 4 GB memory group. mrd_eq and mrd_sbps are assembled
+       mrd_sbps, which passes ``make netlist-x`` only. Its Verilator build
+       does not fit the 4 GB memory group, and a build finished by hand
+       fails ``cr_sbps_p16`` with 50 mismatches, some of them angles that
+       a 16-bit port cannot hold, so the cause is at least partly the
+       simulation and was not settled. mrd_eq and mrd_sbps are assembled
        from the netlists of their synthesis slices. In ``make netlist-x``
        the mrd_eq_mac slots, the SBPS stage rotations and the SBPS cost
        slots are replaced by outputs driven X, because Icarus does not fit
