@@ -787,9 +787,10 @@ earlier build. Each is also a line of the known issues in the README.
        from the netlists of their synthesis slices. In ``make netlist-x``
        the mrd_eq_mac slots, the SBPS stage rotations and the SBPS cost
        slots are replaced by outputs driven X, because Icarus does not fit
-       them; they carry only data, so every control output is still
-       checked. For mrd_eq, every cell is simulated as the function of its
-       ASAP7 model, checked against the model on every input combination.
+       them. They carry only data, so every control output is still
+       checked. For mrd_eq and mrd_sbps, every cell is simulated as the
+       function of its ASAP7 model, which was checked against the model on
+       every input combination.
    * - layout
      - Only mrd_ctl has been placed and routed (at 16). No other unit has a
        layout, and no slice of a large unit has been laid out.
