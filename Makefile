@@ -393,8 +393,21 @@ pnr-sta:
 #                                  runs beside it on the same inputs; a control output
 #                                  that differs out of reset fails, data are reported
 # Both take the netlist at PARALLEL (default 16) from $(BUILD)/syn/<unit>.
+# A unit synthesized without its slices gets their netlists from their own
+# runs (mrd_eq: one mrd_eq_mac slot, instantiated once per slot; mrd_sbps:
+# its chain, and one stage rotation per STAGE).
 NET_P = $(or $(PARALLEL),16)
 NET_NETLIST = $(abspath $(BUILD))/syn/$(SYN_UNIT)/results/asap7/$(SYN_UNIT)_PARALLEL_$(NET_P)/base/1_2_yosys.v
+net_params = $(subst $(space),_,$(strip $(if $(findstring @,$(1)),$(call syn_given,$(1)),$(SYN_SLICE_PARAMS_$(call syn_module,$(1))))))
+net_slice = $(abspath $(BUILD))/syn/$(call syn_module,$(1))$(if $(findstring @,$(1)),_$(call net_params,$(1)))/results/asap7/$(call syn_module,$(1))_$(call net_params,$(1))/base/1_2_yosys.v
+NET_SLICES = $(foreach s,$(filter-out $(SYN_UNIT),$(call SYN_RUNS,$(SYN_UNIT))),--slice $(s)=$(call net_slice,$(s)))
+# Modules that netlist-x replaces by unknown outputs, because Icarus took
+# 3.2 GB for the 346,175 cells of mrd_fe.  They carry only data, so the
+# control outputs of mrd_eq come from its glue and those of mrd_sbps from
+# registers of its glue and chain.
+NET_X_STUBS_mrd_eq = mrd_eq_mac
+NET_X_STUBS_mrd_sbps = mrd_sbps_rotate mrd_sbps_cost
+NET_X_STUBS ?= $(NET_X_STUBS_$(SYN_UNIT))
 NET_DIR = $(abspath $(BUILD))/netlist/$(SYN_UNIT)_p$(NET_P)
 NET_TIMEOUT ?= 3600
 # Many small C++ files: Verilator otherwise groups its output into one file per
@@ -404,11 +417,23 @@ NET_SPLIT ?= --output-groups 64 --output-split 4000 --output-split-cfuncs 4000
 # stopped by the 6 GB memory group at 2.04 GB while other jobs ran
 NET_VFLAGS ?= -fno-dfg
 NET_MODE ?= test
+# Units whose flat model does not fit 4 GB in Verilator are converted as
+# hierarchical blocks, one per netlist module below the unit
+NET_HIER ?= $(if $(filter $(SYN_UNIT),mrd_fe mrd_eq mrd_sbps),1,0)
+NET_HIER_FLAGS = $(if $(filter 1,$(NET_HIER)),--hierarchical)
+# One job for blocks: the block makefile of Verilator 5.052 has two targets on
+# one rule, and with -j 2 it converted the mrd_eq slot twice at the same time
+NET_JOBS = $(if $(NET_HIER_FLAGS),1,$(NPROC))
+# Cell instances written as the functions of their models, because the
+# 80,301-cell slot of mrd_eq did not fit as instances even as a block (the
+# chain of mrd_sbps has 81,949 cells of its own)
+NET_ASSIGN ?= $(if $(filter $(SYN_UNIT),mrd_eq mrd_sbps),1,0)
 NET_OUT = $(NET_DIR)$(if $(filter compare,$(NET_MODE)),/compare)
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 .PHONY: netlist-x netlist-test netlist-check
 netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from X with every control output known
-	@$(PYTHON) syn/netlist.py xtb $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(NET_DIR)/tb_x.v; \
+	@$(PYTHON) syn/netlist.py xtb $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(NET_DIR)/tb_x.v $(NET_SLICES) \
+	  $(foreach m,$(NET_X_STUBS),--stub $(m)) || exit 1; \
 	if ! iverilog -g2012 -o $(NET_DIR)/x.vvp $(NET_DIR)/tb_x.v $(NET_NETLIST) $(CELL_DIR)/*RVT*.v \
 	    $(CELL_DIR)/empty.v > $(NET_DIR)/x_build.log 2>&1; then \
 	  echo "FAIL netlist-x $(SYN_UNIT) p$(NET_P): build, see $(NET_DIR)/x_build.log"; exit 1; fi; \
@@ -419,9 +444,10 @@ netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from
 	  grep -E '^cycle|TEST' $(NET_DIR)/x.log | head -10; exit 1; fi
 
 netlist-test: netlist-check ## Verilator: UNIT's own testbench on its synthesized netlist (TEST= picks the test)
-	@$(PYTHON) syn/netlist.py $(NET_MODE) $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(CELL_DIR) $(NET_OUT) $(TEST)
-	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps $(NET_SPLIT) $(NET_VFLAGS)" \
-	  $(PYTHON) scripts/run_tests.py --list $(NET_OUT)/list --build-dir $(NET_OUT)/tests --jobs $(NPROC) \
+	@$(PYTHON) syn/netlist.py $(NET_MODE) $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(CELL_DIR) $(NET_OUT) $(TEST) $(NET_SLICES) \
+	  $(if $(NET_HIER_FLAGS),--hier) $(if $(filter 1,$(NET_ASSIGN)),--assign)
+	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps $(NET_SPLIT) $(NET_VFLAGS) $(NET_HIER_FLAGS)" \
+	  $(PYTHON) scripts/run_tests.py --list $(NET_OUT)/list --build-dir $(NET_OUT)/tests --jobs $(NET_JOBS) \
 	  --timeout $(NET_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT)
 
 netlist-check:

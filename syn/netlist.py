@@ -5,6 +5,16 @@
   syn/netlist.py xtb NETLIST UNIT PARALLEL OUT.v
   syn/netlist.py compare NETLIST UNIT PARALLEL CELL_DIR OUT_DIR [TEST]
 
+Each command also takes --slice MODULE[@NAME=VALUE]=NETLIST, once per module
+that the unit's synthesis left out (SYN_SLICES_<unit> in the Makefile).  The
+slice's netlist is added under the unit's netlist; a one-slot slice of
+SLOT_SLICES is instantiated once per slot of the unit, and a slice of
+PARAM_SLICES is renamed after its parameter value.  --stub MODULE replaces
+a module below the unit's netlist by its ports with every output unknown.  With --hier, test
+and compare mark every module below the unit as a hierarchical block for
+Verilator --hierarchical, and with --assign they write every cell instance
+as the function of its model.
+
 test writes OUT_DIR/gates.v (the netlist under a wrapper that takes the
 testbench's parameter), cells.v, tb.f and a one-test list for
 scripts/run_tests.py: TEST, or the first test of the unit's testbench at
@@ -15,9 +25,11 @@ compare writes the same for a run in which the RTL drives the testbench and
 the netlist runs beside it on the same inputs.  Every output is compared at
 each falling clock edge from the first edge after reset, each difference is
 counted, and the run fails when an output of dv/netlist/control_outputs.txt
-differs.  Data outputs are only reported, because a register without reset
-starts from different random values in the two models and keeps them until
-it is first loaded.
+differs.  An output of dv/netlist/held_outputs.txt also fails the run when
+it differs in or after the first cycle of its strobe in the RTL, and its
+differences before that are counted apart.  Other data outputs are only
+reported, because a register without reset starts from different random
+values in the two models and keeps them until it is first loaded.
 """
 import re
 import sys
@@ -25,8 +37,29 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 CONTROL = ROOT / "dv/netlist/control_outputs.txt"
+HELD = ROOT / "dv/netlist/held_outputs.txt"
 RESET_CYCLES = 16
 CHECK_CYCLES = 100
+
+# One-slot slices: module, output that holds one word per slot, and the
+# window inputs with the elements that one slot reads.  Slot s of the
+# unit's module reads window elements s to s + SPAN - 1, and an unpacked
+# array port holds element 0 in its top bits.
+SLOT_SLICES = {
+    "mrd_eq_mac": {"slot_output": "o_sym", "windows": ("i_win_a", "i_win_b"), "span": 11},
+}
+
+# Slices run once per value of a parameter: the parameter, and the part of
+# an instance name that gives the value less the offset (the stage slot
+# g_slot[k] of mrd_sbps_chain holds STAGE k + 1)
+PARAM_SLICES = {
+    "mrd_sbps_rotate": {"parameter": "STAGE", "instance": r"g_slot\[(\d+)\]", "offset": 1},
+}
+
+# --slice MODULE=NETLIST, --stub MODULE and --hier from the command line
+slices = {}
+stubs = set()
+options = {"hier": False, "assign": False}
 
 
 def write(path, text):
@@ -53,6 +86,220 @@ def top_ports(text, unit):
     if missing:
         raise SystemExit(f"netlist.py: no declaration of {', '.join(missing)} in {unit}")
     return [(decl[p][0], decl[p][1], p) for p in order]
+
+
+def rename_modules(text, suffix):
+    """Every module of text and its instances renamed with suffix."""
+    modules = re.findall(r"^module (\w+)\(", text, re.M)
+    text = re.sub(r"^module (\w+)\(", rf"module \1{suffix}(", text, flags=re.M)
+    if modules:
+        text = re.sub(rf"^(\s*)({'|'.join(map(re.escape, modules))})(\s)", rf"\1\2{suffix}\3", text, flags=re.M)
+    return text
+
+
+def slot_slice(module, text, parallel):
+    """MODULE at PARALLEL slots from its one-slot netlist, renamed MODULE_slot."""
+    shape = SLOT_SLICES[module]
+    ports = top_ports(text, module)
+    widths = {}
+    for _, rng, name in ports:
+        m = re.match(r"\[(\d+):(\d+)\]", rng)
+        widths[name] = int(m[1]) - int(m[2]) + 1 if m else 1
+    slots = int(parallel)
+    unit_width = {}
+    for _, _, name in ports:
+        if name in shape["windows"]:
+            element = widths[name] // shape["span"]
+            unit_width[name] = element * (shape["span"] + slots - 1)
+        elif name == shape["slot_output"]:
+            unit_width[name] = widths[name] * slots
+        else:
+            unit_width[name] = widths[name]
+    lines = [f"module {module}({', '.join(n for _, _, n in ports)});"]
+    for direction, _, name in ports:
+        rng = f"[{unit_width[name] - 1}:0] " if unit_width[name] > 1 else ""
+        lines.append(f"  {direction} {rng}{name};")
+    lines += ["  genvar s;", f"  for (s = 0; s < {slots}; s = s + 1) begin : g_slot",
+              f"    {module}_slot u_slot ("]
+    conn = []
+    for _, _, name in ports:
+        if name in shape["windows"]:
+            element = widths[name] // shape["span"]
+            conn.append(f"      .{name}({name}[{element}*({slots - 1}-s) +: {widths[name]}])")
+        elif name == shape["slot_output"]:
+            conn.append(f"      .{name}({name}[{widths[name]}*s +: {widths[name]}])")
+        else:
+            conn.append(f"      .{name}({name})")
+    lines += [c + ("," if i < len(conn) - 1 else "") for i, c in enumerate(conn)]
+    lines += ["    );", "  end", "endmodule", ""]
+    return rename_modules(text, "_slot") + "\n" + "\n".join(lines)
+
+
+def x_stub(text, module):
+    """MODULE of text with its ports only and every output unknown."""
+    ports = top_ports(text, module)
+    lines = [f"module {module}({', '.join(n for _, _, n in ports)});"]
+    for direction, rng, name in ports:
+        lines.append(f"  {direction} {rng + ' ' if rng else ''}{name};")
+    for direction, rng, name in ports:
+        if direction == "output":
+            width = int(re.match(r"\[(\d+):", rng)[1]) + 1 if rng else 1
+            lines.append(f"  assign {name} = {{{width}{{1'bx}}}};")
+    return "\n".join(lines + ["endmodule", ""])
+
+
+def stub_module(text, name):
+    """The definition of module NAME in text replaced by its X stub."""
+    m = re.search(rf"(?ms)^module {re.escape(name)}\(.*?^endmodule\n?", text)
+    if not m:
+        raise SystemExit(f"netlist.py: no module {name} to replace by a stub")
+    return text[:m.start()] + x_stub(m[0], name) + text[m.end():]
+
+
+def slice_text(glue, parallel):
+    """The netlists of the slices that GLUE instantiates, to go under it."""
+    parts, copies = [], {}
+    for key, path in slices.items():
+        if not Path(path).exists():
+            raise SystemExit(f"netlist.py: no netlist of the slice {key} ({path})")
+        module, _, given = key.partition("@")
+        text = Path(path).read_text()
+        if given:
+            name, _, value = given.partition("=")
+            if module not in PARAM_SLICES or PARAM_SLICES[module]["parameter"] != name:
+                raise SystemExit(f"netlist.py: {key} is not a slice of PARAM_SLICES")
+            copies.setdefault(module, {})[value] = rename_modules(text, f"_{name}{value}")
+            continue
+        parts.append(slot_slice(module, text, parallel) if module in SLOT_SLICES else text)
+    text = "\n".join(parts)
+
+    for module, netlists in copies.items():
+        shape = PARAM_SLICES[module]
+        if re.search(rf"^\s*{module}\s", glue, re.M):
+            raise SystemExit(f"netlist.py: {module} must be below another slice")
+
+        def instance(m):
+            index = re.search(shape["instance"], m[3])
+            value = str(int(index[1]) + shape["offset"]) if index else None
+            if value not in netlists:
+                raise SystemExit(f"netlist.py: no netlist of {module} for instance {m[3]}")
+            return f"{m[1]}{module}_{shape['parameter']}{value}{m[2]}{m[3]}"
+
+        text = re.sub(rf"^(\s*){module}(\s+)(\S+)", instance, text, flags=re.M)
+        text += "\n" + "\n".join(netlists.values())
+        if module in stubs:
+            for value in netlists:
+                text = stub_module(text, f"{module}_{shape['parameter']}{value}")
+
+    for key in slices:
+        module = key.partition("@")[0]
+        if not re.search(rf"^\s*{module}(_\w+)?\s", glue + text, re.M):
+            raise SystemExit(f"netlist.py: the netlist has no instance of the slice {module}")
+    for module in stubs - set(copies):
+        text = stub_module(text, module)
+
+    # Modules left without an instance by a stub would be elaborated as roots
+    while True:
+        unused = [m for m in re.findall(r"^module (\w+)\(", text, re.M)
+                  if not re.search(rf"^\s*{m}\s", glue + text, re.M)]
+        if not unused:
+            return text
+        for m in unused:
+            text = re.sub(rf"(?ms)^(?:\(\*[^\n]*\*\)\n)*module {m}\(.*?^endmodule\n?", "", text)
+
+
+def load(netlist, parallel):
+    """The unit's netlist with its slices."""
+    glue = Path(netlist).read_text()
+    return glue + "\n" + slice_text(glue, parallel) if slices else glue
+
+
+def hier_blocks(text, unit):
+    """Every module below UNIT marked as a Verilator hierarchical block.
+
+    Verilator otherwise flattens the whole netlist into one model, and the
+    conversion of mrd_fe (346,175 cells) was stopped by the 4 GB memory
+    group.  As blocks, each module is converted once however often it is
+    instantiated.
+    """
+    if not options["hier"]:
+        return text
+    return re.sub(rf"^(module (?!{unit}\()\w+\(.*?\);\n)", r"\1  /*verilator hier_block*/\n", text,
+                  flags=re.M | re.S)
+
+
+def cell_functions(cell_dir):
+    """Output expressions of the ASAP7 combinational cells, and the plain flops.
+
+    The models are networks of and, or, not and buf primitives, which we
+    fold into one expression per output.  Of the flops, only the rising-edge
+    DFFHQx4 with its Q buffered from the state is taken.
+    """
+    functions, flops = {}, set()
+    for path in sorted(Path(cell_dir).glob("*RVT*.v")):
+        for part in re.split(r"(?m)^(?=module )", path.read_text()):
+            m = re.match(r"module (\w+)\s*\(", part)
+            if not m:
+                continue
+            name = m[1]
+            body = re.sub(r"(?s)\bspecify\b.*?\bendspecify\b", "", part)
+            if "altos_" in body:
+                if re.match(r"DFFHQx\d", name) and re.search(r"^\s*buf\s*\(Q,", body, re.M):
+                    flops.add(name)
+                continue
+            outputs = [w for d in re.findall(r"^\s*output\s+([^;]+);", body, re.M) for w in re.split(r"\s*,\s*", d.strip())]
+            gates = {}
+            for kind, args in re.findall(r"^\s*(and|or|not|buf)\s*\(([^;]*)\)\s*;", body, re.M):
+                words = [a.strip() for a in args.split(",")]
+                gates[words[0]] = (kind, words[1:])
+
+            def fold(net, depth=0):
+                if net not in gates or depth > 50:
+                    return net
+                kind, ins = gates[net]
+                terms = [fold(i, depth + 1) for i in ins]
+                if kind == "not":
+                    return f"~{terms[0]}"
+                if kind == "buf":
+                    return terms[0]
+                return "(" + (" & " if kind == "and" else " | ").join(terms) + ")"
+
+            if outputs and all(o in gates for o in outputs):
+                functions[name] = {o: fold(o) for o in outputs}
+    return functions, flops
+
+
+def cells_as_assigns(text, cell_dir):
+    """Every cell instance of text written as assignments and flops.
+
+    With the 80,301-cell mrd_eq_mac slot as cell instances, the Verilator
+    run that plans the hierarchical blocks of mrd_eq was stopped by the 4 GB
+    memory group at 3.8 GB.  Each instance becomes the expression of its
+    cell model, and each flop an always block with a non-blocking
+    assignment as in cells().
+    """
+    functions, flops = cell_functions(cell_dir)
+    count = [0]
+
+    def replace(m):
+        cell, pins = m[1], dict(re.findall(r"^\s*\.(\w+)\((.*)\),?\s*$", m[3], re.M))
+        if cell in flops:
+            count[0] += 1
+            reg = f"cell_q_{count[0]}"
+            return (f"  reg {reg};\n  always @(posedge {pins['CLK']}) {reg} <= {pins['D']};\n"
+                    f"  assign {pins['Q']} = {reg};\n")
+        if cell not in functions:
+            raise SystemExit(f"netlist.py: no function of cell {cell} for --assign")
+        lines = []
+        for out, expr in functions[cell].items():
+            if not pins.get(out, "").strip():
+                continue
+            term = re.sub(r"\b[A-Za-z_]\w*\b", lambda w: f"({pins[w[0]]})" if w[0] in pins else w[0], expr)
+            lines.append(f"  assign {pins[out]} = {term};\n")
+        return "".join(lines)
+
+    return re.sub(r"^(?:\s*\(\*[^\n]*\*\)\n)?\s*(\w+_ASAP7_75t_[RLS]L?)\s+(\S+)\s*\((.*?)\n\s*\);\n",
+                  replace, text, flags=re.M | re.S)
 
 
 def macro_models(text):
@@ -105,9 +352,12 @@ endmodule
     return "\n".join(models)
 
 
-def wrap(netlist, unit, parallel, out):
+def wrap(netlist, unit, parallel, cell_dir, out):
     """The netlist with its top renamed, under a wrapper that takes the testbench's PARALLEL."""
-    text = Path(netlist).read_text()
+    text = load(netlist, parallel)
+    if options["assign"]:
+        text = cells_as_assigns(text, cell_dir)
+    text = hier_blocks(text, unit)
     ports = top_ports(text, unit)
     text, n = re.subn(rf"^module {unit}\(", f"module {unit}_gates(", text, flags=re.M)
     if n != 1:
@@ -212,7 +462,7 @@ def test(netlist, unit, parallel, cell_dir, out_dir, name=""):
     out = Path(out_dir).resolve()
     out.mkdir(parents=True, exist_ok=True)
     chosen = pick(unit, parallel, name)
-    wrap(netlist, unit, parallel, out / "gates.v")
+    wrap(netlist, unit, parallel, cell_dir, out / "gates.v")
     cells(cell_dir, out / "cells.v")
     tb_flist(chosen[2], out / "gates.v", [out / "cells.v"], out / "tb.f")
     write(out / "list", " ".join([f"netlist_{chosen[0]}", chosen[1], str(out / "tb.f"), *chosen[3:]]) + "\n")
@@ -222,13 +472,14 @@ def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
     out = Path(out_dir).resolve()
     out.mkdir(parents=True, exist_ok=True)
     chosen = pick(unit, parallel, name)
-    text = Path(netlist).read_text()
+    text = load(netlist, parallel)
+    if options["assign"]:
+        text = cells_as_assigns(text, cell_dir)
+    text = hier_blocks(text, unit)
     ports = top_ports(text, unit)
 
     # Every netlist module gets a suffix, so that the RTL modules of the same name stay
-    modules = re.findall(r"^module (\w+)\(", text, re.M)
-    text = re.sub(r"^module (\w+)\(", r"module \1_gates(", text, flags=re.M)
-    text = re.sub(rf"^(\s*)({'|'.join(map(re.escape, modules))})(\s)", r"\1\2_gates\3", text, flags=re.M)
+    text = rename_modules(text, "_gates")
 
     # The RTL top under another name, so that the wrapper can take its place
     words, rtl_top = [], None
@@ -256,18 +507,30 @@ def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
     lines += [c + ("," if i < len(conn) - 1 else "") for i, c in enumerate(conn)]
     resets = " || ".join(f"!{n}" for n in inputs if n in ("i_rst_n", "i_preset_n")) or "1'b0"
     control = set(control_outputs(unit))
+    held = held_outputs(unit)
+    names = {n for _, _, n in ports}
+    for n, strobe in held.items():
+        if n not in names or strobe not in names:
+            raise SystemExit(f"netlist.py: {unit} has no port {n} or {strobe} ({HELD})")
     lines += ["  );", "", "  // Outputs compared at each falling edge out of reset",
               "  longint unsigned cycle = 0;",
               "  bit in_reset = 1'b1;",
               f"  int unsigned differ[{len(outputs)}];",
+              f"  int unsigned undefined[{len(outputs)}];",
+              f"  bit armed[{len(outputs)}];",
               "  always @(posedge i_clk) begin",
               "    cycle <= cycle + 1;",
               f"    in_reset <= {resets};",
               "  end",
               "  always @(negedge i_clk) if (!in_reset) begin"]
     for k, (n, _) in enumerate(outputs):
-        lines += [f"    if ({n} !== gates_{n}) begin",
-                  f"      if (differ[{k}] < 5) $display(\"compare cycle %0d: {n} RTL %h netlist %h\", cycle, {n}, gates_{n});",
+        if n in held:
+            lines += [f"    if ({held[n]} === 1'b1) armed[{k}] = 1'b1;",
+                      f"    if ({n} !== gates_{n} && !armed[{k}]) undefined[{k}]++;",
+                      f"    else if ({n} !== gates_{n}) begin"]
+        else:
+            lines += [f"    if ({n} !== gates_{n}) begin"]
+        lines += [f"      if (differ[{k}] < 5) $display(\"compare cycle %0d: {n} RTL %h netlist %h\", cycle, {n}, gates_{n});",
                   f"      differ[{k}]++;", "    end"]
     lines += ["  end"]
     probes = ROOT / "dv/netlist" / f"{unit}_probes.vh"
@@ -275,14 +538,16 @@ def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
         lines += ["", probes.read_text().rstrip()]
     lines += ["", "  final begin", "    int unsigned total = 0;", "    int unsigned control = 0;"]
     for k, (n, _) in enumerate(outputs):
-        kind = "control" if n in control else "data"
+        kind = "control" if n in control else f"held from {held[n]}" if n in held else "data"
         lines += [f"    if (differ[{k}] != 0) $display(\"compare: {n} ({kind}) differs in %0d cycles\", differ[{k}]);",
                   f"    total += differ[{k}];"]
-        if n in control:
+        if n in held:
+            lines += [f"    $display(\"compare: {n} before the first {held[n]}: %0d cycles differ (undefined)\", undefined[{k}]);"]
+        if n in control or n in held:
             lines += [f"    control += differ[{k}];"]
-    lines += [f"    $display(\"compare: {unit} netlist and RTL over %0d cycles, %0d output samples differ, %0d of them control\",",
+    lines += [f"    $display(\"compare: {unit} netlist and RTL over %0d cycles, %0d output samples differ, %0d of them control or held\",",
               "             cycle, total, control);",
-              "    if (control != 0) $display(\"TEST FAILED: a control output of the netlist differs from the RTL\");",
+              "    if (control != 0) $display(\"TEST FAILED: a control or held output of the netlist differs from the RTL\");",
               "  end", "endmodule", ""]
     write(out / "gates.v", text + "\n" + "\n".join(lines) + macro_models(text))
     cells(cell_dir, out / "cells.v")
@@ -307,9 +572,23 @@ def control_outputs(unit):
     return table[unit]
 
 
+def held_outputs(unit):
+    """Output and its strobe for each held output of UNIT."""
+    held = {}
+    for raw in HELD.read_text().splitlines():
+        words = raw.split("#", 1)[0].split()
+        if len(words) == 3 and words[0] == unit:
+            held[words[1]] = words[2]
+        elif words and len(words) != 3:
+            raise SystemExit(f"netlist.py: unparsed line in {HELD}: {raw}")
+    return held
+
+
 def xtb(netlist, unit, parallel, out):
     """Icarus testbench: reset from X with idle inputs, then every control output must be 0 or 1."""
-    text = Path(netlist).read_text()
+    glue = Path(netlist).read_text()
+    below = slice_text(glue, parallel) if slices else ""
+    text = glue + "\n" + below
     ports = top_ports(text, unit)
     names = {name for _, _, name in ports}
     outputs = [name for d, _, name in ports if d == "output"]
@@ -347,10 +626,27 @@ def xtb(netlist, unit, parallel, out):
               "    if (errors == 0) $display(\"TEST PASSED\");",
               "    else $display(\"TEST FAILED: %0d unknown control output samples\", errors);",
               "    $finish;", "  end", "endmodule", ""]
-    write(out, "\n".join(lines) + macro_models(text))
+    # The unit's own netlist is compiled beside this file, its slices only here
+    write(out, "\n".join(lines) + below + macro_models(text))
 
 
 def main(argv):
+    argv = list(argv)
+    while "--slice" in argv:
+        i = argv.index("--slice")
+        module, _, path = argv[i + 1].rpartition("=")
+        slices[module] = path
+        del argv[i:i + 2]
+    while "--stub" in argv:
+        i = argv.index("--stub")
+        stubs.add(argv[i + 1])
+        del argv[i:i + 2]
+    if "--hier" in argv:
+        options["hier"] = True
+        argv.remove("--hier")
+    if "--assign" in argv:
+        options["assign"] = True
+        argv.remove("--assign")
     commands = {"test": (test, (5, 6)), "xtb": (xtb, (4,)), "compare": (compare, (5, 6))}
     if len(argv) < 2 or argv[1] not in commands or len(argv) - 2 not in commands[argv[1]][1]:
         raise SystemExit(__doc__)
