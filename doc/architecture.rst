@@ -256,7 +256,19 @@ Its copy of the cell models replaces the flop primitive with a flop written
 with a non-blocking assignment, because Verilator runs the primitive as
 blocking code and flops that feed each other then race. ``NET_MODE=compare``
 runs the netlist beside the RTL, with the RTL driving the testbench, and fails
-on the first control output that differs.
+on the first control output that differs. An output listed in
+``dv/netlist/held_outputs.txt`` has no reset and is compared from the first
+cycle of its strobe in the RTL on.
+
+Units synthesized as slices are put together from their slice netlists:
+mrd_eq from its glue and one mrd_eq_mac netlist per slot, mrd_sbps from its
+glue, its chain and one rotation per STAGE. The netlists of mrd_fe, mrd_eq
+and mrd_sbps are built as Verilator hierarchical blocks, one per module, and
+for mrd_eq and mrd_sbps every cell is written as the function of its ASAP7
+model, because their cell instances do not fit in 4 GB. In ``make
+netlist-x`` the mrd_eq_mac slots and the SBPS rotations and cost slots are
+replaced by outputs driven X, because Icarus cannot hold them. They carry
+only data, so an X there can make the check fail but never pass wrongly.
 
 Layout slices
 -------------
