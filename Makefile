@@ -129,13 +129,16 @@ coverage-report: ## Coverage of rtl/ from the counts of the last make test (a st
 	@$(PYTHON) scripts/coverage.py --dat-dir $(BUILD)/tests/coverage \
 	  --waivers dv/tests/coverage_waivers.txt --min $(COVERAGE_MIN)
 
-# Long top-level runs outside CI, from dv/tests/list_long; they reuse the builds of make test
+# Long top-level runs outside CI, from dv/tests/list_long; they reuse the builds of make test.
+# Their builds keep -Os, because the -O0 of some CI builds (the top level at 128)
+# makes runs several times longer and these runs are long.
+LONG_OPT_FAST ?= -Os
 .PHONY: test-long
 test-long: ## Build and run dv/tests/list_long (top level at every PARALLEL and the settings sweeps)
 	@mkdir -p $(BUILD)/tests/obj $(BUILD)/tests-long; ln -sfn ../tests/obj $(BUILD)/tests-long/obj
 	@DFTS='$(DFTS)' LW='$(LW)' SNR='$(SNR)' SEED='$(SEED)' FORMAT='$(FORMAT)' PARALLEL='$(PARALLEL)' \
 	  $(PYTHON) scripts/run_tests.py --list dv/tests/list_long --build-dir $(BUILD)/tests-long \
-	  --jobs $(NPROC) --timeout $(TEST_LONG_TIMEOUT) --build-timeout 7200 $(coverage_flag) \
+	  --jobs $(NPROC) --timeout $(TEST_LONG_TIMEOUT) --build-timeout 7200 --opt-fast=$(LONG_OPT_FAST) $(coverage_flag) \
 	  $(foreach t,$(TEST),--test $(t)) $(if $(FILTER),--filter '$(FILTER)') $(foreach p,$(PLUSARGS),--plusarg '$(p)')
 
 MUTANTS_FLAGS ?=
@@ -509,7 +512,7 @@ slip-fest: ## Slips over 2^22 symbols with the estimator at INTERVAL_US = 100 an
 	@mkdir -p $(BUILD)/tests/obj $(BUILD)/tests-long; ln -sfn ../tests/obj $(BUILD)/tests-long/obj
 	@st=0; for p in $(LONG_PARALLEL); do \
 	  $(PYTHON) scripts/run_tests.py --list dv/tests/list_long --build-dir $(BUILD)/tests-long \
-	    --jobs $(NPROC) --timeout $(TEST_LONG_TIMEOUT) --build-timeout 7200 \
+	    --jobs $(NPROC) --timeout $(TEST_LONG_TIMEOUT) --build-timeout 7200 --opt-fast=$(LONG_OPT_FAST) \
 	    --filter top_fest_slip_ --parallel $$p || st=1; \
 	done; exit $$st
 
@@ -518,6 +521,6 @@ false-lock: ## False losses of lock and false slips over 2^22 symbols at BER 1e-
 	@mkdir -p $(BUILD)/tests/obj $(BUILD)/tests-long; ln -sfn ../tests/obj $(BUILD)/tests-long/obj
 	@st=0; for p in $(or $(PARALLEL),16); do \
 	  PARALLEL=$$p $(PYTHON) scripts/run_tests.py --list dv/tests/list_long --build-dir $(BUILD)/tests-long \
-	    --jobs $(NPROC) --timeout $(TEST_LONG_TIMEOUT) --build-timeout 7200 \
+	    --jobs $(NPROC) --timeout $(TEST_LONG_TIMEOUT) --build-timeout 7200 --opt-fast=$(LONG_OPT_FAST) \
 	    --test top_seq_false_lock_qpsk --test top_seq_false_lock_16qam || st=1; \
 	done; exit $$st
