@@ -228,6 +228,14 @@ package mrd_plant_pkg;
     real isi;
     real skew;
     int unsigned pol_delay[2];
+
+    // Receiver impairments at the ADC: Q sampled q_delay symbols after I, Q
+    // lane q_gain (Q cos q_phase + I sin q_phase), and dc ADC LSBs added to
+    // the lanes XI, XQ, YI and YQ
+    real q_delay;
+    real q_gain[2];
+    real q_phase[2];
+    real dc[4];
     real launch_gain[2];
 
     // Y launch ahead of X by y_phase rad. With y_copy_lag at 0 or more the Y
@@ -294,6 +302,10 @@ package mrd_plant_pkg;
       isi = 0.0;
       skew = 0.0;
       pol_delay = '{0, 0};
+      q_delay = 0.0;
+      q_gain = '{1.0, 1.0};
+      q_phase = '{0.0, 0.0};
+      dc = '{0.0, 0.0, 0.0, 0.0};
       launch_gain = '{1.0, 1.0};
       y_phase = 0.0;
       y_copy_lag = -1;
@@ -559,6 +571,7 @@ package mrd_plant_pkg;
           end
         end
       end
+      if (q_delay != 0.0) late_q(out_im);
       at = (fraction < PULSE_STEPS / 2) ? base : base + 1;
       tag_x = line_held(at + longint'(tag_lead[0])) ?
           line_tag[0][int'((at+longint'(tag_lead[0]))%longint'(LINE_RING))] : '0;
@@ -575,11 +588,38 @@ package mrd_plant_pkg;
       end else begin
         noise_q.delete();
       end
-      xi = adc_sample(out_re[0]);
-      xq = adc_sample(out_im[0]);
-      yi = adc_sample(out_re[1]);
-      yq = adc_sample(out_im[1]);
+      for (int p = 0; p < 2; p++) begin
+        if (q_gain[p] != 1.0 || q_phase[p] != 0.0)
+          out_im[p] = q_gain[p] * (out_im[p] * $cos(q_phase[p]) + out_re[p] * $sin(q_phase[p]));
+      end
+      xi = adc_sample(out_re[0] + dc[0] / ADC_SCALE);
+      xq = adc_sample(out_im[0] + dc[1] / ADC_SCALE);
+      yi = adc_sample(out_re[1] + dc[2] / ADC_SCALE);
+      yq = adc_sample(out_im[1] + dc[3] / ADC_SCALE);
       adc_count++;
+    endfunction
+
+    // Q lanes of the ADC symbol sampled q_delay symbols late
+    local function void late_q(output real out_im[2]);
+      real time_q;
+      longint base_q, at;
+      int fraction_q, slot;
+      time_q = sample_time - q_delay;
+      base_q = longint'($floor(time_q));
+      fraction_q = int'($floor((time_q - real'(base_q)) * real'(PULSE_STEPS) + 0.5));
+      if (fraction_q >= PULSE_STEPS) begin
+        base_q++;
+        fraction_q = 0;
+      end
+      for (int p = 0; p < 2; p++) begin
+        out_im[p] = 0.0;
+        for (int j = 0; j < 2 * PULSE_HALF; j++) begin
+          at = base_q + longint'(j) - longint'(PULSE_HALF) + 1;
+          if (!line_held(at)) continue;
+          slot = int'(at % longint'(LINE_RING));
+          out_im[p] += pulse[fraction_q][j] * line_im[p][slot];
+        end
+      end
     endfunction
 
     // Sampling instant of the last ADC symbol against the line symbol it carries

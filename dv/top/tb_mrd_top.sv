@@ -1443,6 +1443,7 @@ module tb_mrd_top;
   `include "tb_mrd_top_adapt.svh"
   `include "tb_mrd_top_seq.svh"
   `include "tb_mrd_top_fest.svh"
+  `include "tb_mrd_top_loops.svh"
 
   // Every core test and every group runs in a process of its own. Verilator
   // inlines each task into the process that calls it, and the g++ time of a
@@ -1479,7 +1480,7 @@ module tb_mrd_top;
   `MRD_CORE_TEST("bitexact", test_bitexact())
   `MRD_CORE_TEST("sweep", test_sweep())
 
-  localparam int unsigned GROUPS = 3;
+  localparam int unsigned GROUPS = 4;
   bit group_go[GROUPS];
   bit group_done[GROUPS];
   bit group_handled[GROUPS];
@@ -1500,6 +1501,12 @@ module tb_mrd_top;
     wait (group_go[2]);
     run_fest_test(test_name, group_handled[2]);
     group_done[2] = 1'b1;
+  end
+
+  initial begin
+    wait (group_go[3]);
+    run_loops_test(test_name, group_handled[3]);
+    group_done[3] = 1'b1;
   end
 
   initial begin
@@ -1564,6 +1571,7 @@ module tb_mrd_top;
     plant.sample_phase = plusarg_real("SAMPLE_PHASE", 0.0);
     setup_adapt_test(test_name);
     setup_seq_test(test_name);
+    setup_loops_test(test_name);
     setup_fest_test(test_name);
     pattern_rng   = new(seed + 99);
     scoreboard_on = 1'b0;
@@ -1587,6 +1595,8 @@ module tb_mrd_top;
       ) + seq_test_cycles(
           test_name
       ) + fest_test_cycles(
+          test_name
+      ) + loops_test_cycles(
           test_name
       );
 
