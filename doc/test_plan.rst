@@ -411,6 +411,179 @@ must show the following.
 at 128 in CI comes from ``top_bringup_16qam_p128``, which passes through
 JOINT.
 
+A further group checks the loops that the traffic tests leave at their reset
+values or frozen (``tb_mrd_top_loops.svh``). The plant gains three receiver
+impairments for it: a DC offset per ADC lane, a Q lane of gain ``a`` taken
+as ``a (Q cos θ + I sin θ)``, and a Q lane sampled later than I on the
+band-limited line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``top_fe_impair``
+     - DC of 9, -6, -5 and 11 ADC LSBs, Q gains of 0.85 and 1.12 and phases
+       of 8° and -6°. After the estimators have run with fast and then
+       slow steps, the BER within 1 dB of AWGN. With ``FE_CTRL.FREEZE`` set
+       the estimates must hold for 2,048 cycles, each DC estimate must be
+       within one ADC LSB of the plant (64 counts of ``FE_DC``), ``ORTHO``
+       within 0.02 of ``a sin θ`` and ``GAIN`` within 2% of
+       ``1 / (a cos θ)``.
+   * - ``top_fe_skew``
+     - Q sampled 0.1875 symbol late on both polarizations and ``FE_SKEW``
+       at -12/64. The BER must be within 1 dB of AWGN, and with the code
+       then set to zero the same traffic must give at least twice the BER,
+       so that the FIR is seen to do the work.
+   * - ``top_eq_leak``
+     - Random taps, zero ADC lanes and CMA with LEAK_SHIFT 4, so that every
+       gradient is zero. After FREEZE every tap word must equal
+       ``h - (h >>> 4)`` applied the same number of times to its start
+       value, with that number within 20% of one update per 108 cycles
+       (105 at 128). The taps must then hold for 4,096 cycles with FREEZE
+       set, and leak on by the same rule once it is cleared. The centre
+       spike is then loaded and the traffic must be error-free.
+   * - ``top_ted_df``, ``top_ted_mm``
+     - ``o_pi_code`` follows a manual PI_CODE in the next cycle. Then, with
+       the taps frozen at the centre spike and ``EQ_CTRL.MODE`` 1 (the
+       decision-free detector) or 3 (Mueller-Muller), the loop must pull in
+       a 10 ppm clock from a sampling phase of 0.25 symbol: the code rate
+       within 10% of the plant's, the mean sampling error within 0.05 and
+       its peak within 0.2 symbol, and the BER within 1 dB of AWGN.
+   * - ``top_fest_period``
+     - Estimates every 25 µs against a drifting offset. FREQ_EST is read
+       back to back, and each new value must land 10,376 cycles after the
+       one before, and four intervals must take 41,504 cycles, each within
+       three cycles. Every estimate is checked against the plant.
+   * - ``top_commit_boundary``
+     - SBPS written under frame lock at random points of a frame and just
+       after a boundary. The new setting must reach carrier recovery,
+       whole, from the cycle of the next frame boundary at the ADC input to
+       the front-end, equalizer and NCO latency after it.
+
+Features at the top level
+-------------------------
+
+Every feature of the README is exercised at the top level at 16 and at 128
+as below. A test named without a size runs at 16, and ``_p128`` marks the
+run at 128. Entries in ``dv/tests/list_long`` are marked (long). Where a
+test cannot fail on a part, the part is listed under the test that can.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 27 28
+
+   * - Feature
+     - At 16
+     - At 128
+     - What fails the test
+   * - DC removal, Gram-Schmidt, gain balance
+     - ``top_fe_impair``
+     - ``top_fe_impair_p128``
+     - Estimates off the plant's DC, ``a sin θ`` and ``1 / (a cos θ)``,
+       estimates moving under FREEZE, BER.
+   * - IQ-skew FIR
+     - ``top_fe_skew``
+     - ``top_fe_skew_p128``
+     - BER with the skew corrected, and no gain over the uncorrected skew.
+   * - CMA, radius-directed, decision-directed adaptation
+     - ``top_adapt_qpsk``, ``top_adapt_16qam``, ``top_bringup_*``
+     - ``top_adapt_16qam_p128`` (long), ``top_adapt_qpsk_p128`` (long),
+       ``top_bringup_16qam_p128``
+     - Main tap position, framing on separate polarizations, BER, code rate
+       after the modes in turn. A radius-directed mode that took no step
+       would not fail these, because decision-directed adaptation follows
+       (``eqad_rde_p16`` checks it).
+   * - Leakage, freeze
+     - ``top_eq_leak``
+     - ``top_eq_leak_p128``
+     - Taps against the leak rule, taps moving under FREEZE.
+   * - Polarization guard
+     - ``top_adapt_guard_*``, ``top_adapt_seq_guard_*``,
+       ``top_seq_lol_guard``
+     - ``top_adapt_guard_*_p128``, ``top_adapt_seq_guard_*_p128``,
+       ``top_seq_lol_guard_p128`` (all long)
+     - POL_GUARD event, acquisition on two polarizations, loss of lock.
+   * - Row swap, shift
+     - ``top_adapt_rows_*``, ``top_seq_rows``
+     - ``top_adapt_rows_*_p128``, ``top_seq_rows_p128`` (long)
+     - Number of swap and shift requests, offset 0 and BER after them.
+   * - Row rotation
+     - ``top_adapt_joint_*``, ``top_seq_joint``
+     - ``top_adapt_joint_*_p128``, ``top_seq_joint_p128`` (long)
+     - Y rows turned by the measured X to Y phase within 0.1 rad.
+       ``top_bringup_16qam_p128`` passes ROTATE with no Y phase, so it
+       cannot fail on the angle.
+   * - FFT of 256, 512, 1,024 points
+     - 256: ``top_fest_floor``, ``top_fest_interval``, ``top_fest_period``;
+       512: ``top_fest_split``, ``top_fest_drift``; 1,024:
+       ``top_fest_acquire_*``
+     - 256: ``top_fest_floor_p128``, ``top_fest_period_p128``; 512:
+       ``top_fest_split_p128``, ``top_fest_drift_p128``; 1,024:
+       ``top_fest_acquire_*_p128`` (long), ``top_fest_slip_*_p128``
+       (long)
+     - Every new estimate within one bin of the plant.
+   * - Interpolated peak
+     - ``top_fest_acquire_qpsk_0``, ``top_fest_acquire_qpsk_m0p124``
+     - ``top_fest_split_p128``, ``top_fest_floor_p128``,
+       ``top_fest_acquire_qpsk_*_p128`` (long)
+     - Noise-free QPSK estimates within 0.05 bin, which the bin of the
+       peak alone cannot meet.
+   * - Floor
+     - ``top_fest_floor``
+     - ``top_fest_floor_p128``
+     - FLOOR, FEST_FLOOR and ``o_irq`` on noise, the NCO left alone.
+   * - Interval
+     - ``top_fest_interval``, ``top_fest_period``
+     - ``top_fest_interval_p128``, ``top_fest_period_p128``
+     - Short intervals refused, estimates 10,376 cycles apart at 25 µs.
+   * - SBPS stages 4 to 7, window 8 to 32, per-polarization and joint cost
+     - ``top_*_sweep``, ``top_*_latency``
+     - ``top_*_latency_p128``, ``top_*_sweep_p128`` (long)
+     - Bit-exact decisions against the model in the sweep, content at L in
+       every latency setting.
+   * - Spread and direction, unwrapping, sections
+     - ``top_bitexact_*``, ``top_*_sweep``, ``top_*_dfts_*``
+     - ``top_fest_split_p128`` (scoreboard), ``top_*_dfts_*_p128``,
+       ``top_bitexact_*_p128`` (long)
+     - Bit-exact decisions against the model, BER and no unforced slip at
+       dfTs ±1e-3.
+   * - Pilot alignment
+     - every framed test, ``top_xy_offset*``, ``top_pol_swap``
+     - the same ``_p128`` tests in ``dv/tests/list``
+     - Frame marks, pilot slots, swap and offset in STATUS.
+   * - Quadrant and slip correction
+     - ``slip_sweep``, ``top_16qam_slip_sweep``
+     - ``slip_sweep_p128``, ``top_16qam_slip_sweep_p128``
+     - Every forced slip restored within two frames, SLIPS.
+   * - Gray demapping
+     - every test with a BER check
+     - every test with a BER check
+     - The checker compares the bits of the transmitted nibble.
+   * - Format change in-band
+     - ``top_format_change``, ``top_seq_format_spread``
+     - ``top_format_change_p128``, ``top_seq_format_spread_p128``
+     - Switch at the announced boundary, no error, FORMAT_CHANGE.
+   * - Timing loop, decision-free and Mueller-Muller, PI code
+     - ``top_ted_df``, ``top_ted_mm``, ``top_adapt_*``
+     - ``top_ted_df_p128``, ``top_ted_mm_p128``, ``top_bringup_16qam_p128``,
+       ``top_adapt_*_p128`` (long)
+     - Manual code, code rate and sampling error with each detector alone.
+   * - Sequencer restart on loss of lock
+     - ``top_seq_lol_*``, ``top_seq_fest_fail``, ``top_seq_frame_fail``,
+       ``top_valid_gap``
+     - the same ``_p128`` tests (long)
+     - LOCK cleared, LOL_COUNT, LOSS_OF_LOCK, lock again.
+   * - APB registers
+     - ``top_apb``, ``top_reset_*``
+     - ``top_apb_p128`` (long), ``top_reset_*_p128``
+     - Defaults, errors, strobes, W1C, reset domains.
+   * - Shadow commit at frame boundaries
+     - ``top_commit_boundary``, ``top_seq_format_spread``, ``top_*_sweep``
+     - ``top_commit_boundary_p128``, ``top_seq_format_spread_p128``
+     - The commit cycle against the plant's frame boundary, a whole commit.
+
 Long runs
 ---------
 

@@ -13,6 +13,26 @@ localparam int unsigned LOOPS_TED_ACQUIRE = 8192;
 localparam longint LOOPS_LEAK_CYCLES = 4000;
 localparam longint LOOPS_LEAK_MORE = 2000;
 
+// Mean of each ADC lane over valid words, the input the DC estimators see
+bit loops_lane_watch = 1'b0;
+real loops_lane_sum[4];
+longint loops_lane_count;
+
+initial begin
+  forever begin
+    @(tick);
+    if (loops_lane_watch && adc_valid) begin
+      for (int k = 0; k < int'(PARALLEL); k++) begin
+        loops_lane_sum[0] += real'($signed(adc_xi[8*k+:8]));
+        loops_lane_sum[1] += real'($signed(adc_xq[8*k+:8]));
+        loops_lane_sum[2] += real'($signed(adc_yi[8*k+:8]));
+        loops_lane_sum[3] += real'($signed(adc_yq[8*k+:8]));
+      end
+      loops_lane_count += longint'(PARALLEL);
+    end
+  end
+end
+
 function automatic bit loops_test(string name);
   return name == "fe_impair" || name == "fe_skew" || name == "eq_leak" || name == "ted_df" ||
       name == "ted_mm" || name == "fest_period" || name == "commit_boundary";
@@ -75,11 +95,14 @@ function automatic int loops_signed16(logic [15:0] value);
   return int'(signed'(value));
 endfunction
 
-// DC, Gram-Schmidt and gain estimates held with FREEZE, against the plant
+// DC, Gram-Schmidt and gain estimates held with FREEZE, against the plant.
+// The pilots give the lanes a small mean of their own, so the DC estimates
+// are held to the lane means over the slow-step run.
 task automatic loops_check_fe_estimates();
   logic [31:0] dc_word[2], iq_word[2];
-  real dc_error, ortho, gain, rho_want, gain_want;
+  real dc_error, ortho, gain, rho_want, gain_want, lane_mean;
   apb.write(ADDR_FE_CTRL, loops_fe_ctrl(13, 14, 1'b1));
+  loops_lane_watch = 1'b0;
   wait_cycles(64);
   for (int p = 0; p < 2; p++) begin
     apb.read(ADDR_FE_DC_X + 12'(4 * p), dc_word[p]);
@@ -93,13 +116,22 @@ task automatic loops_check_fe_estimates();
 
   for (int p = 0; p < 2; p++) begin
     for (int lane = 0; lane < 2; lane++) begin
-      dc_error = real'(loops_signed16(dc_word[p][16*lane+:16])) / real'(LOOPS_DC_UNIT) -
-          plant.dc[2*p+lane];
-      $display("pol %0d lane %s: DC %0d (%.2f ADC LSB), plant %.2f", p, (lane != 0) ? "Q" : "I",
-               loops_signed16(dc_word[p][16*lane+:16]), real'(loops_signed16(
-               dc_word[p][16*lane+:16])) / real'(LOOPS_DC_UNIT), plant.dc[2*p+lane]);
-      if (dc_error > 1.0 || dc_error < -1.0)
-        fail($sformatf("pol %0d lane %0d: DC estimate %.2f ADC LSB off the plant", p, lane, dc_error
+      lane_mean = loops_lane_sum[2*p+lane] / real'(loops_lane_count);
+      dc_error  = real'(loops_signed16(dc_word[p][16*lane+:16])) / real'(LOOPS_DC_UNIT) - lane_mean;
+      $display("pol %0d lane %s: DC %0d (%.2f ADC LSB), lane mean %.2f, plant DC %.2f", p,
+               (lane != 0) ? "Q" : "I", loops_signed16(dc_word[p][16*lane+:16]),
+               real'(loops_signed16(dc_word[p][16*lane+:16])) / real'(LOOPS_DC_UNIT), lane_mean,
+               plant.dc[2*p+lane]);
+      if (dc_error > 0.5 || dc_error < -0.5)
+        fail($sformatf(
+             "pol %0d lane %0d: DC estimate %.2f ADC LSB off the lane mean", p, lane, dc_error));
+      if (lane_mean - plant.dc[2*p+lane] > 1.0 || plant.dc[2*p+lane] - lane_mean > 1.0)
+        fail($sformatf(
+             "pol %0d lane %0d: lane mean %.2f, more than one LSB off the plant DC %.2f",
+             p,
+             lane,
+             lane_mean,
+             plant.dc[2*p+lane]
              ));
     end
     rho_want = plant.q_gain[p] * $sin(plant.q_phase[p]);
@@ -133,6 +165,9 @@ task automatic test_fe_impair();
   apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
   run_symbols(symbols, 1'b1);
   apb.write(ADDR_FE_CTRL, loops_fe_ctrl(13, 14, 1'b0));
+  loops_lane_sum   = '{0.0, 0.0, 0.0, 0.0};
+  loops_lane_count = 0;
+  loops_lane_watch = 1'b1;
   run_symbols(4096 * PARALLEL, 1'b1);
   fec.disarm();
   check_checker(1'b1);
@@ -463,8 +498,7 @@ task automatic test_commit_boundary();
       fail($sformatf("step %0d: %0d cycles of other settings", step, seq_cfg_mixed));
     if (seq_cfg_new_cycle < 0)
       fail($sformatf("step %0d: settings %h not committed by cycle %0d", step, dut.cr_cfg, cycle));
-    else if (seq_cfg_new_cycle < boundary - 1 ||
-             seq_cfg_new_cycle > boundary + longint'(LAT_FE + LAT_EQ + LAT_NCO) + 4)
+    else if (seq_cfg_new_cycle != boundary)
       fail($sformatf(
            "step %0d: settings at carrier recovery in cycle %0d, boundary at cycle %0d",
            step,
