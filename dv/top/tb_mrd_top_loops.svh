@@ -5,28 +5,35 @@ localparam real LOOPS_DEGREE = PI / 180.0;
 localparam int LOOPS_DC_UNIT = (1 << FE_FRAC) * 16;
 localparam real LOOPS_GAIN_ONE = 16384.0;
 localparam real LOOPS_ORTHO_ONE = 32768.0;
-localparam real LOOPS_ORTHO_TOL = 0.02;
-localparam real LOOPS_GAIN_TOL = 0.02;
+localparam real LOOPS_ORTHO_TOL = 0.015;
+localparam real LOOPS_GAIN_TOL = 0.015;
 localparam int unsigned LOOPS_LEAK_SHIFT = 4;
 localparam int unsigned LOOPS_LEAK_MAX = 800;
 localparam int unsigned LOOPS_TED_ACQUIRE = 8192;
 localparam longint LOOPS_LEAK_CYCLES = 4000;
 localparam longint LOOPS_LEAK_MORE = 2000;
 
-// Mean of each ADC lane over valid words, the input the DC estimators see
+// Sums of the ADC lanes of each polarization over valid words, the input the
+// front-end estimators see: I, Q, I^2, Q^2 and IQ
 bit loops_lane_watch = 1'b0;
-real loops_lane_sum[4];
+real loops_lane_sum[2][5];
 longint loops_lane_count;
 
 initial begin
+  real re, im;
   forever begin
     @(tick);
     if (loops_lane_watch && adc_valid) begin
       for (int k = 0; k < int'(PARALLEL); k++) begin
-        loops_lane_sum[0] += real'($signed(adc_xi[8*k+:8]));
-        loops_lane_sum[1] += real'($signed(adc_xq[8*k+:8]));
-        loops_lane_sum[2] += real'($signed(adc_yi[8*k+:8]));
-        loops_lane_sum[3] += real'($signed(adc_yq[8*k+:8]));
+        for (int p = 0; p < 2; p++) begin
+          re = real'($signed((p == 0) ? adc_xi[8*k+:8] : adc_yi[8*k+:8]));
+          im = real'($signed((p == 0) ? adc_xq[8*k+:8] : adc_yq[8*k+:8]));
+          loops_lane_sum[p][0] += re;
+          loops_lane_sum[p][1] += im;
+          loops_lane_sum[p][2] += re * re;
+          loops_lane_sum[p][3] += im * im;
+          loops_lane_sum[p][4] += re * im;
+        end
       end
       loops_lane_count += longint'(PARALLEL);
     end
@@ -95,12 +102,15 @@ function automatic int loops_signed16(logic [15:0] value);
   return int'(signed'(value));
 endfunction
 
-// DC, Gram-Schmidt and gain estimates held with FREEZE, against the plant.
-// The pilots give the lanes a small mean of their own, so the DC estimates
-// are held to the lane means over the slow-step run.
+// DC, Gram-Schmidt and gain estimates held with FREEZE. The pilots give the
+// lanes a small mean and a correlation of their own that turn with the carrier
+// phase, so each estimate is held to the loop's fixed point computed from the
+// lanes over the slow-step run: the mean, rho = E[IQ] / E[I^2] and
+// g = sqrt(E[I^2] / E[(Q - rho I)^2]) after the mean. Those must in turn lie
+// near the plant's DC, a sin(theta) and 1 / (a cos(theta)).
 task automatic loops_check_fe_estimates();
   logic [31:0] dc_word[2], iq_word[2];
-  real dc_error, ortho, gain, rho_want, gain_want, lane_mean;
+  real n, mean[2], var_i, var_q, cov, dc, ortho, gain, rho_lanes, gain_lanes, rho_plant, gain_plant;
   apb.write(ADDR_FE_CTRL, loops_fe_ctrl(13, 14, 1'b1));
   loops_lane_watch = 1'b0;
   wait_cycles(64);
@@ -114,37 +124,53 @@ task automatic loops_check_fe_estimates();
     apb.expect_read(ADDR_FE_IQ_X + 12'(4 * p), iq_word[p], "FE_IQ held by FE_CTRL.FREEZE");
   end
 
+  n = real'(loops_lane_count);
   for (int p = 0; p < 2; p++) begin
     for (int lane = 0; lane < 2; lane++) begin
-      lane_mean = loops_lane_sum[2*p+lane] / real'(loops_lane_count);
-      dc_error  = real'(loops_signed16(dc_word[p][16*lane+:16])) / real'(LOOPS_DC_UNIT) - lane_mean;
+      mean[lane] = loops_lane_sum[p][lane] / n;
+      dc = real'(loops_signed16(dc_word[p][16*lane+:16])) / real'(LOOPS_DC_UNIT);
       $display("pol %0d lane %s: DC %0d (%.2f ADC LSB), lane mean %.2f, plant DC %.2f", p,
-               (lane != 0) ? "Q" : "I", loops_signed16(dc_word[p][16*lane+:16]),
-               real'(loops_signed16(dc_word[p][16*lane+:16])) / real'(LOOPS_DC_UNIT), lane_mean,
+               (lane != 0) ? "Q" : "I", loops_signed16(dc_word[p][16*lane+:16]), dc, mean[lane],
                plant.dc[2*p+lane]);
-      if (dc_error > 0.5 || dc_error < -0.5)
+      if (dc - mean[lane] > 0.5 || mean[lane] - dc > 0.5)
         fail($sformatf(
-             "pol %0d lane %0d: DC estimate %.2f ADC LSB off the lane mean", p, lane, dc_error));
-      if (lane_mean - plant.dc[2*p+lane] > 1.0 || plant.dc[2*p+lane] - lane_mean > 1.0)
+             "pol %0d lane %0d: DC estimate %.2f, lane mean %.2f ADC LSB", p, lane, dc, mean[lane]
+             ));
+      if (mean[lane] - plant.dc[2*p+lane] > 1.0 || plant.dc[2*p+lane] - mean[lane] > 1.0)
         fail($sformatf(
              "pol %0d lane %0d: lane mean %.2f, more than one LSB off the plant DC %.2f",
              p,
              lane,
-             lane_mean,
+             mean[lane],
              plant.dc[2*p+lane]
              ));
     end
-    rho_want = plant.q_gain[p] * $sin(plant.q_phase[p]);
-    gain_want = 1.0 / (plant.q_gain[p] * $cos(plant.q_phase[p]));
+    var_i = loops_lane_sum[p][2] / n - mean[0] * mean[0];
+    var_q = loops_lane_sum[p][3] / n - mean[1] * mean[1];
+    cov = loops_lane_sum[p][4] / n - mean[0] * mean[1];
+    rho_lanes = cov / var_i;
+    gain_lanes = $sqrt(var_i / (var_q - cov * cov / var_i));
+    rho_plant = plant.q_gain[p] * $sin(plant.q_phase[p]);
+    gain_plant = 1.0 / (plant.q_gain[p] * $cos(plant.q_phase[p]));
     ortho = real'(loops_signed16(iq_word[p][31:16])) / LOOPS_ORTHO_ONE;
     gain = real'(iq_word[p][15:0]) / LOOPS_GAIN_ONE;
-    $display("pol %0d: ORTHO %.4f (plant %.4f), GAIN %.4f (plant %.4f)", p, ortho, rho_want, gain,
-             gain_want);
-    if (ortho - rho_want > LOOPS_ORTHO_TOL || rho_want - ortho > LOOPS_ORTHO_TOL)
-      fail($sformatf("pol %0d: ORTHO %.4f, expected %.4f", p, ortho, rho_want));
-    if ((gain - gain_want) / gain_want > LOOPS_GAIN_TOL ||
-        (gain_want - gain) / gain_want > LOOPS_GAIN_TOL)
-      fail($sformatf("pol %0d: GAIN %.4f, expected %.4f", p, gain, gain_want));
+    $display("pol %0d: ORTHO %.4f (lanes %.4f, plant %.4f), GAIN %.4f (lanes %.4f, plant %.4f)", p,
+             ortho, rho_lanes, rho_plant, gain, gain_lanes, gain_plant);
+    if (ortho - rho_lanes > LOOPS_ORTHO_TOL || rho_lanes - ortho > LOOPS_ORTHO_TOL)
+      fail($sformatf("pol %0d: ORTHO %.4f, lanes give %.4f", p, ortho, rho_lanes));
+    if ((gain - gain_lanes) / gain_lanes > LOOPS_GAIN_TOL ||
+        (gain_lanes - gain) / gain_lanes > LOOPS_GAIN_TOL)
+      fail($sformatf("pol %0d: GAIN %.4f, lanes give %.4f", p, gain, gain_lanes));
+    if (rho_lanes - rho_plant > 0.05 || rho_plant - rho_lanes > 0.05 ||
+        gain_lanes / gain_plant > 1.05 || gain_plant / gain_lanes > 1.05)
+      fail($sformatf(
+           "pol %0d: lanes give rho %.4f and g %.4f, plant %.4f and %.4f",
+           p,
+           rho_lanes,
+           gain_lanes,
+           rho_plant,
+           gain_plant
+           ));
   end
 endtask
 
@@ -165,7 +191,7 @@ task automatic test_fe_impair();
   apb.write(ADDR_ACTION, ACTION_COUNTER_CLEAR);
   run_symbols(symbols, 1'b1);
   apb.write(ADDR_FE_CTRL, loops_fe_ctrl(13, 14, 1'b0));
-  loops_lane_sum   = '{0.0, 0.0, 0.0, 0.0};
+  loops_lane_sum   = '{default: 0.0};
   loops_lane_count = 0;
   loops_lane_watch = 1'b1;
   run_symbols(4096 * PARALLEL, 1'b1);
@@ -407,13 +433,14 @@ endtask
 // the new values in FREQ_EST, read back to back, is the interval in cycles
 task automatic test_fest_period();
   logic [31:0] value;
-  longint interval, first, previous, spacing, limit;
+  longint interval, first, previous, spacing, limit, start;
   int unsigned seen;
   bit ok;
 
   interval = fest_interval_cycles(fest_setting);
   configure(format);
   traffic = 1'b1;
+  start   = cycle;
   fest_wait_lock(ok);
   if (!ok) return;
   fest_clear_counters();
@@ -429,7 +456,8 @@ task automatic test_fest_period();
     int unsigned prior;
     prior = fest_change_cycle.size();
     fest_read(value);
-    if (fest_change_cycle.size() == prior) continue;
+    // The first estimate started before the traffic, which stretched its capture
+    if (fest_change_cycle.size() == prior || fest_change_cycle[$] < start + interval) continue;
     if (previous >= 0) begin
       spacing = fest_change_cycle[$] - previous;
       $display("estimate %0d lands %0d cycles after the one before, interval %0d cycles", seen,
