@@ -426,11 +426,17 @@ band-limited line.
    * - ``top_fe_impair``
      - DC of 9, -6, -5 and 11 ADC LSBs, Q gains of 0.85 and 1.12 and phases
        of 8° and -6°. After the estimators have run with fast and then
-       slow steps, the BER within 1 dB of AWGN. With ``FE_CTRL.FREEZE`` set
-       the estimates must hold for 2,048 cycles, each DC estimate must be
-       within one ADC LSB of the plant (64 counts of ``FE_DC``), ``ORTHO``
-       within 0.02 of ``a sin θ`` and ``GAIN`` within 2% of
-       ``1 / (a cos θ)``.
+       slow steps, the BER must be within 1 dB of AWGN. With
+       ``FE_CTRL.FREEZE`` set the estimates must hold for 2,048 cycles. The
+       testbench sums the ADC lanes over the last 4,096 cycles and works
+       out the loops' fixed point, the lane mean, ``rho = E[IQ] / E[I^2]``
+       and ``g = sqrt(E[I^2] / E[(Q - rho I)^2])`` after the mean. Each DC
+       estimate must be within half an ADC LSB of the lane mean (32 counts
+       of ``FE_DC``), ``ORTHO`` within 0.015 of ``rho`` and ``GAIN`` within
+       1.5% of ``g``. The pilots make the signal slightly improper, so that
+       ``rho`` and ``g`` move by up to 0.04 from the plant's ``a sin θ``
+       and ``1 / (a cos θ)`` with the carrier phase, and the lanes are held
+       to the plant only within one LSB, 0.05 and 5%.
    * - ``top_fe_skew``
      - Q sampled 0.1875 symbol late on both polarizations and ``FE_SKEW``
        at -12/64. The BER must be within 1 dB of AWGN, and with the code
@@ -455,12 +461,14 @@ band-limited line.
      - Estimates every 25 µs against a drifting offset. FREQ_EST is read
        back to back, and each new value must land 10,376 cycles after the
        one before, and four intervals must take 41,504 cycles, each within
-       three cycles. Every estimate is checked against the plant.
+       three cycles. The first estimate starts before the traffic, which
+       stretches its capture, so the spacing is taken from the estimates
+       that follow. Every estimate is checked against the plant.
    * - ``top_commit_boundary``
      - SBPS written under frame lock at random points of a frame and just
-       after a boundary. The new setting must reach carrier recovery,
-       whole, from the cycle of the next frame boundary at the ADC input to
-       the front-end, equalizer and NCO latency after it.
+       after a boundary. The new setting must appear whole on the committed
+       settings in exactly the cycle in which the word holding the next
+       frame boundary enters the ADC lanes, as the plant places it.
 
 Features at the top level
 -------------------------
@@ -481,8 +489,8 @@ test cannot fail on a part, the part is listed under the test that can.
    * - DC removal, Gram-Schmidt, gain balance
      - ``top_fe_impair``
      - ``top_fe_impair_p128``
-     - Estimates off the plant's DC, ``a sin θ`` and ``1 / (a cos θ)``,
-       estimates moving under FREEZE, BER.
+     - Estimates off the fixed point of the lanes, estimates moving under
+       FREEZE, BER.
    * - IQ-skew FIR
      - ``top_fe_skew``
      - ``top_fe_skew_p128``
@@ -934,6 +942,14 @@ earlier build. Each is also a line of the known issues in the README.
    * - adaptation
      - Polarization rotation faster than 1e-7 rad per symbol at 128. At 16,
        1.5e-7 is tracked and 2e-7 misses the 16QAM BER bound.
+   * - adaptation
+     - At the top level a radius-directed mode that took no step would go
+       unnoticed, because decision-directed adaptation follows it in every
+       test. ``eqad_rde_p16`` checks the mode in the loop testbench.
+   * - timing loop
+     - ``top_ted_mm`` would also pass if mode 3 selected the
+       decision-free detector, because both detectors settle on the same
+       phase. The selection is checked in ``tb_mrd_ted`` only.
    * - timing loop
      - Clock offsets beyond ±50 ppm, the acquisition range. 100 ppm at 128
        was not pulled in within 8,000 cycles, and no test of the lists runs
