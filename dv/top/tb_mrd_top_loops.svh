@@ -486,8 +486,7 @@ endtask
 // reach carrier recovery at the next frame boundary at the ADC input
 task automatic test_commit_boundary();
   logic [31:0] sbps;
-  longint frame, boundary, after;
-  int unsigned lead;
+  longint frame, boundary, after, earliest;
   bit ok, late_write;
 
   configure(format);
@@ -506,8 +505,11 @@ task automatic test_commit_boundary();
       seq_wait_until(boundary + 2);
       boundary = seq_cycle_of(plant.adc_index(0, frame + 1, 0));
     end else begin
-      lead = 12 + int'(pattern_rng.next() % longint'(boundary - cycle - 20));
-      seq_wait_until(boundary - lead);
+      // Anywhere from four cycles after the boundary before to eight before
+      // this one, which at 128 is a frame of 32 cycles
+      earliest = seq_cycle_of(plant.adc_index(0, frame - 1, 0)) + 4;
+      if (earliest < cycle) earliest = cycle;
+      seq_wait_until(earliest + longint'(pattern_rng.next() % longint'(boundary - 7 - earliest)));
     end
 
     seq_cfg_old = dut.cr_cfg;
