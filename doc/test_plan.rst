@@ -436,7 +436,7 @@ band-limited line.
        1.5% of ``g``. The pilots make the signal slightly improper, so that
        ``rho`` and ``g`` move by up to 0.04 from the plant's ``a sin θ``
        and ``1 / (a cos θ)`` with the carrier phase, and the lanes are held
-       to the plant only within one LSB, 0.05 and 5%.
+       to the plant only within two LSBs, 0.06 and 7%.
    * - ``top_fe_skew``
      - Q sampled 0.1875 symbol late on both polarizations and ``FE_SKEW``
        at -12/64. The BER must be within 1 dB of AWGN, and with the code

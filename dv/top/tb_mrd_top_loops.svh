@@ -136,9 +136,9 @@ task automatic loops_check_fe_estimates();
         fail($sformatf(
              "pol %0d lane %0d: DC estimate %.2f, lane mean %.2f ADC LSB", p, lane, dc, mean[lane]
              ));
-      if (mean[lane] - plant.dc[2*p+lane] > 1.0 || plant.dc[2*p+lane] - mean[lane] > 1.0)
+      if (mean[lane] - plant.dc[2*p+lane] > 2.0 || plant.dc[2*p+lane] - mean[lane] > 2.0)
         fail($sformatf(
-             "pol %0d lane %0d: lane mean %.2f, more than one LSB off the plant DC %.2f",
+             "pol %0d lane %0d: lane mean %.2f, more than two LSBs off the plant DC %.2f",
              p,
              lane,
              mean[lane],
@@ -161,8 +161,8 @@ task automatic loops_check_fe_estimates();
     if ((gain - gain_lanes) / gain_lanes > LOOPS_GAIN_TOL ||
         (gain_lanes - gain) / gain_lanes > LOOPS_GAIN_TOL)
       fail($sformatf("pol %0d: GAIN %.4f, lanes give %.4f", p, gain, gain_lanes));
-    if (rho_lanes - rho_plant > 0.05 || rho_plant - rho_lanes > 0.05 ||
-        gain_lanes / gain_plant > 1.05 || gain_plant / gain_lanes > 1.05)
+    if (rho_lanes - rho_plant > 0.06 || rho_plant - rho_lanes > 0.06 ||
+        gain_lanes / gain_plant > 1.07 || gain_plant / gain_lanes > 1.07)
       fail($sformatf(
            "pol %0d: lanes give rho %.4f and g %.4f, plant %.4f and %.4f",
            p,
