@@ -26,7 +26,7 @@ listed in the README.
        Verible formatting of ``rtl/`` and ``dv/``.
      - yes
    * - ``make test``
-     - The 207 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
+     - The 219 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
        128, and the top level at 16 and in part at 128.
      - yes
    * - ``make coverage-report``
@@ -49,7 +49,7 @@ listed in the README.
        change is equivalent.
      - yes
    * - ``make test-long``
-     - The 193 entries of ``dv/tests/list_long``: the top level at 32 and
+     - The 195 entries of ``dv/tests/list_long``: the top level at 32 and
        64, the rest of the top-level tests at 128, the unit tests at 64,
        the long settings sweeps, adaptation at other clock offsets, the
        frequency acquisition sweep, and the entries of ``make slip-fest``
@@ -957,8 +957,9 @@ earlier build. Each is also a line of the known issues in the README.
    * - estimator
      - At 128 a ``make slip-fest`` run of 2^22 symbols (32,768 cycles) is
        shorter than one 100 µs interval (41,504 cycles), so it sees only the
-       estimate started with the counted run. Repeated estimates under
-       drift run at 16 only.
+       estimate started with the counted run. At 128 repeated estimates
+       under drift are run only at 25 µs over five estimates
+       (``top_fest_period_p128``).
    * - mutants
      - M142 is decided at 128 by a bounded proof that every column sum
        counts each capture position once, and the step from there to equal
