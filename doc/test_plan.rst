@@ -428,15 +428,16 @@ band-limited line.
        of 8° and -6°. After the estimators have run with fast and then
        slow steps, the BER must be within 1 dB of AWGN. With
        ``FE_CTRL.FREEZE`` set the estimates must hold for 2,048 cycles. The
-       testbench sums the ADC lanes over the last 4,096 cycles and works
-       out the loops' fixed point, the lane mean, ``rho = E[IQ] / E[I^2]``
-       and ``g = sqrt(E[I^2] / E[(Q - rho I)^2])`` after the mean. Each DC
-       estimate must be within half an ADC LSB of the lane mean (32 counts
-       of ``FE_DC``), ``ORTHO`` within 0.015 of ``rho`` and ``GAIN`` within
-       1.5% of ``g``. The pilots make the signal slightly improper, so that
-       ``rho`` and ``g`` move by up to 0.04 from the plant's ``a sin θ``
-       and ``1 / (a cos θ)`` with the carrier phase, and the lanes are held
-       to the plant only within two LSBs, 0.06 and 7%.
+       testbench sums the ADC lanes over the last 4,096 cycles, and each DC
+       estimate must be within half an ADC LSB of its lane mean (32 counts
+       of ``FE_DC``), which must lie within two LSBs of the plant's DC.
+       ``ORTHO`` must be within 0.05 of ``a sin θ`` and ``GAIN`` within 6%
+       of ``1 / (a cos θ)``. The pilots make the signal slightly improper,
+       which moves the loops' fixed point with the carrier phase by up to
+       0.04 and 4.3% in the seeds tried, and the IQ loops update on eight
+       positions of a word, which meet the pilots at another rate than the
+       whole lanes, so a fixed point computed from the lanes did not match
+       either. Uncorrected, the values would be 0 and 11% to 16% away.
    * - ``top_fe_skew``
      - Q sampled 0.1875 symbol late on both polarizations and ``FE_SKEW``
        at -12/64. The BER must be within 1 dB of AWGN, and with the code
@@ -489,8 +490,8 @@ test cannot fail on a part, the part is listed under the test that can.
    * - DC removal, Gram-Schmidt, gain balance
      - ``top_fe_impair``
      - ``top_fe_impair_p128``
-     - Estimates off the fixed point of the lanes, estimates moving under
-       FREEZE, BER.
+     - DC off the lane mean, ORTHO and GAIN off the plant, estimates moving
+       under FREEZE, BER.
    * - IQ-skew FIR
      - ``top_fe_skew``
      - ``top_fe_skew_p128``
