@@ -471,6 +471,8 @@ band-limited line.
        settings in exactly the cycle in which the word holding the next
        frame boundary enters the ADC lanes, as the plant places it.
 
+``dv/tests/list`` runs each test of this group at 16 and at 128.
+
 Features at the top level
 -------------------------
 
