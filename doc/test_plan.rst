@@ -26,7 +26,7 @@ listed in the README.
        Verible formatting of ``rtl/`` and ``dv/``.
      - yes
    * - ``make test``
-     - The 197 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
+     - The 211 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
        128, and the top level at 16 and its short runs at 128.
      - yes
    * - ``make coverage-report``
@@ -412,6 +412,190 @@ must show the following.
 128, and the acquisition at 50, -20 and -50 ppm at 16. At 128 the joint
 adaptation runs only there, in ``top_bringup_16qam_p128`` (which passes
 through JOINT) and the ``adapt_joint`` tests.
+
+A further group checks the loops that the traffic tests leave at their reset
+values or frozen (``tb_mrd_top_loops.svh``). The plant gains three receiver
+impairments for it: a DC offset per ADC lane, a Q lane of gain ``a`` taken
+as ``a (Q cos θ + I sin θ)``, and a Q lane sampled later than I on the
+band-limited line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``top_fe_impair``
+     - DC of 9, -6, -5 and 11 ADC LSBs, Q gains of 0.85 and 1.12 and phases
+       of 8° and -6°. After the estimators have run with fast and then
+       slow steps, the BER must be within 1 dB of AWGN. With
+       ``FE_CTRL.FREEZE`` set the estimates must hold for 2,048 cycles. The
+       testbench sums the ADC lanes over the last 4,096 cycles, and each DC
+       estimate must be within half an ADC LSB of its lane mean (32 counts
+       of ``FE_DC``), which must lie within two LSBs of the plant's DC.
+       ``ORTHO`` must be within 0.05 of ``a sin θ`` and ``GAIN`` within 6%
+       of ``1 / (a cos θ)``. The pilots make the signal slightly improper,
+       which moves the loops' fixed point with the carrier phase by up to
+       0.04 and 4.3% in the seeds tried, and the IQ loops update on eight
+       positions of a word, which meet the pilots at another rate than the
+       whole lanes, so a fixed point computed from the lanes did not match
+       either. Uncorrected, the values would be 0 and 11% to 16% away.
+   * - ``top_fe_skew``
+     - Q sampled 0.1875 symbol late on both polarizations and ``FE_SKEW``
+       at -12/64. The BER must be within 1 dB of AWGN, and with the code
+       then set to zero the same traffic must give at least twice the BER,
+       so that the FIR is seen to do the work.
+   * - ``top_eq_leak``
+     - Random taps, zero ADC lanes and CMA with LEAK_SHIFT 4, so that every
+       gradient is zero. After FREEZE every tap word must equal
+       ``h - (h >>> 4)`` applied the same number of times to its start
+       value, with that number within 20% of one update per 108 cycles
+       (105 at 128). The taps must then hold for 4,096 cycles with FREEZE
+       set, and leak on by the same rule once it is cleared. The centre
+       spike is then loaded and the traffic must be error-free.
+   * - ``top_ted_df``, ``top_ted_mm``
+     - ``o_pi_code`` follows a manual PI_CODE in the next cycle. Then, with
+       the taps frozen at the centre spike and ``EQ_CTRL.MODE`` 1 (the
+       decision-free detector) or 3 (Mueller-Muller), the loop must pull in
+       a 10 ppm clock from a sampling phase of 0.25 symbol: the code rate
+       within 10% of the plant's, the mean sampling error within 0.05 and
+       its peak within 0.2 symbol, and the BER within 1 dB of AWGN.
+   * - ``top_fest_period``
+     - Estimates every 25 µs against a drifting offset. FREQ_EST is read
+       back to back, and each new value must land 10,376 cycles after the
+       one before, and four intervals must take 41,504 cycles, each within
+       three cycles. The first estimate starts before the traffic, which
+       stretches its capture, so the spacing is taken from the estimates
+       that follow. Every estimate is checked against the plant.
+   * - ``top_commit_boundary``
+     - SBPS written under frame lock at random points of a frame and just
+       after a boundary. The new setting must appear whole on the committed
+       settings in exactly the cycle in which the word holding the next
+       frame boundary enters the ADC lanes, as the plant places it.
+
+``dv/tests/list`` runs each test of this group at 16 and at 128.
+
+Features at the top level
+-------------------------
+
+Every feature of the README is exercised at the top level at 16 and at 128
+as below. A test named without a size runs at 16, and ``_p128`` marks the
+run at 128. Entries in ``dv/tests/list_long`` are marked (long). Where a
+test cannot fail on a part, the part is listed under the test that can.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 27 27 28
+
+   * - Feature
+     - At 16
+     - At 128
+     - What fails the test
+   * - DC removal, Gram-Schmidt, gain balance
+     - ``top_fe_impair``
+     - ``top_fe_impair_p128``
+     - DC off the lane mean, ORTHO and GAIN off the plant, estimates moving
+       under FREEZE, BER.
+   * - IQ-skew FIR
+     - ``top_fe_skew``
+     - ``top_fe_skew_p128``
+     - BER with the skew corrected, and no gain over the uncorrected skew.
+   * - CMA, radius-directed, decision-directed adaptation
+     - ``top_adapt_qpsk``, ``top_adapt_16qam``, ``top_bringup_*``
+     - ``top_adapt_16qam_p128`` (long), ``top_adapt_qpsk_p128`` (long),
+       ``top_bringup_16qam_p128``
+     - Main tap position, framing on separate polarizations, BER, code rate
+       after the modes in turn. A radius-directed mode that took no step
+       would not fail these, because decision-directed adaptation follows
+       (``eqad_rde_p16`` checks it).
+   * - Leakage, freeze
+     - ``top_eq_leak``
+     - ``top_eq_leak_p128``
+     - Taps against the leak rule, taps moving under FREEZE.
+   * - Polarization guard
+     - ``top_adapt_guard_*``, ``top_adapt_seq_guard_*``,
+       ``top_seq_lol_guard``
+     - ``top_adapt_guard_*_p128``, ``top_adapt_seq_guard_*_p128``,
+       ``top_seq_lol_guard_p128`` (all long)
+     - POL_GUARD event, acquisition on two polarizations, loss of lock.
+   * - Row swap, shift
+     - ``top_adapt_rows_*``, ``top_seq_rows``
+     - ``top_adapt_rows_*_p128``, ``top_seq_rows_p128`` (long)
+     - Number of swap and shift requests, offset 0 and BER after them.
+   * - Row rotation
+     - ``top_adapt_joint_*``, ``top_seq_joint``
+     - ``top_adapt_joint_*_p128``, ``top_seq_joint_p128`` (long)
+     - Y rows turned by the measured X to Y phase within 0.1 rad.
+       ``top_bringup_16qam_p128`` passes ROTATE with no Y phase, so it
+       cannot fail on the angle.
+   * - FFT of 256, 512, 1,024 points
+     - 256: ``top_fest_floor``, ``top_fest_interval``, ``top_fest_period``;
+       512: ``top_fest_split``, ``top_fest_drift``; 1,024:
+       ``top_fest_acquire_*``
+     - 256: ``top_fest_floor_p128``, ``top_fest_period_p128``; 512:
+       ``top_fest_split_p128``, ``top_fest_drift_p128``; 1,024:
+       ``top_fest_acquire_*_p128`` (long), ``top_fest_slip_*_p128``
+       (long)
+     - Every new estimate within one bin of the plant.
+   * - Interpolated peak
+     - ``top_fest_acquire_qpsk_0``, ``top_fest_acquire_qpsk_m0p124``
+     - ``top_fest_split_p128``, ``top_fest_floor_p128``,
+       ``top_fest_acquire_qpsk_*_p128`` (long)
+     - Noise-free QPSK estimates within 0.05 bin, which the bin of the
+       peak alone cannot meet.
+   * - Floor
+     - ``top_fest_floor``
+     - ``top_fest_floor_p128``
+     - FLOOR, FEST_FLOOR and ``o_irq`` on noise, the NCO left alone.
+   * - Interval
+     - ``top_fest_interval``, ``top_fest_period``
+     - ``top_fest_interval_p128``, ``top_fest_period_p128``
+     - Short intervals refused, estimates 10,376 cycles apart at 25 µs.
+   * - SBPS stages 4 to 7, window 8 to 32, per-polarization and joint cost
+     - ``top_*_sweep``, ``top_*_latency``
+     - ``top_*_latency_p128``, ``top_*_sweep_p128`` (long)
+     - Bit-exact decisions against the model in the sweep, content at L in
+       every latency setting.
+   * - Spread and direction, unwrapping, sections
+     - ``top_bitexact_*``, ``top_*_sweep``, ``top_*_dfts_*``
+     - ``top_fest_split_p128`` (scoreboard), ``top_*_dfts_*_p128``,
+       ``top_bitexact_*_p128`` (long)
+     - Bit-exact decisions against the model, BER and no unforced slip at
+       dfTs ±1e-3.
+   * - Pilot alignment
+     - every framed test, ``top_xy_offset*``, ``top_pol_swap``
+     - the same ``_p128`` tests in ``dv/tests/list``
+     - Frame marks, pilot slots, swap and offset in STATUS.
+   * - Quadrant and slip correction
+     - ``slip_sweep``, ``top_16qam_slip_sweep``
+     - ``slip_sweep_p128``, ``top_16qam_slip_sweep_p128``
+     - Every forced slip restored within two frames, SLIPS.
+   * - Gray demapping
+     - every test with a BER check
+     - every test with a BER check
+     - The checker compares the bits of the transmitted nibble.
+   * - Format change in-band
+     - ``top_format_change``, ``top_seq_format_spread``
+     - ``top_format_change_p128``, ``top_seq_format_spread_p128``
+     - Switch at the announced boundary, no error, FORMAT_CHANGE.
+   * - Timing loop, decision-free and Mueller-Muller, PI code
+     - ``top_ted_df``, ``top_ted_mm``, ``top_adapt_*``
+     - ``top_ted_df_p128``, ``top_ted_mm_p128``, ``top_bringup_16qam_p128``,
+       ``top_adapt_*_p128`` (long)
+     - Manual code, code rate and sampling error with each detector alone.
+   * - Sequencer restart on loss of lock
+     - ``top_seq_lol_*``, ``top_seq_fest_fail``, ``top_seq_frame_fail``,
+       ``top_valid_gap``
+     - the same ``_p128`` tests (long)
+     - LOCK cleared, LOL_COUNT, LOSS_OF_LOCK, lock again.
+   * - APB registers
+     - ``top_apb``, ``top_reset_*``
+     - ``top_apb_p128`` (long), ``top_reset_*_p128``
+     - Defaults, errors, strobes, W1C, reset domains.
+   * - Shadow commit at frame boundaries
+     - ``top_commit_boundary``, ``top_seq_format_spread``, ``top_*_sweep``
+     - ``top_commit_boundary_p128``, ``top_seq_format_spread_p128``
+     - The commit cycle against the plant's frame boundary, a whole commit.
 
 Long runs
 ---------
@@ -970,6 +1154,14 @@ earlier build. Each is also a line of the known issues in the README.
    * - adaptation
      - Polarization rotation faster than 1e-7 rad per symbol at 128. At 16,
        1.5e-7 is tracked and 2e-7 misses the 16QAM BER bound.
+   * - adaptation
+     - At the top level a radius-directed mode that took no step would go
+       unnoticed, because decision-directed adaptation follows it in every
+       test. ``eqad_rde_p16`` checks the mode in the loop testbench.
+   * - timing loop
+     - ``top_ted_mm`` would also pass if mode 3 selected the
+       decision-free detector, because both detectors settle on the same
+       phase. The selection is checked in ``tb_mrd_ted`` only.
    * - timing loop
      - Clock offsets beyond ±50 ppm, the acquisition range. 100 ppm at 128
        was not pulled in within 8,000 cycles, and no test of the lists runs
@@ -977,8 +1169,9 @@ earlier build. Each is also a line of the known issues in the README.
    * - estimator
      - At 128 a ``make slip-fest`` run of 2^22 symbols (32,768 cycles) is
        shorter than one 100 µs interval (41,504 cycles), so it sees only the
-       estimate started with the counted run. Repeated estimates under
-       drift run at 16 only.
+       estimate started with the counted run. At 128 repeated estimates
+       under drift are run only at 25 µs over five estimates
+       (``top_fest_period_p128``).
    * - mutants
      - M142 is decided at 128 by a bounded proof that every column sum
        counts each capture position once, and the step from there to equal
