@@ -165,17 +165,23 @@ First review
        route.
      - high
      - Such units are placed and routed as their repeated slice.
-     - Not covered by a layout yet. No slice of mrd_eq, mrd_sbps or any
-       other unit has been placed and routed. ``make synth UNIT=mrd_eq`` and
-       ``UNIT=mrd_eq_mac`` show the size at 128: one equalizer output slot
-       alone is 80,301 cells, so the layout slice must be smaller than one
-       slot. At 16 every unit but mrd_ctl (7,472 cells) and mrd_ted (49,462)
-       is over 90,000 cells. mrd_ctl is placed and routed whole at 16
-       (``make pnr UNIT=mrd_ctl PARALLEL=16 MRD_HIER=0``, then
-       ``make pnr-summary``) with no DRC violation and every net routed, and
-       misses setup at the slow corner by 2.6 ps on seven input-to-output
-       paths. mrd_ted passed CTS and global routing at 16, and its detailed
-       routing was stopped for memory.
+     - ``make pnr-slices`` lays out every unit at 16 whole or as the slice
+       that holds its slowest paths (``PNR_SLICES_<unit>`` in the
+       Makefile, Layout slices in ``doc/architecture.rst``), and
+       ``make pnr-summary PNR_BUILD=build/pnr`` times each layout again at
+       both corners. One equalizer output slot alone is 80,301 cells, so
+       the mrd_eq slice is one complex filter of one slot (40,588 cells,
+       synthesized only). Laid out with no DRC violation and every net
+       routed: mrd_ctl whole, which meets every figure now that
+       ``i_preset_n`` no longer reaches ``o_cr_cfg`` (the seven failing
+       paths of its earlier layout ran that way), and the slices of
+       mrd_nco, mrd_pilot and mrd_unwrap, which meet every figure.
+       mrd_eqad_step (33,962 cells) meets setup at both corners and hold at
+       the slow one, and misses hold at the fast corner by 4.6 ps on 45
+       output ports against the slow corner's port latency. mrd_ted passed
+       CTS and global routing in its second attempt and its detailed
+       routing was stopped for memory. The slices of mrd_fest, mrd_sbps
+       and mrd_eq are not laid out.
    * - R11
      - An exponential spread average needs two chained carry-propagate adds
        per cycle at 128 (about 2.6 ns).

@@ -1128,6 +1128,10 @@ so we keep them cheap:
   estimator runs of 14 to 139 CPU s went to the long list, and so did the
   CMA, decision-directed and guard runs of the mrd_eqad loop at 128, which
   took 55 to 179 CPU s. The loop's tracking run at 128 stays in CI.
+  ``make test-long``, ``make slip-fest`` and ``make false-lock`` build at
+  -Os whatever ``OPT_FAST`` says (``LONG_OPT_FAST`` in the Makefile),
+  because their runs are long. All thirteen sequencer and valid-gap runs
+  at 128 passed that way on this RTL.
 
 What is not tested
 ------------------

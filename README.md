@@ -51,7 +51,9 @@ to end at every `PARALLEL`: top-level tests at 16 and 128 in CI, and at 32,
 requirements (a few register writes, `CTRL.ACQUIRE`, a poll of
 `STATUS.LOCK`) reaches lock from the centre-spike taps with every plant
 impairment on, in both formats, at 16 and at 128. Release 1.0 is not
-declared, because the layouts at 16 are not complete (layout table below).
+declared, because the layouts at 16 are not complete: mrd_ctl and five
+slices are laid out, the other slices are synthesized only, and mrd_ted
+stopped in detailed routing (layout table below).
 `doc/test_plan.rst` says which checks run where and what is not tested.
 
 ## Build and test
@@ -60,15 +62,19 @@ The tools are Verilator 5.052, slang, Yosys with `read_slang`, Verible and
 Python 3 with NumPy and SciPy. CI runs `bash .ci/run`, which installs what
 it needs, calls `make ci` and prints the CPU time of each step, of the
 installs and of the whole run. `make test` builds with Verilator's line,
-branch and cover-point counters (all but the top level, the mrd_eqad loop
-and the carrier-recovery chain at 128; mrd_sbps_rotate and mrd_sbps_cost
-are counted in tb_mrd_sbps only), and `make ci` reads coverage from those
-runs. The compiler cache is kept in `/var/cache/mrd-ccache`, outside the
-clone. A clean-clone `.ci/run` with an empty HOME of this tree (only
-documents changed after it) took 1,894 s wall and 11,831 CPU s on 8 cores
-with a partly warm cache (2,206 hits, 389 misses): 336 passed, 0 failed
-(`make test` 205 tests, 26 formal jobs, 101 mutant kills, coverage 4
-checks).
+branch and cover-point counters only where the coverage report reads them
+(no counters in `dv/` or `rtl/gen/`, six files at the top level at 16, none
+in some unit builds; `doc/test_plan.rst`, Coverage), and `make ci` reads
+coverage from those runs. The compiler cache is kept in
+`/var/cache/mrd-ccache`, outside the clone. A clean-clone `.ci/run` with an
+empty HOME of this tree (only documents changed after it) took 1,104 s wall
+and 6,032 CPU s on 8 cores with a warm compiler cache (2,207 hits, 414
+misses), on a machine that also ran a layout and long tests: 345 passed, 0
+failed (`make test` 211 tests, 28 formal jobs, 102 mutant kills, coverage 4
+checks). With an empty compiler cache, a clean-clone `make ci NPROC=4` of an
+earlier tree of this build (before the new top-level tests and mutant
+proofs) took 7,181 CPU s and 2,450 s wall on the shared 8-core machine at a
+load of 10 to 36.
 
 ```
 make lint       # Verilator -Wall and slang at PARALLEL 16 and 128
@@ -85,8 +91,8 @@ make slip       # cycle slips over 2^22 symbols at dfTs = +-1e-3
 make slip-fest  # slips over 2^22 symbols with the estimator every 100 us
 make false-lock # false losses of lock and false slips over 2^22 symbols at BER 1e-3
 make synth      # hierarchical synthesis and slow-corner timing at 128, large units as slices
-make pnr UNIT=mrd_ctl PARALLEL=16 MRD_HIER=0   # OpenROAD flow of one unit, flat
-make pnr-summary                    # layout table at both corners
+make pnr-slices PNR_UNITS=mrd_ctl  # OpenROAD flow at 16 of a unit or its layout slice, flat
+make pnr-summary PNR_BUILD=build/pnr  # layout table at both corners
 make netlist-x UNIT=mrd_ctl         # netlist at 16 leaves reset from X (Icarus)
 make netlist-test UNIT=mrd_ctl      # netlist at 16 against its unit test (NET_MODE=compare: beside the RTL)
 ```
@@ -113,74 +119,76 @@ The netlist targets need `make synth UNIT=<unit> PARALLEL=16` first.
 | Frequency acquisition over ±0.124 turn per symbol, 1,024 points, at 16 | worst 0.003 bin (QPSK) and 0.135 bin (16QAM) noise-free, 0.015 (QPSK 10 dB), 0.024 (16QAM 19 dB) | 0.05 bin QPSK, 1 bin otherwise | `make test-long FILTER=top_fest_acquire` |
 | Slips with the estimator at INTERVAL_US = 100, 2^22 symbols per polarization, dfTs ±1e-3 drifting toward zero, 0.5 MHz, model SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none in either format at 16 and at 128 (SLIPS 0/0 and no rotation in the checker over about 8.25 million compared symbols a run; BER 1.00e-3 to 1.05e-3 at 16 and 1.05e-3 to 1.15e-3 at 128; seven estimates a run at 16, one at 128) | none | `make slip-fest` |
 | False losses of lock and slips, 2^22 symbols, dfTs = 1e-3 | none at 16 and 128 (QPSK 9.8 dB, BER 1.5e-3; 16QAM 16.5 dB, BER 2.5e-3 at 16 and 2.3e-3 at 128) | none | `make false-lock`, `make false-lock PARALLEL=128` |
-| Sequencer tests at 128 (`dv/tests/list_long`) | every `top_seq_*_p128` and `top_valid_gap_p128` passes on this RTL; the joint-polarization fallback (taps slowed in JOINT to their speed in cycles at 16) returns to TRACK 3,504 cycles after the Y phase starts to move, and the loss on the pilot-error rate comes at the 17th error | pass | `make test-long FILTER=top_seq`, `TEST=top_valid_gap_p128` |
-| Formal (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, tap-step walk, RAM wrappers) | 26 of 26 jobs pass: 19 unbounded proofs (14 PDR, 5 k-induction), 3 bounded over one whole tap-step walk (55 cycles at 8, 16 and 32 positions), 2 bounded at 12 cycles (RAM macro branch), 2 cover runs; sizes and depths in `doc/test_plan.rst` | all | `make formal` |
-| Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,365 of 2,384), 97% of branches (1,003 of 1,032), 12 of 12 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
-| Mutants | 110 rows: 101 killed, 7 proved equal to the original (M142 at 32 positions by the tap-step walk proof, five others at PARALLEL 16 or four positions), two waived | survivors get a test or a proof | `make mutants` |
-| Synthesized netlists at 16 from X, Icarus | every control output known after reset in mrd_ctl, mrd_ted, mrd_pilot, mrd_nco, mrd_unwrap, mrd_spread, mrd_fest and mrd_eqad; mrd_sbps, mrd_fe and mrd_eq not run | all known | `make netlist-x UNIT=<unit>` |
-| Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors: mrd_ctl `ctl_p16` (1,021,246 cycles), mrd_ted `ted_qpsk_p16` (68,575 cycles, `o_pi_code` equal to the RTL in every cycle with `NET_MODE=compare`), mrd_pilot `pilot_p16` (193,847), mrd_nco `nco_p16` (151,345), mrd_unwrap `cr_unwrap_p16` (9,643), mrd_spread `cr_spread_p16` (20,034), mrd_fest `fest_floor_p16` (29,519), mrd_eqad `eqad_p16` (4,652); mrd_sbps, mrd_fe and mrd_eq not run | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest) |
+| Sequencer tests at 128 (`dv/tests/list_long`) | every `top_seq_*_p128` and `top_valid_gap_p128` passes on this RTL (13 runs); the joint-polarization fallback (taps slowed in JOINT to their speed in cycles at 16) returns to TRACK 3,504 cycles after the Y phase starts to move, and the loss on the pilot-error rate comes at the 17th error | pass | `make test-long FILTER=top_seq`, `TEST=top_valid_gap_p128` |
+| Front-end loops, tap leakage and freeze, each timing detector alone, estimate interval, commit cycle, at the top level at 16 and 128 | pass: DC within 0.18 LSB of the lane mean, ORTHO and GAIN within 0.035 and 4.3% of the plant, skew BER 4.5e-4 corrected against 3.2e-3 uncorrected; 37 and 38 leak steps in 4,004 cycles; code rate within 0.3% of 10 ppm with either detector; estimates 10,376 cycles apart at 25 µs; commits in the boundary cycle | as the plant and the spec | `make test FILTER=top_fe_`, `TEST=top_eq_leak`, `FILTER=top_ted_`, `FILTER=top_fest_period`, `FILTER=top_commit_boundary` |
+| Formal (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, SBPS block tracking, tap-step walk, RAM wrappers) | 28 of 28 jobs pass: 21 unbounded proofs (14 PDR, 7 k-induction), 3 bounded over one whole tap-step walk (55 cycles at 8, 16 and 32 positions), 2 bounded at 12 cycles (RAM macro branch), 2 cover runs; sizes and depths in `doc/test_plan.rst` | all | `make formal` |
+| Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,368 of 2,387), 97% of branches (1,003 of 1,032), 12 of 12 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
+| Mutants | 111 rows: 102 killed, 9 proved equal to the original, none waived (M142 by the tap-step walk job at 32 positions and M014 by the SBPS block-tracking job, both on the mutated copy, the others by Yosys at PARALLEL 16 or their only size); the fault of M029, dropped with its line, is back as M173 | survivors get a test or a proof, at most two waived | `make mutants` |
+| Synthesized netlists at 16 from X, Icarus | every control output known after reset in all eleven units (mrd_eq with its mac slots, mrd_sbps with its rotations and cost slots driven X, because Icarus cannot hold them) | all known | `make netlist-x UNIT=<unit>` |
+| Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors: mrd_ctl `ctl_p16` (1,021,246 cycles), mrd_ted `ted_qpsk_p16` (68,575 cycles, `o_pi_code` equal to the RTL in every cycle with `NET_MODE=compare`), mrd_pilot `pilot_p16` (193,847), mrd_nco `nco_p16` (151,345), mrd_unwrap `cr_unwrap_p16` (9,643), mrd_spread `cr_spread_p16` (20,034), mrd_fest `fest_floor_p16` (29,519), mrd_eqad `eqad_p16` (4,652), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists); mrd_ctl again on this RTL, with `NET_MODE=compare` equal to the RTL over 1,021,246 cycles (`o_xy_offset` and `o_rot_angle` from their first strobe); mrd_sbps has no pass (known issues) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest) |
 
 Synthesis at 128 before placement, slow corner, 2.409 ns
-(`make synth UNIT=<unit>`). Every unit meets timing. mrd_eq and mrd_sbps
-are synthesized as glue plus repeated slices (`SYN_SLICES_<unit>` in the
-Makefile), and the summary counts each slice as often as the design
-instantiates it: mrd_eq is its glue and 256 `mrd_eq_mac` slots, and mrd_sbps
-its glue, two `mrd_sbps_chain` engines without their stage rotations, and
-one `mrd_sbps_rotate` run per STAGE, counted twice per stage and chain. The
-+15 ps of mrd_sbps is the stage-2 rotation timed from its ports with the 40%
-input budget, although a register of the chain drives them. Paths across a
-cut are timed only against that budget. mrd_eqad, mrd_ctl and mrd_sbps were
-run on the current RTL, mrd_fe, mrd_eq, mrd_fest and mrd_spread on RTL that
-differs from it only in assertions, and mrd_nco, mrd_pilot and mrd_ted on
-RTL whose changes since are all inside `ifndef SYNTHESIS`. mrd_sbps runs as
-nine pieces of 7 to 22 minutes (at most 0.5 GB in Yosys), the other units
-take 1 to 51 minutes each on a shared machine.
+(`make synth UNIT=<unit>`, then `make synth-summary`). Every unit and every
+slice meets timing. mrd_fe, mrd_eq and mrd_sbps are synthesized as glue plus
+repeated slices (`SYN_SLICES_<unit>` in the Makefile), and the summary
+counts each slice as often as the design instantiates it: mrd_fe is its
+glue and one `mrd_fe_skew` and one `mrd_fe_iq` run, each counted twice,
+mrd_eq its glue and 256 `mrd_eq_mac` slots, and mrd_sbps its glue, two
+`mrd_sbps_chain` engines and one `mrd_sbps_rotate` run per STAGE, counted
+twice. The +15 ps of mrd_sbps is the stage-2 rotation timed from its ports
+with the 40% input budget, although a register of the chain drives them.
+Paths across a cut are timed only against that budget. Every unit was
+synthesized on the current RTL, mrd_ctl after its last change and the
+others on the tree before it, which differs from this one only in mrd_ctl.
+Runs took 0.5 to 36 minutes, two at a time on a shared machine, with a
+peak of 3.6 GB (the timing of mrd_unwrap).
 
 | Unit | Cells | Area (µm²) | Worst setup slack (ps) |
 |---|---:|---:|---:|
-| mrd_fe | 2,475,849 | 311,028 | +186 |
+| mrd_fe (glue, 2 skew and 2 IQ slices) | 2,518,669 | 316,060 | +311 |
 | mrd_eq (glue and 256 slices) | 20,576,000 | 2,564,471 | +103 |
 | mrd_eq_mac slice | 80,301 | 9,991 | +103 |
 | mrd_eqad | 993,742 | 119,134 | +653 |
 | mrd_nco | 1,228,873 | 146,949 | +226 |
-| mrd_fest (RAM macros not counted) | 315,654 | 56,014 | +307 |
-| mrd_sbps (glue, 2 chains, 28 rotations) | 2,414,154 | 325,029 | +15 |
-| mrd_sbps_chain slice, with its rotations | 1,113,394 | 151,166 | +681 |
+| mrd_fest (RAM macros not counted) | 315,696 | 56,018 | +307 |
+| mrd_sbps (glue, 2 chains, 14 rotations) | 2,414,154 | 325,029 | +15 |
+| mrd_sbps_chain slice, with its rotations | 1,113,394 | 151,166 | +15 (chain alone +681) |
 | mrd_spread | 256,066 | 33,471 | +854 |
-| mrd_unwrap | 1,217,950 | 160,676 | +101 |
+| mrd_unwrap | 1,211,590 | 160,007 | +101 |
 | mrd_pilot | 595,997 | 72,123 | +484 |
 | mrd_ted | 51,239 | 6,544 | +561 |
-| mrd_ctl | 7,558 | 955 | +159 |
+| mrd_ctl | 7,607 | 960 | +188 |
 
-Place and route at 16, 415 MHz, ASAP7, one unit at a time
-(`make pnr UNIT=<unit> PARALLEL=16 MRD_HIER=0`, then `make pnr-summary`).
-The port delays refer to a virtual clock that takes the latency range of
-the unit's own clock tree after CTS (`syn/constraint.sdc`,
+Place and route at 16, 415 MHz, ASAP7, one unit or slice at a time,
+flat (`make pnr-slices PNR_UNITS=<unit>`, then
+`make pnr-summary PNR_BUILD=build/pnr`). A unit of up to about 40,000 cells
+goes whole, a larger one as the slice that holds its slowest paths
+(`PNR_SLICES_<unit>` in the Makefile, reasons in `doc/architecture.rst`,
+Layout slices). The port delays refer to a virtual clock that takes the
+latency range of the unit's own clock tree after CTS (`syn/constraint.sdc`,
 `syn/cts_io_latency.tcl`), because the neighbouring units' registers hang
 on the same tree. Slack in ps, with the number of violating endpoints in
-parentheses. Cells are those at 16 after synthesis where no layout exists.
+parentheses. Every layout below ended with no router DRC violation and
+every net routed.
 
-| Unit | Laid out | Cells | Area (µm²) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted |
-|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|
-| mrd_ctl | whole, `PARALLEL` 16, flat | 7,792 | 982 | 45% | −2.6 (7) | +177.1 (0) | +42.2 (0) | +18.0 (0) | 0 | 0 |
-| mrd_ted | whole, `PARALLEL` 16, flat: stopped in detailed routing | 49,462 | | | +0.2 after global routing | | +20.0 after global routing | | | |
-| mrd_pilot | none | 93,029 | | | | | | | | |
-| mrd_fest | none | 102,878 | | | | | | | | |
-| mrd_spread | none | 129,595 | | | | | | | | |
-| mrd_unwrap | none | 154,913 | | | | | | | | |
-| mrd_nco | none (one `mrd_nco_rot` slice of 9,259 cells started, stopped) | 157,475 | | | | | | | | |
-| mrd_eqad | none (`mrd_eqad_step` at four positions, 30,602 cells, synthesized only) | 222,684 | | | | | | | | |
-| mrd_fe, mrd_eq, mrd_sbps | none, not synthesized at 16 | | | | | | | | | |
+| Unit | Laid out | Cells | Area (µm²) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC |
+|---|---|---:|---:|---:|---:|---:|---:|---:|
+| mrd_ctl | whole, `PARALLEL` 16 | 7,802 | 986 | 45% | +18.3 (0) | +187.8 (0) | +43.4 (0) | +17.2 (0) |
+| mrd_nco | `mrd_nco_rot`, one rotation slot of 16 | 9,015 | 1,092 | 40% | +341.1 (0) | +841.5 (0) | +39.0 (0) | +19.6 (0) |
+| mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization | 8,946 | 1,195 | 45% | +561.8 (0) | +912.5 (0) | +43.6 (0) | +17.4 (0) |
+| mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 8,481 | 1,025 | 40% | +86.5 (0) | +700.5 (0) | +54.1 (0) | +16.9 (0) |
+| mrd_eqad | `mrd_eqad_step`, `POSITIONS` 4, the tap step at the four positions of 16 | 33,962 | 3,920 | 44% | +536.6 (0) | +911.2 (0) | +73.8 (0) | −4.6 (45) |
+@@LAYMORE@@| mrd_ted | whole, `PARALLEL` 16: stopped in detailed routing | 49,462 (synthesis) | | | +0.2 after global routing | | +20.0 after global routing | |
+| mrd_fest | not yet: `mrd_fest_slice`, peak and X butterfly, synthesized | 38,464 (synthesis) | | | | | | |
+| mrd_sbps | not yet: `mrd_sbps_slice`, cost sums of one stage slot, synthesized | 27,778 (synthesis) | | | | | | |
+| mrd_eq | not yet: `mrd_eq_slice`, one complex filter of one output slot, synthesized | 40,588 (synthesis) | | | | | | |
 
-mrd_ctl misses setup at WC on seven input-to-output paths (known issues).
-mrd_ted was tried twice. With the port delays on the ideal clock edge,
-every input register missed hold by the insertion delay of the tree and
-hold repair ran out of buffers in CTS. With the latency-matched port
-delays it passed CTS and global routing (setup +0.2 ps at WC with
-global-route parasitics, hold repaired to its 20 ps margin), and detailed
-routing was stopped at 70% of its first pass, at 12.9 GB, to free memory
-for a CI run. The other units are far past the 40,000 cells that go whole
-and have no slice laid out yet.
+mrd_ctl meets every figure since `i_preset_n` no longer reaches `o_cr_cfg`
+(it missed by 2.6 ps on those paths before). mrd_eqad_step misses hold at
+the fast corner on 45 output ports by up to 4.6 ps (known issues). mrd_ted
+was tried twice and is listed with its best figure. The slices of mrd_fest,
+mrd_sbps and mrd_eq were not started, because one layout in detailed
+routing beside a CI run does not fit this machine's memory.
 
 ## Known issues
 
@@ -192,35 +200,37 @@ feature or a known weakness, with its reason.
   the 16QAM bring-up at 16 and the QPSK bring-up at 128 see with the Jones
   matrix turning, are therefore not counted. Neither run shows a slip in
   tracking.
-- Place and route at 16 has met every figure for no unit of the current
-  RTL (layout table). mrd_ctl misses setup at the slow corner by 2.6 ps on
-  seven endpoints, all input-to-output paths from `i_preset_n` through the
-  commit settings to `o_cr_cfg` (`doc/interface.rst`, Commit). The port
-  delays refer to a virtual clock that takes the latency range of the
-  unit's own tree after CTS (79 to 159 ps for mrd_ctl), so such a path is
-  launched at the latest and captured at the earliest neighbour register.
-  The best figure is the earlier layout of mrd_ctl on the RTL before
-  XY_OFFSET was wrapped and SPREAD was made to end on a shortened fill,
-  with the port delays on the ideal clock edge: +13.6 ps setup at WC and
-  +17.9 ps hold at BC. Against the ideal edge mrd_ted missed hold on every
-  input register by the tree's insertion delay, and hold repair ran out of
-  buffers in CTS.
-- Every unit but mrd_ctl and mrd_ted is over 90,000 cells at 16 (mrd_pilot
+- Place and route at 16 is not complete. mrd_ted (49,462 cells) was tried
+  twice: against the ideal clock edge every input register missed hold by
+  the tree's insertion delay and hold repair ran out of buffers in CTS, and
+  with the latency-matched port delays it passed CTS and global routing
+  (setup +0.2 ps at WC, hold +20.0 ps) before detailed routing was stopped
+  at 12.9 GB to free memory for a CI run. The slices of mrd_fest, mrd_sbps
+  and mrd_eq are synthesized but not laid out. The mrd_sbps slice holds the
+  cost sums, because one stage of its test rotations, which hold the
+  chain's slowest paths, is 66,623 cells at 16, and no slice holds the glue
+  input paths of mrd_fest (+383 ps before placement) and mrd_pilot
+  (+799 ps).
+- mrd_eqad_step misses hold at the fast corner by up to 4.6 ps on 45 output
+  ports (register, two buffers, port). The virtual IO clock takes the
+  latency range of the tree as CTS measured it at the slow corner (131 to
+  246 ps), and the same latency is used at the fast corner, where the real
+  tree is about 100 ps. The check is therefore pessimistic at the fast
+  corner, but it is the check we sign off with, so the miss stands. The
+  flow's own final report gives +17.3 ps, and `make pnr-summary` lists the
+  unit as missing because the two disagree.
+- At 16 every unit but mrd_ctl and mrd_ted is over 90,000 cells (mrd_pilot
   93,029, mrd_fest 102,878, mrd_spread 129,595, mrd_unwrap 154,913,
-  mrd_nco 157,475, mrd_eqad 222,684; mrd_fe, mrd_eq and mrd_sbps not
-  synthesized at 16) and has no layout as a whole. No slice of any unit
-  has been laid out yet.
-- The netlist tests of Verilator need flop models written with
-  non-blocking assignments, because Verilator 5.052 writes the state of the
-  ASAP7 flop primitive with a blocking assignment, and flops that feed each
-  other then race. `syn/netlist.py` replaces the primitive in its copy of
-  the cell models. The earlier netlist failures of mrd_ted and mrd_pilot
-  came from this. In the compare mode on mrd_ctl, `o_xy_offset` and
-  `o_rot_angle` differ from the RTL in about 300,000 cycles, always outside
-  their strobes, where the testbench checks them and finds no error; why
-  was not looked into. mrd_sbps, mrd_fe and mrd_eq have no netlist test.
-- mrd_unwrap at 128 was not synthesized again after its lookup module was
-  renamed and the RAM macro choice moved into mrd_ram_pkg.
+  mrd_nco 157,475, mrd_eqad 222,684, mrd_fe 346,175, mrd_sbps 1,206,906,
+  mrd_eq 2,575,136), so none is laid out whole.
+- mrd_sbps has no netlist pass at 16. Its Verilator build needs more than
+  the 4 GB it was given, and a build finished by hand fails `cr_sbps_p16`
+  with 50 mismatches from cycle 161. Some of the printed angles cannot fit
+  the testbench's 16-bit port, so part of this is the simulation, and the
+  cause of the rest was not found. The netlist tests of Verilator need flop
+  models written with non-blocking assignments, because Verilator 5.052
+  writes the state of the ASAP7 flop primitive with a blocking assignment;
+  `syn/netlist.py` replaces the primitive in its copy of the cell models.
 - In 16QAM with 10% to 15% invalid words, a residual frequency offset gives
   bit errors at constant latency (`top_16qam_latency` with the estimator
   on, `+FEST=00080010`, 137 errors), because blocks without valid symbols
@@ -252,16 +262,11 @@ feature or a known weakness, with its reason.
 - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM is not reached at the
   top level in test time. `tb_mrd_ctl` checks it at the unit level, with
   the maxima taken from its register table.
-- The CPU time of CI is not within what 2 cores do in 90 minutes
-  (10,800 CPU s). A clean-clone `make ci NPROC=2` with an empty compiler
-  cache took 12,351 CPU s on a machine shared with other builds (test
-  builds 4,905, test runs 3,256, mutants 3,250 of which 1,900 builds), and
-  the final `.ci/run` with a partly warm cache 11,831 CPU s (the top-level
-  build at 16 had to be compiled again). With a warm cache an earlier tree
-  took 8,205 CPU s. CI has not been run on 2 cores. One C++ file of the top
-  level at 16 compiled for about 25 minutes on the loaded machine, because
-  Verilator unrolls the SBPS digit loops where they carry no coverage
-  counter.
+- CI has not been run on a 2-core machine. Its CPU time is measured on 8
+  cores, with a warm and with an empty compiler cache (Build and test).
+- CI runs no joint adaptation at 128. `top_bringup_16qam_p128`,
+  `top_adapt_joint_*_p128` and `top_seq_joint_p128` run in
+  `dv/tests/list_long`, and at 16 the same tests run in CI.
 - `top_seq_rows_p128` does not count bit errors. It checks the valid and
   frame-start marks, STATUS and LOL_COUNT, while its checker logs 5,248 bit
   errors in 20,664 bits, which the test expects because the row shift moves
@@ -285,6 +290,21 @@ feature or a known weakness, with its reason.
   speed scales with the signal power.
 - When a testbench build times out, `scripts/run_tests.py` records it with
   0 CPU s in its timing table.
-- Two mutants in the carrier recovery are waived as unobservable (a reset
-  value overwritten by the first word, and a restart that clears state the
-  reset already cleared). They are not proved equivalent.
+- The equivalence of two mutants rests partly on argument. M142's job
+  proves one whole tap-step walk from its start (55 cycles, bounded), with
+  every column sum taking each capture position exactly once, and that
+  equal taps follow is argued (the sums are modular, and mrd_eqad holds its
+  inputs during a walk). M014's job proves every input of the SBPS engines
+  unchanged, and that equal inputs give equal angles rests on the engines
+  being unchanged modules.
+- A commit that falls due in the first cycle of `i_preset_n` is launched
+  with the settings from before the preset, and the defaults take over in
+  the next cycle (`doc/interface.rst`, Resets). A preset also clears the
+  commit busy count while an earlier marker may still be in the pipeline,
+  so a commit soon after a preset can share the pipeline with that marker,
+  which then applies the new settings early. This was found by reading and
+  is not fixed.
+- At the top level a radius-directed mode that took no step would go
+  unnoticed, because decision-directed adaptation always follows it, and
+  `top_ted_mm` would also pass if mode 3 selected the decision-free
+  detector. `eqad_rde_p16` and `tb_mrd_ted` check both at the unit level.
