@@ -178,7 +178,9 @@ every net routed.
 | mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization | 8,946 | 1,195 | 45% | +561.8 (0) | +912.5 (0) | +43.6 (0) | +17.4 (0) |
 | mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 8,481 | 1,025 | 40% | +86.5 (0) | +700.5 (0) | +54.1 (0) | +16.9 (0) |
 | mrd_eqad | `mrd_eqad_step`, `POSITIONS` 4, the tap step at the four positions of 16 | 33,962 | 3,920 | 44% | +536.6 (0) | +911.2 (0) | +73.8 (0) | −4.6 (45) |
-@@LAYMORE@@| mrd_ted | whole, `PARALLEL` 16: stopped in detailed routing | 49,462 (synthesis) | | | +0.2 after global routing | | +20.0 after global routing | |
+| mrd_spread | not yet: `mrd_spread_slice`, one fourth-power pipeline of the sample stage, synthesized | 9,590 (synthesis) | | | | | | |
+| mrd_fe | not yet: `mrd_fe_dc` (`PARALLEL` 16) and `mrd_fe_skew_slot`, synthesized | 3,035 and 6,451 (synthesis) | | | | | | |
+| mrd_ted | whole, `PARALLEL` 16: stopped in detailed routing | 49,462 (synthesis) | | | +0.2 after global routing | | +20.0 after global routing | |
 | mrd_fest | not yet: `mrd_fest_slice`, peak and X butterfly, synthesized | 38,464 (synthesis) | | | | | | |
 | mrd_sbps | not yet: `mrd_sbps_slice`, cost sums of one stage slot, synthesized | 27,778 (synthesis) | | | | | | |
 | mrd_eq | not yet: `mrd_eq_slice`, one complex filter of one output slot, synthesized | 40,588 (synthesis) | | | | | | |
@@ -188,7 +190,8 @@ mrd_ctl meets every figure since `i_preset_n` no longer reaches `o_cr_cfg`
 the fast corner on 45 output ports by up to 4.6 ps (known issues). mrd_ted
 was tried twice and is listed with its best figure. The slices of mrd_fest,
 mrd_sbps and mrd_eq were not started, because one layout in detailed
-routing beside a CI run does not fit this machine's memory.
+routing beside a CI run does not fit this machine's memory, and the slices
+of mrd_spread and mrd_fe had not finished when this table was written.
 
 ## Known issues
 
