@@ -168,8 +168,10 @@ Layout slices). The port delays refer to a virtual clock that takes the
 latency range of the unit's own clock tree after CTS (`syn/constraint.sdc`,
 `syn/cts_io_latency.tcl`), because the neighbouring units' registers hang
 on the same tree. Slack in ps, with the number of violating endpoints in
-parentheses. Every layout below ended with no router DRC violation and
-every net routed.
+parentheses. Every finished layout below has no router DRC violation and
+every net routed. mrd_ctl, mrd_nco_rot and mrd_eqad_step were run as
+`make pnr UNIT=<slice> SYN_PARAMS=... MRD_HIER=0`, the command that
+`make pnr-slices` gives each slice, and read with `make pnr-summary`.
 
 | Unit | Laid out | Cells | Area (µm²) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---:|---:|---:|---:|---:|---:|---:|
