@@ -149,11 +149,11 @@ peak of 3.6 GB (the timing of mrd_unwrap).
 | mrd_eq (glue and 256 slices) | 20,576,000 | 2,564,471 | +103 |
 | mrd_eq_mac slice | 80,301 | 9,991 | +103 |
 | mrd_eqad | 993,742 | 119,134 | +653 |
+| mrd_spread | 256,066 | 33,471 | +854 |
 | mrd_nco | 1,228,873 | 146,949 | +226 |
 | mrd_fest (RAM macros not counted) | 315,696 | 56,018 | +307 |
 | mrd_sbps (glue, 2 chains, 14 rotations) | 2,414,154 | 325,029 | +15 |
 | mrd_sbps_chain slice, with its rotations | 1,113,394 | 151,166 | +15 (chain alone +681) |
-| mrd_spread | 256,066 | 33,471 | +854 |
 | mrd_unwrap | 1,211,590 | 160,007 | +101 |
 | mrd_pilot | 595,997 | 72,123 | +484 |
 | mrd_ted | 51,239 | 6,544 | +561 |
@@ -180,7 +180,7 @@ every net routed. mrd_ctl, mrd_nco_rot and mrd_eqad_step were run as
 | mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization | 8,946 | 1,195 | 45% | +561.8 (0) | +912.5 (0) | +43.6 (0) | +17.4 (0) |
 | mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 8,481 | 1,025 | 40% | +86.5 (0) | +700.5 (0) | +54.1 (0) | +16.9 (0) |
 | mrd_eqad | `mrd_eqad_step`, `POSITIONS` 4, the tap step at the four positions of 16 | 33,962 | 3,920 | 44% | +536.6 (0) | +911.2 (0) | +73.8 (0) | −4.6 (45) |
-| mrd_spread | not yet: `mrd_spread_slice`, one fourth-power pipeline of the sample stage, synthesized | 9,590 (synthesis) | | | | | | |
+| mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage and the direction product it feeds | 9,417 | 1,164 | 41% | +893.1 (0) | +1,256.9 (0) | +46.7 (0) | +14.7 (0) |
 | mrd_fe | not yet: `mrd_fe_dc` (`PARALLEL` 16) and `mrd_fe_skew_slot`, synthesized | 3,035 and 6,451 (synthesis) | | | | | | |
 | mrd_ted | whole, `PARALLEL` 16: stopped in detailed routing | 49,462 (synthesis) | | | +0.2 after global routing | | +20.0 after global routing | |
 | mrd_fest | not yet: `mrd_fest_slice`, peak and X butterfly, synthesized | 38,464 (synthesis) | | | | | | |
@@ -193,7 +193,7 @@ the fast corner on 45 output ports by up to 4.6 ps (known issues). mrd_ted
 was tried twice and is listed with its best figure. The slices of mrd_fest,
 mrd_sbps and mrd_eq were not started, because one layout in detailed
 routing beside a CI run does not fit this machine's memory, and the slices
-of mrd_spread and mrd_fe had not finished when this table was written.
+of mrd_fe had not finished when this table was written.
 
 ## Known issues
 
