@@ -71,10 +71,10 @@ empty HOME of this tree (only documents changed after it) took 1,104 s wall
 and 6,032 CPU s on 8 cores with a warm compiler cache (2,207 hits, 414
 misses), on a machine that also ran a layout and long tests: 345 passed, 0
 failed (`make test` 211 tests, 28 formal jobs, 102 mutant kills, coverage 4
-checks). With an empty compiler cache, a clean-clone `make ci NPROC=4` of an
-earlier tree of this build (before the new top-level tests and mutant
-proofs) took 7,181 CPU s and 2,450 s wall on the shared 8-core machine at a
-load of 10 to 36.
+checks). The same `.ci/run` of this tree with an empty compiler cache
+(`CCACHE_DIR` set to a new folder) took 975 s wall and 6,749 CPU s, 345
+passed, 0 failed (test 4,270, mutants 1,825, elab 254, lint 208, formal
+183), within the 10,800 CPU s that 2 cores give in 90 minutes.
 
 ```
 make lint       # Verilator -Wall and slang at PARALLEL 16 and 128
