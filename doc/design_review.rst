@@ -175,7 +175,8 @@ First review
        routed: mrd_ctl whole, which meets every figure now that
        ``i_preset_n`` no longer reaches ``o_cr_cfg`` (the seven failing
        paths of its earlier layout ran that way), and the slices of
-       mrd_nco, mrd_pilot, mrd_unwrap and mrd_spread, which meet every figure.
+       mrd_nco, mrd_pilot, mrd_unwrap, mrd_spread and mrd_fe (the DC removal
+       and one skew slot), which meet every figure.
        mrd_eqad_step (33,962 cells) meets setup at both corners and hold at
        the slow one, and misses hold at the fast corner by 4.6 ps on 45
        output ports against the slow corner's port latency. mrd_ted passed

@@ -51,9 +51,10 @@ to end at every `PARALLEL`: top-level tests at 16 and 128 in CI, and at 32,
 requirements (a few register writes, `CTRL.ACQUIRE`, a poll of
 `STATUS.LOCK`) reaches lock from the centre-spike taps with every plant
 impairment on, in both formats, at 16 and at 128. Release 1.0 is not
-declared, because the layouts at 16 are not complete: mrd_ctl and five
-slices are laid out, the other slices are synthesized only, and mrd_ted
-stopped in detailed routing (layout table below).
+declared, because the layouts at 16 are not complete: mrd_ctl and the
+slices of seven units are laid out, one of them with a hold miss at the
+fast corner, the slices of mrd_fest, mrd_sbps and mrd_eq are synthesized
+only, and mrd_ted stopped in detailed routing (layout table below).
 `doc/test_plan.rst` says which checks run where and what is not tested.
 
 ## Build and test
@@ -181,7 +182,8 @@ every net routed. mrd_ctl, mrd_nco_rot and mrd_eqad_step were run as
 | mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 8,481 | 1,025 | 40% | +86.5 (0) | +700.5 (0) | +54.1 (0) | +16.9 (0) |
 | mrd_eqad | `mrd_eqad_step`, `POSITIONS` 4, the tap step at the four positions of 16 | 33,962 | 3,920 | 44% | +536.6 (0) | +911.2 (0) | +73.8 (0) | −4.6 (45) |
 | mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage and the direction product it feeds | 9,417 | 1,164 | 41% | +893.1 (0) | +1,256.9 (0) | +46.7 (0) | +14.7 (0) |
-| mrd_fe | not yet: `mrd_fe_dc` (`PARALLEL` 16) and `mrd_fe_skew_slot`, synthesized | 3,035 and 6,451 (synthesis) | | | | | | |
+| mrd_fe | `mrd_fe_dc`, `PARALLEL` 16, the DC removal with the unit's slowest path | 3,219 | 431 | 43% | +484.5 (0) | +885.9 (0) | +42.5 (0) | +19.3 (0) |
+| mrd_fe | `mrd_fe_skew_slot`, one of the 32 skew filter slots | 6,482 | 831 | 41% | +237.2 (0) | +799.8 (0) | +51.7 (0) | +17.2 (0) |
 | mrd_ted | whole, `PARALLEL` 16: stopped in detailed routing | 49,462 (synthesis) | | | +0.2 after global routing | | +20.0 after global routing | |
 | mrd_fest | not yet: `mrd_fest_slice`, peak and X butterfly, synthesized | 38,464 (synthesis) | | | | | | |
 | mrd_sbps | not yet: `mrd_sbps_slice`, cost sums of one stage slot, synthesized | 27,778 (synthesis) | | | | | | |
@@ -192,8 +194,8 @@ mrd_ctl meets every figure since `i_preset_n` no longer reaches `o_cr_cfg`
 the fast corner on 45 output ports by up to 4.6 ps (known issues). mrd_ted
 was tried twice and is listed with its best figure. The slices of mrd_fest,
 mrd_sbps and mrd_eq were not started, because one layout in detailed
-routing beside a CI run does not fit this machine's memory, and the slices
-of mrd_fe had not finished when this table was written.
+routing beside a CI run does not fit this machine's memory, and there was
+no time left for them after it.
 
 ## Known issues
 
