@@ -150,11 +150,11 @@ peak of 3.6 GB (the timing of mrd_unwrap).
 | mrd_eq (glue and 256 slices) | 20,576,000 | 2,564,471 | +103 |
 | mrd_eq_mac slice | 80,301 | 9,991 | +103 |
 | mrd_eqad | 993,742 | 119,134 | +653 |
-| mrd_spread | 256,066 | 33,471 | +854 |
 | mrd_nco | 1,228,873 | 146,949 | +226 |
 | mrd_fest (RAM macros not counted) | 315,696 | 56,018 | +307 |
 | mrd_sbps (glue, 2 chains, 14 rotations) | 2,414,154 | 325,029 | +15 |
 | mrd_sbps_chain slice, with its rotations | 1,113,394 | 151,166 | +15 (chain alone +681) |
+| mrd_spread | 256,066 | 33,471 | +854 |
 | mrd_unwrap | 1,211,590 | 160,007 | +101 |
 | mrd_pilot | 595,997 | 72,123 | +484 |
 | mrd_ted | 51,239 | 6,544 | +561 |
