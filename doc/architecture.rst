@@ -234,8 +234,9 @@ parameters, and the summary counts each slice as often as the design
 instantiates it. A path that crosses a cut is timed only against the IO
 budget on each side. The worst path of a unit is taken over both path
 groups, because a path from an input port to an output port is timed on
-``io_clock`` and can be worse than every path of ``core_clock`` (mrd_ctl
-has +159 ps on such a path and +600 ps on the paths into its registers).
+``io_clock`` and can be worse than every path of ``core_clock`` (the
+worst path of mrd_ctl runs from ``i_announce`` to ``o_cr_cfg``).
+``syn/sta.tcl`` sorts its paths by slack for the same reason.
 
 ``make pnr UNIT=<unit> PARALLEL=16`` runs the whole OpenROAD flow on one unit
 from ``syn/config.mk``, and ``make pnr-summary`` times each routed design

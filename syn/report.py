@@ -149,12 +149,8 @@ def unit_data(build, run):
             raise ValueError(f"{unit}: no cells or area of {name} in synth_stat.txt")
         if name not in slacks:
             raise ValueError(f"{unit}: no timing of {name} in sta_modules.tsv")
-        # slack_all of sta_modules.tsv is the worst path of the first group only
-        s_all, s_reg = slacks[name]
-        if s_all != "none":
-            s_all = f"{min(float(s_all), synth_worst_path(rep / f'sta_{name}.txt')['slack']):.1f}"
         modules.append({"name": name, "inst": inst, "first": first, "cells": st["cells"],
-                        "area": st["area"], "slack": (s_all, s_reg), "box": False})
+                        "area": st["area"], "slack": slacks[name], "box": False})
     cells = sum(m["cells"] * m["inst"] for m in modules)
     area = sum(m["area"] * m["inst"] for m in modules)
     path = synth_worst_path(rep / f"sta_{unit}.txt")

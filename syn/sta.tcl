@@ -38,7 +38,7 @@ foreach module $::env(MRD_MODULES) {
   }
   mrd_constrain $module
   puts -nonewline $summary "$module\t"
-  set all [find_timing_paths -path_delay max -group_path_count 1]
+  set all [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack]
   if { [llength $all] } {
     puts -nonewline $summary [format "%.1f\t" [get_property [lindex $all 0] slack]]
   } else {
@@ -46,7 +46,7 @@ foreach module $::env(MRD_MODULES) {
   }
   set regs {}
   if { [llength [all_registers]] } {
-    set regs [find_timing_paths -path_delay max -group_path_count 1 \
+    set regs [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack \
       -from [all_registers -clock_pins] -to [all_registers -data_pins]]
   }
   if { [llength $regs] } {
