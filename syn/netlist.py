@@ -208,10 +208,13 @@ def slice_text(glue, parallel):
             text = re.sub(rf"(?ms)^(?:\(\*[^\n]*\*\)\n)*module {m}\(.*?^endmodule\n?", "", text)
 
 
-def load(netlist, parallel):
-    """The unit's netlist with its slices."""
+def load(netlist, unit, parallel, cell_dir):
+    """The unit's netlist with its slices, cells as functions with --assign, blocks with --hier."""
     glue = Path(netlist).read_text()
-    return glue + "\n" + slice_text(glue, parallel) if slices else glue
+    text = glue + "\n" + slice_text(glue, parallel) if slices else glue
+    if options["assign"]:
+        text = cells_as_assigns(text, cell_dir)
+    return hier_blocks(text, unit)
 
 
 def hier_blocks(text, unit):
@@ -354,10 +357,7 @@ endmodule
 
 def wrap(netlist, unit, parallel, cell_dir, out):
     """The netlist with its top renamed, under a wrapper that takes the testbench's PARALLEL."""
-    text = load(netlist, parallel)
-    if options["assign"]:
-        text = cells_as_assigns(text, cell_dir)
-    text = hier_blocks(text, unit)
+    text = load(netlist, unit, parallel, cell_dir)
     ports = top_ports(text, unit)
     text, n = re.subn(rf"^module {unit}\(", f"module {unit}_gates(", text, flags=re.M)
     if n != 1:
@@ -472,10 +472,7 @@ def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
     out = Path(out_dir).resolve()
     out.mkdir(parents=True, exist_ok=True)
     chosen = pick(unit, parallel, name)
-    text = load(netlist, parallel)
-    if options["assign"]:
-        text = cells_as_assigns(text, cell_dir)
-    text = hier_blocks(text, unit)
+    text = load(netlist, unit, parallel, cell_dir)
     ports = top_ports(text, unit)
 
     # Every netlist module gets a suffix, so that the RTL modules of the same name stay
