@@ -654,7 +654,8 @@ def cmd_run(args):
             return "GONE", msg + " (move the row to the line that does its job now)"
         # One build job and one simulation per mutant, and as many mutants
         # at a time as there are CPUs
-        opt_fast = OPT_FAST_BY_BUILD.get(keys[test][::2], args.opt_fast)
+        top, _, parallel, _ = keys[test]
+        opt_fast = OPT_FAST_BY_BUILD.get((top, parallel), args.opt_fast)
         found, build_cpu, test_cpu, first = run_tests(copy, [test], copy / "build" / "t", 1,
                                                       args.timeout, mutant_env(copy), opt_fast,
                                                       stop_early=not args.full_run)
