@@ -68,14 +68,15 @@ branch and cover-point counters only where the coverage report reads them
 in some unit builds; `doc/test_plan.rst`, Coverage), and `make ci` reads
 coverage from those runs. The compiler cache is kept in
 `/var/cache/mrd-ccache`, outside the clone. A clean-clone `.ci/run` with an
-empty HOME of this tree (only documents changed after it) took 1,104 s wall
-and 6,032 CPU s on 8 cores with a warm compiler cache (2,207 hits, 414
-misses), on a machine that also ran a layout and long tests: 345 passed, 0
-failed (`make test` 211 tests, 28 formal jobs, 102 mutant kills, coverage 4
-checks). The same `.ci/run` of this tree with an empty compiler cache
-(`CCACHE_DIR` set to a new folder) took 975 s wall and 6,749 CPU s, 345
-passed, 0 failed (test 4,270, mutants 1,825, elab 254, lint 208, formal
-183), within the 10,800 CPU s that 2 cores give in 90 minutes.
+empty HOME of this tree took 602 s wall and 4,366 CPU s on 8 cores with a
+warm compiler cache (2,621 hits, 0 misses): 345 passed, 0 failed (`make
+test` 211 tests, 28 formal jobs, 102 mutant kills, coverage 4 checks). The
+same `.ci/run` of the tree before three small script changes (commit
+df68df5; the changes touch the synthesis timing, the netlist generator and
+the mutant runner) with an empty compiler cache (`CCACHE_DIR` set to a new
+folder) took 975 s wall and 6,749 CPU s, 345 passed, 0 failed (test 4,270,
+mutants 1,825, elab 254, lint 208, formal 183), within the 10,800 CPU s that
+2 cores give in 90 minutes.
 
 ```
 make lint       # Verilator -Wall and slang at PARALLEL 16 and 128
