@@ -67,9 +67,8 @@ First review
        rad, and JOINT again after a new rotation). At 128,
        ``top_bringup_16qam_p128``, which passes through JOINT,
        ``top_adapt_joint_qpsk_p128``, ``top_adapt_joint_16qam_p128`` and
-       ``top_seq_joint_p128`` run in ``dv/tests/list_long``. The last run of
-       ``top_seq_joint_p128`` passed on the RTL before the row offset and
-       the angle of mrd_ctl_seq were made to load only with their requests.
+       ``top_seq_joint_p128`` run in ``dv/tests/list_long``, and passed
+       there on this RTL.
    * - R4
      - A polarization swap or a one-symbol X to Y offset after CMA could not
        be seen, because both outputs carried the same start word.
@@ -85,8 +84,9 @@ First review
        offset, then frame lock with offset 0), ``top_adapt_swap_qpsk``,
        ``top_adapt_rows_qpsk`` and ``top_adapt_rows_16qam`` (a swap and an
        offset of 2 or -1 symbols corrected by the sequencer's requests, then
-       frame lock and the BER bound), each also at 128 in
-       ``dv/tests/list_long``.
+       frame lock and the BER bound). Each runs at 128 as well except
+       ``top_adapt_swap_qpsk``, and ``top_seq_rows``, ``top_adapt_rows_*``
+       and ``eqad_guard_qpsk`` run there in ``dv/tests/list_long``.
    * - R5
      - Mueller-Muller timing behind an adaptive equalizer has no restoring
        force, so phase and tap centroid drift together.
@@ -97,7 +97,7 @@ First review
        moves the Y main tap on purpose, and from the side taps against the
        main tap, so that it grows linearly with the lean.
      - ``ted_*`` (the testbench computes ``A`` from the taps of an equalizer
-       model; a held centroid moves the lock point as the channel model
+       model, a held centroid moves the lock point as the channel model
        predicts, a centroid pushed 0.6 symbol off stays there without the
        asymmetry and comes back within 0.3 with it, a 0.25 symbol step
        pulled back in), ``eqad_rows_*`` (``A`` of the set in use against a
@@ -218,7 +218,7 @@ First review
        Paths that cross a cut are timed only against the IO budget. Every
        unit and every slice has positive setup slack. The smallest are
        +15 ps (mrd_sbps), +101 ps (mrd_unwrap), +103 ps (mrd_eq_mac) and
-       +159 ps (mrd_ctl, from an input port to an output port).
+       +188 ps (mrd_ctl, from an input port to an output port).
    * - R13
      - A mid-block gap at 16 or 32 delayed the block's estimate and broke the
        constant latency.
@@ -240,12 +240,14 @@ First review
        the slip target measured at a constant residual plus a separate
        drifting-offset run.
      - ``fest_*`` (one butterfly per cycle by assertion and by the exact
-       cycle count, interval refusal), ``ctl_*``, ``top_qpsk_fest_drift``
+       cycle count, periodic estimates at the minimum interval of each
+       size), ``ctl_*`` and ``top_fest_interval`` (shorter intervals
+       refused), ``top_qpsk_fest_drift``
        (drifting offset with a short interval), ``top_fest_split*`` (an
        update through the real estimator between the two blocks of a word at
        128), ``top_fest_slip_*`` in ``dv/tests/list_long`` (``make
        slip-fest``, 2^22 symbols with the estimator every 100 µs and a
-       drifting offset, no slip at 16 and 128; at 128 a run is shorter than
+       drifting offset, no slip at 16 and 128. At 128 a run is shorter than
        one interval, so only the first estimate lands), the
        proofs ``mrd_fest_cap:size0`` and ``:sizes`` (capture rows, gaps,
        restarts and buffer content at 16), and ``mrd_nco_side:p128`` (the
@@ -278,8 +280,8 @@ Second review
        10 ppm off at 16 and 128, and 50, -20 and -50 ppm at 16, and under
        the sequencer in ``top_adapt_rows_*``, ``top_adapt_seq_guard_*`` and
        ``top_adapt_joint_*``), ``top_bringup_*`` (the register defaults).
-       The tests at 50, -20 and -50 ppm and most of the adaptation tests at
-       128 are in ``dv/tests/list_long``. 100 ppm is outside the acquisition
+       The tests at 50, -20 and -50 ppm and the adaptation tests at 128 are
+       in ``dv/tests/list_long``. 100 ppm is outside the acquisition
        range of ±50 ppm. It was not pulled in at 128 within 8,000 cycles,
        and no test of the lists runs it.
    * - S2
@@ -409,3 +411,29 @@ compared with the transmitted data.
      - ``top_bitexact_qpsk`` and ``top_bitexact_16qam`` (every decision word
        against the model from reset on) at 16 in CI, and at 32, 64 and 128
        in ``dv/tests/list_long``.
+
+Found by reading
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A preset cleared mrd_ctl's count of the commit marker in flight, so a
+       commit launched soon after the preset shared the pipeline with the
+       older marker. That marker brought the new settings to the units early,
+       and symbols ahead of the new frame boundary were decided with the
+       wrong format or SBPS and SPREAD settings (data corruption).
+     - high
+     - The count of the marker in flight belongs to the datapath and is no
+       longer cleared by ``i_preset_n``, so no commit is launched while a
+       marker is in flight across a preset.
+     - ``tb_mrd_ctl`` preset case, the commit proof
+       (``formal/mrd_ctl_commit.sby``) and a top-level preset test at 16 and
+       128.
