@@ -60,10 +60,11 @@ listed in the README.
      - The long runs of 2^20 and 2^22 symbols (Long runs below), at 16 and
        128.
      - no
-   * - ``make synth``, ``make pnr``, ``make netlist-x``, ``make
-       netlist-test``
-     - Synthesis at 128, layout at 16, and the synthesized netlist of one
-       unit from X and against its unit test.
+   * - ``make synth``, ``make pnr-slices``, ``make pnr-summary``,
+       ``make netlist-x``, ``make netlist-test``
+     - Synthesis at 128, layout at 16 of each unit or its slice and its
+       timing at both corners, and the synthesized netlist of one unit from
+       X and against its unit test.
      - no
 
 ``make test-long`` is not run as a whole on every change. Its groups are run
@@ -213,12 +214,12 @@ decision latency while estimates land (``top_fest_*``).
 ``dv/tests/list`` runs each top-level test at 16, and at 128 a subset:
 traffic in both formats, residual offsets of ±1e-3 in QPSK and 5e-4 in
 16QAM, latency, forced slips, format change, swap and offset, resets, random
-initial state, the estimator's word-split, drift, floor, interval and
-latency tests, the 16QAM bring-up (which passes through JOINT) and
+initial state, the estimator's interval test, the loop tests below and
 ``top_seq_format_spread_p128``. ``dv/tests/list_long`` holds the traffic
-tests at 32 and 64, every other top-level test at 128, and at 16 the longer
-sweeps, the adaptation at other clock offsets, the frequency acquisition
-sweep and the long slip and false-lock runs.
+tests at 32 and 64, every other top-level test at 128 (the bring-ups and the
+estimator's word-split, drift, floor and latency tests among them), and at
+16 the longer sweeps, the adaptation at other clock offsets, the frequency
+acquisition sweep and the long slip and false-lock runs.
 
 The estimator tests at the top read ``FREQ_EST`` every 16 cycles and check
 each new value against the mean plant offset over the capture behind it,
@@ -273,10 +274,10 @@ because a wait counted in frames alone gets eight times shorter from 16 to 128
 while SETTLE and CMA do not. The pilot-error windows run from the LOCK cycle,
 which the tests take from the rising edge of ``o_irq`` with only LOCK
 enabled. STATUS polling would bracket it only to a poll period, and at 128
-that is longer than a window. ``top_seq_format_spread`` and the 16QAM bring-up also run at 128 in
-``dv/tests/list``, and every other ``top_seq_`` test but the false-lock
-runs is at 128 in ``dv/tests/list_long``. The false-lock runs are listed at
-16 and run at 128 with ``make false-lock PARALLEL=128``.
+that is longer than a window. ``top_seq_format_spread`` also runs at 128 in
+``dv/tests/list``, and both bring-ups and every other ``top_seq_`` test but
+the false-lock runs are at 128 in ``dv/tests/list_long``. The false-lock
+runs are listed at 16 and run at 128 with ``make false-lock PARALLEL=128``.
 
 .. list-table::
    :header-rows: 1
@@ -502,8 +503,8 @@ test cannot fail on a part, the part is listed under the test that can.
      - BER with the skew corrected, and no gain over the uncorrected skew.
    * - CMA, radius-directed, decision-directed adaptation
      - ``top_adapt_qpsk``, ``top_adapt_16qam``, ``top_bringup_*``
-     - ``top_adapt_16qam_p128`` (long), ``top_adapt_qpsk_p128`` (long),
-       ``top_bringup_16qam_p128``
+     - ``top_adapt_16qam_p128``, ``top_adapt_qpsk_p128``,
+       ``top_bringup_16qam_p128`` (all long)
      - Main tap position, framing on separate polarizations, BER, code rate
        after the modes in turn. A radius-directed mode that took no step
        would not fail these, because decision-directed adaptation follows
@@ -529,23 +530,23 @@ test cannot fail on a part, the part is listed under the test that can.
        ``top_bringup_16qam_p128`` passes ROTATE with no Y phase, so it
        cannot fail on the angle.
    * - FFT of 256, 512, 1,024 points
-     - 256: ``top_fest_floor``, ``top_fest_interval``, ``top_fest_period``;
-       512: ``top_fest_split``, ``top_fest_drift``; 1,024:
-       ``top_fest_acquire_*``
-     - 256: ``top_fest_floor_p128``, ``top_fest_period_p128``; 512:
-       ``top_fest_split_p128``, ``top_fest_drift_p128``; 1,024:
-       ``top_fest_acquire_*_p128`` (long), ``top_fest_slip_*_p128``
-       (long)
+     - 256: ``top_fest_floor``, ``top_fest_interval``, ``top_fest_period``.
+       512: ``top_fest_split``, ``top_fest_drift``. 1,024:
+       ``top_fest_acquire_*``.
+     - 256: ``top_fest_floor_p128`` (long), ``top_fest_period_p128``.
+       512: ``top_fest_split_p128``, ``top_fest_drift_p128`` (long).
+       1,024: ``top_fest_acquire_*_p128``, ``top_fest_slip_*_p128``
+       (long).
      - Every new estimate within one bin of the plant.
    * - Interpolated peak
      - ``top_fest_acquire_qpsk_0``, ``top_fest_acquire_qpsk_m0p124``
      - ``top_fest_split_p128``, ``top_fest_floor_p128``,
-       ``top_fest_acquire_qpsk_*_p128`` (long)
+       ``top_fest_acquire_qpsk_*_p128`` (all long)
      - Noise-free QPSK estimates within 0.05 bin, which the bin of the
        peak alone cannot meet.
    * - Floor
      - ``top_fest_floor``
-     - ``top_fest_floor_p128``
+     - ``top_fest_floor_p128`` (long)
      - FLOOR, FEST_FLOOR and ``o_irq`` on noise, the NCO left alone.
    * - Interval
      - ``top_fest_interval``, ``top_fest_period``
@@ -558,7 +559,7 @@ test cannot fail on a part, the part is listed under the test that can.
        every latency setting.
    * - Spread and direction, unwrapping, sections
      - ``top_bitexact_*``, ``top_*_sweep``, ``top_*_dfts_*``
-     - ``top_fest_split_p128`` (scoreboard), ``top_*_dfts_*_p128``,
+     - ``top_*_dfts_*_p128``, ``top_fest_split_p128`` (scoreboard, long),
        ``top_bitexact_*_p128`` (long)
      - Bit-exact decisions against the model, BER and no unforced slip at
        dfTs ±1e-3.
@@ -580,9 +581,14 @@ test cannot fail on a part, the part is listed under the test that can.
      - Switch at the announced boundary, no error, FORMAT_CHANGE.
    * - Timing loop, decision-free and Mueller-Muller, PI code
      - ``top_ted_df``, ``top_ted_mm``, ``top_adapt_*``
-     - ``top_ted_df_p128``, ``top_ted_mm_p128``, ``top_bringup_16qam_p128``,
-       ``top_adapt_*_p128`` (long)
+     - ``top_ted_df_p128``, ``top_ted_mm_p128``, ``top_adapt_*_p128``
+       (long), ``top_bringup_16qam_p128`` (long)
      - Manual code, code rate and sampling error with each detector alone.
+   * - Acquisition sequence
+     - ``top_bringup_*``, ``top_seq_acquire``
+     - ``top_bringup_*_p128``, ``top_seq_acquire_p128`` (all long)
+     - LOCK and JOINT reached from the bring-up writes, EVM, SLIPS and
+       LOL_COUNT, BER, states after ``CTRL.ACQUIRE`` and ``ACTION.RESTART``.
    * - Sequencer restart on loss of lock
      - ``top_seq_lol_*``, ``top_seq_fest_fail``, ``top_seq_frame_fail``,
        ``top_valid_gap``
@@ -1174,8 +1180,9 @@ earlier build. Each is also a line of the known issues in the README.
      - At 128 a ``make slip-fest`` run of 2^22 symbols (32,768 cycles) is
        shorter than one 100 µs interval (41,504 cycles), so it sees only the
        estimate started with the counted run. At 128 repeated estimates
-       under drift are run only at 25 µs over five estimates
-       (``top_fest_period_p128``).
+       under drift are run at 25 µs over five estimates
+       (``top_fest_period_p128``) and at 16 µs over four intervals
+       (``top_fest_drift_p128`` in ``dv/tests/list_long``).
    * - mutants
      - M142 is decided at 128 by a bounded proof that every column sum
        counts each capture position once, and the step from there to equal
@@ -1199,8 +1206,13 @@ earlier build. Each is also a line of the known issues in the README.
        function of its ASAP7 model, which was checked against the model on
        every input combination.
    * - layout
-     - Only mrd_ctl has been placed and routed (at 16). No other unit has a
-       layout, and no slice of a large unit has been laid out.
+     - Place and route at 16 is not complete. mrd_ctl and the slices of
+       mrd_nco, mrd_pilot, mrd_unwrap, mrd_spread, mrd_fe and mrd_eqad are
+       laid out, and ``mrd_eqad_step`` misses hold at the fast corner by up
+       to 4.6 ps on 45 output ports. mrd_ted was stopped in detailed
+       routing, and the slices of mrd_fest, mrd_sbps and mrd_eq are
+       synthesized only. No slice holds the input paths in the glue of
+       mrd_fest and mrd_pilot.
    * - CI
-     - A run with an empty compiler cache on an idle machine, and a run on
-       a 2-core runner, have not been measured.
+     - A run on a 2-core runner has not been measured. The CPU times in the
+       README were measured on 8 cores.
