@@ -70,6 +70,11 @@ Units
        Gray demapping
      - 4
      - ``LAT_PILOT``
+   * - mrd_ted
+     - decision-free and Mueller-Muller timing detectors, loop filter,
+       phase-interpolator code
+     - beside
+     -
    * - mrd_ctl
      - APB completer, registers, commit, sequencer, monitors, interrupt
      - beside
@@ -158,13 +163,14 @@ radius-directed adaptation (16QAM only), then decision-directed LMS with
 block-decimated delayed gradients, power-of-two steps and leakage. The
 polarization guard rebuilds the Y taps as the orthogonal of the X taps,
 reversed about the X main tap, when both outputs converge on one polarization.
-Tap rows are swapped or shifted on request from the frame aligner.
+Tap rows are swapped, shifted or rotated on request from the sequencer,
+which takes the swap and the offset from the frame aligner.
 
 The timing loop runs from the start of CMA. Until decisions are valid it uses
 a baud-rate detector that needs no decisions, and it hands over to
 Mueller-Muller once the equalizer is decision-directed. A transmitter clock
-10 ppm away moves the sampling point by about 13 symbols during the 10,240
-cycles of one 1,024-point frequency estimate, far past the five taps either
+10 ppm away moves the sampling point by about 7 symbols during the 5,771 cycles
+of one 1,024-point frequency estimate at 128, far past the five taps either
 side of the main tap, so holding the code until frame lock would lose the
 signal. The main-tap asymmetry from mrd_eqad is added to the detector output
 so that the taps cannot drift toward the end of the span.

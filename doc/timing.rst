@@ -11,10 +11,11 @@ asymmetry from mrd_eqad is added to every word error so that the phase and the
 tap centroid cannot drift together toward the end of the equalizer span.
 
 The loop must acquire and follow a transmitter clock that is off by up to
-±50 ppm, at every ``PARALLEL``. At 10 ppm the sampling point already moves by
-about 13 symbols during one 1,024-point frequency estimate, so the loop cannot
-wait for frame lock. In steady state the integrator holds the clock offset and
-the code turns at that rate, wrapping modulo 256.
+±50 ppm, at every ``PARALLEL``. At 10 ppm and 128 symbols per clock the
+sampling point already moves by about 7 symbols during one 1,024-point
+frequency estimate, so the loop cannot wait for frame lock. In steady state
+the integrator holds the clock offset and the code turns at that rate,
+wrapping modulo 256.
 
 Detector positions
 ------------------
