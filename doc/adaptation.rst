@@ -6,9 +6,8 @@ adapts them with one block update at a time. An update captures one position
 in four of a word together with their input windows, waits for the errors of
 those positions, steps every tap once and hands the new set to mrd_eq. The
 next capture is taken only after that hand-over, so every gradient is
-computed with the taps that produced it. This page gives the exact rules.
-Named constants are those of ``rtl/common/mrd_pkg.sv`` and
-``rtl/eq/mrd_eqad_pkg.sv``.
+computed with the taps that produced it. Named constants are those of
+``rtl/common/mrd_pkg.sv`` and ``rtl/eq/mrd_eqad_pkg.sv``.
 
 Tap ``k`` of filter ``f`` weighs sample ``n + 5 - k`` of its input, so an
 output is

@@ -90,8 +90,8 @@ with ``m <= STAGES`` does the following, and a stage beyond ``STAGES`` passes
 2. Decide every rotated symbol (below) and take the cost
    ``c = |u.re - d.re| + |u.im - d.im|``.
 3. Sum the costs over the cost set. In 16QAM, stages 1 and 2 use only the
-   window symbols that are qualifying; when the window holds none they use the
-   whole window. Every other stage, and QPSK, uses the whole window.
+   window symbols that are qualifying, and the whole window when it holds
+   none. Every other stage, and QPSK, uses the whole window.
 4. In joint-polarization mode (``MODE.JOINT_POL``) the X and Y engines of the
    same block position add their two sums before the compare, and both take
    the same decision.

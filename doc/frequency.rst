@@ -37,12 +37,10 @@ Capture
 -------
 
 A capture starts in the cycle after an estimate is started (see Scheduling
-below). From then on every word at the equalizer output is looked at:
-
-* a valid word is stored and counted, and the capture ends with the
-  ``N/PARALLEL``-th stored word;
-* an invalid word empties the capture, so the next valid word is stored as the
-  first one again.
+below). From then on every valid word at the equalizer output is stored and
+counted, and the capture ends with the ``N/PARALLEL``-th stored word. An
+invalid word empties the capture, so the next valid word is stored as the
+first one again.
 
 The captured sequence is therefore always ``N/PARALLEL`` consecutive valid
 words. Symbol ``m`` of it is slot ``m mod PARALLEL`` of stored word
