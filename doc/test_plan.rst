@@ -539,7 +539,7 @@ test cannot fail on a part, the part is listed under the test that can.
        (long).
      - Every new estimate within one bin of the plant.
    * - Interpolated peak
-     - ``top_fest_acquire_qpsk_0``, ``top_fest_acquire_qpsk_m0p124``
+     - ``top_fest_acquire_qpsk_0``, ``top_fest_acquire_qpsk_edge``
      - ``top_fest_split_p128``, ``top_fest_floor_p128``,
        ``top_fest_acquire_qpsk_*_p128`` (all long)
      - Noise-free QPSK estimates within 0.05 bin, which the bin of the
