@@ -331,9 +331,10 @@ PNR_SLICES_mrd_eqad = mrd_eqad_step@POSITIONS=4
 PNR_SLICES_mrd_nco = mrd_nco_rot
 # X butterfly and the power and peak stage, the slowest paths between registers
 PNR_SLICES_mrd_fest = mrd_fest_slice
-# decisions and cost sums of one stage slot of one engine; the test rotations
-# hold the chain's slowest paths, but one stage of them is 66,623 cells
-PNR_SLICES_mrd_sbps = mrd_sbps_slice
+# stage-2 test rotations of twelve lanes of one engine, with their cost sums
+# and the stage compare (a whole stage of rotations is 66,623 cells), then the
+# decisions and cost sums of one whole stage slot
+PNR_SLICES_mrd_sbps = mrd_sbps_rotate_slice@STAGE=2,LANES=12 mrd_sbps_slice
 # one fourth-power pipeline of the sample stage, which holds the slowest paths
 PNR_SLICES_mrd_spread = mrd_spread_slice
 # quadrant chain and section angles of one polarization, estimate ports

@@ -336,14 +336,16 @@ itself.
        (+495.0 ps), behind the X butterfly (+516.5 ps). With both
        butterflies the slice is 49,009 cells.
    * - mrd_sbps
-     - ``mrd_sbps_slice``
-     - none
-     - 27,778
-     - The decisions and cost sums of one stage slot of one engine
-       (``mrd_sbps_cost``). The stage-2 test rotations in front of them
-       hold the slowest paths, but they alone are 66,623 cells. In one
-       netlist with the window registered, the rotations had +661.4 ps
-       and the cost sums +699.8 ps (the chain has +681 ps at 128).
+     - ``mrd_sbps_rotate_slice``, ``mrd_sbps_slice``
+     - ``STAGE`` 2, ``LANES`` 12, none
+     - 34,434, 27,778
+     - The stage-2 test rotations hold the slowest paths of the chain, but
+       a whole stage of them is 66,623 cells, so the first slice takes 12
+       of the 32 lanes of one engine with their cost sums and the stage
+       compare. Its worst path (+746.3 ps) runs from the window register
+       through the rotation, and the cost sums (+783.2 ps) and the compare
+       (+768.4 ps) follow close behind. The second slice holds the
+       decisions and cost sums of one whole stage slot (+853.7 ps).
    * - mrd_spread
      - ``mrd_spread_slice``
      - none
@@ -375,12 +377,15 @@ only and are not in ``rtl/mrd.f``. ``mrd_fe_skew_slot`` is laid out as it
 is, so its sample ports take the budget although the unit drives them from
 registers (+413 ps before placement). In ``mrd_eq_slice`` the second filter of
 the slot gets zero taps and samples, and ``mrd_fest_slice`` leaves out the Y
-butterfly and takes its outputs from input registers. The tap registers of
-mrd_eq fan out to every slot of the word, which a one-slot slice does not
-show. No slice holds the input paths in the glue of mrd_fest (+383.2 ps from
-the ``i_interval_us`` setting through the interval compare into the stage
-counter) and mrd_pilot (+798.8 ps from the sideband ``i_side`` through the
-slicer).
+butterfly and takes its outputs from input registers. ``mrd_sbps_rotate_slice``
+gives the lanes it leaves out a zero window and an empty cost set, which
+synthesis removes. The group sums of those lanes and of the other engine come
+from input registers, and the picks end in registers as they do at the angle
+update. The tap registers of mrd_eq fan out to every slot of the word, which
+a one-slot slice does not show. No slice holds the input paths in the glue of
+mrd_fest (+383.2 ps from the ``i_interval_us`` setting through the interval
+compare into the stage counter) and mrd_pilot (+798.8 ps from the sideband
+``i_side`` through the slicer).
 
 ``make pnr-slices`` runs the flow on each slice in turn, each in
 ``build/pnr/<module>``, and ``make pnr-summary PNR_BUILD=build/pnr`` gives
