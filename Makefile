@@ -340,9 +340,10 @@ PNR_SLICES_mrd_spread = mrd_spread_slice
 # quadrant chain and section angles of one polarization, estimate ports
 # through the block select into the tilt product
 PNR_SLICES_mrd_unwrap = mrd_unwrap_slice@PARALLEL=16
-# frame search of one polarization, the slowest paths between registers
-# (the slowest of all run from the input through the slicer in the glue)
-PNR_SLICES_mrd_pilot = mrd_pilot_search@PARALLEL=16
+# frame search of one polarization, the slowest paths between registers, then
+# the format select and slicers in the glue with their inputs registered (the
+# slowest paths of all run from the sideband input through the slicer)
+PNR_SLICES_mrd_pilot = mrd_pilot_search@PARALLEL=16 mrd_pilot_slice@PARALLEL=16
 .PHONY: pnr-slices
 pnr-slices: ## Flat OpenROAD flow of every layout slice (PNR_SLICES) through PNR_TARGET, one at a time
 	@st=0; mkdir -p $(PNR_SLICES_BUILD); \

@@ -363,10 +363,14 @@ itself.
        block select of the quadrant chain into the tilt product of the
        section angle.
    * - mrd_pilot
-     - ``mrd_pilot_search``
-     - ``PARALLEL`` 16
-     - 7,922
+     - ``mrd_pilot_search``, ``mrd_pilot_slice``
+     - ``PARALLEL`` 16, ``PARALLEL`` 16
+     - 7,922, 7,886
      - The frame search holds the worst path between registers (+989.5 ps).
+       The unit's worst path (+798.8 ps) runs from the sideband port
+       ``i_side`` through the format select and the slicer in the glue,
+       which the second slice holds with its inputs registered (+1,724.2
+       ps between registers).
 
 A slice port takes the unit IO budget, 40% of the period, also where the unit
 drives it from a register. A module timed that way can miss where the unit
@@ -382,10 +386,21 @@ gives the lanes it leaves out a zero window and an empty cost set, which
 synthesis removes. The group sums of those lanes and of the other engine come
 from input registers, and the picks end in registers as they do at the angle
 update. The tap registers of mrd_eq fan out to every slot of the word, which
-a one-slot slice does not show. No slice holds the input paths in the glue of
-mrd_fest (+383.2 ps from the ``i_interval_us`` setting through the interval
-compare into the stage counter) and mrd_pilot (+798.8 ps from the sideband
-``i_side`` through the slicer).
+a one-slot slice does not show. ``mrd_pilot_slice`` instantiates the whole
+mrd_pilot and uses only its slicer outputs, so synthesis keeps the glue up to
+the stage-one registers and removes the rest of the unit.
+
+No slice holds the input paths in the glue of mrd_fest (+383.2 ps from the
+``i_interval_us`` setting through the interval compare into the stage
+counter). The interval timer, the state machine and the phase counters are
+logic of mrd_fest itself, so a wrapper has to instantiate the whole unit. Every
+output of the unit comes through the interpolation, which is fed from the
+FFT banks, and these are RAM macros that synthesis cannot see through. An
+output left open or an input tied to zero cannot remove the datapath, and the
+unit with its inputs registered would be about the 97,009 cells (and 40
+macros) that mrd_fest has at 16 after synthesis. In the design the setting
+comes from a register of mrd_ctl, so the path gets back the 40% of the period
+that the port takes, and no layout at 16 covers it.
 
 ``make pnr-slices`` runs the flow on each slice in turn, each in
 ``build/pnr/<module>``, and ``make pnr-summary PNR_BUILD=build/pnr`` gives
