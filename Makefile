@@ -331,17 +331,19 @@ PNR_SLICES_mrd_eqad = mrd_eqad_step@POSITIONS=4
 PNR_SLICES_mrd_nco = mrd_nco_rot
 # X butterfly and the power and peak stage, the slowest paths between registers
 PNR_SLICES_mrd_fest = mrd_fest_slice
-# decisions and cost sums of one stage slot of one engine; the test rotations
-# hold the chain's slowest paths, but one stage of them is 66,623 cells
-PNR_SLICES_mrd_sbps = mrd_sbps_slice
+# stage-2 test rotations of twelve lanes of one engine, with their cost sums
+# and the stage compare (a whole stage of rotations is 66,623 cells), then the
+# decisions and cost sums of one whole stage slot
+PNR_SLICES_mrd_sbps = mrd_sbps_rotate_slice@STAGE=2,LANES=12 mrd_sbps_slice
 # one fourth-power pipeline of the sample stage, which holds the slowest paths
 PNR_SLICES_mrd_spread = mrd_spread_slice
 # quadrant chain and section angles of one polarization, estimate ports
 # through the block select into the tilt product
 PNR_SLICES_mrd_unwrap = mrd_unwrap_slice@PARALLEL=16
-# frame search of one polarization, the slowest paths between registers
-# (the slowest of all run from the input through the slicer in the glue)
-PNR_SLICES_mrd_pilot = mrd_pilot_search@PARALLEL=16
+# frame search of one polarization, the slowest paths between registers, then
+# the format select and slicers in the glue with their inputs registered (the
+# slowest paths of all run from the sideband input through the slicer)
+PNR_SLICES_mrd_pilot = mrd_pilot_search@PARALLEL=16 mrd_pilot_slice@PARALLEL=16
 .PHONY: pnr-slices
 pnr-slices: ## Flat OpenROAD flow of every layout slice (PNR_SLICES) through PNR_TARGET, one at a time
 	@st=0; mkdir -p $(PNR_SLICES_BUILD); \

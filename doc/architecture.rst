@@ -342,14 +342,16 @@ itself.
        (+495.0 ps), behind the X butterfly (+516.5 ps). With both
        butterflies the slice is 49,009 cells.
    * - mrd_sbps
-     - ``mrd_sbps_slice``
-     - none
-     - 27,778
-     - The decisions and cost sums of one stage slot of one engine
-       (``mrd_sbps_cost``). The stage-2 test rotations in front of them
-       hold the slowest paths, but they alone are 66,623 cells. In one
-       netlist with the window registered, the rotations had +661.4 ps
-       and the cost sums +699.8 ps (the chain has +681 ps at 128).
+     - ``mrd_sbps_rotate_slice``, ``mrd_sbps_slice``
+     - ``STAGE`` 2, ``LANES`` 12, none
+     - 34,434, 27,778
+     - The stage-2 test rotations hold the slowest paths of the chain, but
+       a whole stage of them is 66,623 cells, so the first slice takes 12
+       of the 32 lanes of one engine with their cost sums and the stage
+       compare. Its worst path (+746.3 ps) runs from the window register
+       through the rotation, and the cost sums (+783.2 ps) and the compare
+       (+768.4 ps) follow close behind. The second slice holds the
+       decisions and cost sums of one whole stage slot (+853.7 ps).
    * - mrd_spread
      - ``mrd_spread_slice``
      - none
@@ -367,10 +369,14 @@ itself.
        block select of the quadrant chain into the tilt product of the
        section angle.
    * - mrd_pilot
-     - ``mrd_pilot_search``
-     - ``PARALLEL`` 16
-     - 7,922
+     - ``mrd_pilot_search``, ``mrd_pilot_slice``
+     - ``PARALLEL`` 16, ``PARALLEL`` 16
+     - 7,922, 7,886
      - The frame search holds the worst path between registers (+989.5 ps).
+       The unit's worst path (+798.8 ps) runs from the sideband port
+       ``i_side`` through the format select and the slicer in the glue,
+       which the second slice holds with its inputs registered (+1,724.2
+       ps between registers).
 
 A slice port takes the unit IO budget, 40% of the period, also where the unit
 drives it from a register. A module timed that way can miss where the unit
@@ -381,12 +387,26 @@ only and are not in ``rtl/mrd.f``. ``mrd_fe_skew_slot`` is laid out as it
 is, so its sample ports take the budget although the unit drives them from
 registers (+413 ps before placement). In ``mrd_eq_slice`` the second filter of
 the slot gets zero taps and samples, and ``mrd_fest_slice`` leaves out the Y
-butterfly and takes its outputs from input registers. The tap registers of
-mrd_eq fan out to every slot of the word, which a one-slot slice does not
-show. No slice holds the input paths in the glue of mrd_fest (+383.2 ps from
-the ``i_interval_us`` setting through the interval compare into the stage
-counter) and mrd_pilot (+798.8 ps from the sideband ``i_side`` through the
-slicer).
+butterfly and takes its outputs from input registers. ``mrd_sbps_rotate_slice``
+gives the lanes it leaves out a zero window and an empty cost set, which
+synthesis removes. The group sums of those lanes and of the other engine come
+from input registers, and the picks end in registers as they do at the angle
+update. The tap registers of mrd_eq fan out to every slot of the word, which
+a one-slot slice does not show. ``mrd_pilot_slice`` instantiates the whole
+mrd_pilot and uses only its slicer outputs, so synthesis keeps the glue up to
+the stage-one registers and removes the rest of the unit.
+
+No slice holds the input paths in the glue of mrd_fest (+383.2 ps from the
+``i_interval_us`` setting through the interval compare into the stage
+counter). The interval timer, the state machine and the phase counters are
+logic of mrd_fest itself, so a wrapper has to instantiate the whole unit. Every
+output of the unit comes through the interpolation, which is fed from the
+FFT banks, and these are RAM macros that synthesis cannot see through. An
+output left open or an input tied to zero cannot remove the datapath, and the
+unit with its inputs registered would be about the 97,009 cells (and 40
+macros) that mrd_fest has at 16 after synthesis. In the design the setting
+comes from a register of mrd_ctl, so the path gets back the 40% of the period
+that the port takes, and no layout at 16 covers it.
 
 ``make pnr-slices`` runs the flow on each slice in turn, each in
 ``build/pnr/<module>``, and ``make pnr-summary PNR_BUILD=build/pnr`` gives
