@@ -193,7 +193,8 @@ boundary is the first one that still lies ahead at the ADC input with margin.
 Resets
 ------
 
-Both resets are synchronous to ``i_clk`` and can be asserted alone.
+Both resets are synchronous to ``i_clk`` and can be asserted alone. At
+power-up both are asserted before the first APB access and the first word.
 
 ``i_preset_n`` returns the whole configuration to its defaults at once: every
 configuration register, every shadow register, the committed settings and the
@@ -202,22 +203,108 @@ pending flags. Traffic continues under the default settings. With
 the APB completer accepts no transfer: ``o_pready`` is low, so a transfer
 started then completes in the first cycle after the reset ends.
 
-A commit that falls due in the first cycle of ``i_preset_n`` is still
-launched from the registers as they were before the reset. ``o_commit`` is set
-and ``o_cr_cfg`` shows the new settings in that cycle, and from the next cycle
-on the committed settings are the defaults. No COMMIT_DONE or FORMAT_CHANGE
-event is raised for it. Like any marker in flight at a preset, its marker
-brings the units the settings on ``o_cr_cfg`` when it reaches them, which are
-the defaults unless a new commit has been launched since the reset. The reset
-is kept out of the launch so that its buffer tree has no path to ``o_commit``
-and ``o_cr_cfg``.
+A commit marker in flight belongs to the datapath, and a preset leaves it
+and its count alone. Let the preset last from cycle ``p`` (its first cycle)
+to cycle ``q``, and let ``L`` be ``lat_total`` (Latency). A commit launched
+in cycle ``t`` has its marker on the word at the ADC input in cycle ``t``,
+at the carrier-recovery input in cycle ``t + 18`` (``LAT_FE + LAT_EQ +
+LAT_NCO``) and at the pilot input (the slicer and demapper) in cycle
+``t + L - 4``, and it is in flight from cycle ``t`` to cycle ``t + L``
+inclusive. The preset acts as follows.
+
+* ``o_commit`` and ``o_cr_cfg``. In cycle ``p`` the register file decides
+  from its registers as they were before the reset. A commit that falls due
+  then (it can only fall due with no marker in flight, so ``p > t + L`` for
+  the commit before it) is launched: ``o_commit`` is set and ``o_cr_cfg``
+  shows its new settings in cycle ``p``. Without a launch ``o_cr_cfg`` shows
+  the committed settings from before the reset in cycle ``p``. From cycle
+  ``p + 1`` to ``q`` ``o_commit`` is low and ``o_cr_cfg`` shows the
+  defaults, and after the preset ``o_cr_cfg`` keeps the defaults until the
+  next launch.
+* Units that hold settings return to the defaults at the edge that ends
+  cycle ``p``, whether or not a marker is in flight. The carrier-recovery
+  input gives a block the settings it holds when the block's first word is
+  there (those of the marker, from the marked slot on, when the marker is
+  on that word), and the block keeps them to the pilot input. So a block
+  whose first word reaches the carrier-recovery input in cycle ``p + 1`` or
+  later runs with the default SBPS, SPREAD and JOINT_POL settings, and a
+  block that started earlier keeps what it took. The slicer and demapper
+  take the format per symbol at the pilot input: the symbols there in cycle
+  ``p + 1`` or later are decided in the default format (QPSK), and those
+  there in cycle ``p`` with the format held before the reset (or the
+  marker's, from the marked slot on, when the marker is on that word).
+* A marker in flight brings each unit the settings on ``o_cr_cfg`` in the
+  cycle in which it reaches that unit. No commit can be launched until the
+  marker has left, so a marker that reaches a unit in cycle ``p + 1`` or
+  later brings the defaults, which that unit already holds, and changes
+  nothing. A marker that reaches a unit in cycle ``p`` brings its own
+  commit's settings (``o_cr_cfg`` still shows them): at the
+  carrier-recovery input they go to the blocks that start in the marked
+  word from the marked slot on, at the slicer to the symbols of the marked
+  word from the marked slot on, and to nothing later. For a commit launched
+  in cycle ``t = p - d`` this gives, by the offset ``d`` of the preset in
+  the marker's trip:
+
+  - ``0 <= d <= 17`` (``d = 0`` is a launch in cycle ``p``): the marked
+    word reaches both units after cycle ``p``, so the commit takes effect at
+    no unit. Blocks that start from the marked symbol on run with the
+    defaults, and symbols from the marked one on are decided in QPSK.
+  - ``d = 18``: the blocks of the marked word that start from the marked
+    slot on take the commit's settings at the carrier-recovery input, and
+    the later blocks the defaults. The marked word reaches the slicer after
+    cycle ``p``, so symbols from the marked one on are decided in QPSK.
+  - ``19 <= d <= L - 5``: the commit's carrier-recovery settings apply from
+    the marked block to the last block that started by cycle ``p``. The
+    marked word reaches the slicer after cycle ``p``, so symbols from the
+    marked one on are decided in QPSK.
+  - ``d = L - 4``: the commit's carrier-recovery settings apply as for
+    ``d = 18`` to ``L - 5``, and the slicer decides the marked word from
+    the marked slot on in the commit's format.
+  - ``L - 3 <= d <= L``: the marker has passed both units, so the commit
+    applies to every block and symbol from the marked one to the last that
+    reached the unit by cycle ``p``. Only its events are left (below).
+  - ``d >= L + 1``: the marker left before the reset and raised its events
+    in cycle ``t + L``.
+
+* The next commit. While a marker is in flight no commit is launched,
+  preset or not. A write made after the preset completes in cycle ``q + 1``
+  at the earliest, and the commit that carries it is launched in the first
+  cycle ``c`` that is after the cycle in which the write completes, is at
+  least ``t + L + 1`` for the commit ``t`` in flight (launched before or in
+  cycle ``p``), and is an opportunity under the rules of Commit below (a
+  frame boundary with frame lock, any cycle without it, and an announced
+  boundary for a format change with frame lock and without
+  ``CTRL.FORCE_FORMAT``).
+* ``STATUS.COMMIT_BUSY`` is set in every cycle from ``t`` to ``t + L``,
+  in the preset cycles too, so it shows the marker in flight after the
+  preset until it has left. A read returns the value of the cycle before
+  its completion, so a read that waits through the preset returns the value
+  of cycle ``q``.
+* Events. A commit raises COMMIT_DONE (and FORMAT_CHANGE, if it changed the
+  format) in cycle ``t + L``. A preset in any cycle from ``t`` to ``t + L``
+  cancels both, including for a commit launched in cycle ``p`` itself: a
+  marker in flight at a preset raises no event, and the events of the next
+  commit are raised as usual.
+
+The reset is kept out of the launch so that its buffer tree has no path to
+``o_commit`` and ``o_cr_cfg``.
 
 ``i_rst_n`` clears the datapath valid pipeline, every loop, the sequencer,
 the monitors, the counters, ``IRQ_STATUS`` and the equalizer taps (back to
 the centre spike), and keeps the configuration. Words on the ADC lanes are
 ignored while it is asserted, and the word in the first cycle after it is
-accepted. Carrier-recovery units take the committed settings directly, so a
-commit that was in flight is completed everywhere. While ``i_rst_n`` is
+accepted. It also removes every commit marker in flight: every sideband
+register of the datapath is cleared, and the unwrap delay line, whose RAM
+is not reset, passes no sideband until it has been written through again.
+In every cycle of ``i_rst_n`` the carrier-recovery input and the slicer
+format take the settings on ``o_cr_cfg`` directly (the defaults if
+``i_preset_n`` is asserted in the same cycle), so a commit that was in
+flight is completed everywhere, and a commit launched while ``i_rst_n`` is
+asserted is in place at the edge that ends its launch cycle. ``i_rst_n``
+clears the commit count at the edge that ends each of its cycles:
+``STATUS.COMMIT_BUSY`` falls, no COMMIT_DONE or FORMAT_CHANGE is raised for
+a commit in flight at the reset or launched during it, and the next commit
+can be launched in the next cycle. While ``i_rst_n`` is
 asserted an APB access to a status, monitor, interrupt-status, action or tap
 register gets ``PSLVERR`` with no effect, and configuration registers work
 normally. An access counts as made during the reset when ``i_rst_n`` is
@@ -694,16 +781,23 @@ Commit
 Shadow registers (MODE, SBPS, SPREAD) are committed together. A commit
 copies only the registers written since the last commit and marks the word
 and slot where the new settings begin. The marker travels with the data, so
-every symbol is processed from input to decision under one configuration.
+every symbol is processed from input to decision under one configuration
+(a preset aside, which returns the units to the defaults at once, Resets).
 Per-symbol settings (the format for the slicer, demapper and pilot logic)
 switch at the marked symbol. Per-block settings switch at the first
 processing block that starts at or after it.
 
 With frame lock a commit is made at the next frame boundary at the ADC input.
 Without frame lock it is made at once, at slot 0 of the next word. At most one
-commit is in flight. A write while a commit is in flight updates the shadow
-and is committed at the first opportunity after the marker has left the
-pipeline.
+commit is in flight, across presets too. A commit launched in cycle ``t`` is
+in flight from cycle ``t`` to cycle ``t + L`` (``L`` = ``lat_total``,
+Latency), ``STATUS.COMMIT_BUSY`` is set in those cycles, COMMIT_DONE (and
+FORMAT_CHANGE for a format change) is raised in cycle ``t + L``, and no
+other commit is launched before cycle ``t + L + 1``, whatever ``i_preset_n``
+does. Only ``i_rst_n``, which removes the marker, ends the flight early, and
+a preset cancels its events (Resets). A write while a commit is in flight
+updates the shadow and is committed at the first opportunity after the
+marker has left the pipeline.
 
 The commit is launched in the cycle in which the word that holds the boundary
 enters the ADC lanes. A write whose APB access phase ends in an earlier cycle

@@ -419,7 +419,10 @@ module tb_mrd_ctl;
   bit     [31:0] m_com_mode;
   bit     [31:0] m_com_sbps;
   bit     [31:0] m_com_spread;
+  // Last cycle of the marker in flight, kept across presets and cleared by
+  // i_rst_n; its events are armed by a launch outside a preset
   longint        m_busy_until;
+  bit            m_armed;
   bit            m_format_flight;
   bit            m_announced;
   bit     [ 7:0] m_irq;
@@ -486,7 +489,7 @@ module tb_mrd_ctl;
     m_com_mode      = reg_reset[R_MODE];
     m_com_sbps      = reg_reset[R_SBPS];
     m_com_spread    = reg_reset[R_SPREAD];
-    m_busy_until    = -1;
+    m_armed         = 1'b0;
     m_format_flight = 1'b0;
     m_announced     = 1'b0;
   endfunction
@@ -547,7 +550,7 @@ module tb_mrd_ctl;
     bit [6:0] slot;
     mrd_cr_cfg_t expected;
 
-    ev_commit_done   = (cycle == m_busy_until);
+    ev_commit_done   = m_armed && (cycle == m_busy_until);
     ev_format_change = ev_commit_done && m_format_flight;
 
     pending          = m_word[R_MODE][0] != m_com_mode[0];
@@ -597,6 +600,7 @@ module tb_mrd_ctl;
       m_written[R_SBPS]   = 1'b0;
       m_written[R_SPREAD] = 1'b0;
       m_busy_until        = cycle + longint'(L_SPEC);
+      m_armed             = 1'b1;
       m_format_flight     = format_go;
     end
 
@@ -1244,6 +1248,8 @@ module tb_mrd_ctl;
     dev_wdata_nxt     = tap_wdata;
     dev_rdata_nxt     = (tap_req && int'(tap_addr) < TAP_WORDS) ? dev_tap[tap_addr] : 20'h0;
     dev_reset_nxt     = !rst_n;
+    // i_rst_n removes the marker in flight from the next cycle on
+    if (!rst_n) m_busy_until = -1;
     if (tap_req) begin
       check(tap_addr == 7'((paddr - 12'h400) >> 2), "o_tap_addr");
       check(int'(tap_addr) < TAP_WORDS, "o_tap_addr out of range");
@@ -2884,6 +2890,7 @@ module tb_mrd_ctl;
     sof_slot          = 0;
     adc_sof_slot      = '0;
     quiet_inputs();
+    m_busy_until = -1;
     preset_model();
     rst_model();
     seq_reset();

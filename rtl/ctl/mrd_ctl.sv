@@ -188,6 +188,7 @@ module mrd_ctl
       .PARALLEL(PARALLEL)
   ) u_commit (
       .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
       .i_preset_n         (i_preset_n),
       .i_sel              (sel),
       .i_wr               (wr),

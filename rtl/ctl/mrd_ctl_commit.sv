@@ -4,7 +4,9 @@
 // frame lock, at slot 0 of the next word without it. A format change waits for
 // an announced boundary unless it is forced or the frame is not locked, and
 // the committed set holds until the marker has left the pipeline. Once an
-// announce word has fixed that boundary, other commits wait for it too.
+// announce word has fixed that boundary, other commits wait for it too. The
+// marker in flight belongs to the datapath: its count runs through
+// i_preset_n and is cleared only by i_rst_n, which removes every marker.
 module mrd_ctl_commit
   import mrd_pkg::*;
   import mrd_reg_pkg::*;
@@ -13,6 +15,7 @@ module mrd_ctl_commit
     parameter int unsigned PARALLEL = 128
 ) (
     input  logic                      i_clk,
+    input  logic                      i_rst_n,
     input  logic                      i_preset_n,
     // Register access
     input  mrd_ctl_reg_e              i_sel,
@@ -142,6 +145,7 @@ module mrd_ctl_commit
   mrd_cr_cfg_t              committed_r;
   mrd_cr_cfg_t              cfg_next;
   logic        [BUSY_W-1:0] busy_r;
+  logic                     armed_r;
   logic                     format_flight_r;
   logic                     format_pending;
   logic                     format_go;
@@ -187,7 +191,7 @@ module mrd_ctl_commit
     end
     // i_preset_n stays out of the launch, so its reset tree does not reach
     // o_cr_cfg. A launch in the first preset cycle is overwritten by the
-    // defaults at the next edge, like a commit in flight.
+    // defaults at the next edge, and its marker is counted like any other.
     launch = (busy_r == '0) && boundary &&
         (mode_written_r || sbps_written_r || spread_written_r || format_go || joint_go) &&
         (!defer || format_go);
@@ -258,27 +262,40 @@ module mrd_ctl_commit
     end
   end
 
-  // Committed set and marker in flight
+  // Committed set, and the events of the marker in flight, which a preset
+  // disarms
   always_ff @(posedge i_clk) begin
     if (!i_preset_n) begin
       committed_r     <= CR_CFG_DEFAULT;
-      busy_r          <= '0;
+      armed_r         <= 1'b0;
       format_flight_r <= 1'b0;
     end else if (launch) begin
       committed_r     <= cfg_next;
-      busy_r          <= BUSY_W'(LATENCY);
+      armed_r         <= 1'b1;
       format_flight_r <= format_go;
+    end
+  end
+
+  // Marker in flight, also across a preset. i_rst_n clears every sideband
+  // register of the datapath and the primed flag of the unwrap delay line,
+  // and the units take o_cr_cfg directly, so no marker outlives it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else if (launch) begin
+      busy_r <= BUSY_W'(LATENCY);
     end else if (busy_r != '0) begin
       busy_r <= busy_r - 1'b1;
     end
   end
 
   // Events, in the last cycle of the marker in the pipeline
-  assign o_commit_done    = i_preset_n && (busy_r == BUSY_W'(1));
+  assign o_commit_done    = i_preset_n && armed_r && (busy_r == BUSY_W'(1));
   assign o_format_change  = o_commit_done && format_flight_r;
 
-  // Status from the launch cycle on, reset values during i_preset_n
-  assign o_busy           = i_preset_n && (launch || busy_r != '0);
+  // Status from the launch cycle on. Busy shows the marker in flight in the
+  // preset cycles too, the others take their reset values there.
+  assign o_busy           = launch || busy_r != '0;
   assign o_format_pending = i_preset_n && (mode_r.format != o_cr_cfg.format);
   assign o_format         = i_preset_n && (o_cr_cfg.format == FMT_16QAM);
 
@@ -293,12 +310,13 @@ module mrd_ctl_commit
   end
 
   // Assertions
+  // Across presets too
   a_one_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_preset_n) o_commit |=> !o_commit [* LATENCY])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> !o_commit [* LATENCY])
   else $error("mrd_ctl_commit: commit launched with one in flight");
 
   a_busy_length :
-  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_commit |=> (busy_r != '0) [* LATENCY] ##1 (busy_r == '0))
   else $error("mrd_ctl_commit: busy does not last lat_total cycles");
 
