@@ -160,10 +160,19 @@ Unit tests
      - Every register, byte strobes, every PSLVERR case, resets and the first
        access after each, W1C and counter collisions, commit rules, a commit
        launched in the first cycle of ``i_preset_n``, and commits held for an
-       announced format boundary. A SPREAD write is swept over the three
-       frames before an announced format start, with the announce word found
-       when mrd_pilot finds it, and the format must commit at that start
-       every time. Saturation and ``ACTION.COUNTER_CLEAR`` of SLIPS,
+       announced format boundary. A commit (a format change without frame
+       lock, SBPS with a frame boundary in every cycle) meets a preset at
+       every offset of its marker's trip, 0 to ``lat_total`` and one beyond,
+       with presets of one, two and random cycles and one that outlasts the
+       marker, and a SPREAD write completes in the first cycle after the
+       preset or after a STATUS read that waited through it. Checked against
+       Resets in :doc:`interface`: no launch before ``t + lat_total + 1``,
+       the next launch in exactly the cycle the rule gives, ``o_cr_cfg`` in
+       every cycle, ``STATUS.COMMIT_BUSY`` in every read, and no COMMIT_DONE
+       or FORMAT_CHANGE for the marker that met the preset. A SPREAD write
+       is swept over the three frames before an announced format start, with
+       the announce word found when mrd_pilot finds it, and the format must
+       commit at that start every time. Saturation and ``ACTION.COUNTER_CLEAR`` of SLIPS,
        PILOT_ERR and LOL_COUNT, and saturation of EVM_X (both the mean and
        the window sum) are read back against literal values. The sequencer
        cases are listed in :doc:`sequencer`. Both restart outputs are
@@ -752,9 +761,16 @@ test.
        leaves it set. ``o_irq`` is the OR of the enabled bits.
    * - ``mrd_ctl_commit``
      - ``mrd_ctl_commit``
-     - PARALLEL 16, joint gate open
-     - No commit is made while one is in flight, and a commit stays in
-       flight for exactly ``lat_total`` cycles. The committed settings
+     - PARALLEL 16, joint gate open, ``i_preset_n`` and ``i_rst_n`` free
+       after the first cycle
+     - Unbounded, PDR (closes at frame 60). No two markers are in flight,
+       across presets too: a launch is never followed by another for
+       ``lat_total`` cycles, whatever ``i_preset_n`` does, and only
+       ``i_rst_n`` ends the flight (``f_no_two_markers``, which fails on
+       the design before the fix). ``STATUS.COMMIT_BUSY`` follows the
+       marker in the preset cycles too, and COMMIT_DONE and FORMAT_CHANGE
+       come only for a marker that met no preset. A commit stays in flight
+       for exactly ``lat_total`` cycles. The committed settings
        change only with a commit marker, and every marker carries a change.
        Every register written since the last commit goes out with its
        shadow value and the others keep theirs, and the format changes only

@@ -1,5 +1,6 @@
 // Formal harness of mrd_ctl_commit: a reference of the shadows, the committed
-// set and the marker in flight, checked at every commit and in between
+// set and the marker in flight, checked at every commit and in between. Both
+// resets toggle freely after the first cycle.
 module fv_mrd_ctl_commit
   import mrd_pkg::*;
   import mrd_reg_pkg::*;
@@ -8,6 +9,7 @@ module fv_mrd_ctl_commit
     parameter int unsigned PARALLEL = 16
 ) (
     input logic                      i_clk,
+    input logic                      i_rst_n,
     input logic                      i_preset_n,
     input mrd_ctl_reg_e              i_sel,
     input logic                      i_wr,
@@ -38,6 +40,7 @@ module fv_mrd_ctl_commit
 
   mrd_ctl_commit u_dut (
       .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
       .i_preset_n         (i_preset_n),
       .i_sel              (i_sel),
       .i_wr               (i_wr),
@@ -65,14 +68,14 @@ module fv_mrd_ctl_commit
       .o_format_change    (format_change)
   );
 
-  // Environment: start in i_preset_n, legal writes only (mrd_ctl_apb answers
+  // Environment: start in both resets, legal writes only (mrd_ctl_apb answers
   // an illegal one with PSLVERR), announced boundaries are frame boundaries
   logic started_r = 1'b0;
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
   always_comb begin
-    if (!started_r) assume (!i_preset_n);
+    if (!started_r) assume (!i_preset_n && !i_rst_n);
     if (i_wr) assume (!illegal);
     if (i_adc_sof_announced) assume (i_adc_sof);
     assume (i_adc_sof_slot < 7'(PARALLEL));
@@ -126,24 +129,40 @@ module fv_mrd_ctl_commit
     end
   end
 
-  // Reference of the committed set and the marker in flight
+  // Reference of the committed set, and of the events of the marker in
+  // flight, which a preset cancels
   logic [$clog2(LATENCY+1)-1:0] flight_r;
+  logic                         armed_r;
   logic                         format_flight_r;
   logic                         announced_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_preset_n) begin
       committed_r     <= CR_CFG_DEFAULT;
-      flight_r        <= '0;
+      armed_r         <= 1'b0;
       format_flight_r <= 1'b0;
     end else if (commit) begin
       committed_r     <= cfg;
-      flight_r        <= LATENCY;
+      armed_r         <= 1'b1;
       format_flight_r <= (cfg.format != committed_r.format);
+    end
+  end
+
+  // The marker in the datapath: a launch puts it there for LATENCY cycles,
+  // whatever i_preset_n does, and only i_rst_n takes it out
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_r <= '0;
+    end else if (commit) begin
+      flight_r <= LATENCY;
     end else if (flight_r != '0) begin
       flight_r <= flight_r - 1'b1;
     end
   end
+
+  // No two markers in flight, across presets
+  f_no_two_markers :
+  assert property (@(posedge i_clk) !(started_r && commit && flight_r != '0));
 
   // An announce word with frame lock fixes a boundary ahead, lost with the lock
   always_ff @(posedge i_clk) begin
@@ -166,15 +185,14 @@ module fv_mrd_ctl_commit
   always_ff @(posedge i_clk) begin
     // A commit due in the first preset cycle is still made from the state
     // before the reset, so the marker checks hold in the preset cycles too
-    if (started_r && !i_preset_n) begin
-      f_preset_status : assert (!busy && !commit_done);
+    if (started_r) begin
+      // Busy for LATENCY cycles after the launch cycle, in presets too, and
+      // the events only for a marker that met no preset
+      f_busy : assert (busy == (commit || flight_r != '0));
+      f_done : assert (commit_done == (i_preset_n && armed_r && flight_r == 1));
+      f_format_change : assert (format_change == (commit_done && format_flight_r));
     end
     if (started_r && i_preset_n) begin
-      // One marker in flight, for LATENCY cycles
-      f_busy : assert (busy == (commit || flight_r != '0));
-      f_done : assert (commit_done == (flight_r == 1));
-      f_format_change : assert (format_change == (commit_done && format_flight_r));
-
       // Status and read back of the shadows
       f_pending : assert (format_pending == (shadow_r.format != cfg.format));
       f_format_status : assert (format == (cfg.format == FMT_16QAM));
@@ -190,10 +208,6 @@ module fv_mrd_ctl_commit
       endcase
     end
     if (started_r) begin
-      if (commit) begin
-        f_one_in_flight : assert (flight_r == '0);
-      end
-
       // The sequencer's copy is the set in force before this cycle's commit
       f_held :
       assert (held_format == committed_r.format[0] && held_avg_log2 == committed_r.avg_log2);

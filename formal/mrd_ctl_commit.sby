@@ -1,4 +1,5 @@
-# Commit controller at PARALLEL 16 against a reference of shadows and marker, unbounded (PDR)
+# Commit controller at PARALLEL 16 against a reference of shadows and marker, with both
+# resets free, unbounded (PDR)
 [options]
 mode prove
 

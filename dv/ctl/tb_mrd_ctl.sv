@@ -333,6 +333,8 @@ module tb_mrd_ctl;
     C_PRESET_WAIT,
     C_PRESET_PULSE_READ,
     C_PRESET_COMMIT,
+    C_PRESET_IN_FLIGHT,
+    C_BUSY_THROUGH_PRESET,
     C_FIRST_AFTER_RST,
     C_FIRST_AFTER_PRESET,
     C_TAP_READ,
@@ -1173,6 +1175,7 @@ module tb_mrd_ctl;
     if (!preset_n) begin
       commit_step();
       if (m_launch_now) reached[C_PRESET_COMMIT]++;
+      if (cycle <= m_busy_until) reached[C_PRESET_IN_FLIGHT]++;
       ev_commit_done   = 1'b0;
       ev_format_change = 1'b0;
       preset_model();
@@ -1272,9 +1275,10 @@ module tb_mrd_ctl;
   end
 
   // Bus driver, called at a falling edge and returning at one
-  bit [31:0] last_rdata;
-  bit        last_err;
-  int        last_waits;
+  bit     [31:0] last_rdata;
+  bit            last_err;
+  int            last_waits;
+  longint        last_done;
 
   task automatic apb(bit write, bit [11:0] addr, bit [31:0] data = 0, bit [3:0] strb = 4'hF);
     psel    = 1'b1;
@@ -1293,6 +1297,7 @@ module tb_mrd_ctl;
       last_waits++;
       @(negedge clk);
     end
+    last_done  = cycle;
     last_rdata = prdata;
     last_err   = pslverr;
     @(negedge clk);
@@ -1433,6 +1438,214 @@ module tb_mrd_ctl;
     pol_guard        = 1'b0;
     xy_phase         = '0;
     xy_phase_valid   = 1'b0;
+  endtask
+
+  // A preset at every offset d = 0 to L + 1 of a marker's trip, then a write
+  // and the next commit. Expected values from the interface document,
+  // Resets: the marker stays counted through the preset, so the next commit
+  // is launched at max(w + 1, t + L + 1) for a write that completes in cycle
+  // w (a boundary in every cycle here). o_cr_cfg shows the first commit's
+  // settings to the first preset cycle, the defaults from the next one to
+  // the launch, STATUS.COMMIT_BUSY is set from t to t + L, and the first
+  // commit raises its events only when the preset comes after t + L.
+  typedef struct {
+    longint      cyc;
+    bit          commit;
+    bit [6:0]    slot;
+    mrd_cr_cfg_t cfg;
+    bit          preset;
+    bit [6:0]    sof_slot;
+  } pl_entry_t;
+
+  pl_entry_t pl_log              [$];
+  bit        pl_on = 1'b0;
+  bit        pl_sof_every = 1'b0;
+
+  initial
+    forever begin
+      @(negedge clk);
+      if (pl_sof_every) begin
+        adc_sof           = 1'b1;
+        adc_sof_announced = 1'b0;
+        adc_sof_slot      = 7'($urandom_range(PARALLEL - 1));
+      end
+      #3;
+      if (pl_on) pl_log.push_back('{cycle, commit, commit_slot, cr_cfg, !preset_n, adc_sof_slot});
+    end
+
+  task automatic t_commit_preset();
+    localparam longint L = longint'(L_SPEC);
+    mrd_cr_cfg_t cfg_a, cfg_b, cfg_def;
+    bit [31:0] first_word, spread_word;
+    longint t, p, q, w0, w, c, v, n_commits;
+    longint busy_done[$];
+    bit [31:0] busy_data[$];
+    bit through, busy_exp;
+    int plen;
+
+    cfg_def = cr_from_words(reg_reset[R_MODE], reg_reset[R_SBPS], reg_reset[R_SPREAD]);
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int d = 0; d <= L_SPEC + 1; d++) begin
+        quiet_inputs();
+        frame_lock   = (pass == 1);
+        pl_sof_every = (pass == 1);
+        if (pass == 0) adc_sof = 1'b0;
+        settle_commits();
+        // From the defaults, with no marker in flight
+        preset_n = 1'b0;
+        idle(2);
+        preset_n = 1'b1;
+        wr(12'h0A0, 32'hFF);
+        case (d % 4)
+          0: plen = 1;
+          1: plen = 2;
+          2: plen = L_SPEC + 3 - d;  // outlasts the marker
+          default: plen = $urandom_range(8, 1);
+        endcase
+        if (plen < 1) plen = 1;
+        through = (d % 3 == 1);
+        // First commit: a format change without lock, SBPS with lock
+        first_word = (pass == 0) ? 32'h0000_0001 : 32'h0000_0015;
+        cfg_a = (pass == 0) ? cr_from_words(first_word, reg_reset[R_SBPS], reg_reset[R_SPREAD]) :
+            cr_from_words(reg_reset[R_MODE], first_word, reg_reset[R_SPREAD]);
+        spread_word = random_word(R_SPREAD);
+        spread_word[3:0] = 4'($urandom_range(9));
+        spread_word[6:4] = 3'($urandom_range(4, 1));
+        spread_word[10:8] = 3'($urandom_range(4));
+        cfg_b = cr_from_words(reg_reset[R_MODE], reg_reset[R_SBPS], spread_word);
+        busy_done.delete();
+        busy_data.delete();
+        pl_log.delete();
+        pl_on = 1'b1;
+        wr((pass == 0) ? 12'h020 : 12'h024, first_word);
+        w0 = last_done;
+        // The launch is in the cycle that starts now, t = w0 + 1
+        repeat (d) @(negedge clk);
+        preset_n = 1'b0;
+        if (through) begin
+          // A STATUS read set up in the first preset cycle takes its data in
+          // the last one
+          fork
+            rd(12'h014);
+            begin
+              repeat (plen) @(negedge clk);
+              preset_n = 1'b1;
+            end
+          join
+          busy_done.push_back(last_done);
+          busy_data.push_back(last_rdata);
+          wr(12'h028, spread_word);
+        end else begin
+          // The write is set up in the last preset cycle and completes in
+          // the first cycle after it
+          repeat (plen - 1) @(negedge clk);
+          fork
+            wr(12'h028, spread_word);
+            begin
+              @(negedge clk);
+              preset_n = 1'b1;
+            end
+          join
+        end
+        w = last_done;
+        t = w0 + 1;
+        c = (w + 1 > t + L + 1) ? w + 1 : t + L + 1;
+        while (cycle < c + 3) begin
+          rd(12'h014);
+          busy_done.push_back(last_done);
+          busy_data.push_back(last_rdata);
+        end
+        // Events of the first commit only, then of the second
+        while (cycle < t + L + 3) @(negedge clk);
+        rd(12'h0A0);
+        check(last_rdata[6] == (d > L_SPEC) && last_rdata[7] == (d > L_SPEC && pass == 0),
+              $sformatf(
+              "preset at offset %0d of the marker (pass %0d): IRQ_STATUS %h", d, pass, last_rdata));
+        wr(12'h0A0, 32'hFF);
+        while (cycle < c + L + 3) @(negedge clk);
+        rd(12'h0A0);
+        check(last_rdata[7:6] == 2'b01, $sformatf(
+              "commit after a preset at offset %0d (pass %0d): IRQ_STATUS %h", d, pass, last_rdata
+              ));
+        wr(12'h0A0, 32'hFF);
+        pl_on = 1'b0;
+
+        // The log against the expectation
+        p = -1;
+        q = -1;
+        n_commits = 0;
+        foreach (pl_log[i]) begin
+          if (pl_log[i].preset) begin
+            if (p < 0) p = pl_log[i].cyc;
+            q = pl_log[i].cyc;
+          end
+        end
+        check(p == t + longint'(d) && q == p + longint'(plen) - 1, $sformatf(
+              "TB: preset at %0d to %0d, launch at %0d, offset %0d length %0d", p, q, t, d, plen));
+        check(w >= q + 1 && w == q + (through ? 3 : 1), $sformatf(
+              "TB: SPREAD write done at %0d after a preset ending at %0d", w, q));
+        foreach (pl_log[i]) begin
+          if (pl_log[i].cyc < t) continue;
+          check(pl_log[i].commit == (pl_log[i].cyc == t || pl_log[i].cyc == c), $sformatf(
+                "preset at offset %0d (pass %0d, length %0d): o_commit %0b in cycle t + %0d, launches expected at t and t + %0d",
+                d,
+                pass,
+                plen,
+                pl_log[i].commit,
+                pl_log[i].cyc - t,
+                c - t
+                ));
+          if (pl_log[i].commit)
+            check(pl_log[i].slot == ((pass == 1) ? pl_log[i].sof_slot : 7'd0), $sformatf(
+                  "o_commit_slot %0d after a preset at offset %0d", pl_log[i].slot, d));
+          if (pl_log[i].cyc <= p) begin
+            check(pl_log[i].cfg == cfg_a, $sformatf(
+                  "o_cr_cfg %h in cycle t + %0d, up to the first preset cycle (offset %0d), expected %h",
+                  pl_log[i].cfg,
+                  pl_log[i].cyc - t,
+                  d,
+                  cfg_a
+                  ));
+          end else if (pl_log[i].cyc < c) begin
+            check(pl_log[i].cfg == cfg_def, $sformatf(
+                  "o_cr_cfg %h in cycle t + %0d, after the first preset cycle (offset %0d), expected the defaults",
+                  pl_log[i].cfg,
+                  pl_log[i].cyc - t,
+                  d
+                  ));
+          end else begin
+            check(pl_log[i].cfg == cfg_b, $sformatf(
+                  "o_cr_cfg %h in cycle t + %0d, from the next launch (offset %0d), expected %h",
+                  pl_log[i].cfg,
+                  pl_log[i].cyc - t,
+                  d,
+                  cfg_b
+                  ));
+          end
+          if (pl_log[i].commit) n_commits++;
+        end
+        check(n_commits == 2, $sformatf("%0d launches around a preset at offset %0d", n_commits, d
+              ));
+        // A read returns STATUS of the cycle before its completion
+        foreach (busy_done[i]) begin
+          v = busy_done[i] - 1;
+          busy_exp = (v >= t && v <= t + L) || (v >= c && v <= c + L);
+          check(busy_data[i][6] == busy_exp, $sformatf(
+                "STATUS.COMMIT_BUSY %0b in cycle t + %0d, preset at offset %0d to t + %0d, next launch at t + %0d",
+                busy_data[i][6],
+                v - t,
+                d,
+                q - t,
+                c - t
+                ));
+          if (v >= p && v <= q && busy_exp) reached[C_BUSY_THROUGH_PRESET]++;
+        end
+      end
+    end
+    pl_sof_every = 1'b0;
+    adc_sof      = 1'b0;
+    quiet_inputs();
+    settle_commits();
   endtask
 
   // Wait until no commit is in flight and nothing is waiting to commit
@@ -2926,6 +3139,8 @@ module tb_mrd_ctl;
     t_commit_deferred();
     $display("tb_mrd_ctl: commit_sweep at cycle %0d", cycle);
     t_commit_sweep();
+    $display("tb_mrd_ctl: commit_preset at cycle %0d", cycle);
+    t_commit_preset();
     $display("tb_mrd_ctl: seq_walk at cycle %0d", cycle);
     t_seq_walk();
     $display("tb_mrd_ctl: seq_failures at cycle %0d", cycle);
