@@ -114,7 +114,8 @@ its data. Each unit delays it by exactly its own latency.
 
 Only one commit is in flight at a time, so the committed settings themselves
 do not travel with every word. mrd_ctl holds the committed set stable on one
-bus while its marker is in the pipeline. ``mrd_cr_cfg`` turns the marker into
+bus while its marker is in the pipeline, unless a preset returns it to the
+defaults (``interface.rst``, Resets). ``mrd_cr_cfg`` turns the marker into
 per-block settings at the carrier-recovery input, and those settings travel
 with each block through SBPS, spread and unwrap. mrd_pilot switches its
 format at the marked slot.
