@@ -141,6 +141,9 @@ package mrd_plant_pkg;
     int unsigned frame;
     int announce_frame;
     mrd_format_e announce_format;
+    int switch_frame;
+    int unsigned switch_pos;
+    mrd_format_e switch_format;
 
     function new(bit is_y, longint unsigned seed, int unsigned start_pos,
                  mrd_format_e start_format);
@@ -152,6 +155,9 @@ package mrd_plant_pkg;
       frame = 0;
       announce_frame = -1;
       announce_format = start_format;
+      switch_frame = -1;
+      switch_pos = 0;
+      switch_format = start_format;
     endfunction
 
     // Announce in the next frame that has not started, switch three frames later
@@ -159,6 +165,15 @@ package mrd_plant_pkg;
       announce_frame  = (pos == 0) ? int'(frame) : int'(frame) + 1;
       announce_format = next_format;
       return announce_frame;
+    endfunction
+
+    // Switch at any symbol without an announce word, as a receiver with
+    // CTRL.FORCE_FORMAT or a reset to the default format expects
+    function void switch_silently(int unsigned at_frame, int unsigned at_pos,
+                                  mrd_format_e next_format);
+      switch_frame  = int'(at_frame);
+      switch_pos    = at_pos;
+      switch_format = next_format;
     endfunction
 
     function int unsigned pilot_quadrant(int unsigned index);
@@ -177,6 +192,10 @@ package mrd_plant_pkg;
       begin
         format = announce_format;
         announce_frame = -1;
+      end
+      if (int'(frame) == switch_frame && pos == switch_pos) begin
+        format = switch_format;
+        switch_frame = -1;
       end
 
       tag = '0;
@@ -353,6 +372,16 @@ package mrd_plant_pkg;
     function longint adc_index(bit pol, longint frame, int unsigned pos);
       return frame * longint'(FRAME_LEN) + longint'(pos) - longint'(start_pos[pol]) +
           longint'(pol_delay[pol]) + longint'(ISI_DELAY);
+    endfunction
+
+    // Both transmitters change format from the line symbol that lands on an ADC index
+    function void switch_format_at(longint adc, mrd_format_e next_format);
+      for (int p = 0; p < 2; p++) begin
+        longint line;
+        line = adc + longint'(start_pos[p]) - longint'(pol_delay[p]) - longint'(ISI_DELAY);
+        tx[p].switch_silently(int'(line / longint'(FRAME_LEN)), int'(line % longint'(FRAME_LEN)),
+                              next_format);
+      end
     endfunction
 
     // First frame of a polarization that starts at or after an ADC index

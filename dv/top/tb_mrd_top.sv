@@ -14,6 +14,7 @@ module tb_mrd_top;
   // L of the interface table, the one the ports are checked against
   localparam int unsigned SPEC_LATENCY = (PARALLEL == 16) ? 61 : (PARALLEL == 32) ? 59 : 58;
   localparam int unsigned FRAME_WORDS = FRAME_LEN / PARALLEL;
+  localparam int unsigned WORD_BLOCKS = blocks_per_word(PARALLEL);
   localparam int unsigned ACQUIRE_FRAMES = 24;
   localparam int unsigned LOCK_FRAMES = 96;
   localparam int unsigned POLL_CYCLES = 32;
@@ -228,11 +229,19 @@ module tb_mrd_top;
     if (fec != null)
       fec.check_word(cycle, dec_valid, dec_data, dec_pilot, dec_sof, int'(dec_sof_slot));
 `ifdef MRD_TOP_SCOREBOARD
-    // Resets as the DUT sees them at the coming rising edge, which takes this word
-    if (scoreboard != null)
-      scoreboard.sample(rst_hold == 0, preset_hold == 0, dut.cr_in_side, dut.cr_in_x, dut.cr_in_y,
-                        dut.cr_blk_cfg, dut.cr_cfg, dut.cr_restart, dec_valid, dec_data, dec_pilot,
-                        dec_sof, dec_sof_slot);
+    // Resets as the DUT sees them at the coming rising edge, which takes this word.
+    // A test may give the model its own commit timeline in place of the design's.
+    if (scoreboard != null) begin
+      mrd_side_t side;
+      mrd_cr_cfg_t [WORD_BLOCKS-1:0] blk_cfg;
+      mrd_cr_cfg_t cfg;
+      side = dut.cr_in_side;
+      blk_cfg = dut.cr_blk_cfg;
+      cfg = dut.cr_cfg;
+      preset_model_settings(side, blk_cfg, cfg);
+      scoreboard.sample(rst_hold == 0, preset_hold == 0, side, dut.cr_in_x, dut.cr_in_y, blk_cfg,
+                        cfg, dut.cr_restart, dec_valid, dec_data, dec_pilot, dec_sof, dec_sof_slot);
+    end
 `endif
 
     rst_n = (rst_hold == 0);
@@ -1444,6 +1453,7 @@ module tb_mrd_top;
   `include "tb_mrd_top_seq.svh"
   `include "tb_mrd_top_fest.svh"
   `include "tb_mrd_top_loops.svh"
+  `include "tb_mrd_top_preset.svh"
 
   // Every core test and every group runs in a process of its own. Verilator
   // inlines each task into the process that calls it, and the g++ time of a
@@ -1480,7 +1490,7 @@ module tb_mrd_top;
   `MRD_CORE_TEST("bitexact", test_bitexact())
   `MRD_CORE_TEST("sweep", test_sweep())
 
-  localparam int unsigned GROUPS = 4;
+  localparam int unsigned GROUPS = 5;
   bit group_go[GROUPS];
   bit group_done[GROUPS];
   bit group_handled[GROUPS];
@@ -1507,6 +1517,12 @@ module tb_mrd_top;
     wait (group_go[3]);
     run_loops_test(test_name, group_handled[3]);
     group_done[3] = 1'b1;
+  end
+
+  initial begin
+    wait (group_go[4]);
+    run_preset_test(test_name, group_handled[4]);
+    group_done[4] = 1'b1;
   end
 
   initial begin
@@ -1573,6 +1589,7 @@ module tb_mrd_top;
     setup_seq_test(test_name);
     setup_loops_test(test_name);
     setup_fest_test(test_name);
+    setup_preset_test(test_name);
     pattern_rng   = new(seed + 99);
     scoreboard_on = 1'b0;
 `ifdef MRD_TOP_SCOREBOARD
@@ -1597,6 +1614,8 @@ module tb_mrd_top;
       ) + fest_test_cycles(
           test_name
       ) + loops_test_cycles(
+          test_name
+      ) + preset_test_cycles(
           test_name
       );
 
