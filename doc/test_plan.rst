@@ -484,6 +484,38 @@ band-limited line.
 
 ``dv/tests/list`` runs each test of this group at 16 and at 128.
 
+``top_preset_commit`` (``tb_mrd_top_preset.svh``) asserts ``i_preset_n``
+while a commit marker is in flight, at every offset from the launch cycle to
+one cycle after the marker has left (0 to ``L + 1``), each offset one step of
+one run, with presets of one to three cycles. The commit in flight changes
+SBPS and SPREAD, and at odd offsets also the format from 16QAM to QPSK. After
+the preset the test sets ``CTRL.FORCE_FORMAT`` and writes 16QAM with new SBPS
+and SPREAD values at once. The testbench keeps its own commit timeline from
+Resets in :doc:`interface`: the launch cycles, the marker at the
+carrier-recovery input, ``o_cr_cfg``, the settings each block takes there and
+the slicer format of each symbol. The design's marker, committed settings and
+block settings must match that timeline in every cycle, and the scoreboard
+decides every word from the timeline instead of from the design's settings.
+A symbol decided under the new format ahead of its boundary or a block run
+with the wrong SBPS or SPREAD therefore fails, and so does a second launch in
+any cycle but the first frame boundary after the old marker has left and the
+writes have completed. ``STATUS.COMMIT_BUSY`` is read in the cycle after the
+preset, COMMIT_DONE and FORMAT_CHANGE must stay clear for a marker that met
+the preset and be raised by the next commit, and the checker compares the
+data with the transmitters, which switch format where the slicer does. The
+plant has no phase noise in this test (24 dB, ``LW`` 0). Around a preset
+carrier recovery can run a few blocks in the other format, and with 0.5 MHz
+linewidth that cost quadrant slips, which the model reproduced.
+
+At 16 a frame lasts 256 cycles, longer than the marker's trip, so the next
+boundary always comes after the old marker has left, and a count lost at the
+preset shows only in ``STATUS.COMMIT_BUSY``. At 128 the boundary 32 cycles
+after the launch lies inside the trip. Before ``mrd_ctl`` kept its count
+across a preset, offsets 0 to 13 at 128 launched the next commit there, and
+the old marker brought 16QAM to the slicer a frame early. Both sizes run
+every offset in ``dv/tests/list``, which takes about 8 CPU s at 16 and
+130 CPU s at 128.
+
 Features at the top level
 -------------------------
 
@@ -605,6 +637,12 @@ test cannot fail on a part, the part is listed under the test that can.
      - ``top_commit_boundary``, ``top_seq_format_spread``, ``top_*_sweep``
      - ``top_commit_boundary_p128``, ``top_seq_format_spread_p128``
      - The commit cycle against the plant's frame boundary, a whole commit.
+   * - Commit across ``i_preset_n``
+     - ``top_preset_commit``
+     - ``top_preset_commit_p128``
+     - Marker, committed and block settings against the timeline of Resets,
+       decisions against the model on that timeline, the next launch cycle,
+       COMMIT_BUSY and the events.
 
 Long runs
 ---------

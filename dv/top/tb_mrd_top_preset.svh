@@ -187,7 +187,8 @@ endtask
 // One offset: a commit launched at c1, i_preset_n from c1 + offset for hold
 // cycles, then 16QAM with new SBPS and SPREAD written at once
 task automatic preset_step(int offset, int unsigned hold, bit to_qpsk, output bit passed);
-  longint b1, c1, previous, p0, decided_qpsk, cr_defaults, start, done, gone, b2, c2;
+  longint b1, c1, previous, p0, decided_qpsk, cr_defaults, window_first, window_last;
+  longint start, done, gone, b2, c2;
   logic [31:0] irq_status, status, expect_events;
   mrd_cr_cfg_t flight, next;
   int unsigned cfg_before, board_before, failures_before;
@@ -217,8 +218,9 @@ task automatic preset_step(int offset, int unsigned hold, bit to_qpsk, output bi
   if (to_qpsk) decided_qpsk = preset_min(decided_qpsk, b1);
   cr_defaults = (p0 + longint'(hold) + 1 - longint'(PRESET_TO_CR)) * PARALLEL;
   plant.switch_format_at(decided_qpsk, FMT_QPSK);
-  fec.add_window(preset_min(decided_qpsk, b1) - 2 * BLOCK_LEN, preset_max(b1, cr_defaults
-                 ) + 2 * BLOCK_LEN);
+  window_first = preset_min(decided_qpsk, b1) - 2 * BLOCK_LEN;
+  window_last  = preset_max(b1, cr_defaults) + 2 * BLOCK_LEN;
+  fec.add_window(window_first, window_last);
 
   seq_wait_until(previous + 2);
   if (to_qpsk) apb.write(ADDR_MODE, 32'h0);
@@ -347,7 +349,7 @@ task automatic test_preset_commit();
     preset_step(offset, 1 + offset % 3, offset % 2 != 0, passed);
     if (!passed) failed = {failed, $sformatf(" %0d", offset)};
   end
-  if (failed != "") fail($sformatf("offsets with wrong settings or decisions:%s", failed));
+  if (failed != "") fail($sformatf("offsets that failed:%s", failed));
   else
     $display(
         "offsets %0d to %0d in steps of %0d: settings and decisions as the model", first, last, step
