@@ -434,6 +434,12 @@ Found by reading
      - The count of the marker in flight belongs to the datapath and is no
        longer cleared by ``i_preset_n``, so no commit is launched while a
        marker is in flight across a preset.
-     - ``tb_mrd_ctl`` preset case, the commit proof
-       (``formal/mrd_ctl_commit.sby``) and a top-level preset test at 16 and
-       128.
+     - ``ctl_p16``, ``ctl_p128`` and ``ctl_p64_s3`` (a commit meets a
+       preset at every offset of the marker's trip, with the launch cycles,
+       ``o_cr_cfg``, ``STATUS.COMMIT_BUSY`` and the events checked), the
+       proof ``mrd_ctl_commit`` (``f_no_two_markers``, with both resets
+       free), and ``top_preset_commit`` and ``top_preset_commit_p128``
+       (every offset, every decision against the model). On the old RTL the
+       test at 128 decided the first symbols after the boundary in the new
+       format one frame early, and at 16, where a frame outlasts the
+       marker, it failed only on ``STATUS.COMMIT_BUSY``.
