@@ -3,6 +3,9 @@
 // the format come from registers in front of the unit, so they are registered
 // here. Only the slicer outputs are used, and synthesis removes the searches,
 // trackers, alignment, demapper and error sums behind them.
+// Note that the port paths into the input registers are timed against the
+// whole spread of the clock tree, so they take most of the hold buffers of the
+// layout (1,314 of 2,172 after CTS), which the unit itself does not have.
 module mrd_pilot_slice
   import mrd_pkg::*;
   import mrd_pilot_pkg::*;
