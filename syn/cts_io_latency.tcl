@@ -22,7 +22,9 @@ puts "cts_io_latency: io_clock latency min [format %.1f $latency_min] max [forma
 set_clock_latency -min $latency_min $io_clock
 set_clock_latency -max $latency_max $io_clock
 
-repair_timing_helper
+# The default buffer limit of 20% of the instances is too low for a slice whose
+# inputs are registered, because every input register is buffered for hold too
+repair_timing_helper -max_buffer_percent 30
 set result [catch { detailed_placement } msg]
 if { $result != 0 } {
   save_progress 4_1_error
