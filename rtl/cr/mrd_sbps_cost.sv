@@ -37,7 +37,10 @@ module mrd_sbps_cost
     mrd_sbps_coord_t lower;
   } axis_t;
 
-  function automatic axis_t measure(mrd_sbps_coord_t v, mrd_format_e format);
+  // The coordinate arguments are plain signed vectors, not mrd_sbps_coord_t.
+  // slang types a bit-select of a signed typedef as signed, so with the
+  // typedef SBPS_W'(v[SBPS_W-1]) was synthesized as -1 where Verilator gives 1.
+  function automatic axis_t measure(logic signed [SBPS_W-1:0] v, mrd_format_e format);
     logic [MAG_W-1:0] folded;
     logic [SBPS_W-1:0] upper_level;
     logic [SBPS_W-1:0] lower_level;
@@ -57,7 +60,7 @@ module mrd_sbps_cost
     return axis;
   endfunction
 
-  function automatic logic [SBPS_W-1:0] magnitude(mrd_sbps_coord_t v);
+  function automatic logic [SBPS_W-1:0] magnitude(logic signed [SBPS_W-1:0] v);
     return SBPS_W'(MAG_W'(v ^ {SBPS_W{v[SBPS_W-1]}})) + SBPS_W'(v[SBPS_W-1]);
   endfunction
 
