@@ -272,6 +272,7 @@ module tb_mrd_sbps;
     end
     for (int b = 0; b < int'(BPW); b++) begin
       mrd_cr_block_result r;
+      int got[2];
       if (!mask[b]) continue;
       r = e.result[b];
       blocks_checked++;
@@ -284,6 +285,10 @@ module tb_mrd_sbps;
         invalid_checked++;
         continue;
       end
+      // Angles are printed through int. On a netlist, Verilator printed
+      // $signed(phi_x_out[b]) with 16 more bits of the register behind the port.
+      got[0] = int'($signed(phi_x_out[b]));
+      got[1] = int'($signed(phi_y_out[b]));
       if (phi_x_out[b] !== 16'(r.phi[0]) || phi_y_out[b] !== 16'(r.phi[1])) begin
         fail($sformatf(
              "block %0d position %0d (%s): phi x %0d y %0d, expected x %0d y %0d",
@@ -292,12 +297,8 @@ module tb_mrd_sbps;
              cfg_text(
                  r.cfg
              ),
-             $signed(
-                 phi_x_out[b]
-             ),
-             $signed(
-                 phi_y_out[b]
-             ),
+             got[0],
+             got[1],
              r.phi[0],
              r.phi[1]
              ));
@@ -305,8 +306,7 @@ module tb_mrd_sbps;
       angles_checked += 2;
       if (e.bound[b]) begin
         for (int p = 0; p < 2; p++) begin
-          automatic int got = (p == 0) ? int'($signed(phi_x_out[b])) : int'($signed(phi_y_out[b]));
-          automatic int error = quarter_error(got, e.truth[b][p]);
+          automatic int error = quarter_error(got[p], e.truth[b][p]);
           if (error > e.margin[b][p])
             fail($sformatf(
                  "block %0d (%s): noise-free error %0d exceeds %0d",
