@@ -431,7 +431,13 @@ NET_JOBS = $(if $(NET_HIER_FLAGS),1,$(NPROC))
 # 80,301-cell slot of mrd_eq did not fit as instances even as a block (the
 # chain of mrd_sbps has 81,949 cells of its own)
 NET_ASSIGN ?= $(if $(filter $(SYN_UNIT),mrd_eq mrd_sbps),1,0)
-NET_OUT = $(NET_DIR)$(if $(filter compare,$(NET_MODE)),/compare)
+# A unit whose netlist does not fit one build is run in parts: NET_RTL=<slice> takes that
+# slice from the RTL, NET_ONLY=<slice> takes only that slice from its netlists (mrd_sbps:
+# make netlist-test UNIT=mrd_sbps NET_RTL=mrd_sbps_rotate, then NET_ONLY=mrd_sbps_rotate)
+NET_RTL ?=
+NET_ONLY ?=
+NET_PART = $(if $(NET_RTL),/rtl_$(subst $(space),_,$(NET_RTL)))$(if $(NET_ONLY),/only_$(subst $(space),_,$(NET_ONLY)))
+NET_OUT = $(NET_DIR)$(if $(filter compare,$(NET_MODE)),/compare)$(NET_PART)
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 .PHONY: netlist-x netlist-test netlist-check
 netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from X with every control output known
@@ -448,7 +454,8 @@ netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from
 
 netlist-test: netlist-check ## Verilator: UNIT's own testbench on its synthesized netlist (TEST= picks the test)
 	@$(PYTHON) syn/netlist.py $(NET_MODE) $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(CELL_DIR) $(NET_OUT) $(TEST) $(NET_SLICES) \
-	  $(if $(NET_HIER_FLAGS),--hier) $(if $(filter 1,$(NET_ASSIGN)),--assign)
+	  $(if $(NET_HIER_FLAGS),--hier) $(if $(filter 1,$(NET_ASSIGN)),--assign) \
+	  $(foreach m,$(NET_RTL),--rtl $(m)) $(foreach m,$(NET_ONLY),--only $(m))
 	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps $(NET_SPLIT) $(NET_VFLAGS) $(NET_HIER_FLAGS)" \
 	  $(PYTHON) scripts/run_tests.py --list $(NET_OUT)/list --build-dir $(NET_OUT)/tests --jobs $(NET_JOBS) \
 	  --timeout $(NET_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT)

@@ -13,7 +13,9 @@ PARAM_SLICES is renamed after its parameter value.  --stub MODULE replaces
 a module below the unit's netlist by its ports with every output unknown.  With --hier, test
 and compare mark every module below the unit as a hierarchical block for
 Verilator --hierarchical, and with --assign they write every cell instance
-as the function of its model.
+as the function of its model.  --rtl MODULE runs a slice of PARAM_SLICES from
+its RTL, and --only MODULE makes test run the unit's RTL with only that slice
+from its netlists, so that a unit too large for one build is run in two parts.
 
 test writes OUT_DIR/gates.v (the netlist under a wrapper that takes the
 testbench's parameter), cells.v, tb.f and a one-test list for
@@ -60,6 +62,11 @@ PARAM_SLICES = {
 slices = {}
 stubs = set()
 options = {"hier": False, "assign": False}
+# --rtl MODULE: a slice simulated from its RTL; --only MODULE: only that slice from its netlists
+rtl_modules = set()
+only_modules = set()
+# RTL wrappers stay out of the hierarchical blocks, Verilator inlines them
+plain_modules = set()
 
 
 def write(path, text):
@@ -156,6 +163,38 @@ def stub_module(text, name):
     return text[:m.start()] + x_stub(m[0], name) + text[m.end():]
 
 
+def rtl_wrapper(text, module, name, value):
+    """MODULE_<name><value> with the ports of its netlist, holding the RTL of MODULE at name = value."""
+    ports = top_ports(text, module)
+    plain_modules.add(f"{module}_{name}{value}")
+    lines = [f"module {module}_{name}{value}({', '.join(n for _, _, n in ports)});"]
+    lines += [f"  {d} {rng + ' ' if rng else ''}{n};" for d, rng, n in ports]
+    conn = ", ".join(f".{n}({n})" for _, _, n in ports)
+    lines += [f"  {module} #(.{name}({value})) u_rtl ({conn});", "endmodule", ""]
+    return "\n".join(lines)
+
+
+def rtl_dispatch(module, rtl_text, netlists, name):
+    """MODULE with its RTL header, taking the netlist for the values of NAME in netlists.
+
+    Every other value runs the RTL, renamed MODULE_rtl.
+    """
+    head = re.search(rf"(?ms)^module\s+{module}\b.*?\);\s*$", rtl_text)
+    if not head:
+        raise SystemExit(f"netlist.py: no header of module {module} in its RTL")
+    ports = re.findall(r"^\s*(?:input|output)\s+[^;]*?(\w+)\s*(?:\[[^\]]*\]\s*)*,?\s*(?://.*)?$",
+                       head[0], re.M)
+    conn = ", ".join(f".{n}({n})" for n in ports)
+    lines = [head[0], ""]
+    for i, value in enumerate(sorted(netlists, key=int)):
+        lines.append(f"  {'if' if i == 0 else 'else if'} ({name} == {value}) begin : g_netlist_{value}")
+        lines.append(f"    {module}_{name}{value} u_gates ({conn});")
+        lines.append("  end")
+    lines += [f"  else begin : g_rtl", f"    {module}_rtl #(.{name}({name})) u_rtl ({conn});", "  end",
+              "endmodule", ""]
+    return "\n".join(lines)
+
+
 def slice_text(glue, parallel):
     """The netlists of the slices that GLUE instantiates, to go under it."""
     parts, copies = [], {}
@@ -168,7 +207,10 @@ def slice_text(glue, parallel):
             name, _, value = given.partition("=")
             if module not in PARAM_SLICES or PARAM_SLICES[module]["parameter"] != name:
                 raise SystemExit(f"netlist.py: {key} is not a slice of PARAM_SLICES")
-            copies.setdefault(module, {})[value] = rename_modules(text, f"_{name}{value}")
+            if module in rtl_modules:
+                copies.setdefault(module, {})[value] = rtl_wrapper(text, module, name, value)
+            else:
+                copies.setdefault(module, {})[value] = rename_modules(text, f"_{name}{value}")
             continue
         parts.append(slot_slice(module, text, parallel) if module in SLOT_SLICES else text)
     text = "\n".join(parts)
@@ -227,7 +269,8 @@ def hier_blocks(text, unit):
     """
     if not options["hier"]:
         return text
-    return re.sub(rf"^(module (?!{unit}\()\w+\(.*?\);\n)", r"\1  /*verilator hier_block*/\n", text,
+    skip = "".join(f"{m}\\(|" for m in sorted(plain_modules))
+    return re.sub(rf"^(module (?!{skip}{unit}\()\w+\(.*?\);\n)", r"\1  /*verilator hier_block*/\n", text,
                   flags=re.M | re.S)
 
 
@@ -438,7 +481,8 @@ def tb_flist(source, netlist, cell_files, out):
     for w in expand(source):
         path = ROOT / w
         if w.startswith("rtl/") and w.endswith(".sv"):
-            if re.search(r"^\s*module\s", path.read_text(), re.M):
+            defined = set(re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.M))
+            if defined and not defined <= rtl_modules:
                 continue
         words.append(str(path) if path.exists() else w)
     words += [str(Path(f).resolve()) for f in cell_files] + [str(Path(netlist).resolve())]
@@ -462,13 +506,60 @@ def test(netlist, unit, parallel, cell_dir, out_dir, name=""):
     out = Path(out_dir).resolve()
     out.mkdir(parents=True, exist_ok=True)
     chosen = pick(unit, parallel, name)
+    if only_modules:
+        return only(cell_dir, out, chosen)
     wrap(netlist, unit, parallel, cell_dir, out / "gates.v")
     cells(cell_dir, out / "cells.v")
     tb_flist(chosen[2], out / "gates.v", [out / "cells.v"], out / "tb.f")
     write(out / "list", " ".join([f"netlist_{chosen[0]}", chosen[1], str(out / "tb.f"), *chosen[3:]]) + "\n")
 
 
+def only(cell_dir, out, chosen):
+    """The unit's RTL with only the slices of --only taken from their netlists.
+
+    A slice of PARAM_SLICES gets a dispatcher in place of its RTL module, which
+    instantiates the netlist for each synthesized value and the RTL otherwise.
+    """
+    copies, parts = [], []
+    for module in sorted(only_modules):
+        if module not in PARAM_SLICES:
+            raise SystemExit(f"netlist.py: --only takes a slice of PARAM_SLICES, not {module}")
+        name = PARAM_SLICES[module]["parameter"]
+        netlists = {}
+        for key, path in slices.items():
+            base, _, given = key.partition("@")
+            if base == module and given:
+                netlists[given.partition("=")[2]] = rename_modules(Path(path).read_text(), f"_{given.replace('=', '')}")
+        if not netlists:
+            raise SystemExit(f"netlist.py: no netlist of {module} among the slices")
+        text = "\n".join(netlists.values())
+        if options["assign"]:
+            text = cells_as_assigns(text, cell_dir)
+        if options["hier"]:
+            text = re.sub(r"^(module \w+\(.*?\);\n)", r"\1  /*verilator hier_block*/\n", text, flags=re.M | re.S)
+        for w in expand(chosen[2]):
+            path = ROOT / w
+            if w.startswith("rtl/") and w.endswith(".sv") and re.search(rf"^\s*module\s+{module}\b",
+                                                                       path.read_text(), re.M):
+                rtl_text = path.read_text()
+                write(out / f"{module}_rtl.sv", re.sub(rf"^(\s*)module\s+{module}\b", rf"\1module {module}_rtl",
+                                                    rtl_text, count=1, flags=re.M))
+                parts.append(text + "\n" + rtl_dispatch(module, rtl_text, netlists, name))
+                copies.append((module, str(out / f"{module}_rtl.sv")))
+    flist = []
+    for w in expand(chosen[2]):
+        path = ROOT / w
+        copy = [f for m, f in copies if path.exists() and re.search(rf"^\s*module\s+{m}\b", path.read_text(), re.M)]
+        flist += copy or [str(path) if path.exists() else w]
+    write(out / "gates.v", "\n".join(parts))
+    cells(cell_dir, out / "cells.v")
+    write(out / "tb.f", "\n".join(flist + [str(out / "cells.v"), str(out / "gates.v")]) + "\n")
+    write(out / "list", " ".join([f"netlist_{chosen[0]}", chosen[1], str(out / "tb.f"), *chosen[3:]]) + "\n")
+
+
 def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
+    if only_modules:
+        raise SystemExit("netlist.py: --only is for test, compare runs the whole RTL beside the netlist")
     out = Path(out_dir).resolve()
     out.mkdir(parents=True, exist_ok=True)
     chosen = pick(unit, parallel, name)
@@ -638,6 +729,11 @@ def main(argv):
         i = argv.index("--stub")
         stubs.add(argv[i + 1])
         del argv[i:i + 2]
+    for flag, target in (("--rtl", rtl_modules), ("--only", only_modules)):
+        while flag in argv:
+            i = argv.index(flag)
+            target.add(argv[i + 1])
+            del argv[i:i + 2]
     if "--hier" in argv:
         options["hier"] = True
         argv.remove("--hier")
