@@ -395,6 +395,9 @@ pnr-sta:
 # make netlist-test ... NET_MODE=compare   the RTL drives the testbench and the netlist
 #                                  runs beside it on the same inputs; a control output
 #                                  that differs out of reset fails, data are reported
+# make netlist-read UNIT=mrd_sbps    netlist-test on the RTL as slang reads it for synthesis
+#                                  (Yosys proc, flattened, not mapped): a construct that
+#                                  synthesis reads differently from Verilator fails here too
 # Both take the netlist at PARALLEL (default 16) from $(BUILD)/syn/<unit>.
 # A unit synthesized without its slices gets their netlists from their own
 # runs (mrd_eq: one mrd_eq_mac slot, instantiated once per slot; mrd_sbps:
@@ -439,7 +442,7 @@ NET_ONLY ?=
 NET_PART = $(if $(NET_RTL),/rtl_$(subst $(space),_,$(NET_RTL)))$(if $(NET_ONLY),/only_$(subst $(space),_,$(NET_ONLY)))
 NET_OUT = $(NET_DIR)$(if $(filter compare,$(NET_MODE)),/compare)$(NET_PART)
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-.PHONY: netlist-x netlist-test netlist-check
+.PHONY: netlist-x netlist-test netlist-read netlist-check
 netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from X with every control output known
 	@$(PYTHON) syn/netlist.py xtb $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(NET_DIR)/tb_x.v $(NET_SLICES) \
 	  $(foreach m,$(NET_X_STUBS),--stub $(m)) || exit 1; \
@@ -459,6 +462,18 @@ netlist-test: netlist-check ## Verilator: UNIT's own testbench on its synthesize
 	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps $(NET_SPLIT) $(NET_VFLAGS) $(NET_HIER_FLAGS)" \
 	  $(PYTHON) scripts/run_tests.py --list $(NET_OUT)/list --build-dir $(NET_OUT)/tests --jobs $(NET_JOBS) \
 	  --timeout $(NET_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT)
+
+# No synthesis needed: the RTL read by slang takes the place of the netlist
+NET_READ = $(abspath $(BUILD))/netlist/$(SYN_UNIT)_p$(NET_P)_read
+netlist-read: ## Verilator: UNIT's unit test on its RTL as slang reads it for synthesis
+	@if [ -z "$(UNIT)" ]; then echo "netlist: give UNIT="; exit 1; fi; mkdir -p $(NET_READ); \
+	TMPDIR=/tmp yosys -m slang -q -l $(NET_READ)/yosys.log -p "read_slang -D SYNTHESIS --compat=vcs \
+	  --ignore-assertions --top $(SYN_UNIT) -G PARALLEL=$(NET_P) $(addprefix $(ROOT)/,$(RTL_FILES)); \
+	  setattr -unset init; hierarchy -top $(SYN_UNIT); proc; flatten; opt_clean; \
+	  write_verilog -noattr $(NET_READ)/$(SYN_UNIT).v" > /dev/null \
+	  || { echo "FAIL netlist-read $(SYN_UNIT): Yosys, see $(NET_READ)/yosys.log"; exit 1; }
+	@$(MAKE) -s netlist-test UNIT=$(SYN_UNIT) NET_NETLIST=$(NET_READ)/$(SYN_UNIT).v NET_DIR=$(NET_READ) \
+	  NET_SLICES= NET_HIER=0 NET_ASSIGN=0
 
 netlist-check:
 	@if [ -z "$(UNIT)" ]; then echo "netlist: give UNIT="; exit 1; fi; \
