@@ -61,9 +61,10 @@ listed in the README.
        128.
      - no
    * - ``make synth``, ``make pnr``, ``make netlist-x``, ``make
-       netlist-test``
-     - Synthesis at 128, layout at 16, and the synthesized netlist of one
-       unit from X and against its unit test.
+       netlist-test``, ``make netlist-read``
+     - Synthesis at 128, layout at 16, the synthesized netlist of one
+       unit from X and against its unit test, and the unit test on the RTL
+       as slang reads it for synthesis.
      - no
 
 ``make test-long`` is not run as a whole on every change. Its groups are run
@@ -1185,19 +1186,26 @@ earlier build. Each is also a line of the known issues in the README.
    * - netlists
      - The top level at 16 is too large to synthesize here, so each unit's
        netlist at 16 is run against its own unit test and from X instead.
-       ``make netlist-test`` and ``make netlist-x`` pass for every unit but
-       mrd_sbps, which passes ``make netlist-x`` only. Its Verilator build
-       does not fit the 4 GB memory group, and a build finished by hand
-       fails ``cr_sbps_p16`` with 50 mismatches, some of them angles that
-       a 16-bit port cannot hold, so the cause is at least partly the
-       simulation and was not settled. mrd_eq and mrd_sbps are assembled
-       from the netlists of their synthesis slices. In ``make netlist-x``
-       the mrd_eq_mac slots, the SBPS stage rotations and the SBPS cost
-       slots are replaced by outputs driven X, because Icarus does not fit
-       them. They carry only data, so every control output is still
-       checked. For mrd_eq and mrd_sbps, every cell is simulated as the
-       function of its ASAP7 model, which was checked against the model on
-       every input combination.
+       ``make netlist-test`` and ``make netlist-x`` pass for every unit.
+       The whole netlist of mrd_sbps does not fit one Verilator build (we
+       stopped the hierarchical build at 6 GB), so we run ``cr_sbps_p16``
+       on it in two parts. The first takes the stage rotations from the
+       RTL and every other cell from the netlist
+       (``NET_RTL=mrd_sbps_rotate``), the second takes only the rotations
+       from their netlists (``NET_ONLY=mrd_sbps_rotate``). Every cell runs
+       in one of the two, but the two halves of the netlist never run
+       together. ``make netlist-read``, which runs the unit test on the
+       RTL as slang reads it for synthesis, has been run for mrd_sbps
+       only. It is how we found that slang reads a bit-select of a signed
+       typedef as signed, which had put a wrong sign term into the SBPS
+       cost sums of the netlist. mrd_eq and mrd_sbps are assembled from
+       the netlists of their synthesis slices. In ``make netlist-x`` the
+       mrd_eq_mac slots, the SBPS stage rotations and the SBPS cost slots
+       are replaced by outputs driven X, because Icarus does not fit them.
+       They carry only data, so every control output is still checked. For
+       mrd_eq and mrd_sbps, every cell is simulated as the function of its
+       ASAP7 model, which was checked against the model on every input
+       combination.
    * - layout
      - Only mrd_ctl has been placed and routed (at 16). No other unit has a
        layout, and no slice of a large unit has been laid out.
