@@ -397,6 +397,9 @@ pnr-sta:
 # make netlist-test ... NET_MODE=compare   the RTL drives the testbench and the netlist
 #                                  runs beside it on the same inputs; a control output
 #                                  that differs out of reset fails, data are reported
+# make netlist-read UNIT=mrd_sbps    netlist-test on the RTL as slang reads it for synthesis
+#                                  (Yosys proc, flattened, not mapped): a construct that
+#                                  synthesis reads differently from Verilator fails here too
 # Both take the netlist at PARALLEL (default 16) from $(BUILD)/syn/<unit>.
 # A unit synthesized without its slices gets their netlists from their own
 # runs (mrd_eq: one mrd_eq_mac slot, instantiated once per slot; mrd_sbps:
@@ -433,9 +436,15 @@ NET_JOBS = $(if $(NET_HIER_FLAGS),1,$(NPROC))
 # 80,301-cell slot of mrd_eq did not fit as instances even as a block (the
 # chain of mrd_sbps has 81,949 cells of its own)
 NET_ASSIGN ?= $(if $(filter $(SYN_UNIT),mrd_eq mrd_sbps),1,0)
-NET_OUT = $(NET_DIR)$(if $(filter compare,$(NET_MODE)),/compare)
+# A unit whose netlist does not fit one build is run in parts: NET_RTL=<slice> takes that
+# slice from the RTL, NET_ONLY=<slice> takes only that slice from its netlists (mrd_sbps:
+# make netlist-test UNIT=mrd_sbps NET_RTL=mrd_sbps_rotate, then NET_ONLY=mrd_sbps_rotate)
+NET_RTL ?=
+NET_ONLY ?=
+NET_PART = $(if $(NET_RTL),/rtl_$(subst $(space),_,$(NET_RTL)))$(if $(NET_ONLY),/only_$(subst $(space),_,$(NET_ONLY)))
+NET_OUT = $(NET_DIR)$(if $(filter compare,$(NET_MODE)),/compare)$(NET_PART)
 CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-.PHONY: netlist-x netlist-test netlist-check
+.PHONY: netlist-x netlist-test netlist-read netlist-check
 netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from X with every control output known
 	@$(PYTHON) syn/netlist.py xtb $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(NET_DIR)/tb_x.v $(NET_SLICES) \
 	  $(foreach m,$(NET_X_STUBS),--stub $(m)) || exit 1; \
@@ -450,10 +459,23 @@ netlist-x: netlist-check ## Icarus: UNIT's synthesized netlist leaves reset from
 
 netlist-test: netlist-check ## Verilator: UNIT's own testbench on its synthesized netlist (TEST= picks the test)
 	@$(PYTHON) syn/netlist.py $(NET_MODE) $(NET_NETLIST) $(SYN_UNIT) $(NET_P) $(CELL_DIR) $(NET_OUT) $(TEST) $(NET_SLICES) \
-	  $(if $(NET_HIER_FLAGS),--hier) $(if $(filter 1,$(NET_ASSIGN)),--assign)
+	  $(if $(NET_HIER_FLAGS),--hier) $(if $(filter 1,$(NET_ASSIGN)),--assign) \
+	  $(foreach m,$(NET_RTL),--rtl $(m)) $(foreach m,$(NET_ONLY),--only $(m))
 	@VERILATOR_FLAGS="-Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps $(NET_SPLIT) $(NET_VFLAGS) $(NET_HIER_FLAGS)" \
 	  $(PYTHON) scripts/run_tests.py --list $(NET_OUT)/list --build-dir $(NET_OUT)/tests --jobs $(NET_JOBS) \
 	  --timeout $(NET_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT)
+
+# No synthesis needed: the RTL read by slang takes the place of the netlist
+NET_READ = $(abspath $(BUILD))/netlist/$(SYN_UNIT)_p$(NET_P)_read
+netlist-read: ## Verilator: UNIT's unit test on its RTL as slang reads it for synthesis
+	@if [ -z "$(UNIT)" ]; then echo "netlist: give UNIT="; exit 1; fi; mkdir -p $(NET_READ); \
+	TMPDIR=/tmp yosys -m slang -q -l $(NET_READ)/yosys.log -p "read_slang -D SYNTHESIS --compat=vcs \
+	  --ignore-assertions --top $(SYN_UNIT) -G PARALLEL=$(NET_P) $(addprefix $(ROOT)/,$(RTL_FILES)); \
+	  setattr -unset init; hierarchy -top $(SYN_UNIT); proc; flatten; opt_clean; \
+	  write_verilog -noattr $(NET_READ)/$(SYN_UNIT).v" > /dev/null \
+	  || { echo "FAIL netlist-read $(SYN_UNIT): Yosys, see $(NET_READ)/yosys.log"; exit 1; }
+	@$(MAKE) -s netlist-test UNIT=$(SYN_UNIT) NET_NETLIST=$(NET_READ)/$(SYN_UNIT).v NET_DIR=$(NET_READ) \
+	  NET_SLICES= NET_HIER=0 NET_ASSIGN=0
 
 netlist-check:
 	@if [ -z "$(UNIT)" ]; then echo "netlist: give UNIT="; exit 1; fi; \
