@@ -465,13 +465,19 @@ netlist-test: netlist-check ## Verilator: UNIT's own testbench on its synthesize
 	  $(PYTHON) scripts/run_tests.py --list $(NET_OUT)/list --build-dir $(NET_OUT)/tests --jobs $(NET_JOBS) \
 	  --timeout $(NET_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT)
 
-# No synthesis needed: the RTL read by slang takes the place of the netlist
+# No synthesis needed: the RTL read by slang takes the place of the netlist.
+# The RAM macros come from their liberty files as blackboxes, as in synthesis,
+# and netlist.py adds their models.  bwmuxmap turns the $bwmux cells that proc
+# leaves in mrd_eqad into gates, because write_verilog writes them as instances
+# of a module that does not exist.
 NET_READ = $(abspath $(BUILD))/netlist/$(SYN_UNIT)_p$(NET_P)_read
+NET_MACRO_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)
 netlist-read: ## Verilator: UNIT's unit test on its RTL as slang reads it for synthesis
 	@if [ -z "$(UNIT)" ]; then echo "netlist: give UNIT="; exit 1; fi; mkdir -p $(NET_READ); \
-	TMPDIR=/tmp yosys -m slang -q -l $(NET_READ)/yosys.log -p "read_slang -D SYNTHESIS --compat=vcs \
+	TMPDIR=/tmp yosys -m slang -q -l $(NET_READ)/yosys.log -p "read_liberty -lib $(NET_MACRO_LIBS); \
+	  read_slang -D SYNTHESIS --compat=vcs \
 	  --ignore-assertions --top $(SYN_UNIT) -G PARALLEL=$(NET_P) $(addprefix $(ROOT)/,$(RTL_FILES)); \
-	  setattr -unset init; hierarchy -top $(SYN_UNIT); proc; flatten; opt_clean; \
+	  setattr -unset init; hierarchy -top $(SYN_UNIT); proc; bwmuxmap; flatten; opt_clean; \
 	  write_verilog -noattr $(NET_READ)/$(SYN_UNIT).v" > /dev/null \
 	  || { echo "FAIL netlist-read $(SYN_UNIT): Yosys, see $(NET_READ)/yosys.log"; exit 1; }
 	@$(MAKE) -s netlist-test UNIT=$(SYN_UNIT) NET_NETLIST=$(NET_READ)/$(SYN_UNIT).v NET_DIR=$(NET_READ) \

@@ -1255,12 +1255,18 @@ earlier build. Each is also a line of the known issues in the README.
        (``NET_RTL=mrd_sbps_rotate``), the second takes only the rotations
        from their netlists (``NET_ONLY=mrd_sbps_rotate``). Every cell runs
        in one of the two, but the two halves of the netlist never run
-       together. ``make netlist-read``, which runs the unit test on the
-       RTL as slang reads it for synthesis, has been run for mrd_sbps
-       only. It is how we found that slang reads a bit-select of a signed
-       typedef as signed, which had put a wrong sign term into the SBPS
-       cost sums of the netlist. mrd_eq and mrd_sbps are assembled from
-       the netlists of their synthesis slices. In ``make netlist-x`` the
+       together. ``make netlist-read`` runs the unit test on the RTL as
+       slang reads it for synthesis. It is how we found that slang reads a
+       bit-select of a signed typedef as signed, which had put a wrong
+       sign term into the SBPS cost sums of the netlist. It passes with 0
+       errors for mrd_fe, mrd_eq, mrd_eqad, mrd_nco, mrd_sbps, mrd_spread,
+       mrd_pilot and mrd_ted. The testbenches of mrd_ctl, mrd_fest and
+       mrd_unwrap read nets inside the unit, and the probe files in
+       ``dv/netlist`` give them by their names in the synthesized netlist
+       (mrd_unwrap has none), so these three do not build on the read.
+       With probes written by hand for the names of the read, which are
+       not checked in, all three pass. mrd_eq and mrd_sbps are assembled
+       from the netlists of their synthesis slices. In ``make netlist-x`` the
        mrd_eq_mac slots, the SBPS stage rotations and the SBPS cost slots
        are replaced by outputs driven X, because Icarus does not fit them.
        They carry only data, so every control output is still checked. For
