@@ -8,6 +8,12 @@ MAKEFLAGS += --no-print-directory
 
 ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 NPROC := $(or $(NPROC),$(shell nproc))
+# Wall-clock limits below are set for 8 CPUs. CI runs its steps side by side,
+# so on fewer CPUs every limit grows by 8/NPROC (a 2-core run timed out three
+# jobs at the 8-core limits while each used less CPU than its limit)
+TIME_SCALE := $(shell n=$(NPROC); if [ $$n -ge 8 ]; then echo 1; else echo $$(( (8 + n - 1) / n )); fi)
+export MRD_TIME_SCALE := $(TIME_SCALE)
+scaled = $(shell echo $$(( $(1) * $(TIME_SCALE) )))
 PYTHON ?= python3
 BUILD ?= build
 RTL_F := rtl/mrd.f
@@ -39,7 +45,7 @@ SLANG_FLAGS ?= -Werror --error-limit=20
 ELAB_PARALLEL ?= 16
 ELAB_TOP_PARALLEL ?= 16 128
 ELAB_BLACKBOX_128 ?= mrd_eq_mac
-ELAB_TIMEOUT ?= 1500
+ELAB_TIMEOUT ?= $(call scaled,1500)
 
 LINT_JOBS := $(foreach t,$(BUILT_TOPS),$(foreach p,$(LINT_PARALLEL),$(t)@PARALLEL=$(p))) $(LEAF_CONFIGS)
 ELAB_JOBS := $(foreach t,$(BUILT_TOPS),$(foreach p,$(if $(filter mrd_top,$(t)),$(ELAB_TOP_PARALLEL),$(ELAB_PARALLEL)),$(t)@PARALLEL=$(p))) \
@@ -500,7 +506,7 @@ FORMAL_JOBS ?= mrd_ctl_apb mrd_ctl_irq mrd_ctl_commit mrd_ctl_seq:progress mrd_c
                mrd_unwrap_chain:p16 mrd_unwrap_delay:p16 mrd_nco_side:p16 mrd_nco_side:p128 \
                mrd_eqad_step:p128 mrd_eqad_step:p64 mrd_eqad_step:p32 \
                mrd_sbps_grid:p16 mrd_sbps_grid:p32
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= $(call scaled,1800)
 .PHONY: formal
 formal: ## SymbiYosys proofs of formal/ (FORMAL=prefix runs the matching jobs)
 	@mkdir -p $(BUILD)/formal; pass=0; fail=0; \

@@ -45,7 +45,8 @@ HEADER = ("# Deliberate test faults (mutants), used only by scripts/mutants.py o
           "# A surviving row may say 'waived: <reason>' in the note column (at most two),\n"
           "# 'known: <reason>' while it is in the known-issues list, or 'equivalent: ...'.\n")
 MAX_WAIVED = 2
-PROOF_TIMEOUT = 1800
+# Limit of one proof on 8 CPUs, scaled by the Makefile's 8/nproc as the tests are
+PROOF_TIMEOUT = 1800 * float(os.environ.get("MRD_TIME_SCALE") or 1)
 
 # ---------------------------------------------------------------- operators
 BINARY = r"(?<=[\w\)\]\}'] )"  # a binary operator follows an operand and a blank
@@ -539,7 +540,7 @@ def prove_equivalent(row, bdir):
                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                   timeout=PROOF_TIMEOUT)
         except subprocess.TimeoutExpired:
-            return False, f"equivalence proof timed out after {PROOF_TIMEOUT} s ({work / 'prove.log'})"
+            return False, f"equivalence proof timed out after {PROOF_TIMEOUT:.0f} s ({work / 'prove.log'})"
     if done.returncode == 0:
         return True, (f"proved equal to the original by equiv_induct in {time.time() - start:.0f} s "
                       f"({work / 'prove.log'})")
@@ -566,7 +567,7 @@ def prove_by_sby(row, bdir, job):
             subprocess.run(cmd, cwd=tree / "formal", stdout=fh, stderr=subprocess.STDOUT,
                            stdin=subprocess.DEVNULL, timeout=PROOF_TIMEOUT)
         except subprocess.TimeoutExpired:
-            return False, f"SymbiYosys job {job} timed out after {PROOF_TIMEOUT} s ({work / 'prove.log'})"
+            return False, f"SymbiYosys job {job} timed out after {PROOF_TIMEOUT:.0f} s ({work / 'prove.log'})"
         except FileNotFoundError:
             return False, "sby is not installed"
     status = (run / "status").read_text().split() if (run / "status").exists() else []

@@ -90,6 +90,9 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "-Wno-UNOPTFLAT", "-Wno-
 # The counters made the runs of tb_mrd_cr at 16 (-Os) twice as long, so a run with
 # them gets twice its time-out
 COVERAGE_SLOWDOWN = 2
+# Wall-clock limits are set for 8 CPUs, and CI runs its steps side by side, so
+# the Makefile scales every limit by 8/nproc on a smaller machine
+TIME_SCALE = float(os.environ.get("MRD_TIME_SCALE") or 1)
 
 # Configurations built without counters even with --coverage.  The top level at
 # 128 has the longest runs of make test, which the counters would make about 1.6
@@ -361,7 +364,7 @@ def main():
     ap.add_argument("--build-dir", default="build/tests", help="build and log folder")
     ap.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="parallel workers")
     ap.add_argument("--timeout", type=float, default=float(os.environ.get("TEST_TIMEOUT") or 600),
-                    help="wall-clock limit of one test run, seconds")
+                    help="wall-clock limit of one test run, seconds (times MRD_TIME_SCALE)")
     ap.add_argument("--build-workers", type=int, default=int(os.environ.get("BUILD_WORKERS") or 0),
                     help="builds at a time (default jobs/2, each with -j jobs/2, or -j jobs alone)")
     ap.add_argument("--build-timeout", type=float, default=1800, help="limit of one build, seconds")
@@ -378,6 +381,8 @@ def main():
     ap.add_argument("--build-only", action="store_true",
                     help="build the configurations of the selected tests and run none of them")
     args = ap.parse_args()
+    args.timeout *= TIME_SCALE
+    args.build_timeout *= TIME_SCALE
     os.chdir(ROOT)  # list, filelists and --build-dir are relative to the repository root
     # Builds and runs are sessions of their own, so an interrupt stops them here
     signal.signal(signal.SIGINT, interrupted)
@@ -473,7 +478,8 @@ def main():
                     run_futs.append((t, runner.submit(
                         t, run_one, t, bdir / "obj" / names[k] / "sim", built[k],
                         logs / f"build_{names[k]}.log", logs / f"{t.name}.log",
-                        (t.timeout or args.timeout) * (COVERAGE_SLOWDOWN if counted[k] else 1),
+                        (t.timeout * TIME_SCALE if t.timeout else args.timeout) *
+                        (COVERAGE_SLOWDOWN if counted[k] else 1),
                         coverage_dir if counted[k] else None)))
         for t, fut in sorted(run_futs, key=lambda tf: tests.index(tf[0])):
             fut["done"].wait()
