@@ -398,6 +398,25 @@ endmodule
     return "\n".join(models)
 
 
+def probe_lines(unit, netlist):
+    """The probes of dv/netlist for the nets inside UNIT that its testbench reads.
+
+    A NETLIST without ASAP7 cells is the RTL as slang reads it (make
+    netlist-read).  It keeps whole words under flattened names, so it takes
+    <unit>_probes_read.vh, while the gate netlist splits them into bits and
+    takes <unit>_probes.vh.  We look at the file itself, because --assign
+    leaves no cell instance in the loaded text.
+    """
+    read = not re.search(r"^\s*\w+_ASAP7_75t_[RLS]L?\s", Path(netlist).read_text(), re.M)
+    gates = ROOT / "dv/netlist" / f"{unit}_probes.vh"
+    probes = ROOT / "dv/netlist" / f"{unit}_probes_read.vh" if read else gates
+    if not probes.exists():
+        if read and gates.exists():
+            raise SystemExit(f"netlist.py: {unit} has probes for its gate netlist only, none in {probes}")
+        return []
+    return ["", probes.read_text().rstrip()]
+
+
 def wrap(netlist, unit, parallel, cell_dir, out):
     """The netlist with its top renamed, under a wrapper that takes the testbench's PARALLEL."""
     text = load(netlist, unit, parallel, cell_dir)
@@ -418,9 +437,7 @@ def wrap(netlist, unit, parallel, cell_dir, out):
                   "  longint unsigned netlist_cycles = 0;",
                   "  always @(posedge i_clk) netlist_cycles <= netlist_cycles + 1;",
                   f"  final $display(\"{unit} netlist: %0d clock cycles\", netlist_cycles);"]
-    probes = ROOT / "dv/netlist" / f"{unit}_probes.vh"
-    if probes.exists():
-        lines += ["", probes.read_text().rstrip()]
+    lines += probe_lines(unit, netlist)
     lines += ["endmodule", ""]
     write(out, text + "\n" + "\n".join(lines) + macro_models(text))
 
@@ -621,9 +638,7 @@ def compare(netlist, unit, parallel, cell_dir, out_dir, name=""):
         lines += [f"      if (differ[{k}] < 5) $display(\"compare cycle %0d: {n} RTL %h netlist %h\", cycle, {n}, gates_{n});",
                   f"      differ[{k}]++;", "    end"]
     lines += ["  end"]
-    probes = ROOT / "dv/netlist" / f"{unit}_probes.vh"
-    if probes.exists():
-        lines += ["", probes.read_text().rstrip()]
+    lines += probe_lines(unit, netlist)
     lines += ["", "  final begin", "    int unsigned total = 0;", "    int unsigned control = 0;"]
     for k, (n, _) in enumerate(outputs):
         kind = "control" if n in control else f"held from {held[n]}" if n in held else "data"
