@@ -1,5 +1,6 @@
   // Internal nets that tb_mrd_fest reads, from the netlist's nets (bit k of an
   // array of W-bit elements is element k / W, bit k % W)
+  wire busy = {u_gates.\state_r[2] , u_gates.\state_r[1] , u_gates.\state_r[0] } != mrd_fest_pkg::FEST_IDLE;
   wire [5:0] load_v_r = {
     u_gates.\load_v_r[5] , u_gates.\load_v_r[4] , u_gates.\load_v_r[3] , u_gates.\load_v_r[2] ,
     u_gates.\load_v_r[1] , u_gates.\load_v_r[0]
