@@ -1259,16 +1259,22 @@ earlier build. Each is also a line of the known issues in the README.
        slang reads it for synthesis. It is how we found that slang reads a
        bit-select of a signed typedef as signed, which had put a wrong
        sign term into the SBPS cost sums of the netlist. It passes with 0
-       errors for mrd_fe, mrd_eq, mrd_eqad, mrd_nco, mrd_sbps, mrd_spread,
-       mrd_pilot and mrd_ted. The testbenches of mrd_ctl, mrd_fest and
-       mrd_unwrap read nets inside the unit, and the probe files in
-       ``dv/netlist`` give them by their names in the synthesized netlist
-       (mrd_unwrap has none), so these three do not build on the read.
-       With probes written by hand for the names of the read, which are
-       not checked in, all three pass. mrd_eq and mrd_sbps are assembled
-       from the netlists of their synthesis slices. In ``make netlist-x`` the
-       mrd_eq_mac slots, the SBPS stage rotations and the SBPS cost slots
-       are replaced by outputs driven X, because Icarus does not fit them.
+       errors for every unit. The testbenches of mrd_ctl, mrd_fest and
+       mrd_unwrap read nets inside the unit (``dut.busy`` of mrd_fest, for
+       example). The probe files in ``dv/netlist`` give these nets by their
+       names in each netlist. ``<unit>_probes.vh`` has the single bits of
+       the gate netlist (``\seq_state[3]``) and ``<unit>_probes_read.vh``
+       the whole words of the read (``seq_state``), and ``syn/netlist.py``
+       takes the second for a netlist without ASAP7 cells. Neither netlist
+       keeps a net for the busy of mrd_fest, so its probe compares the
+       state register with ``FEST_IDLE`` as the RTL does. On d6af63b all
+       three pass with 0 errors at 16 on both the read and the gate
+       netlist. ``ctl_p16`` runs 1,039,047 cycles, ``fest_floor_p16``
+       29,519 and ``cr_unwrap_p16`` 9,643. mrd_eq and mrd_sbps are
+       assembled from the netlists of their synthesis slices. In
+       ``make netlist-x`` the mrd_eq_mac slots, the SBPS stage rotations
+       and the SBPS cost slots are replaced by outputs driven X, because
+       Icarus does not fit them.
        They carry only data, so every control output is still checked. For
        mrd_eq and mrd_sbps, every cell is simulated as the function of its
        ASAP7 model, which was checked against the model on every input
