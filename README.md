@@ -97,6 +97,7 @@ make pnr-slices PNR_UNITS=mrd_ctl  # OpenROAD flow at 16 of a unit or its layout
 make pnr-summary PNR_BUILD=build/pnr  # layout table at both corners
 make netlist-x UNIT=mrd_ctl         # netlist at 16 leaves reset from X (Icarus)
 make netlist-test UNIT=mrd_ctl      # netlist at 16 against its unit test (NET_MODE=compare: beside the RTL)
+make netlist-read UNIT=mrd_ctl      # the unit test on the RTL as slang reads it for synthesis
 ```
 
 The netlist targets need `make synth UNIT=<unit> PARALLEL=16` first.
@@ -127,7 +128,9 @@ The netlist targets need `make synth UNIT=<unit> PARALLEL=16` first.
 | Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,368 of 2,387), 97% of branches (1,003 of 1,032), 12 of 12 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
 | Mutants | 111 rows: 102 killed, 9 proved equal to the original, none waived (M142 by the tap-step walk job at 32 positions and M014 by the SBPS block-tracking job, both on the mutated copy, the others by Yosys at PARALLEL 16 or their only size); the fault of M029, dropped with its line, is back as M173 | survivors get a test or a proof, at most two waived | `make mutants` |
 | Synthesized netlists at 16 from X, Icarus | every control output known after reset in all eleven units (mrd_eq with its mac slots, mrd_sbps with its rotations and cost slots driven X, because Icarus cannot hold them) | all known | `make netlist-x UNIT=<unit>` |
-| Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors: mrd_ctl `ctl_p16` (1,021,246 cycles), mrd_ted `ted_qpsk_p16` (68,575 cycles, `o_pi_code` equal to the RTL in every cycle with `NET_MODE=compare`), mrd_pilot `pilot_p16` (193,847), mrd_nco `nco_p16` (151,345), mrd_unwrap `cr_unwrap_p16` (9,643), mrd_spread `cr_spread_p16` (20,034), mrd_fest `fest_floor_p16` (29,519), mrd_eqad `eqad_p16` (4,652), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists); mrd_ctl again on this RTL, with `NET_MODE=compare` equal to the RTL over 1,021,246 cycles (`o_xy_offset` and `o_rot_angle` from their first strobe); mrd_sbps has no pass (known issues) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest) |
+| Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors. On this RTL: mrd_ctl `ctl_p16` (1,039,047 cycles, with `NET_MODE=compare` equal to the RTL from each held output's first strobe), mrd_sbps `cr_sbps_p16` in two parts after the cost fix (every cell but the rotations, 9,634 cycles and 3,340 angles, then the 14 rotations alone), mrd_fest `fest_floor_p16` (29,519) and mrd_unwrap `cr_unwrap_p16` (9,643). On the tree before the mrd_ctl and mrd_sbps changes: mrd_ted `ted_qpsk_p16` (68,575 cycles, `o_pi_code` equal to the RTL in every cycle with `NET_MODE=compare`), mrd_pilot `pilot_p16` (193,847), mrd_nco `nco_p16` (151,345), mrd_spread `cr_spread_p16` (20,034), mrd_eqad `eqad_p16` (4,652), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest, `NET_RTL=` and `NET_ONLY=mrd_sbps_rotate` for mrd_sbps) |
+| Unit test on the RTL as slang reads it for synthesis, at 16 | all eleven units pass with 0 errors (the same tests and cycles as the netlist runs, mrd_ctl 1,039,047) | passes | `make netlist-read UNIT=<unit>` |
+| A preset at every offset of a commit marker's trip, then a commit at the next boundary | every decision equal to the model, the second commit launched in the cycle the spec gives, at 16 and 128 (the test at 128 fails on the RTL before the fix, deciding the first symbols after the boundary in the new format one frame early) | as the spec | `make test TEST=top_preset_commit`, `top_preset_commit_p128` |
 
 Synthesis at 128 before placement, slow corner, 2.409 ns
 (`make synth UNIT=<unit>`, then `make synth-summary`). Every unit and every
@@ -139,10 +142,10 @@ mrd_eq its glue and 256 `mrd_eq_mac` slots, and mrd_sbps its glue, two
 `mrd_sbps_chain` engines and one `mrd_sbps_rotate` run per STAGE, counted
 twice. The +15 ps of mrd_sbps is the stage-2 rotation timed from its ports
 with the 40% input budget, although a register of the chain drives them.
-Paths across a cut are timed only against that budget. Every unit was
-synthesized on the current RTL, mrd_ctl after its last change and the
-others on the tree before it, which differs from this one only in mrd_ctl.
-Runs took 0.5 to 36 minutes, two at a time on a shared machine, with a
+Paths across a cut are timed only against that budget. mrd_ctl and
+mrd_sbps were synthesized on this RTL, after their last changes, and the
+other units on the tree before it, which differs from this one only in
+those two units. Runs took 0.3 to 36 minutes, on a shared machine, with a
 peak of 3.6 GB (the timing of mrd_unwrap).
 
 | Unit | Cells | Area (µm²) | Worst setup slack (ps) |
@@ -153,13 +156,13 @@ peak of 3.6 GB (the timing of mrd_unwrap).
 | mrd_eqad | 993,742 | 119,134 | +653 |
 | mrd_nco | 1,228,873 | 146,949 | +226 |
 | mrd_fest (RAM macros not counted) | 315,696 | 56,018 | +307 |
-| mrd_sbps (glue, 2 chains, 14 rotations) | 2,414,154 | 325,029 | +15 |
-| mrd_sbps_chain slice, with its rotations | 1,113,394 | 151,166 | +15 (chain alone +681) |
+| mrd_sbps (glue, 2 chains, 14 rotations) | 2,436,162 | 327,881 | +15 |
+| mrd_sbps_chain slice, with its rotations | 1,124,398 | 152,592 | +15 (chain glue alone +818) |
 | mrd_spread | 256,066 | 33,471 | +854 |
 | mrd_unwrap | 1,211,590 | 160,007 | +101 |
 | mrd_pilot | 595,997 | 72,123 | +484 |
 | mrd_ted | 51,239 | 6,544 | +561 |
-| mrd_ctl | 7,607 | 960 | +188 |
+| mrd_ctl | 7,639 | 965 | +195 |
 
 Place and route at 16, 415 MHz, ASAP7, one unit or slice at a time,
 flat (`make pnr-slices PNR_UNITS=<unit>`, then
@@ -231,13 +234,12 @@ feature or a known weakness, with its reason.
   93,029, mrd_fest 102,878, mrd_spread 129,595, mrd_unwrap 154,913,
   mrd_nco 157,475, mrd_eqad 222,684, mrd_fe 346,175, mrd_sbps 1,206,906,
   mrd_eq 2,575,136), so none is laid out whole.
-- mrd_sbps has no netlist pass at 16. Its Verilator build needs more than
-  the 4 GB it was given, and a build finished by hand fails `cr_sbps_p16`
-  with 50 mismatches from cycle 161. Some of the printed angles cannot fit
-  the testbench's 16-bit port, so part of this is the simulation, and the
-  cause of the rest was not found. The netlist tests of Verilator need flop
+- The netlist of mrd_sbps at 16 passes `cr_sbps_p16` in two parts
+  (`NET_RTL=mrd_sbps_rotate`, every cell but the rotations, and
+  `NET_ONLY=mrd_sbps_rotate`, the 14 rotations), never as one build, which
+  reached 6.1 GB and was stopped. The netlist tests of Verilator need flop
   models written with non-blocking assignments, because Verilator 5.052
-  writes the state of the ASAP7 flop primitive with a blocking assignment;
+  writes the state of the ASAP7 flop primitive with a blocking assignment.
   `syn/netlist.py` replaces the primitive in its copy of the cell models.
 - In 16QAM with 10% to 15% invalid words, a residual frequency offset gives
   bit errors at constant latency (`top_16qam_latency` with the estimator
@@ -288,7 +290,12 @@ feature or a known weakness, with its reason.
   nested loop variables (such as `t[5'(r*8+j)]`) and leaves its outputs
   undriven, and it ignores `(* anyconst *)`. Both were found while writing
   a proof harness. A search of `rtl/` and `formal/` found neither pattern in
-  use.
+  use. It also types a bit-select of a variable of a signed typedef as
+  signed, where the language and Verilator make it unsigned. That made the
+  synthesized cost sums of mrd_sbps differ from the RTL, which was fixed in
+  `mrd_sbps_cost`, and a search of every unit through slang's syntax tree
+  found the construct nowhere else. `make netlist-read` runs each unit's
+  test on the RTL as slang reads it, and all eleven pass.
 - The direction vote is wrong in about 1% of blocks at dfTs = 5e-4 in QPSK
   at 9.8 dB, in runs of tens of blocks. Its length was chosen for 1e-3.
 - 16QAM with WINDOW = 8 can settle on a false SBPS minimum and slip (1/256
@@ -307,11 +314,15 @@ feature or a known weakness, with its reason.
   being unchanged modules.
 - A commit that falls due in the first cycle of `i_preset_n` is launched
   with the settings from before the preset, and the defaults take over in
-  the next cycle (`doc/interface.rst`, Resets). A preset also clears the
-  commit busy count while an earlier marker may still be in the pipeline,
-  so a commit soon after a preset can share the pipeline with that marker,
-  which then applies the new settings early. This was found by reading and
-  is not fixed.
+  the next cycle (`doc/interface.rst`, Resets).
+- `top_preset_commit` runs without phase noise (24 dB, no linewidth),
+  because carrier recovery running a few blocks in the other format around
+  a preset slips a quadrant under 0.5 MHz linewidth (the model slips with
+  it). It runs one seed per size, so the marker lands at one slot (56 at
+  128), and at 128 the offsets at which a second commit could meet the old
+  marker stop at 13, because the test's register writes must finish before
+  the next boundary. At 16 a frame outlasts the marker, so on the RTL
+  before the fix the test failed only on `STATUS.COMMIT_BUSY`.
 - At the top level a radius-directed mode that took no step would go
   unnoticed, because decision-directed adaptation always follows it, and
   `top_ted_mm` would also pass if mode 3 selected the decision-free
