@@ -357,9 +357,11 @@ pnr-slices: ## Flat OpenROAD flow of every layout slice (PNR_SLICES) through PNR
 	done; exit $$st
 
 # make pnr-summary [UNIT=mrd_ctl] [PNR_BUILD=/other/build/syn]
-# Every unit with a layout in PNR_BUILD (or UNIT) is timed again at both corners
-# on its routed database and SPEF (syn/pnr_sta.tcl), because the flow's final
-# report gives only the worst path over both.  PNR_BUILD is only read.
+# Every unit with a layout in PNR_BUILD (or UNIT) is timed again on its routed
+# database and SPEF (syn/pnr_sta.tcl), first with the io_clock latency of the
+# flow's SDC, which must give the worst setup and hold of the flow's final
+# report, then each corner on its own with the latency of its own clock tree.
+# PNR_BUILD is only read.
 PNR_BUILD ?= $(BUILD)/syn
 PNR_SUMMARY = $(BUILD)/pnr-summary
 FLOW_PRINT = $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk MRD_ROOT=$(ROOT) \

@@ -213,10 +213,20 @@ neighbouring unit on each input and output (``syn/constraint.sdc``), so a
 path that crosses two units meets the clock when both meet their budget.
 The port delays refer to a virtual clock (``io_clock``). In a layout,
 ``syn/cts_io_latency.tcl`` runs right after clock tree synthesis and gives
-that clock the smallest and largest latency of the unit's own tree, because
-the neighbouring units' registers hang on the same tree. The flow's timing
-repair after CTS then runs in that step. Against the ideal edge every input
-register of mrd_ted missed hold by the insertion delay.
+that clock a latency range taken from the unit's own tree, because the
+neighbouring units' registers hang on the same tree. Against the ideal edge
+every input register of mrd_ted missed hold by the insertion delay. The
+flow's timing repair after CTS then runs in that step.
+
+The tree is much faster at the fast corner. In mrd_fest_slice after CTS the
+clock reaches the register clock pins between 232.6 and 305.8 ps at the
+slow corner and between 155.1 and 218.0 ps at the fast corner. An SDC
+gives a clock one latency for every corner, and the flow repairs setup and
+hold at both corners against it, so the script sets the range from the
+earliest arrival of either corner to the latest (155.1 to 305.8 ps). That
+is never optimistic, but the repair then delays output ports at the fast
+corner and input ports at the slow corner more than the real tree needs.
+The sign-off times each corner with its own range (see below).
 
 ``make synth`` runs Yosys on each unit at ``PARALLEL`` = 128 with the
 hierarchy kept and each unique module mapped once (``syn/dedup.py`` merges
@@ -239,12 +249,20 @@ worst path of mrd_ctl runs from ``i_announce`` to ``o_cr_cfg``).
 ``syn/sta.tcl`` sorts its paths by slack for the same reason.
 
 ``make pnr UNIT=<unit> PARALLEL=16`` runs the whole OpenROAD flow on one unit
-from ``syn/config.mk``, and ``make pnr-summary`` times each routed design
-again with its parasitics at the slow (WC) and fast (BC) corners, because
-the flow's own report gives only the worst path over both. It fails when a
-report, a section or a figure is missing. The flow repairs hold at the slow
-corner only, so ``syn/config.mk`` asks for a hold margin of 20 ps to cover
-the fast corner. A unit of up to about 40,000 cells is laid out whole, and a
+from ``syn/config.mk``. The flow repairs hold at both corners with a margin
+of 20 ps, because it works on estimated parasitics and routing moves the
+slack by a few ps (mrd_ctl missed by 0.25 ps at the fast corner without the
+margin). ``make pnr-summary`` times each routed design again with its
+extracted parasitics (``syn/pnr_sta.tcl``). It first times both corners with
+the latency of the flow's SDC, which must give the worst setup and hold of
+the flow's final report within 0.5 ps. That report (``6_finish.rpt``) lists
+the worst path of each path group over both corners, and the summary takes
+the worst of them. Then each corner is timed on its own: the script measures
+the clock arrival range at the register clock pins at that corner, sets it
+as the latency of ``io_clock`` and reports setup and hold at that corner.
+These are the figures of the table. The summary fails when a report, a
+section or a figure is missing, or when the flow's figures are not
+reproduced. A unit of up to about 40,000 cells is laid out whole, and a
 larger one as a slice (see Layout slices).
 
 ``make netlist-x UNIT=<unit>`` and ``make netlist-test UNIT=<unit>`` take the

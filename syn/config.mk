@@ -61,9 +61,8 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Hold is repaired at the slow corner, where the flow times the design.  A
-# margin there leaves the fast corner, where hold is tightest, with no
-# negative slack (mrd_ctl at 16 missed by 0.25 ps at FF without it).
+# Hold is repaired at both corners on estimated parasitics, and routing moves
+# the slack by a few ps (mrd_ctl at 16 missed by 0.25 ps at FF without a margin)
 export HOLD_SLACK_MARGIN ?= 20
 
 # The port delays refer to a virtual clock that takes the latency of our own

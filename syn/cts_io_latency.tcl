@@ -1,26 +1,36 @@
 # Post-CTS step: give the virtual IO clock the latency of the built tree, then
 # repair hold and setup as cts.tcl would (SKIP_CTS_REPAIR_TIMING is set so
 # that repair sees the port latency)
-set io_clock [get_clocks io_clock]
+
+# Clock arrival range at the register clock pins of one corner
+proc tree_latency { corner } {
+  sta::redirect_string_begin
+  report_clock_latency -clocks core_clock -scenes $corner -digits 3
+  set text [sta::redirect_string_end]
+  if { ![regexp {rise -> rise\n.*?\n *(-?[0-9.]+) +(-?[0-9.]+) latency\n} $text -> min max] } {
+    error "cts_io_latency: no rise latency of core_clock at $corner in:\n$text"
+  }
+  return [list $min $max]
+}
+
+# Repair times every corner against this one latency, so io_clock spans the
+# earliest arrival of any corner to the latest.  That is never optimistic,
+# and make pnr-summary signs off each corner with the range of its own tree.
 set latency_min ""
 set latency_max ""
-foreach pin [all_registers -clock_pins] {
-  foreach {prop kind} {arrival_min_rise min arrival_max_rise max} {
-    set value [get_property $pin $prop]
-    if { $value eq "" } { continue }
-    set current [set latency_$kind]
-    if { $current eq "" || ($kind eq "min" && $value < $current) \
-        || ($kind eq "max" && $value > $current) } {
-      set latency_$kind $value
-    }
+foreach corner $::env(CORNERS) {
+  lassign [tree_latency $corner] min max
+  puts "cts_io_latency: $corner tree [format %.1f $min] to [format %.1f $max]"
+  if { $latency_min eq "" || $min < $latency_min } {
+    set latency_min $min
+  }
+  if { $latency_max eq "" || $max > $latency_max } {
+    set latency_max $max
   }
 }
-if { $latency_min eq "" || $latency_max eq "" } {
-  error "cts_io_latency: no clock arrival at any register clock pin"
-}
 puts "cts_io_latency: io_clock latency min [format %.1f $latency_min] max [format %.1f $latency_max]"
-set_clock_latency -min $latency_min $io_clock
-set_clock_latency -max $latency_max $io_clock
+set_clock_latency -min $latency_min [get_clocks io_clock]
+set_clock_latency -max $latency_max [get_clocks io_clock]
 
 repair_timing_helper
 set result [catch { detailed_placement } msg]

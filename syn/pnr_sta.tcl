@@ -30,21 +30,47 @@ proc note { text } {
   close $file
 }
 
-# Worst slack and violating endpoints per corner and check
+# Worst slack over the path groups, and the number of violating endpoints
+proc worst { delay args } {
+  set paths [find_timing_paths -path_delay $delay {*}$args -group_path_count 1 -sort_by_slack]
+  if { [llength $paths] == 0 } {
+    return {none 0}
+  }
+  # Read the slack before the next search, which frees these paths
+  set slack [format "%.2f" [get_property [lindex $paths 0] slack]]
+  set violating [llength [find_timing_paths -path_delay $delay {*}$args \
+    -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]]
+  return [list $slack $violating]
+}
+
+# Smallest and largest clock arrival at the register clock pins of one corner
+proc tree_latency { corner } {
+  sta::redirect_string_begin
+  report_clock_latency -clocks core_clock -scenes $corner -digits 3
+  set text [sta::redirect_string_end]
+  if { ![regexp {rise -> rise\n.*?\n *(-?[0-9.]+) +(-?[0-9.]+) latency\n} $text -> min max] } {
+    error "no rise latency of core_clock at $corner in:\n$text"
+  }
+  return [list $min $max]
+}
+
+# The flow's own check: the io_clock latency of the SDC at both corners
 file delete $::env(MRD_PATHS)
+foreach {check delay} {setup max hold min} {
+  puts $out "flow $check [lindex [worst $delay] 0]"
+}
+
+# Sign-off: each corner with the io_clock latency of its own tree.  A clock
+# latency holds for every corner, and a latency set after set_mode went to the
+# other mode in OpenSTA 3.1, so the corners are timed in turn.
 foreach corner {WC BC} {
+  lassign [tree_latency $corner] latency_min latency_max
+  set_clock_latency -min $latency_min [get_clocks io_clock]
+  set_clock_latency -max $latency_max [get_clocks io_clock]
+  puts $out "latency $corner $latency_min $latency_max"
   foreach {check delay} {setup max hold min} {
-    set worst [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 \
-      -sort_by_slack]
-    if { [llength $worst] } {
-      set slack [format "%.2f" [get_property [lindex $worst 0] slack]]
-    } else {
-      set slack none
-    }
-    set violating [llength [find_timing_paths -path_delay $delay -corner $corner \
-      -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]]
-    puts $out "$check $corner $slack $violating"
-    note "==== $check $corner"
+    puts $out "$check $corner [worst $delay -corner $corner]"
+    note "==== $check $corner, io_clock latency $latency_min to $latency_max"
     report_checks -path_delay $delay -corner $corner -fields {slew cap fanout} -digits 2 \
       >> $::env(MRD_PATHS)
   }

@@ -351,9 +351,15 @@ def sections(report, stage):
 
 
 def worst_path(body, what):
-    slack = float(need(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", body, f"slack in {what}"))
-    corner = need(r"^Corner: (\S+)", body, f"corner in {what}")
-    return slack, corner
+    """Worst slack and its corner over the paths of a report, one per path group."""
+    paths = re.split(r"^Startpoint: ", body, flags=re.M)[1:]
+    if not paths:
+        raise Missing(f"no path in {what}")
+    worst = []
+    for path in paths:
+        slack = float(need(r"^\s*(-?[\d.]+)\s+slack \((?:MET|VIOLATED)\)", path, f"slack in {what}"))
+        worst.append((slack, need(r"^Corner: (\S+)", path, f"corner in {what}")))
+    return min(worst)
 
 
 def layout_data(build, sta_dir, unit):
@@ -386,7 +392,7 @@ def layout_data(build, sta_dir, unit):
                       "design area in 6_report.log", last=True)
     d["area"], d["util"] = float(area), float(util)
 
-    # The flow's own worst paths, over both corners
+    # The flow's own worst paths, over both corners with the io_clock latency of its SDC
     body = sections(read(rep / "6_finish.rpt"), "finish")
     for name in ("report_worst_slack", "report_tns", "report_checks -path_delay max",
                  "report_checks -path_delay min"):
@@ -397,37 +403,47 @@ def layout_data(build, sta_dir, unit):
     d["flow_tns"] = float(need(r"^tns max (-?[\d.]+)", body["report_tns"], "tns in 6_finish.rpt"))
     d["flow_max"] = worst_path(body["report_checks -path_delay max"], "the max path of 6_finish.rpt")
     d["flow_min"] = worst_path(body["report_checks -path_delay min"], "the min path of 6_finish.rpt")
+    sdc = read(res / "6_final.sdc")
+    d["flow_latency"] = tuple(float(need(rf"^set_clock_latency -{kind} ([\d.]+) \[get_clocks \{{?io_clock\}}?\]",
+                                         sdc, f"{kind} latency of io_clock in 6_final.sdc"))
+                              for kind in ("min", "max"))
 
     d["drc"] = int(need(r"Number of violations = (\d+)", read(logs / "5_2_route.log"),
                         "violation count in 5_2_route.log", last=True))
 
-    # Both corners, from syn/pnr_sta.tcl on the routed database and its SPEF
+    # From syn/pnr_sta.tcl on the routed database and its SPEF: the flow's check
+    # again, then each corner with the io_clock latency of its own tree
     figures = {}
     for line in read(sta_dir / f"{unit}.corners").splitlines():
         words = line.split()
         if not words:
             continue
-        if words[0] in ("setup", "hold"):
+        if words[0] in ("setup", "hold", "flow", "latency"):
             figures[tuple(words[:2])] = words[2:]
         else:
             figures[words[0]] = words[1:]
     if figures.get("parasitics") != ["spef"]:
         raise Missing(f"{unit}.corners is not timed on the extracted SPEF")
-    for check in ("setup", "hold"):
-        for corner in ("WC", "BC"):
+    for corner in ("WC", "BC"):
+        latency = figures.get(("latency", corner))
+        if not latency or len(latency) != 2:
+            raise Missing(f"no io_clock latency at {corner} in {unit}.corners")
+        d[f"latency_{corner}"] = tuple(float(x) for x in latency)
+        for check in ("setup", "hold"):
             slack, violating = figures.get((check, corner), ["none", "0"])
             if slack == "none":
                 raise Missing(f"no {check} path at {corner} in {unit}.corners")
             d[f"{check}_{corner}"] = (float(slack), int(violating))
     d["unrouted"] = int(need(r"^unrouted (\d+)$", read(sta_dir / f"{unit}.corners"), "unrouted count"))
 
-    # Our corners must reproduce the flow's worst setup and hold
-    ours = min(d["setup_WC"][0], d["setup_BC"][0])
-    if abs(ours - d["flow_setup"]) > 0.5:
-        raise Missing(f"worst setup {ours:.2f} ps over the corners differs from the flow's {d['flow_setup']:.2f}")
-    ours = min(d["hold_WC"][0], d["hold_BC"][0])
-    if abs(ours - d["flow_min"][0]) > 0.5:
-        raise Missing(f"worst hold {ours:.2f} ps over the corners differs from the flow's {d['flow_min'][0]:.2f}")
+    # With the flow's latency we must reproduce its worst setup and hold
+    for check, flow in (("setup", d["flow_setup"]), ("hold", d["flow_min"][0])):
+        ours = figures.get(("flow", check), ["none"])[0]
+        if ours == "none":
+            raise Missing(f"no {check} path with the flow's latency in {unit}.corners")
+        if abs(float(ours) - flow) > 0.5:
+            raise Missing(f"worst {check} {float(ours):.2f} ps with the flow's latency differs "
+                          f"from the flow's {flow:.2f}")
     return d
 
 
@@ -441,19 +457,26 @@ def pnr_main(args):
 
     out = [f"# make pnr: ASAP7, {PERIOD_PS:.0f} ps, after detailed routing and extraction", "",
            "Setup and hold are the worst slack (ps) with the number of violating endpoints in "
-           "parentheses. WC is the slow corner (SS) and BC the fast one (FF).", "",
+           "parentheses. WC is the slow corner (SS) and BC the fast one (FF). Each corner is "
+           "timed with the io_clock latency of its own tree, the range of clock arrival (ps) "
+           "at the register clock pins.", "",
            "| Unit | Parameters | Synthesis | Core utilization | Density | Cells | Area (um2) | "
-           "Utilization | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Unrouted nets |",
-           "|---|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|"]
+           "Utilization | IO latency WC | IO latency BC | Setup WC | Setup BC | Hold WC | Hold BC | "
+           "DRC | Unrouted nets |",
+           "|---|---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|"]
     for d in data:
+        latency = " | ".join(f"{d[k][0]:.1f} to {d[k][1]:.1f}" for k in ("latency_WC", "latency_BC"))
         timing = " | ".join(f"{d[k][0]:.1f} ({d[k][1]})" for k in ("setup_WC", "setup_BC", "hold_WC", "hold_BC"))
         out.append(f"| {d['unit']} | {d['params']} | {d['synthesis']} | {d['core_util']:.0f}% | "
                    f"{d['density']:.2f} | {d['cells']:,} | {d['area']:,.0f} | {d['util']:.0f}% | "
-                   f"{timing} | {d['drc']} | {d['unrouted']} |")
-    out += ["", "## Flow final report", ""]
+                   f"{latency} | {timing} | {d['drc']} | {d['unrouted']} |")
+    out += ["", "## Flow final report", "",
+            "Worst paths over both corners with the one io_clock latency of the flow's SDC, "
+            "which the summary reproduces before it times each corner on its own.", ""]
     for d in data:
         out.append(f"- {d['unit']}: worst setup {d['flow_max'][0]:.2f} ps ({d['flow_max'][1]}), "
-                   f"worst hold {d['flow_min'][0]:.2f} ps ({d['flow_min'][1]}), TNS {d['flow_tns']:.2f} ps")
+                   f"worst hold {d['flow_min'][0]:.2f} ps ({d['flow_min'][1]}), TNS {d['flow_tns']:.2f} ps, "
+                   f"io_clock latency {d['flow_latency'][0]:.1f} to {d['flow_latency'][1]:.1f} ps")
     if missing:
         out += ["", "## Missing", ""] + [f"- {m}" for m in missing]
     text = "\n".join(out) + "\n"
