@@ -218,15 +218,32 @@ neighbouring units' registers hang on the same tree. Against the ideal edge
 every input register of mrd_ted missed hold by the insertion delay. The
 flow's timing repair after CTS then runs in that step.
 
-The tree is much faster at the fast corner. In mrd_fest_slice after CTS the
-clock reaches the register clock pins between 232.6 and 305.8 ps at the
-slow corner and between 155.1 and 218.0 ps at the fast corner. An SDC
-gives a clock one latency for every corner, and the flow repairs setup and
-hold at both corners against it, so the script sets the range from the
-earliest arrival of either corner to the latest (155.1 to 305.8 ps). That
-is never optimistic, but the repair then delays output ports at the fast
-corner and input ports at the slow corner more than the real tree needs.
-The sign-off times each corner with its own range (see below).
+The tree is much faster at the fast corner, and faster again once it is
+routed. In mrd_fest_slice the clock reaches the register clock pins at
+these times:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - After CTS, estimated parasitics (ps)
+     - Routed, extracted parasitics (ps)
+   * - WC
+     - 232.6 to 305.8
+     - 167.6 to 210.8
+   * - BC
+     - 155.1 to 218.0
+     - 98.7 to 131.0
+
+An SDC gives a clock one latency for every corner, and the flow repairs
+setup and hold at both corners against it. The script therefore sets the
+range from the earliest arrival of either corner to the latest (155.1 to
+305.8 ps), and the flow keeps it to its final report. Against the routed
+tree that range is far too late at the fast corner, so the flow's report
+shows a hold miss of 16.3 ps on output ports at BC that the real tree does
+not have. Its earliest edge is late as well, which makes the input hold
+check at BC optimistic by 56 ps. The sign-off therefore times each corner
+with the range of its own routed tree (see below).
 
 ``make synth`` runs Yosys on each unit at ``PARALLEL`` = 128 with the
 hierarchy kept and each unique module mapped once (``syn/dedup.py`` merges

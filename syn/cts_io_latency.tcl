@@ -14,8 +14,9 @@ proc tree_latency { corner } {
 }
 
 # Repair times every corner against this one latency, so io_clock spans the
-# earliest arrival of any corner to the latest.  That is never optimistic,
-# and make pnr-summary signs off each corner with the range of its own tree.
+# earliest arrival of any corner to the latest.  The clock nets are only
+# estimated here and come out faster once routed, so make pnr-summary signs
+# off each corner with the range of its own routed tree.
 set latency_min ""
 set latency_max ""
 foreach corner $::env(CORNERS) {
