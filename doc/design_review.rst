@@ -172,17 +172,13 @@ First review
        both corners. One equalizer output slot alone is 80,301 cells, so
        the mrd_eq slice is one complex filter of one slot (40,588 cells,
        synthesized only). Laid out with no DRC violation and every net
-       routed: mrd_ctl whole, which meets every figure now that
-       ``i_preset_n`` no longer reaches ``o_cr_cfg`` (the seven failing
-       paths of its earlier layout ran that way), and the slices of
-       mrd_nco, mrd_pilot, mrd_unwrap, mrd_spread and mrd_fe (the DC removal
-       and one skew slot), which meet every figure.
-       mrd_eqad_step (33,962 cells) meets setup at both corners and hold at
-       the slow one, and misses hold at the fast corner by 4.6 ps on 45
-       output ports against the slow corner's port latency. mrd_ted passed
-       CTS and global routing in its second attempt and its detailed
-       routing was stopped for memory. The slices of mrd_fest, mrd_sbps
-       and mrd_eq are not laid out.
+       routed, and meeting setup and hold at both corners with each
+       corner's own port latency: mrd_ctl whole, and slices of mrd_fe (the
+       DC removal and one skew slot), mrd_nco, mrd_eqad, mrd_fest, mrd_sbps
+       (the stage-2 rotations of 12 lanes), mrd_pilot (the frame search and
+       the glue slicers) and mrd_unwrap. ``mrd_spread_slice`` was timed with
+       the earlier port latency only. mrd_ted, ``mrd_eq_slice`` and the
+       mrd_sbps cost-sum slice have no finished layout.
    * - R11
      - An exponential spread average needs two chained carry-propagate adds
        per cycle at 128 (about 2.6 ns).

@@ -1166,8 +1166,11 @@ step or a missing tool fails the run.
 
 A run must fit in 90 minutes on a 2-core runner, which is 10,800 CPU s, and
 we aim at 9,500 CPU s with a cold compiler cache to keep a margin. On 8 cores
-it should take about 30 minutes. The measured runs are in the README. CI has
-not been run on a 2-core runner. The Verilator builds take most of the time,
+it should take about 30 minutes. The measured runs are in the README,
+among them one on two CPUs of an 8-core machine with an empty compiler
+cache (8,271 CPU s, 70 minutes). Wall-clock limits are set for 8 CPUs and
+grow by 8/nproc on fewer, because the steps run side by side and a starved
+job would otherwise time out. The Verilator builds take most of the time,
 so we keep them cheap:
 
 - Tests that share a testbench and PARALLEL share one build, so nothing is
@@ -1280,13 +1283,11 @@ earlier build. Each is also a line of the known issues in the README.
        ASAP7 model, which was checked against the model on every input
        combination.
    * - layout
-     - Place and route at 16 is not complete. mrd_ctl and the slices of
-       mrd_nco, mrd_pilot, mrd_unwrap, mrd_spread, mrd_fe and mrd_eqad are
-       laid out, and ``mrd_eqad_step`` misses hold at the fast corner by up
-       to 4.6 ps on 45 output ports. mrd_ted was stopped in detailed
-       routing, and the slices of mrd_fest, mrd_sbps and mrd_eq are
-       synthesized only. No slice holds the input paths in the glue of
-       mrd_fest and mrd_pilot.
+     - Place and route at 16 is not complete. mrd_ted has no finished
+       layout, ``mrd_eq_slice`` and the mrd_sbps cost-sum slice are
+       synthesized only, and ``mrd_spread_slice`` was timed with the
+       earlier port latency and not again. No slice holds the input paths
+       in the glue of mrd_fest. The README's layout table gives the rest.
    * - CI
-     - A run on a 2-core runner has not been measured. The CPU times in the
-       README were measured on 8 cores.
+     - CI has run on two CPUs of an 8-core machine (``taskset``), not on a
+       2-core machine.

@@ -51,10 +51,11 @@ to end at every `PARALLEL`: top-level tests at 16 and 128 in CI, and at 32,
 requirements (a few register writes, `CTRL.ACQUIRE`, a poll of
 `STATUS.LOCK`) reaches lock from the centre-spike taps with every plant
 impairment on, in both formats, at 16 and at 128. Release 1.0 is not
-declared, because the layouts at 16 are not complete: mrd_ctl and the
-slices of seven units are laid out, one of them with a hold miss at the
-fast corner, the slices of mrd_fest, mrd_sbps and mrd_eq are synthesized
-only, and mrd_ted stopped in detailed routing (layout table below).
+declared, because the layouts at 16 are not complete: mrd_ctl and slices of
+seven units are laid out and meet setup and hold at both corners, the
+mrd_spread slice was timed only with an earlier check, and mrd_ted,
+`mrd_eq_slice` and the mrd_sbps cost-sum slice have no finished layout
+(layout table below).
 `doc/test_plan.rst` says which checks run where and what is not tested.
 
 ## Build and test
@@ -67,16 +68,26 @@ branch and cover-point counters only where the coverage report reads them
 (no counters in `dv/` or `rtl/gen/`, six files at the top level at 16, none
 in some unit builds; `doc/test_plan.rst`, Coverage), and `make ci` reads
 coverage from those runs. The compiler cache is kept in
-`/var/cache/mrd-ccache`, outside the clone. A clean-clone `.ci/run` with an
-empty HOME of this tree took 602 s wall and 4,366 CPU s on 8 cores with a
-warm compiler cache (2,621 hits, 0 misses): 345 passed, 0 failed (`make
-test` 211 tests, 28 formal jobs, 102 mutant kills, coverage 4 checks). The
-same `.ci/run` of the tree before three small script changes (commit
-df68df5; the changes touch the synthesis timing, the netlist generator and
-the mutant runner) with an empty compiler cache (`CCACHE_DIR` set to a new
-folder) took 975 s wall and 6,749 CPU s, 345 passed, 0 failed (test 4,270,
-mutants 1,825, elab 254, lint 208, formal 183), within the 10,800 CPU s that
-2 cores give in 90 minutes.
+`/var/cache/mrd-ccache`, outside the clone. Wall-clock limits are set for
+8 CPUs and grow by 8/nproc on fewer, because CI runs its steps side by side.
+
+On two CPUs (`taskset -c 6,7` on the 8-core machine, while layouts ran on
+the other six), a clean-clone `.ci/run` of commit 7968820 with an empty HOME
+and an empty compiler cache took 4,179 s wall and 8,271 CPU s: 347 passed,
+0 failed (`make test` 213 tests, coverage 4 checks, 28 formal jobs, 102
+mutant kills, with test 5,198 CPU s, mutants 2,283, elab 312, lint 243,
+formal 227). That is within the 120-minute limit and the 10,800 CPU s that
+2 cores give in 90 minutes. Later commits change only the layout scripts,
+the netlist probes and documents, which CI does not run. The same run
+before the limits grew with the CPU count failed three jobs on time-outs
+alone (`top_fest_period_p128`, the elaboration of mrd_top at 128 and the
+proof of mutant M006). Coverage of that run: 99% of lines (2,369 of 2,388),
+97% of branches (1,005 of 1,034) and 12 of 12 cover points. On all 8 CPUs, beside a layout, a clean-clone
+`.ci/run` of commit 961ecbb with an empty HOME and the compiler cache of
+the runs before it (2,584 hits, 37 misses) took 901 s wall and 6,132 CPU s,
+347 passed, 0 failed. A run capped at 9 GB of memory on 6 CPUs lost 31
+checks to out-of-memory kills (the top level at 128 and its lint and
+elaboration), so CI on that many CPUs needs more than 9 GB.
 
 ```
 make lint       # Verilator -Wall and slang at PARALLEL 16 and 128
@@ -100,7 +111,8 @@ make netlist-test UNIT=mrd_ctl      # netlist at 16 against its unit test (NET_M
 make netlist-read UNIT=mrd_ctl      # the unit test on the RTL as slang reads it for synthesis
 ```
 
-The netlist targets need `make synth UNIT=<unit> PARALLEL=16` first.
+`make netlist-x` and `make netlist-test` need `make synth UNIT=<unit> PARALLEL=16`
+first, and `make netlist-read` needs no synthesis.
 
 ## Results
 
@@ -125,7 +137,7 @@ The netlist targets need `make synth UNIT=<unit> PARALLEL=16` first.
 | Sequencer tests at 128 (`dv/tests/list_long`) | every `top_seq_*_p128` and `top_valid_gap_p128` passes on this RTL (13 runs); the joint-polarization fallback (taps slowed in JOINT to their speed in cycles at 16) returns to TRACK 3,504 cycles after the Y phase starts to move, and the loss on the pilot-error rate comes at the 17th error | pass | `make test-long FILTER=top_seq`, `TEST=top_valid_gap_p128` |
 | Front-end loops, tap leakage and freeze, each timing detector alone, estimate interval, commit cycle, at the top level at 16 and 128 | pass: DC within 0.18 LSB of the lane mean, ORTHO and GAIN within 0.035 and 4.3% of the plant, skew BER 4.5e-4 corrected against 3.2e-3 uncorrected; 37 and 38 leak steps in 4,004 cycles; code rate within 0.3% of 10 ppm with either detector; estimates 10,376 cycles apart at 25 µs; commits in the boundary cycle | as the plant and the spec | `make test FILTER=top_fe_`, `TEST=top_eq_leak`, `FILTER=top_ted_`, `FILTER=top_fest_period`, `FILTER=top_commit_boundary` |
 | Formal (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, SBPS block tracking, tap-step walk, RAM wrappers) | 28 of 28 jobs pass: 21 unbounded proofs (14 PDR, 7 k-induction), 3 bounded over one whole tap-step walk (55 cycles at 8, 16 and 32 positions), 2 bounded at 12 cycles (RAM macro branch), 2 cover runs; sizes and depths in `doc/test_plan.rst` | all | `make formal` |
-| Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,368 of 2,387), 97% of branches (1,003 of 1,032), 12 of 12 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
+| Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,369 of 2,388), 97% of branches (1,005 of 1,034), 12 of 12 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
 | Mutants | 111 rows: 102 killed, 9 proved equal to the original, none waived (M142 by the tap-step walk job at 32 positions and M014 by the SBPS block-tracking job, both on the mutated copy, the others by Yosys at PARALLEL 16 or their only size); the fault of M029, dropped with its line, is back as M173 | survivors get a test or a proof, at most two waived | `make mutants` |
 | Synthesized netlists at 16 from X, Icarus | every control output known after reset in all eleven units (mrd_eq with its mac slots, mrd_sbps with its rotations and cost slots driven X, because Icarus cannot hold them) | all known | `make netlist-x UNIT=<unit>` |
 | Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors. On this RTL: mrd_ctl `ctl_p16` (1,039,047 cycles, with `NET_MODE=compare` equal to the RTL from each held output's first strobe), mrd_sbps `cr_sbps_p16` in two parts after the cost fix (every cell but the rotations, 9,634 cycles and 3,340 angles, then the 14 rotations alone), mrd_fest `fest_floor_p16` (29,519) and mrd_unwrap `cr_unwrap_p16` (9,643). On the tree before the mrd_ctl and mrd_sbps changes: mrd_ted `ted_qpsk_p16` (68,575 cycles, `o_pi_code` equal to the RTL in every cycle with `NET_MODE=compare`), mrd_pilot `pilot_p16` (193,847), mrd_nco `nco_p16` (151,345), mrd_spread `cr_spread_p16` (20,034), mrd_eqad `eqad_p16` (4,652), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest, `NET_RTL=` and `NET_ONLY=mrd_sbps_rotate` for mrd_sbps) |
@@ -167,39 +179,54 @@ peak of 3.6 GB (the timing of mrd_unwrap).
 Place and route at 16, 415 MHz, ASAP7, one unit or slice at a time,
 flat (`make pnr-slices PNR_UNITS=<unit>`, then
 `make pnr-summary PNR_BUILD=build/pnr`). A unit of up to about 40,000 cells
-goes whole, a larger one as the slice that holds its slowest paths
+goes whole, a larger one as the slices that hold its slowest paths
 (`PNR_SLICES_<unit>` in the Makefile, reasons in `doc/architecture.rst`,
-Layout slices). The port delays refer to a virtual clock that takes the
-latency range of the unit's own clock tree after CTS (`syn/constraint.sdc`,
-`syn/cts_io_latency.tcl`), because the neighbouring units' registers hang
-on the same tree. Slack in ps, with the number of violating endpoints in
-parentheses. Every finished layout below has no router DRC violation and
-every net routed. mrd_ctl, mrd_nco_rot and mrd_eqad_step were run as
-`make pnr UNIT=<slice> SYN_PARAMS=... MRD_HIER=0`, the command that
-`make pnr-slices` gives each slice, and read with `make pnr-summary`.
+Layout slices). The port delays refer to a virtual clock whose latency is
+the range of clock arrival at the unit's own registers, because the
+neighbouring units' registers hang on the same tree (`syn/constraint.sdc`).
+The flow repairs against one latency that spans both corners
+(`syn/cts_io_latency.tcl`), and `make pnr-summary` first reproduces the
+flow's final report with it, then signs off each corner with the latency of
+its own routed tree (`syn/pnr_sta.tcl`). Slack in ps, with the number of
+violating endpoints in parentheses. Every layout below has no router DRC
+violation and every net routed. Each was run in this tree's flow
+(`mrd_fest_slice`, `mrd_sbps_rotate_slice` and the first part of
+`mrd_pilot_slice` before the buffer limit below was raised), on the RTL of
+this tree except where the table says otherwise.
 
 | Unit | Laid out | Cells | Area (µm²) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---:|---:|---:|---:|---:|---:|---:|
-| mrd_ctl | whole, `PARALLEL` 16 | 7,802 | 986 | 45% | +18.3 (0) | +187.8 (0) | +43.4 (0) | +17.2 (0) |
-| mrd_nco | `mrd_nco_rot`, one rotation slot of 16 | 9,015 | 1,092 | 40% | +341.1 (0) | +841.5 (0) | +39.0 (0) | +19.6 (0) |
-| mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization | 8,946 | 1,195 | 45% | +561.8 (0) | +912.5 (0) | +43.6 (0) | +17.4 (0) |
-| mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 8,481 | 1,025 | 40% | +86.5 (0) | +700.5 (0) | +54.1 (0) | +16.9 (0) |
-| mrd_eqad | `mrd_eqad_step`, `POSITIONS` 4, the tap step at the four positions of 16 | 33,962 | 3,920 | 44% | +536.6 (0) | +911.2 (0) | +73.8 (0) | −4.6 (45) |
-| mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage and the direction product it feeds | 9,417 | 1,164 | 41% | +893.1 (0) | +1,256.9 (0) | +46.7 (0) | +14.7 (0) |
-| mrd_fe | `mrd_fe_dc`, `PARALLEL` 16, the DC removal with the unit's slowest path | 3,219 | 431 | 43% | +484.5 (0) | +885.9 (0) | +42.5 (0) | +19.3 (0) |
-| mrd_fe | `mrd_fe_skew_slot`, one of the 32 skew filter slots | 6,482 | 831 | 41% | +237.2 (0) | +799.8 (0) | +51.7 (0) | +17.2 (0) |
-| mrd_ted | whole, `PARALLEL` 16: stopped in detailed routing | 49,462 (synthesis) | | | +0.2 after global routing | | +20.0 after global routing | |
-| mrd_fest | not yet: `mrd_fest_slice`, peak and X butterfly, synthesized | 38,464 (synthesis) | | | | | | |
-| mrd_sbps | not yet: `mrd_sbps_slice`, cost sums of one stage slot, synthesized | 27,778 (synthesis) | | | | | | |
+| mrd_ctl | whole, `PARALLEL` 16 | 7,879 | 988 | 45% | +65.6 (0) | +246.5 (0) | +78.2 (0) | +16.8 (0) |
+| mrd_fe | `mrd_fe_dc`, `PARALLEL` 16, the DC removal with the unit's slowest path | 3,219 | 431 | 43% | +492.7 (0) | +961.1 (0) | +91.8 (0) | +19.3 (0) |
+| mrd_fe | `mrd_fe_skew_slot`, one of the 32 skew filter slots | 6,482 | 831 | 41% | +261.7 (0) | +874.6 (0) | +84.4 (0) | +17.2 (0) |
+| mrd_nco | `mrd_nco_rot`, one rotation slot of 16 | 9,015 | 1,092 | 40% | +363.5 (0) | +913.9 (0) | +66.8 (0) | +19.6 (0) |
+| mrd_eqad | `mrd_eqad_step`, `POSITIONS` 4, the tap step at the four positions of 16 | 33,962 | 3,920 | 44% | +591.1 (0) | +1,043.3 (0) | +87.1 (0) | +17.3 (0) |
+| mrd_fest | `mrd_fest_slice`, the power and peak stage and the X butterfly | 40,170 | 5,133 | 42% | +129.8 (0) | +1,220.0 (0) | +69.7 (0) | +16.8 (0) |
+| mrd_sbps | `mrd_sbps_rotate_slice`, `STAGE` 2, `LANES` 12, the stage-2 test rotations of 12 lanes with their cost sums and the stage compare (RTL before the cost fix below) | 34,915 | 4,460 | 41% | +521.6 (0) | +1,274.4 (0) | +82.8 (0) | +12.4 (0) |
+| mrd_pilot | `mrd_pilot_slice`, `PARALLEL` 16, the format select and slicers of the glue with their inputs registered | 11,447 | 1,508 | 51% | +1,030.2 (0) | +1,224.6 (0) | +80.6 (0) | +14.6 (0) |
+| mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization | 8,946 | 1,195 | 45% | +587.0 (0) | +999.7 (0) | +80.8 (0) | +17.4 (0) |
+| mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 8,481 | 1,025 | 40% | +122.2 (0) | +793.6 (0) | +89.5 (0) | +16.9 (0) |
+| mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage and the direction product it feeds, timed the old way (below) | 9,417 | 1,164 | 41% | +893.1 (0) | +1,256.9 (0) | +46.7 (0) | +14.7 (0) |
+| mrd_ted | whole, `PARALLEL` 16: not run on this flow | 49,462 (synthesis) | | | +0.2 after global routing (earlier flow) | | +20.0 after global routing (earlier flow) | |
 | mrd_eq | not yet: `mrd_eq_slice`, one complex filter of one output slot, synthesized | 40,588 (synthesis) | | | | | | |
+| mrd_sbps | not yet: `mrd_sbps_slice`, the decisions and cost sums of one stage slot, synthesized | 27,778 (synthesis) | | | | | | |
 
-mrd_ctl meets every figure since `i_preset_n` no longer reaches `o_cr_cfg`
-(it missed by 2.6 ps on those paths before). mrd_eqad_step misses hold at
-the fast corner on 45 output ports by up to 4.6 ps (known issues). mrd_ted
-was tried twice and is listed with its best figure. The slices of mrd_fest,
-mrd_sbps and mrd_eq were not started, because one layout in detailed
-routing beside a CI run does not fit this machine's memory, and there was
-no time left for them after it.
+The virtual clock's latency used to come from the tree as CTS estimated it,
+spanning the earliest arrival at the fast corner to the latest at the slow
+one, at both corners. The routed tree is about 30% faster, so that check
+missed output hold at the fast corner where the real tree does not
+(mrd_eqad_step −4.6 ps on 45 ports, mrd_fest_slice −16.3 ps) and passed
+input hold with up to 56 ps to spare that it does not have. Every layout
+above but `mrd_spread_slice` was run in this tree's flow and timed with each
+corner's own tree, and the earlier layouts of `mrd_fe_dc`,
+`mrd_fe_skew_slot`, `mrd_nco_rot`, `mrd_pilot_search` and `mrd_unwrap_slice` were
+run again for that. `mrd_spread_slice` keeps its figures from the earlier
+flow and check, so its input hold at the fast corner is not signed off. The
+hold repair after CTS may now use buffers up to 30% of the instances,
+because `mrd_pilot_slice` needed 22% (every registered input is padded for
+hold) and stopped at the flow's default of 20%. mrd_ted was started once
+more and stopped in placement to leave the machine to the layouts above, so its
+best figure is still the one after global routing from an earlier flow.
 
 ## Known issues
 
@@ -211,25 +238,30 @@ feature or a known weakness, with its reason.
   the 16QAM bring-up at 16 and the QPSK bring-up at 128 see with the Jones
   matrix turning, are therefore not counted. Neither run shows a slip in
   tracking.
-- Place and route at 16 is not complete. mrd_ted (49,462 cells) was tried
-  twice: against the ideal clock edge every input register missed hold by
-  the tree's insertion delay and hold repair ran out of buffers in CTS, and
-  with the latency-matched port delays it passed CTS and global routing
-  (setup +0.2 ps at WC, hold +20.0 ps) before detailed routing was stopped
-  at 12.9 GB to free memory for a CI run. The slices of mrd_fest, mrd_sbps
-  and mrd_eq are synthesized but not laid out. The mrd_sbps slice holds the
-  cost sums, because one stage of its test rotations, which hold the
-  chain's slowest paths, is 66,623 cells at 16, and no slice holds the glue
-  input paths of mrd_fest (+383 ps before placement) and mrd_pilot
-  (+799 ps).
-- mrd_eqad_step misses hold at the fast corner by up to 4.6 ps on 45 output
-  ports (register, two buffers, port). The virtual IO clock takes the
-  latency range of the tree as CTS measured it at the slow corner (131 to
-  246 ps), and the same latency is used at the fast corner, where the real
-  tree is about 100 ps. The check is therefore pessimistic at the fast
-  corner, but it is the check we sign off with, so the miss stands. The
-  flow's own final report gives +17.3 ps, and `make pnr-summary` lists the
-  unit as missing because the two disagree.
+- Place and route at 16 is not complete. mrd_ted (49,462 cells) has no
+  finished layout. It was tried twice with an earlier flow (against the
+  ideal clock edge hold repair ran out of buffers in CTS, then with the
+  latency-matched port delays it passed global routing, setup +0.2 ps at
+  WC and hold +20.0 ps, before detailed routing was stopped at 12.9 GB to
+  free memory), and once more with this flow, stopped in placement to
+  leave the machine to the layouts that had to be timed again.
+  `mrd_eq_slice` and the mrd_sbps cost-sum slice are synthesized only.
+  `mrd_sbps_rotate_slice` was laid out on the RTL before the `mrd_sbps_cost`
+  fix, which added 786 cells to a cost slot at 16 (+176.5 ps against
+  +160.1 ps before placement). No slice holds the glue input paths of
+  mrd_fest (+383 ps before placement), because a wrapper would hold the
+  whole unit, 97,009 cells and 40 macros at 16 (`doc/architecture.rst`,
+  Layout slices).
+- `mrd_spread_slice` was laid out and timed with the earlier check, which
+  took the port latency from the tree as CTS estimated it at both corners,
+  and was not run again. That check could pass input hold at the fast
+  corner with up to 56 ps more slack than the routed tree gives
+  (`mrd_fest_slice`), so its fast-corner input hold (+14.7 ps reported) is
+  not signed off.
+- The flow repairs hold against one port latency that spans both corners,
+  because OpenSTA 3.1 takes one clock latency for every corner and its
+  modes did not take a latency of their own. The repair therefore pads
+  output paths at the fast corner more than the routed tree needs.
 - At 16 every unit but mrd_ctl and mrd_ted is over 90,000 cells (mrd_pilot
   93,029, mrd_fest 102,878, mrd_spread 129,595, mrd_unwrap 154,913,
   mrd_nco 157,475, mrd_eqad 222,684, mrd_fe 346,175, mrd_sbps 1,206,906,
@@ -272,8 +304,8 @@ feature or a known weakness, with its reason.
 - Saturation of SLIPS, PILOT_ERR, LOL_COUNT and EVM is not reached at the
   top level in test time. `tb_mrd_ctl` checks it at the unit level, with
   the maxima taken from its register table.
-- CI has not been run on a 2-core machine. Its CPU time is measured on 8
-  cores, with a warm and with an empty compiler cache (Build and test).
+- CI has run on two CPUs of an 8-core machine (taskset), not on a 2-core
+  machine (Build and test).
 - CI runs no joint adaptation at 128. `top_bringup_16qam_p128`,
   `top_adapt_joint_*_p128` and `top_seq_joint_p128` run in
   `dv/tests/list_long`, and at 16 the same tests run in CI.
