@@ -2,16 +2,7 @@
 # repair hold and setup as cts.tcl would (SKIP_CTS_REPAIR_TIMING is set so
 # that repair sees the port latency)
 
-# Clock arrival range at the register clock pins of one corner
-proc tree_latency { corner } {
-  sta::redirect_string_begin
-  report_clock_latency -clocks core_clock -scenes $corner -digits 3
-  set text [sta::redirect_string_end]
-  if { ![regexp {rise -> rise\n.*?\n *(-?[0-9.]+) +(-?[0-9.]+) latency\n} $text -> min max] } {
-    error "cts_io_latency: no rise latency of core_clock at $corner in:\n$text"
-  }
-  return [list $min $max]
-}
+source [file join [file dirname [info script]] tree_latency.tcl]
 
 # Repair times every corner against this one latency, so io_clock spans the
 # earliest arrival of any corner to the latest.  The clock nets are only

@@ -43,16 +43,7 @@ proc worst { delay args } {
   return [list $slack $violating]
 }
 
-# Smallest and largest clock arrival at the register clock pins of one corner
-proc tree_latency { corner } {
-  sta::redirect_string_begin
-  report_clock_latency -clocks core_clock -scenes $corner -digits 3
-  set text [sta::redirect_string_end]
-  if { ![regexp {rise -> rise\n.*?\n *(-?[0-9.]+) +(-?[0-9.]+) latency\n} $text -> min max] } {
-    error "no rise latency of core_clock at $corner in:\n$text"
-  }
-  return [list $min $max]
-}
+source [file join [file dirname [info script]] tree_latency.tcl]
 
 # The flow's own check: the io_clock latency of the SDC at both corners
 file delete $::env(MRD_PATHS)
