@@ -4,8 +4,8 @@ Mardin-CR interface
 Mardin-CR takes four ADC lanes of a dual-polarization coherent receiver and
 delivers hard decisions to an external FEC decoder. It runs on one clock,
 ``i_clk``, with two synchronous active-low resets. Words move through a fixed
-pipeline: a word accepted in cycle ``t`` leaves in cycle ``t + L``. Nothing
-stalls, and no port applies backpressure except the APB completer.
+pipeline, and a word accepted in cycle ``t`` leaves in cycle ``t + L``.
+Nothing stalls, and no port applies backpressure except the APB completer.
 
 The build parameter ``PARALLEL`` is the number of symbols per polarization per
 clock (16, 32, 64 or 128). The shipped build is 128.
@@ -150,7 +150,7 @@ in quadrant 0. Both polarizations share the frame timing. Each polarization
 has its own start word and its own announce word, which replaces the start
 word in a frame that announces a format change.
 
-Pilots are QPSK points at the corner of the current constellation: quadrant
+Pilots are QPSK points at the corner of the current constellation. Quadrant
 ``q`` is the point at angle :math:`\pi/4 + q\pi/2` with both coordinates of
 magnitude ``3S`` (192) in 16QAM or the QPSK level (143) in QPSK. The
 constellation scale is ``S`` = 64 at the equalizer output. 16QAM levels are
@@ -282,7 +282,7 @@ inclusive. The preset acts as follows.
   of cycle ``q``.
 * Events. A commit raises COMMIT_DONE (and FORMAT_CHANGE, if it changed the
   format) in cycle ``t + L``. A preset in any cycle from ``t`` to ``t + L``
-  cancels both, including for a commit launched in cycle ``p`` itself: a
+  cancels both, including for a commit launched in cycle ``p`` itself. A
   marker in flight at a preset raises no event, and the events of the next
   commit are raised as usual.
 
@@ -293,9 +293,9 @@ The reset is kept out of the launch so that its buffer tree has no path to
 the monitors, the counters, ``IRQ_STATUS`` and the equalizer taps (back to
 the centre spike), and keeps the configuration. Words on the ADC lanes are
 ignored while it is asserted, and the word in the first cycle after it is
-accepted. It also removes every commit marker in flight: every sideband
-register of the datapath is cleared, and the unwrap delay line, whose RAM
-is not reset, passes no sideband until it has been written through again.
+accepted. It also removes every commit marker in flight, because every
+sideband register of the datapath is cleared and the unwrap delay line, whose
+RAM is not reset, passes no sideband until it has been written through again.
 In every cycle of ``i_rst_n`` the carrier-recovery input and the slicer
 format take the settings on ``o_cr_cfg`` directly (the defaults if
 ``i_preset_n`` is asserted in the same cycle), so a commit that was in
@@ -327,6 +327,8 @@ The *class* column says how a write takes effect:
 * *direct*: the write takes effect in the next cycle.
 * *status*: read only, in the ``i_rst_n`` domain.
 * *action*: write only, reads zero, in the ``i_rst_n`` domain.
+* *W1C*: a written one clears the bit, in the ``i_rst_n`` domain.
+* *tap*: the equalizer tap window, in the ``i_rst_n`` domain (below).
 
 .. list-table::
    :header-rows: 1
@@ -724,8 +726,9 @@ The *class* column says how a write takes effect:
      -
      - Equalizer taps (below).
 
-The minimum ``FEST.INTERVAL_US`` is the time one estimate takes: 8, 16 and 32
-for SIZE 0, 1 and 2. A write below it gets ``PSLVERR``.
+The minimum ``FEST.INTERVAL_US`` is 8, 16 and 32 for SIZE 0, 1 and 2, which
+is longer than one estimate takes (:doc:`frequency`). A write below it gets
+``PSLVERR``.
 
 Interrupt events are LOCK [0], LOSS_OF_LOCK [1], SLIP_X [2], SLIP_Y [3],
 POL_GUARD [4], FEST_FLOOR [5], COMMIT_DONE [6] and FORMAT_CHANGE [7]. An event
@@ -734,13 +737,13 @@ clear of the same bit meet in one cycle the bit stays set.
 
 The tap window holds the 44 complex equalizer taps at adaptation precision
 (20-bit signed, 1.0 = 2^18), read sign-extended to 32 bits and written from
-bits [19:0] (bits [31:20] of a write are ignored). Tap ``t = 11f + k`` of filter ``f`` (0 xx, 1 xy,
-2 yx, 3 yy) and position ``k`` has its real part at ``0x400 + 8t`` and its
-imaginary part at ``0x404 + 8t``. Writes change the working taps, and the
-equalizer sees them only after ``ACTION.TAP_LOAD`` (or after an adaptation
-step), so a host can load a full set and hand it over in one cycle. After
-``i_rst_n`` the taps are the centre spike (xx and yy at position 5 equal 1.0,
-all others zero).
+bits [19:0] (bits [31:20] of a write are ignored). Tap ``t = 11f + k`` of
+filter ``f`` (0 xx, 1 xy, 2 yx, 3 yy) and position ``k`` has its real part at
+``0x400 + 8t`` and its imaginary part at ``0x404 + 8t``. Writes change the
+working taps, and the equalizer sees them only after ``ACTION.TAP_LOAD`` (or
+after an adaptation step), so a host can load a full set and hand it over in
+one cycle. After ``i_rst_n`` the taps are the centre spike (xx and yy at
+position 5 equal 1.0, all others zero).
 
 Counters saturate at their maximum. ``ACTION.COUNTER_CLEAR`` clears them. An
 event that lands in the same cycle as the clear is counted after it, so the
