@@ -330,23 +330,23 @@ tag stays exact and the reference model follows it as an ordinary commit.
 Such a commit sets ``STATUS.COMMIT_BUSY`` and raises COMMIT_DONE like any
 other. ``MODE`` reads back what software wrote.
 
-The X to Y phase comes from mrd_eqad on ``i_xy_phase`` with the strobe
-``i_xy_phase_valid``. It is the mean X-minus-Y phase difference of the symbols
-at the slicer, signed 16 bits in angle units of 2*pi/2^16, and meaningful
-modulo a quarter turn. The sequencer needs it to show the whole offset in both
-cost modes: with per-polarization cost it is the offset that the Y rows must
-be turned by, and with joint cost (where both polarizations take one SBPS
-angle) it is the difference of the two mean slicer phase errors after
-compensation.
+The X to Y phase comes from mrd_eqad_phase on ``i_xy_phase`` with the strobe
+``i_xy_phase_valid``. It is the phase by which Y leads X, signed 16 bits in
+angle units of 2*pi/2^16, and meaningful modulo a quarter turn. mrd_eqad_phase
+adds the mean difference of the two SBPS angles to the difference of the two
+mean slicer phase errors (:doc:`adaptation`), so the reading shows the whole
+offset in both cost modes. With per-polarization cost the offset is in the
+SBPS angles, and it is the amount by which the Y rows must be turned. With
+joint cost both polarizations take one SBPS angle, and the offset is left in
+the slicer phase errors after compensation.
 
 The joint sequence runs as follows.
 
 1. In TRACK the gate is closed. The first measurement that arrives 4,096 or
    more cycles after entering TRACK is taken, and the sequencer pulses
    ``o_rot_req`` in the first cycle of ROTATE with ``o_rot_angle =
-   i_xy_phase``. ``i_xy_phase`` is the phase by which Y leads X, and mrd_eqad
-   multiplies the Y rows by ``e^{-j o_rot_angle}`` (:doc:`adaptation`), so
-   the rotation turns Y onto X.
+   i_xy_phase``. mrd_eqad multiplies the Y rows by ``e^{-j o_rot_angle}``
+   (:doc:`adaptation`), so the rotation turns Y onto X.
 2. ROTATE waits 512 cycles for the rotation to be handed over, then opens the
    gate and enters JOINT. The commit follows as above.
 3. In JOINT, measurements in the first 4,096 cycles are ignored, which covers
@@ -532,10 +532,10 @@ frame lock is kept. A request already made (an estimate, a row swap or shift,
 a rotation) is still served by its unit. Setting ``CTRL.ACQUIRE`` again
 starts from RESTART.
 
-``ACTION.RESTART`` pulses ``o_cr_restart`` in the cycle after the write. With ``CTRL.ACQUIRE`` set the sequencer is in RESTART in that
-same cycle, so the write also makes the ``o_restart`` pulse, and the sequence
-starts from the beginning with every loop cleared. This restart is not
-counted.
+``ACTION.RESTART`` pulses ``o_cr_restart`` in the cycle after the write. With
+``CTRL.ACQUIRE`` set the sequencer is in RESTART in that same cycle, so the
+write also makes the ``o_restart`` pulse, and the sequence starts from the
+beginning with every loop cleared. This restart is not counted.
 
 Overrides
 ---------
@@ -595,7 +595,7 @@ FEST.ENABLE gated as above.
      - Accepted estimate strobe of mrd_fest.
    * - ``i_xy_phase``, ``i_xy_phase_valid``
      - 16, 1
-     - X to Y phase from mrd_eqad, angle units of 2*pi/2^16, signed.
+     - X to Y phase from mrd_eqad_phase, angle units of 2*pi/2^16, signed.
    * - ``o_ted_mode``, ``o_ted_freeze``
      - 2, 1
      - Mode and freeze of mrd_ted.
