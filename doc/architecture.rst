@@ -123,8 +123,9 @@ format at the marked slot.
 Processing blocks are aligned to cycles. Symbol 0 of a unit is the first
 symbol of the word that reaches it at the first rising edge of ``i_clk`` at
 which ``i_rst_n`` is high. Symbols are counted from there one word per cycle,
-valid or not, so block ``n >> 6`` never moves. A gap in the input therefore only clears ``valid`` on
-the affected words, and a block with a missing word gives no estimate.
+valid or not, so block ``n >> 6`` never moves. A gap in the input therefore
+only clears ``valid`` on the affected words, and a block with a missing word
+gives no estimate.
 
 Carrier recovery
 ----------------
@@ -176,13 +177,14 @@ side of the main tap, so holding the code until frame lock would lose the
 signal. The main-tap asymmetry from mrd_eqad is added to the detector output
 so that the taps cannot drift toward the end of the span.
 
-Joint-polarization cost is enabled only in decision-directed tracking, after
-mrd_eqad has rotated the Y rows by the measured X to Y phase offset. In joint
-mode both engines take the same angle, so the difference of the SBPS angles is
-always zero and cannot show a new offset. The sequencer therefore measures the
-X to Y difference from each polarization's mean slicer phase error after
-compensation, and falls back to per-polarization cost when it grows past a
-threshold.
+While the sequencer runs, joint-polarization cost is enabled only in
+decision-directed tracking, after mrd_eqad has rotated the Y rows by the
+measured X to Y phase offset. In joint mode both engines take the same angle,
+so the difference of the SBPS angles is always zero and cannot show a new
+offset. mrd_eqad_phase, beside mrd_eqad, therefore adds the difference of each
+polarization's mean slicer phase error after compensation to the difference
+of the SBPS angles, and the sequencer falls back to per-polarization cost when
+that sum grows past a threshold.
 
 The acquisition sequencer that runs these loops is described in :doc:`sequencer`.
 
@@ -223,7 +225,9 @@ The port delays refer to a virtual clock (``io_clock``). In a layout,
 that clock a latency range taken from the unit's own tree, because the
 neighbouring units' registers hang on the same tree. Against the ideal edge
 every input register of mrd_ted missed hold by the insertion delay. The
-flow's timing repair after CTS then runs in that step.
+flow's timing repair after CTS then runs in that step, and it may add buffers
+up to 30% of the instances instead of the flow's 20%, because a slice with
+registered inputs pads every input register for hold.
 
 The tree is much faster at the fast corner, and faster again once it is
 routed. In mrd_fest_slice the clock reaches the register clock pins at
@@ -261,15 +265,16 @@ glue with the repeated modules left out, plus one run of each left-out module
 corrections (``mrd_fe_skew`` and ``mrd_fe_iq`` at the unit's ``PARALLEL``,
 each instantiated once per polarization), because the timing of the whole
 unit at 128 needed 6.9 GB. mrd_eq leaves out its output slots
-(``mrd_eq_mac`` at ``PARALLEL`` = 1), and mrd_sbps its two engines
-(``mrd_sbps_chain``), whose run in turn leaves out the stage rotations, run
-once per STAGE. ``syn/dedup.py`` lists each left-out instance with its
-parameters, and the summary counts each slice as often as the design
-instantiates it. A path that crosses a cut is timed only against the IO
-budget on each side. The worst path of a unit is taken over both path
-groups, because a path from an input port to an output port is timed on
-``io_clock`` and can be worse than every path of ``core_clock`` (the
-worst path of mrd_ctl runs from ``i_announce`` to ``o_cr_cfg``).
+(``mrd_eq_mac`` at ``PARALLEL`` = 1), and mrd_sbps its two chains
+(``mrd_sbps_chain``, the X and Y engines of one block position), whose run in
+turn leaves out the stage rotations, run once per STAGE. ``syn/dedup.py``
+lists each left-out instance with its parameters, and the summary counts each
+slice as often as the design instantiates it. A path that crosses a cut is
+timed only against the IO budget on each side. The worst path of a unit is
+taken over both path groups, because a path from an input port to an output
+port is timed on ``io_clock`` and can be worse than every path of
+``core_clock`` (the worst path of mrd_ctl runs from ``i_announce`` to
+``o_cr_cfg``).
 ``syn/sta.tcl`` sorts its paths by slack for the same reason.
 
 ``make pnr UNIT=<unit> PARALLEL=16`` runs the whole OpenROAD flow on one unit
@@ -281,7 +286,7 @@ extracted parasitics (``syn/pnr_sta.tcl``). It first times both corners with
 the latency of the flow's SDC, which must give the worst setup and hold of
 the flow's final report within 0.5 ps. That report (``6_finish.rpt``) lists
 the worst path of each path group over both corners, and the summary takes
-the worst of them. Then each corner is timed on its own: the script measures
+the worst of them. Then each corner is timed on its own. The script measures
 the clock arrival range at the register clock pins at that corner, sets it
 as the latency of ``io_clock`` and reports setup and hold at that corner.
 These are the figures of the table. The summary fails when a report, a
@@ -301,17 +306,24 @@ blocking code and flops that feed each other then race. ``NET_MODE=compare``
 runs the netlist beside the RTL, with the RTL driving the testbench, and fails
 on the first control output that differs. An output listed in
 ``dv/netlist/held_outputs.txt`` has no reset and is compared from the first
-cycle of its strobe in the RTL on.
+cycle of its strobe in the RTL on. ``make netlist-read UNIT=<unit>`` needs no
+synthesis. It runs the unit's testbench on the RTL as slang reads it for
+synthesis (after Yosys ``proc``, flattened and not mapped), so a construct
+that slang reads differently from Verilator fails there too.
 
 Units synthesized as slices are put together from their slice netlists:
 mrd_eq from its glue and one mrd_eq_mac netlist per slot, mrd_sbps from its
 glue, its chain and one rotation per STAGE. The netlists of mrd_fe, mrd_eq
 and mrd_sbps are built as Verilator hierarchical blocks, one per module, and
 for mrd_eq and mrd_sbps every cell is written as the function of its ASAP7
-model, because their cell instances do not fit in 4 GB. In ``make
-netlist-x`` the mrd_eq_mac slots and the SBPS rotations and cost slots are
-replaced by outputs driven X, because Icarus cannot hold them. They carry
-only data, so an X there can make the check fail but never pass wrongly.
+model, because their cell instances do not fit in 4 GB. Even so, the
+netlist of mrd_sbps does not fit one Verilator build, so its test runs in two
+parts. The first takes every cell but the rotations
+(``NET_RTL=mrd_sbps_rotate``), and the second only the rotations
+(``NET_ONLY=mrd_sbps_rotate``). In ``make netlist-x`` the mrd_eq_mac slots
+and the SBPS rotations and cost slots are replaced by outputs driven X,
+because Icarus cannot hold them. They carry only data, so an X there can make
+the check fail but never pass wrongly.
 
 Layout slices
 -------------
