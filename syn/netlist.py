@@ -259,8 +259,8 @@ def load(netlist, unit, parallel, cell_dir):
     return hier_blocks(text, unit)
 
 
-def hier_blocks(text, unit):
-    """Every module below UNIT marked as a Verilator hierarchical block.
+def hier_blocks(text, unit=None):
+    """Every module of text but UNIT and the RTL wrappers marked as a Verilator hierarchical block.
 
     Verilator otherwise flattens the whole netlist into one model, and the
     conversion of mrd_fe (346,175 cells) was stopped by the 4 GB memory
@@ -269,8 +269,9 @@ def hier_blocks(text, unit):
     """
     if not options["hier"]:
         return text
-    skip = "".join(f"{m}\\(|" for m in sorted(plain_modules))
-    return re.sub(rf"^(module (?!{skip}{unit}\()\w+\(.*?\);\n)", r"\1  /*verilator hier_block*/\n", text,
+    kept = [re.escape(m) + r"\(" for m in sorted(plain_modules) + ([unit] if unit else [])]
+    skip = f"(?!{'|'.join(kept)})" if kept else ""
+    return re.sub(rf"^(module {skip}\w+\(.*?\);\n)", r"\1  /*verilator hier_block*/\n", text,
                   flags=re.M | re.S)
 
 
@@ -537,7 +538,9 @@ def only(cell_dir, out, chosen):
     A slice of PARAM_SLICES gets a dispatcher in place of its RTL module, which
     instantiates the netlist for each synthesized value and the RTL otherwise.
     """
-    copies, parts = [], []
+    words = expand(chosen[2])
+    rtl = {w: (ROOT / w).read_text() for w in words if w.startswith("rtl/") and w.endswith(".sv")}
+    copies, parts = {}, []
     for module in sorted(only_modules):
         if module not in PARAM_SLICES:
             raise SystemExit(f"netlist.py: --only takes a slice of PARAM_SLICES, not {module}")
@@ -552,22 +555,22 @@ def only(cell_dir, out, chosen):
         text = "\n".join(netlists.values())
         if options["assign"]:
             text = cells_as_assigns(text, cell_dir)
-        if options["hier"]:
-            text = re.sub(r"^(module \w+\(.*?\);\n)", r"\1  /*verilator hier_block*/\n", text, flags=re.M | re.S)
-        for w in expand(chosen[2]):
-            path = ROOT / w
-            if w.startswith("rtl/") and w.endswith(".sv") and re.search(rf"^\s*module\s+{module}\b",
-                                                                       path.read_text(), re.M):
-                rtl_text = path.read_text()
-                write(out / f"{module}_rtl.sv", re.sub(rf"^(\s*)module\s+{module}\b", rf"\1module {module}_rtl",
-                                                    rtl_text, count=1, flags=re.M))
-                parts.append(text + "\n" + rtl_dispatch(module, rtl_text, netlists, name))
-                copies.append((module, str(out / f"{module}_rtl.sv")))
+        text = hier_blocks(text)
+
+        # Slice RTL renamed, the dispatcher in its place
+        for w, rtl_text in rtl.items():
+            if not re.search(rf"^\s*module\s+{module}\b", rtl_text, re.M):
+                continue
+            copy = out / f"{module}_rtl.sv"
+            write(copy, re.sub(rf"^(\s*)module\s+{module}\b", rf"\1module {module}_rtl", rtl_text, count=1,
+                               flags=re.M))
+            parts.append(text + "\n" + rtl_dispatch(module, rtl_text, netlists, name))
+            copies.setdefault(w, []).append(str(copy))
+
     flist = []
-    for w in expand(chosen[2]):
+    for w in words:
         path = ROOT / w
-        copy = [f for m, f in copies if path.exists() and re.search(rf"^\s*module\s+{m}\b", path.read_text(), re.M)]
-        flist += copy or [str(path) if path.exists() else w]
+        flist += copies.get(w) or [str(path) if path.exists() else w]
     write(out / "gates.v", "\n".join(parts))
     cells(cell_dir, out / "cells.v")
     write(out / "tb.f", "\n".join(flist + [str(out / "cells.v"), str(out / "gates.v")]) + "\n")
