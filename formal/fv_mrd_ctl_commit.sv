@@ -191,23 +191,23 @@ module fv_mrd_ctl_commit
       f_busy : assert (busy == (commit || flight_r != '0));
       f_done : assert (commit_done == (i_preset_n && armed_r && flight_r == 1));
       f_format_change : assert (format_change == (commit_done && format_flight_r));
-    end
-    if (started_r && i_preset_n) begin
+
       // Status and read back of the shadows
-      f_pending : assert (format_pending == (shadow_r.format != cfg.format));
-      f_format_status : assert (format == (cfg.format == FMT_16QAM));
-      case (i_sel)
-        REG_MODE:
-        f_read_mode : assert (rdata == {27'd0, shadow_r.joint_pol, 3'd0, shadow_r.format});
-        REG_SBPS: f_read_sbps : assert (rdata == {26'd0, shadow_r.window, 1'b0, shadow_r.stages});
-        REG_SPREAD:
-        f_read_spread :
-        assert (rdata == {3'd0, shadow_r.deadzone, 5'd0, shadow_r.sections, 1'b0,
+      if (i_preset_n) begin
+        f_pending : assert (format_pending == (shadow_r.format != cfg.format));
+        f_format_status : assert (format == (cfg.format == FMT_16QAM));
+        case (i_sel)
+          REG_MODE:
+          f_read_mode : assert (rdata == {27'd0, shadow_r.joint_pol, 3'd0, shadow_r.format});
+          REG_SBPS: f_read_sbps : assert (rdata == {26'd0, shadow_r.window, 1'b0, shadow_r.stages});
+          REG_SPREAD:
+          f_read_spread :
+          assert (rdata == {3'd0, shadow_r.deadzone, 5'd0, shadow_r.sections, 1'b0,
                                           shadow_r.ring_l, shadow_r.avg_log2});
-        default: f_read_other : assert (rdata == '0);
-      endcase
-    end
-    if (started_r) begin
+          default: f_read_other : assert (rdata == '0);
+        endcase
+      end
+
       // The sequencer's copy is the set in force before this cycle's commit
       f_held :
       assert (held_format == committed_r.format[0] && held_avg_log2 == committed_r.avg_log2);
