@@ -11,6 +11,7 @@ With --test, the environment variables DFTS LW SNR SEED FORMAT become plusargs
 (+DFTS=... replacing the list's value) and PARALLEL replaces the list's parallel.
 """
 import argparse
+import ctypes
 import hashlib
 import json
 import os
@@ -188,6 +189,9 @@ def set_plusarg(plusargs, name, value):
 
 
 LIVE = set()
+PR_SET_CHILD_SUBREAPER = 36
+# Seconds to wait for the killed processes of a timed-out command to end
+KILL_PATIENCE = 30
 
 
 def stop_group(pid):
@@ -195,6 +199,40 @@ def stop_group(pid):
         os.killpg(pid, signal.SIGKILL)
     except (ProcessLookupError, PermissionError):
         pass
+
+
+def adopt_orphans():
+    """Become the parent of the orphaned processes below this one (Linux).
+
+    A time-out kills a build's whole session at once, so its make, g++ and
+    cc1plus processes die before their parents wait for them, and the CPU time
+    they used would be lost with them.  As the child subreaper we get them
+    instead and count their time when we reap them.
+    """
+    try:
+        return ctypes.CDLL(None, use_errno=True).prctl(PR_SET_CHILD_SUBREAPER, 1, 0, 0, 0) == 0
+    except (OSError, AttributeError):
+        return False
+
+
+def reap_group(pgid, patience):
+    """Reap every finished process of group pgid; returns their CPU seconds.
+
+    Waits up to patience seconds for the group to empty, and with 0 takes only
+    the processes that have already ended.
+    """
+    cpu, deadline = 0.0, time.time() + patience
+    while True:
+        try:
+            pid, _, usage = os.wait4(-pgid, os.WNOHANG)
+        except ChildProcessError:
+            return cpu
+        if pid:
+            cpu += usage.ru_utime + usage.ru_stime
+        elif time.time() < deadline:
+            time.sleep(0.05)
+        else:
+            return cpu
 
 
 def interrupted(signum, frame):
@@ -207,7 +245,7 @@ def run_timed(cmd, log, timeout, env=None):
     """Run cmd with its output going to the open file log.
 
     Returns (exit status or "timeout", wall seconds, CPU seconds of the command
-    and every child it waited for).
+    and of every process of its session that has ended).
     """
     start = time.time()
     # A session of its own, so that a time-out also stops the make and g++
@@ -231,8 +269,9 @@ def run_timed(cmd, log, timeout, env=None):
     LIVE.discard(proc.pid)
     if expired.is_set():
         stop_group(proc.pid)
+    cpu = usage.ru_utime + usage.ru_stime + reap_group(proc.pid, KILL_PATIENCE if expired.is_set() else 0)
     rc = "timeout" if expired.is_set() else proc.returncode
-    return rc, time.time() - start, usage.ru_utime + usage.ru_stime
+    return rc, time.time() - start, cpu
 
 
 def build(key, obj_dir, log_path, jobs, timeout, extra_flags, opt_fast=""):
@@ -387,6 +426,9 @@ def main():
     # Builds and runs are sessions of their own, so an interrupt stops them here
     signal.signal(signal.SIGINT, interrupted)
     signal.signal(signal.SIGTERM, interrupted)
+    if not adopt_orphans():
+        print("run_tests.py: no child subreaper, so a timed-out command's CPU time leaves out the "
+              "processes it had not waited for", flush=True)
 
     tests, errors = parse_list(args.list)
     for e in errors:
