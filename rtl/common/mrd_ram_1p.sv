@@ -1,17 +1,4 @@
-// Single-port RAM wrapper, one cycle read latency.
-//
-// o_rdata holds the word read at the previous i_en && !i_we cycle; a write does
-// not change it. Simulation and arrays of 4,096 bits or less use a behavioural
-// array (flops after synthesis). Under `SYNTHESIS, arrays over 4,096 bits are
-// tiled with ASAP7 fakeram macros ($FLOW_HOME/platforms/asap7, pins clk ce_in
-// we_in addr_in wd_in rd_out, no write mask). ram_macro() of mrd_ram_pkg
-// chooses the macro that minimises tiles x (macro bits + 4,096), where tiles =
-// width tiles x depth tiles. Examples (depth x width): 256x64 -> 1 x 1
-// fakeram_256x64; 64x160 -> 1 x 1 fakeram7_64x256; 2048x39 -> 1 x 1
-// fakeram7_2048x39; 1024x20 -> 1 x 4 fakeram7_256x32; 300x100 -> 2 x 3
-// fakeram7_128x64. The macro modules are not in the repository: lint and elab
-// do not compile the `SYNTHESIS branch; the flow reads the macros from
-// ADDITIONAL_LIBS (syn/config.mk).
+// Single-port RAM wrapper with one cycle of read latency
 module mrd_ram_1p
   import mrd_ram_pkg::*;
 #(
@@ -28,6 +15,10 @@ module mrd_ram_1p
 
   localparam bit USE_MACRO = ram_use_macro(WIDTH, DEPTH);
 
+  // Under SYNTHESIS an array over RAM_FLOP_BITS is tiled with the ASAP7
+  // fakeram macro that ram_macro() picks, and anything smaller stays flops.
+  // The macro modules are not in the repository, so lint and elab never
+  // compile this branch and the flow reads them from ADDITIONAL_LIBS.
   if (USE_MACRO) begin : g_macro
 `ifdef SYNTHESIS
     localparam bit REGFILE = 1'b0;

@@ -1,17 +1,4 @@
-// One read port, one write port RAM wrapper, one cycle read latency.
-//
-// o_rdata holds the word read at the previous i_re cycle.  Reading the address
-// written in the same cycle is not allowed (asserted below).  Simulation and
-// arrays of 4,096 bits or less use a behavioural array (flops after
-// synthesis).  Under `SYNTHESIS, arrays over 4,096 bits are tiled with ASAP7
-// fakeregfile macros ($FLOW_HOME/platforms/asap7, pins rclk ren_in raddr_in
-// rdata_out wclk wen_in waddr_in wdata_in wmask_in; the mask is tied to ones).
-// ram_macro() of mrd_ram_pkg chooses the macro that minimises tiles x (macro bits + 4,096),
-// where tiles = width tiles x depth tiles.  Examples (depth x width): 128x64 ->
-// 1 x 1 fakeregfile_128x64; 64x128 -> 2 x 1 fakeregfile_64x64; 32x92 -> 2 x 1
-// fakeregfile_32x46; 256x40 -> 1 x 2 fakeregfile_128x64.  The macro modules
-// are not in the repository: lint and elab do not compile the `SYNTHESIS
-// branch; the flow reads the macros from ADDITIONAL_LIBS (syn/config.mk).
+// RAM wrapper with one read and one write port and one cycle of read latency
 module mrd_ram_1r1w
   import mrd_ram_pkg::*;
 #(
@@ -31,6 +18,11 @@ module mrd_ram_1r1w
 
   localparam bit USE_MACRO = ram_use_macro(WIDTH, DEPTH);
 
+  // Under SYNTHESIS an array over RAM_FLOP_BITS is tiled with the ASAP7
+  // fakeregfile macro that ram_macro() picks, with the write mask tied to
+  // ones, and anything smaller stays flops. The macro modules are not in the
+  // repository, so lint and elab never compile this branch and the flow reads
+  // them from ADDITIONAL_LIBS.
   if (USE_MACRO) begin : g_macro
 `ifdef SYNTHESIS
     localparam bit REGFILE = 1'b1;
@@ -132,7 +124,8 @@ module mrd_ram_1r1w
 
   // Assertions
 `ifndef SYNTHESIS
-  // Checked from the second clock edge on, after the driver's synchronous reset
+  // Checked from the second clock edge on, after the driver's synchronous reset.
+  // A read of the address written in the same cycle is not allowed.
   logic sva_armed;
   initial sva_armed = 1'b0;
   always @(posedge i_clk) sva_armed <= 1'b1;

@@ -1,9 +1,4 @@
 // Per-block carrier-recovery settings from the commit marker
-//
-// A commit marker travels with the word where new settings begin. Blocks that
-// start at or after the marked slot take the committed settings, and every
-// block after that word keeps them. The output is combinational and aligned
-// with the word that carries the marker.
 module mrd_cr_cfg
   import mrd_pkg::*;
 #(

@@ -14,9 +14,7 @@ module mrd_sbps
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
-    // Carrier-recovery input. Sideband and settings are shared by every
-    // carrier-recovery unit; SBPS reads valid and first, and the format,
-    // joint_pol, stages and window settings.
+    // Shared carrier-recovery sideband and settings, only partly read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  mrd_side_t                               i_side,
     input  mrd_cr_cfg_t [     BPW-1:0]              i_blk_cfg,
@@ -141,7 +139,7 @@ module mrd_sbps
     mrd_sbps_lanes_t                  coarse[SBPS_POLS];
     mrd_sbps_angle_t                  phi   [SBPS_POLS];
 
-    // Lane sources; at 16 a slot feeds two lanes, one per word
+    // Lane sources, where at 16 a slot feeds two lanes, one per word
     always_comb begin
       for (int unsigned lane = 0; lane < SBPS_LANES; lane++) begin
         src[SBPS_POL_X][lane] = i_x[(blk*BLOCK_LEN+SBPS_LANE_BASE+lane)%PARALLEL];

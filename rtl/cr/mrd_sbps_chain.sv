@@ -1,7 +1,7 @@
 // SBPS search for one block position, X and Y engines side by side
 //
-// Seven stage slots of four cycles each follow the input slot: rotate, measure,
-// group sums, then compare and keep the winning window. Block flags, settings,
+// Seven stage slots follow the input slot. Each turns the window both ways,
+// measures the two costs and keeps the winning window. Block flags, settings,
 // rings and masks run alongside in delay lines that every slot taps at its own
 // offset, so a block's settings travel with it.
 module mrd_sbps_chain

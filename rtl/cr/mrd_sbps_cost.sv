@@ -2,9 +2,7 @@
 //
 // Both rotated windows are decided lane by lane, and each lane's cost under the
 // positive angle minus its cost under the negative angle is summed over the
-// cost set in four lane groups. The first cycle finds each coordinate's
-// distance to its decided level (with the corner rule), the second cycle adds
-// the distances into the group sums.
+// cost set in four lane groups.
 module mrd_sbps_cost
   import mrd_pkg::*;
   import mrd_sbps_pkg::*;

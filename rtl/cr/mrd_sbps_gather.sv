@@ -1,11 +1,9 @@
 // SBPS input slot for one engine
 //
-// Every word's lane symbols are squared in the first cycle and given a ring in
-// the second, then written into the window register (with two fraction bits)
+// The lane symbols of every word get a ring and go into the window register
 // for the lanes this word holds. Below 64 symbols per word a block arrives
 // over several words, and the window register collects it until the block's
-// last word is in. The cost masks are formed from the completed window in the
-// same cycle.
+// last word is in.
 module mrd_sbps_gather
   import mrd_pkg::*;
   import mrd_sbps_pkg::*;

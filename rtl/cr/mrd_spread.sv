@@ -1,10 +1,9 @@
 // Spread and direction estimator of the carrier recovery
 //
-// Every block launches one cycle after its last word, gets its spread and
-// direction samples per polarization in nine stages, updates the running sums,
-// count and vote in two more and turns the mean (c, s) vector into a signed
-// spread in ten. A register chain pads the result to LAT_SBPS so that it
-// leaves together with the SBPS angle of the same block.
+// Every block gives spread and direction samples per polarization, which
+// update running sums, a fill count and a vote, and the mean (c, s) vector of
+// the window is turned into a signed spread. A register chain pads the result
+// to LAT_SBPS so that it leaves together with the SBPS angle of the same block.
 module mrd_spread
   import mrd_pkg::*;
 #(

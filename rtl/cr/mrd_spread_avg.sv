@@ -58,7 +58,6 @@ module mrd_spread_avg
     return on ? SUM_W'(value) : SUM_ZERO;
   endfunction
 
-
   // Stage A slots and read requests
   logic [PTR_W-1:0] wptr_r;
   logic [PTR_W-1:0] wptr_nxt;

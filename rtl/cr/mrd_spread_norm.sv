@@ -1,4 +1,4 @@
-// Cosine of the mean (c, s) vector, eight stages
+// Cosine of the mean (c, s) vector
 //
 // We shift both sum magnitudes so that the larger one has its leading one at
 // bit 11, take the squared length of the shifted pair, look up its reciprocal

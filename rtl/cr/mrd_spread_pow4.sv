@@ -1,8 +1,4 @@
-// Normalized fourth power of one symbol, five stages
-//
-// The square comes from the symbol's own component squares and one small
-// multiply, the ring constant is applied as a constant multiply, and the second
-// squaring uses two squares and one product of the 15-bit normalized value.
+// Normalized fourth power of one symbol
 module mrd_spread_pow4
   import mrd_pkg::*;
 (

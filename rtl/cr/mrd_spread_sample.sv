@@ -1,10 +1,9 @@
-// Spread and direction samples of one block and polarization, nine stages
+// Spread and direction samples of one block and polarization
 //
 // We classify the twelve candidates by ring, pick the head, middle and tail
-// symbols, raise the three picks to the normalized fourth power and form the
-// cosine and sine of the head-to-tail change and the sign of the head-to-middle
-// change.
-// The pick flags travel beside the fourth-power pipelines.
+// symbols and raise the three picks to the normalized fourth power. The
+// head-to-tail change gives the cosine and sine, and the head-to-middle change
+// gives the direction.
 module mrd_spread_sample
   import mrd_pkg::*;
 #(

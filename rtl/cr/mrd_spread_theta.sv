@@ -1,8 +1,4 @@
-// Signed spread from the two running sums, ten stages
-//
-// The cosine of the mean (c, s) vector takes eight stages in mrd_spread_norm,
-// while the fill flag, vote and deadzone wait beside it. Then the arccos table
-// gives the magnitude, and the deadzone and vote give the result.
+// Signed spread from the two running sums
 module mrd_spread_theta
   import mrd_pkg::*;
 #(

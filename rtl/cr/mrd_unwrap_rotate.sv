@@ -1,6 +1,4 @@
-// Compensation of one polarization's delayed word. Each symbol is multiplied
-// by the conjugate rotor of its group, rounded back to symbol scale and then
-// turned by its block's quadrant count with a swap and a negate.
+// Compensation of one polarization's delayed word
 module mrd_unwrap_rotate
   import mrd_pkg::*;
 #(

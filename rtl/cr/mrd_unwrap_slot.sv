@@ -1,5 +1,4 @@
-// Rotation of one symbol by the conjugate rotor of its group, products in the
-// first cycle and the rounded sums in the second.
+// Rotation of one symbol by the conjugate rotor of its group
 module mrd_unwrap_slot
   import mrd_pkg::*;
 (

@@ -1,12 +1,10 @@
 // Shadow registers and the commit controller. Writes to MODE, SBPS and SPREAD
 // land in shadows, and a commit copies the written ones into the committed set
-// and marks the word and slot where they begin: at the next frame boundary with
-// frame lock, at slot 0 of the next word without it. A format change waits for
+// and marks the word and slot where they begin (the next frame boundary with
+// frame lock, slot 0 of the next word without it). A format change waits for
 // an announced boundary unless it is forced or the frame is not locked, and
-// the committed set holds until the marker has left the pipeline. Once an
-// announce word has fixed that boundary, other commits wait for it too. The
-// marker in flight belongs to the datapath: its count runs through
-// i_preset_n and is cleared only by i_rst_n, which removes every marker.
+// once an announce word has fixed that boundary, other commits wait for it
+// too. The committed set holds until the marker has left the pipeline.
 module mrd_ctl_commit
   import mrd_pkg::*;
   import mrd_reg_pkg::*;

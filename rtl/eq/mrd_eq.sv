@@ -3,7 +3,7 @@
 // look-ahead and assemble a window of the current word with its neighbours'
 // edges before the multipliers. The tap set travels with its input word, and
 // one mrd_eq_mac per output polarization does the arithmetic for all slots.
-// Samples, taps and sums have no reset; only the sideband is cleared.
+// Samples, taps and sums have no reset, and only the sideband is cleared.
 module mrd_eq
   import mrd_pkg::*;
 #(

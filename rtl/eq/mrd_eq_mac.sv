@@ -2,7 +2,7 @@
 // 11-tap complex FIRs summed per slot. Every real product has its own stage,
 // then a registered adder tree folds the 44 products per component and the
 // rounding offset into one sum, of which we keep only the bits above the
-// rounding point. The last stage saturates, for a latency of five cycles.
+// rounding point. The last stage saturates.
 // None of these registers is reset, and i_rst_n only gates the assertions.
 module mrd_eq_mac
   import mrd_pkg::*;

@@ -1,12 +1,10 @@
 // Equalizer taps and their adaptation. The bank holds the working taps
 // behind the register window and hands a rounded set to mrd_eq. One update
-// captures PARALLEL/4 positions of a word (4 at 16, 32 at 128) with their
-// input windows, waits for their errors, walks the tap columns once and hands
-// the new set over, so a capture always sees the taps of the previous update.
-// Between updates we serve row swaps and shifts, the Y rotation and the
-// polarization guard's rebuild, each ending in a hand-over too. A restart with
-// the mode at 0 puts the centre spike into both tap sets at once, drops the
-// pending requests and masks the rest of any walk in flight.
+// captures PARALLEL/4 positions of a word with their input windows, waits for
+// their errors, walks the tap columns once and hands the new set over, so a
+// capture always sees the taps of the previous update. Between updates we
+// serve row swaps and shifts, the Y rotation and the polarization guard's
+// rebuild, each ending in a hand-over too.
 module mrd_eqad
   import mrd_pkg::*;
   import mrd_eqad_pkg::*;
@@ -209,7 +207,8 @@ module mrd_eqad
     end
   end
 
-  // Requests, dropped by a restart unless they come with it
+  // Requests, dropped by a restart unless they come with it. A restart with the
+  // mode at 0 also puts the centre spike into both tap sets at once.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       swap_pend_r  <= 1'b0;
@@ -463,8 +462,7 @@ module mrd_eqad
       .o_hit  (guard_hit)
   );
 
-  // Main tap of X, the column with the most energy in hxx and hxy: squares,
-  // then their sum, then the compare
+  // Main tap of X, the column with the most hxx and hxy energy
   localparam int unsigned SQUARE_W = 2 * TAP_W;
   localparam int unsigned ENERGY_W = SQUARE_W + 2;
   localparam int unsigned PARTS = 4;

@@ -1,11 +1,10 @@
-// Equalizer tap bank: the working taps at TAP_ACC_W precision and the rounded
-// set handed to mrd_eq. Register writes land in the working taps at once and
-// reads return them one cycle after the request. The adaptation writes a
-// column of four filters at a time, or transforms the rows in one cycle (swap,
-// shift of the Y rows, rebuild of Y from X, return to the centre spike). A register write wins over the
-// adaptation on the same word. On i_handover every tap is rounded to TAP_W and
-// the whole set is registered on o_taps in one cycle. A spike puts the reset
-// set into both at once.
+// Equalizer tap bank, with the working taps at TAP_ACC_W precision and the
+// rounded set handed to mrd_eq. Register writes land in the working taps at
+// once and win over the adaptation on the same word. The adaptation writes a
+// column of four filters at a time or transforms the rows in one cycle (swap,
+// shift of the Y rows, rebuild of Y from X, return to the centre spike). On
+// i_handover every tap is rounded to TAP_W and the whole set is registered on
+// o_taps, and a spike puts the reset set into both at once.
 module mrd_eqad_taps
   import mrd_pkg::*;
 #(
@@ -169,7 +168,7 @@ module mrd_eqad_taps
     end
   end
 
-  // Read port
+  // Read port, data one cycle after the request
   logic signed [TAP_ACC_W-1:0] rdata_nxt;
   logic signed [TAP_ACC_W-1:0] rdata_r;
   logic                        ack_r;

@@ -1,8 +1,6 @@
-// Front end: DC removal, IQ-skew correction and Gram-Schmidt IQ balance.
-// Every word takes exactly LAT_FE cycles: DC removal in the first stage, the skew filter
-// in the next three (one of them waits for the look-ahead word) and the IQ correction in
-// the last two. Control fields act on the word entering with them, and the estimators run
-// beside the datapath on decimated slots.
+// Front end of both polarizations: DC removal, IQ-skew correction and
+// Gram-Schmidt IQ balance. Control fields act on the word entering with them,
+// and the estimators run beside the datapath on decimated slots.
 module mrd_fe
   import mrd_pkg::*;
   import mrd_reg_pkg::*;

@@ -58,7 +58,7 @@ module mrd_fe_dc
     end
   end
 
-  // Scale, subtract and saturate; an invalid word stays zero
+  // Scale, subtract and saturate
   always_comb begin
     logic signed [DIFF_W-1:0] diff;
     for (int k = 0; k < PARALLEL; k++) begin

@@ -1,5 +1,4 @@
-// Fractional-delay filter of one Q sample: coefficient copy, tap products,
-// then the sum floored and saturated to Q_W bits
+// Fractional-delay filter of one Q sample
 module mrd_fe_skew_slot
   import mrd_pkg::*;
 #(
@@ -22,8 +21,8 @@ module mrd_fe_skew_slot
   logic signed [ FIR_W-1:0] fir;
   logic signed [   Q_W-1:0] fir_fit;
 
-  // Each slot keeps its own copy of the coefficient row. One shared row
-  // register drove about 5,000 multiplier inputs and missed timing by 4 ns.
+  // Each slot keeps its own copy of the coefficient row, because one shared
+  // row register would drive about 5,000 multiplier inputs.
   always_ff @(posedge i_clk) begin
     coef_r <= i_coef;
   end

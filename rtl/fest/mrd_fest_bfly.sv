@@ -1,6 +1,4 @@
-// Radix-2 butterfly of one polarization, four stages from the bank outputs:
-// input register, twiddle products, twiddle sums, then both outputs with one
-// rounding each and the fixed stage scale of one half.
+// Radix-2 butterfly of one polarization, with a fixed stage scale of one half
 module mrd_fest_bfly
   import mrd_fest_pkg::*;
 (

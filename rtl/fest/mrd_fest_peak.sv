@@ -1,7 +1,7 @@
 // Power of the last FFT stage and peak tracking. Each cycle brings two bins of
-// both polarizations; their powers are summed over the polarizations, the pair
-// is reduced to its larger bin and the running peak and total are updated. A
-// single bin read back for interpolation takes the same power path.
+// both polarizations, whose powers are summed over the polarizations, and the
+// pair is reduced to its larger bin before the running peak and total are
+// updated. A single bin read back for interpolation takes the same power path.
 module mrd_fest_peak
   import mrd_fest_pkg::*;
 (

@@ -1,5 +1,4 @@
-// Fourth power of one symbol in the FFT input width. Four stages: square
-// products, the square rounded to Z2_W bits, second products, the result.
+// Fourth power of one symbol in the FFT input width
 module mrd_fest_pow4
   import mrd_pkg::*;
   import mrd_fest_pkg::*;

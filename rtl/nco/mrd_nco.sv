@@ -2,8 +2,7 @@
 // the frequency in force at every symbol, valid or not, counted from reset.
 // A new frequency from the register bank or the estimator starts at a block
 // boundary, and that block is flagged in the sideband. A restart sets the
-// estimator's frequency back to zero in the same way. o_freq is the frequency
-// of the last symbol of the word on o_x.
+// estimator's frequency back to zero in the same way.
 module mrd_nco
   import mrd_pkg::*;
   import mrd_reg_pkg::*;
@@ -23,6 +22,7 @@ module mrd_nco
     output mrd_sym_t     [PARALLEL-1:0] o_x,
     output mrd_sym_t     [PARALLEL-1:0] o_y,
     output mrd_side_t                   o_side,
+    // Frequency of the last symbol of the word on o_x
     output logic signed  [   NCO_W-1:0] o_freq
 );
 

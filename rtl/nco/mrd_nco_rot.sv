@@ -1,6 +1,4 @@
-// Derotation of one slot of both polarizations, stages 1 to 3: table lookup
-// (mrd_trig_lookup), multiply-add with the rounding constant, then shift and
-// clamp.
+// Derotation of one slot of both polarizations
 module mrd_nco_rot
   import mrd_pkg::*;
 (

@@ -1,6 +1,6 @@
-// Winner of the 64 slot counters at the end of a search, in two cycles of
-// two four-way rounds each. The highest count wins and the lowest slot wins a
-// tie, because candidates stay in slot order through the tree.
+// Winner of the 64 slot counters at the end of a search. The highest count
+// wins and the lowest slot wins a tie, because candidates stay in slot order
+// through the tree.
 module mrd_pilot_argmax
   import mrd_pkg::*;
   import mrd_pilot_pkg::*;

@@ -1,6 +1,4 @@
-// Squared slicer error of a word per polarization: one cycle of squares and
-// four cycles of four-input adds, so the sums leave five cycles after the
-// errors at every PARALLEL. Invalid words give zero.
+// Squared slicer error of a word per polarization, zero for an invalid word
 module mrd_pilot_evm
   import mrd_pkg::*;
   import mrd_pilot_pkg::*;

@@ -43,7 +43,7 @@ package mrd_pilot_pkg;
     logic [1:0]        corr;
   } mrd_seg_t;
 
-  // Sign and inner flag per axis; the inner flags are zero in QPSK
+  // Sign and inner flag per axis, inner flags zero in QPSK
   typedef struct packed {
     logic re_sign;
     logic re_inner;

@@ -2,10 +2,9 @@
 // word (two at 128) go through the same step one after the other, so a start
 // word found at the first one already has the second pilot in CONFIRM. The
 // pilot window runs beside the state and its word checks are made for every
-// pilot before the steps, so the steps only select. A HUNT that has taken
-// fewer than 16 pilots cannot match, which stands for the cleared window.
-// A loss of frame on either output resets the state after the first loss
-// slot, and events of later pilots in the word are dropped.
+// pilot before the steps, so the steps only select. A loss of frame on either
+// output resets the state after the first loss slot, and events of later
+// pilots in the word are dropped.
 module mrd_pilot_track
   import mrd_pkg::*;
   import mrd_pilot_pkg::*;
@@ -78,6 +77,8 @@ module mrd_pilot_track
     case (s.state)
       ACQ_HUNT: begin
         n.hunt_count = s.hunt_count + 1'b1;
+        // Fewer than 16 pilots in HUNT cannot match, which stands for the
+        // cleared window
         if (s.hunt_count >= HUNT_FULL && check.match != '0) begin
           n.state = ACQ_CONFIRM;
           n.pol = !check.match[0];

@@ -30,7 +30,7 @@ package mrd_ted_pkg;
   localparam int unsigned INTEG_EXTRA = 4;
   localparam int unsigned INTEG_W = PHASE_FRAC + INTEG_EXTRA + 5;
 
-  // EQ_CTRL.MODE; 2 selects the decision-free detector as 1 does
+  // EQ_CTRL.MODE, where 2 selects the decision-free detector as 1 does
   localparam logic [1:0] TED_MODE_HOLD = 2'd0;
   localparam logic [1:0] TED_MODE_DF = 2'd1;
   localparam logic [1:0] TED_MODE_DD = 2'd3;

@@ -542,7 +542,7 @@ module mrd_top
   // Assertions
   //
   // The latency checks look back a whole pipeline, which Verilator flags as
-  // costly; the cost is paid in simulation only.
+  // costly, but the cost is paid in simulation only.
   /* verilator lint_off TICKCOUNT */
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
