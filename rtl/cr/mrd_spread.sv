@@ -121,7 +121,7 @@ module mrd_spread
     end
   end
 
-  // Running sums and votes per polarization, then the spread per block
+  // Running sums, votes and spread
   logic signed [ANGLE_W-1:0] theta[POLS][BPW];
 
   for (genvar p = 0; p < int'(POLS); p++) begin : g_avg

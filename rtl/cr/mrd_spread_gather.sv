@@ -88,7 +88,7 @@ module mrd_spread_gather
     assign start  = wpos_r == '0;
     assign launch = wpos_r == WPOS_W'(WPB - 1);
 
-    // Word position, validity and flags of the block in progress
+    // Block in progress
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         wpos_r    <= '0;

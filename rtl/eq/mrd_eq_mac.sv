@@ -102,7 +102,7 @@ module mrd_eq_mac
     end
   end
 
-  // Final sum above the rounding point, then saturation
+  // Final sum and saturation
   logic [PARALLEL-1:0][ROUND_W-1:0] round_re_r;
   logic [PARALLEL-1:0][ROUND_W-1:0] round_im_r;
 

@@ -164,7 +164,7 @@ module mrd_eqad_guard
     end
   end
 
-  // Test of one lag per cycle: scale, square, compare
+  // Lag test, one lag per cycle
   logic signed [GUARD_W-1:0] c_re_r;
   logic signed [GUARD_W-1:0] c_im_r;
   logic signed [GUARD_W-1:0] p_x_r;

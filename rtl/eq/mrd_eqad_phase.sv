@@ -63,7 +63,7 @@ module mrd_eqad_phase
     return (part < 0) ? -coef_t'({1'b0, size}) : coef_t'({1'b0, size});
   endfunction
 
-  // Stage 1, the positions of a valid word
+  // Stage 1 positions
   logic [4:0] valid_r;
   mrd_cr_sym_t [POLS-1:0][PHASE_POSITIONS-1:0] level_r;
   mrd_cr_sym_t [POLS-1:0][PHASE_POSITIONS-1:0] err_r;

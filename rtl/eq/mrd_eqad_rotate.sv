@@ -62,7 +62,7 @@ module mrd_eqad_rotate
     end
   end
 
-  // Stage 1 read, stage 2 products, stage 3 sums
+  // Read, products and sums
   logic [2:0] valid_r;
   logic [1:0][3:0] col_pipe_r;
   mrd_tap_acc_t tap_r[ROWS];

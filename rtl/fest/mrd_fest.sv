@@ -246,7 +246,7 @@ module mrd_fest
   assign addr_bot   = addr_top | (span_mask + 1'b1);
   assign tw_index   = TW_ADDR_W'((bfly_index & span_mask) << (STAGE_W'(FEST_LOG2_MAX) - stage_r));
 
-  // Twiddle lookup, one cycle after the issue
+  // Twiddle lookup
   logic [TW_ADDR_W-1:0] tw_index_r;
   logic signed [TW_W-1:0] tw_cos_r;
   logic signed [TW_W-1:0] tw_sin_r;

@@ -167,7 +167,7 @@ module mrd_pilot_track
     end
   end
 
-  // Chain over the pilots of the word
+  // Pilot chain
   mrd_track_t state_r;
   mrd_track_t start;
   mrd_track_t [BPW:0] chain;

@@ -108,7 +108,7 @@ module mrd_top
   mrd_sym_t [PARALLEL-1:0] eq_x;
   mrd_sym_t [PARALLEL-1:0] eq_y;
 
-  // Row requests come from the sequencer, and mrd_ted takes the asymmetry
+  // Row requests and asymmetry
   logic pol_guard;
   logic swap_req;
   logic shift_req;
