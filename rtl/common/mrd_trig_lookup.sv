@@ -1,7 +1,6 @@
-// Cosine and sine of a table index, one cycle after the index. We keep only
-// the first quadrant of the shared table and fold the other three onto it by
-// swapping and negating, which gives exactly the entries of the full table at
-// a quarter of its size.
+// Cosine and sine of a table index. We keep only the first quadrant of the
+// shared table and fold the other three onto it by swapping and negating,
+// which gives exactly the entries of the full table at a quarter of its size.
 module mrd_trig_lookup
   import mrd_pkg::*;
 (

@@ -3,8 +3,7 @@
 // Each block position has an X and a Y engine that search the phase of the
 // central window of their 64-symbol block in seven halving steps. The input
 // slot collects the window and its rings (over several words below 64 symbols
-// per word), and the chain of stage slots returns both angles LAT_SBPS cycles
-// after the block's last word.
+// per word), and the chain of stage slots returns both angles.
 module mrd_sbps
   import mrd_pkg::*;
   import mrd_sbps_pkg::*;

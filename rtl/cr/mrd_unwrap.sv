@@ -2,8 +2,7 @@
 // polarizations wait in a delay line until the SBPS angle and spread of their
 // block arrive. Per polarization a quadrant chain tracks the block-to-block
 // count, every group of four symbols gets its section angle from the table,
-// and the delayed word is rotated back and turned by the count. A word leaves
-// exactly lat_cr(PARALLEL) cycles after it entered.
+// and the delayed word is rotated back and turned by the count.
 module mrd_unwrap
   import mrd_pkg::*;
 #(

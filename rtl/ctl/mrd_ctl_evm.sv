@@ -1,6 +1,6 @@
 // EVM monitor of one polarization. Squared slicer errors are summed until the
-// symbol count reaches 2^LOG2, and the mean (the sum shifted down by LOG2,
-// saturated to 24 bits) is published two cycles later. The batch that reaches
+// symbol count reaches 2^LOG2, and then the mean (the sum shifted down by
+// LOG2, saturated to 24 bits) is published. The batch that reaches
 // the count closes the window and is part of it, so a window can run up to one
 // batch past 2^LOG2 symbols. A clear empties the open window and keeps the
 // published mean.

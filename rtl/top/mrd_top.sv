@@ -1,9 +1,9 @@
 // Mardin-CR top level
 //
 // ADC words pass the front end, the equalizer, the NCO and carrier recovery,
-// and leave as decision words lat_total(PARALLEL) cycles later. The register
-// file configures every unit and places commits on frame boundaries, and the
-// timing loop or the manual register drives the interpolator code.
+// and leave as decision words. The register file configures every unit and
+// places commits on frame boundaries, and the timing loop or the manual
+// register drives the interpolator code.
 module mrd_top
   import mrd_pkg::*;
   import mrd_reg_pkg::*;
