@@ -3,8 +3,7 @@
 // Each block position has an X and a Y engine that search the phase of the
 // central window of their 64-symbol block in seven halving steps. The input
 // slot collects the window and its rings (over several words below 64 symbols
-// per word), and the chain of stage slots returns both angles LAT_SBPS cycles
-// after the block's last word.
+// per word), and the chain of stage slots returns both angles.
 module mrd_sbps
   import mrd_pkg::*;
   import mrd_sbps_pkg::*;
@@ -14,9 +13,7 @@ module mrd_sbps
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
-    // Carrier-recovery input. Sideband and settings are shared by every
-    // carrier-recovery unit; SBPS reads valid and first, and the format,
-    // joint_pol, stages and window settings.
+    // Shared carrier-recovery sideband and settings, only partly read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  mrd_side_t                               i_side,
     input  mrd_cr_cfg_t [     BPW-1:0]              i_blk_cfg,
@@ -141,7 +138,7 @@ module mrd_sbps
     mrd_sbps_lanes_t                  coarse[SBPS_POLS];
     mrd_sbps_angle_t                  phi   [SBPS_POLS];
 
-    // Lane sources; at 16 a slot feeds two lanes, one per word
+    // Lane sources, where at 16 a slot feeds two lanes, one per word
     always_comb begin
       for (int unsigned lane = 0; lane < SBPS_LANES; lane++) begin
         src[SBPS_POL_X][lane] = i_x[(blk*BLOCK_LEN+SBPS_LANE_BASE+lane)%PARALLEL];

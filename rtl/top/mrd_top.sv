@@ -1,9 +1,9 @@
 // Mardin-CR top level
 //
 // ADC words pass the front end, the equalizer, the NCO and carrier recovery,
-// and leave as decision words lat_total(PARALLEL) cycles later. The register
-// file configures every unit and places commits on frame boundaries, and the
-// timing loop or the manual register drives the interpolator code.
+// and leave as decision words. The register file configures every unit and
+// places commits on frame boundaries, and the timing loop or the manual
+// register drives the interpolator code.
 module mrd_top
   import mrd_pkg::*;
   import mrd_reg_pkg::*;
@@ -108,7 +108,7 @@ module mrd_top
   mrd_sym_t [PARALLEL-1:0] eq_x;
   mrd_sym_t [PARALLEL-1:0] eq_y;
 
-  // Row requests come from the sequencer, and mrd_ted takes the asymmetry
+  // Row requests and asymmetry
   logic pol_guard;
   logic swap_req;
   logic shift_req;
@@ -542,7 +542,7 @@ module mrd_top
   // Assertions
   //
   // The latency checks look back a whole pipeline, which Verilator flags as
-  // costly; the cost is paid in simulation only.
+  // costly, but the cost is paid in simulation only.
   /* verilator lint_off TICKCOUNT */
   a_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
