@@ -93,7 +93,8 @@ positive when the sampling is early, that is when a larger code is needed.
 Hand-over
 ---------
 
-``i_mode`` carries EQ_CTRL.MODE, and later the mode set by the sequencer.
+``i_mode`` is EQ_CTRL.MODE when that is not 0, and the sequencer's mode
+otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -180,7 +181,8 @@ cancels ``e_asym``. For example, with the centroid held at 0.75 symbol the
 Mueller-Muller word error must be +316, and in the reference channel the
 lock point moves from 0.081 to 0.048 symbol in QPSK and to 0.052 in 16QAM.
 An equalizer that follows the sampling point and is pushed 0.6 symbol off
-comes back to within 0.02 (QPSK) and 0.03 symbol (16QAM) in 10,000 cycles.
+comes back to within 0.06 symbol of the centre in 10,000 cycles (results
+under Verification).
 
 Loop filter
 -----------
@@ -217,14 +219,16 @@ step at the default gains is at most 0.5 to 0.7 codes per word (the
 detector's peak over 2^12). The phase therefore slips until the integrator has learned
 the offset, and this pull-in time grows as the square of the offset and falls
 with the product of the two gains. With the register gains alone, 16QAM at
-50 ppm was not locked after 8,000 words, and with the acquisition gains it
-took at most 1,700 words in twelve runs of the testbench. At PARALLEL = 16 the same offset is 0.2
-codes per word and locks without a slip.
+50 ppm was not locked after 8,000 words. With the acquisition gains the
+three ±50 ppm runs at 128 settle within 3,736 cycles (results under
+Verification). At PARALLEL = 16 the same offset is 0.2 codes per word, but
+the unit tests at 16 run only at 10 and ±20 ppm.
 
 Pull-in is slower for one sign of the offset. The decision-free detector's
 mean over a full turn of phase is not zero when the pulse is asymmetric, and
-in the reference channel it is positive, so a negative offset takes about
-twice as long as a positive one.
+in the reference channel it is positive, so a negative offset takes longer
+to pull in than a positive one (3,736 against 653 cycles for 16QAM at
+±50 ppm and 128).
 
 The code wraps modulo 256. A wrap is a full symbol of phase and is seamless for
 the interpolator, so the code keeps turning at the clock offset's rate (256 *
@@ -261,10 +265,11 @@ Hold, freeze and manual code
 
 Hold is what the loop does while no sequencer drives the mode, so a top-level
 test with EQ_CTRL.MODE = 0 keeps a fixed sampling phase. Freeze stops the
-detectors but keeps the code turning at the learned clock offset, which is
-meant for short gaps in the signal. In manual mode ``o_pi_code`` is
-TED_CTRL.PI_CODE from the next cycle, and since the phase is loaded with it the
-loop starts from that code when MANUAL is cleared.
+detectors but keeps the code turning at the learned clock offset. At the top
+the sequencer sets it in RESTART and SETTLE, with mode 1, because in mode 0
+the loop holds whatever the freeze (:doc:`sequencer`). In manual mode
+``o_pi_code`` is TED_CTRL.PI_CODE from the next cycle, and since the phase is
+loaded with it the loop starts from that code when MANUAL is cleared.
 
 The acquisition restart of the sequencer (``i_restart``, one cycle) clears the
 integrator, so every acquisition learns the clock offset from zero. The phase
@@ -382,3 +387,43 @@ errors, gains, detectors, hold, freeze, manual codes and restarts.
      - ±50 ppm at 128, the hardest acquisition
    * - ``ted_loop_p16``, ``ted_loop_p16_s2``
      - loop equations, two seeds
+
+The runs with a channel gave these figures (``make test TEST=<test>``, one
+seed each as in ``dv/tests/list``). Acquisition is the number of cycles of
+the acquisition phase after which the sampling error stayed within 0.1 symbol
+of the lock point, and the centroid is where the pushed equalizer ended with
+the asymmetry connected.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Acquisition (cycles)
+     - Centroid after 10,000 cycles (symbol)
+   * - ``ted_qpsk_p16``
+     - 142
+     - 0.020
+   * - ``ted_16qam_p16``
+     - 0
+     - 0.033
+   * - ``ted_qpsk_10ppm_p16``
+     - 213
+     - 0.021
+   * - ``ted_qpsk_m20ppm_p16``
+     - 0
+     - 0.018
+   * - ``ted_qpsk_p128``
+     - 177
+     - 0.026
+   * - ``ted_16qam_p128``
+     - 166
+     - 0.041
+   * - ``ted_16qam_50ppm_p128``
+     - 653
+     - 0.057
+   * - ``ted_16qam_m50ppm_p128``
+     - 3,736
+     - 0.014
+   * - ``ted_qpsk_m50ppm_p128``
+     - 1,286
+     - -0.001
