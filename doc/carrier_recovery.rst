@@ -3,7 +3,7 @@ Carrier recovery arithmetic
 
 Carrier recovery follows the multi-stage serialized blind phase search of
 *Low Complexity Carrier Recovery System Design for Baudrate Sampled Coherent
-Datacenter Interconnects* (De Busscher et al.), sections II and III. This page
+Datacenter Interconnects*, sections II and III. This page
 gives the fixed-point arithmetic exactly, so that the reference model and the
 RTL agree bit for bit at every ``PARALLEL``. Named constants are those of
 ``rtl/common/mrd_pkg.sv``.
@@ -64,7 +64,7 @@ phase. In QPSK every symbol qualifies and ring classification is not used.
 SBPS
 ----
 
-There are ``2 * max(1, PARALLEL/64)`` engines: one per polarization and block
+There are ``2 * max(1, PARALLEL/64)`` engines, one per polarization and block
 position. Each engine works on the window of the central ``W`` symbols of its
 block, ``W = 8 << SBPS.WINDOW`` (8, 16 or 32), which are block symbols
 ``32 - W/2`` to ``32 + W/2 - 1``. The ring of every window symbol is taken once,
@@ -104,7 +104,7 @@ The engine output is :math:`\hat\varphi = a`, an odd multiple of
 symbols is :math:`\pi/(4 \cdot 2^{M})` with ``M = STAGES``. Symbols at the
 carrier-recovery input are integers, so a noise-free point turned by the
 carrier phase is already rounded before SBPS sees it, and its angle moves by
-up to :math:`\sqrt{0.5}/r` rad at radius ``r`` (36.4 angle units for QPSK,
+up to :math:`\sqrt{0.5}/r` rad at radius ``r`` (36.5 angle units for QPSK,
 81.5 for the 16QAM inner ring). The bound is therefore tested against the
 true phase with that input allowance for the smallest radius in the window
 added.
@@ -173,8 +173,8 @@ The vote is long because a single direction sample is unreliable at the
 operating point. In QPSK at 9.8 dB with dfTs = 1e-3 the head-to-middle
 fourth-power angle is about 0.79 rad with a noise of about 1.3 rad, so one
 sample has the wrong sign in about 27% of blocks. A vote of seven would then
-be wrong in about 8% of blocks, and each wrong sign makes the unwrapper step
-by a quadrant. A vote of 127 is wrong in about 3e-9 of blocks.
+be wrong in about 9% of blocks, and each wrong sign makes the unwrapper step
+by a quadrant. A vote of 127 is wrong in about 2e-8 of blocks.
 
 We average the complex product rather than the cosine alone. Noise on the
 symbols shrinks the mean of ``c`` as well as turning it, so the arccos of a
@@ -205,8 +205,8 @@ order:
    ``ACOS_TABLE[index]``, which holds
    :math:`\mathrm{round}(2^{16}/(2\pi) \cdot \arccos(c)/4)` at the centre of
    each index step. A magnitude below ``SPREAD.DEADZONE`` gives zero.
-   Otherwise the sign comes from the vote: positive when the held entries sum
-   to zero or more.
+   Otherwise the sign comes from the vote, which is positive when the held
+   entries sum to zero or more.
 
 The cosine of the mean vector is taken without a divide. Let ``a = |SC|``,
 ``b = |SS|`` and ``m = max(a, b)``. When ``m`` is zero, ``q = 4095``.
@@ -283,7 +283,7 @@ Restart
 
 A restart (``ACTION.RESTART`` or the sequencer) is a one-cycle pulse. A pulse
 in cycle ``t`` acts on every block whose last word is at the carrier-recovery
-input in cycle ``t`` or later: those blocks see the spread sums, counts and
+input in cycle ``t`` or later. Those blocks see the spread sums, counts and
 votes and the unwrap history and quadrant counts as after reset. Blocks whose
 last word entered before cycle ``t`` finish under the old state. Each unit
 delays the pulse to the pipeline stage where its state is updated, so the rule

@@ -80,8 +80,8 @@ to 12 bits (``Z2_W``) and squared again exactly::
 
 and ``u + jw`` is the FFT input. The shift is fixed and chosen for the worst
 input, a symbol at the corner of the 10-bit range, for which ``|c + jd|`` is at
-most 1024.7 and ``|u + jw|`` at most ``1.0014 * 2^20``. That is a quarter of
-the range of the 22-bit FFT words (``FFT_W``), whatever the format. A
+most 1024.7 and ``|u + jw|`` at most ``1.0014 * 2^20``. That is about half
+the largest value of the 22-bit FFT words (``FFT_W``), whatever the format. A
 noise-free QPSK point (±143, ±143) gives ``c = 0``, ``d = ±80`` and
 ``u = -6400``, and a 16QAM outer point (±192, ±192) gives ``u = -20736``.
 
@@ -117,8 +117,8 @@ one half. After ``n`` stages address ``k`` holds bin ``k`` of
 NumPy's ``fft`` divided by ``N``, up to rounding.
 
 A butterfly output is at most half the sum of its input magnitudes plus one
-LSB, so no value ever passes ``1.002 * 2^20``, half the range of the 22-bit
-words, and nothing saturates. Each stage
+LSB, so no value ever passes ``1.002 * 2^20``, about half the largest value
+of the 22-bit words, and nothing saturates. Each stage
 adds at most 0.71 LSB of rounding and ``5.4e-6 * M`` of twiddle error to a
 value, where ``M`` is the largest input magnitude ``|u + jw|`` of the capture.
 An error made at stage ``s`` reaches an output through ``n - s`` halvings

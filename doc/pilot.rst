@@ -121,8 +121,8 @@ output's start word. With at most one mismatch the start word is found. Else
 they are compared with the output's announce word, and with at most one
 mismatch the announce word is found and raises the announce event for that
 frame. Anything else is a missed start word. After ``FRAME_MISS_LIMIT`` (6)
-consecutive missed start words the output has lost its frame: both outputs
-return to SEARCH with ``c = 0`` and frame lock is lost.
+consecutive missed start words the output has lost its frame. Both outputs
+then return to SEARCH with ``c = 0`` and frame lock is lost.
 
 Pilot errors are the reference pilots that end up counted in steps 1 and 2.
 Loss of lock from pilot errors is declared by the sequencer when an output
