@@ -3,9 +3,9 @@ Carrier recovery arithmetic
 
 Carrier recovery follows the multi-stage serialized blind phase search of
 *Low Complexity Carrier Recovery System Design for Baudrate Sampled Coherent
-Datacenter Interconnects*, sections II and III. This page
-gives the fixed-point arithmetic exactly, so that the reference model and the
-RTL agree bit for bit at every ``PARALLEL``. Named constants are those of
+Datacenter Interconnects*, sections II and III. This page gives the
+fixed-point arithmetic exactly, so that the reference model and the RTL agree
+bit for bit at every ``PARALLEL``. Named constants are those of
 ``rtl/common/mrd_pkg.sv``.
 
 Conventions
