@@ -73,12 +73,12 @@ An update runs through these steps, and only one is ever in flight.
 5. *Hand-over*. The rounded set goes to mrd_eq in one cycle, and the
    ``o_update`` pulse marks it.
 
-An update takes about 108 cycles in the constant-modulus modes and 124 in
-decision-directed mode at 16 (the ``leak`` test counts 186 updates in 20,183
-cycles, and a 16QAM ``dd`` run 646 in the 80,116 cycles of its
-decision-directed phase), which is
-0.26 to 0.30 µs at 415 MHz. At 128 the slicer is three cycles closer and
-``leak`` counts 192 updates in 20,184 cycles.
+An update takes about 108 cycles in the constant-modulus modes at 16
+(``make test TEST=eqad_leak_p16`` counts 186 updates in 20,184 cycles). In
+decision-directed mode the error rotation of step 3 adds about 16 cycles, for
+about 124 in all, although no test counts these updates on their own. That
+is 0.26 to 0.30 µs at 415 MHz. At 128 the slicer is three cycles closer and
+``make test TEST=eqad_leak_p128`` counts 192 updates in 20,184 cycles.
 
 Errors
 ------
