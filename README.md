@@ -6,7 +6,7 @@ lanes at `PARALLEL` symbols per polarization per clock (128 in the shipped
 build, 415 MHz on ASAP7) and delivers hard decisions at a fixed latency. Its
 carrier recovery is the serialized blind phase search with spread tracking
 and lead/lag unwrapping of *Low Complexity Carrier Recovery System Design for
-Baudrate Sampled Coherent Datacenter Interconnects* (De Busscher et al.).
+Baudrate Sampled Coherent Datacenter Interconnects*, sections II and III.
 
 ```
  ADC x4 -> mrd_fe -> mrd_eq -> mrd_nco -+-> mrd_sbps ---+-> mrd_unwrap -> mrd_pilot -> decisions
@@ -130,7 +130,7 @@ first, and `make netlist-read` needs no synthesis.
 | Timing loop after lock, 10 to 50 ppm, at 16 and 128 | mean error at most 0.015 symbol, peak 0.076; ±50 ppm acquired within 3,736 cycles at 128 | 0.025 mean, 0.1 peak | `make test FILTER=ted_` |
 | Acquisition from the centre spike, 10 ppm transmitter clock, ISI 0.1, Jones matrix turning 2e-8 rad/symbol | code rate within 1.1% of the clock offset; at 16 BER 1.2e-5 to 5.1e-5 (QPSK 13 dB) and 3.3e-5 to 4.7e-5 (16QAM 20 dB), sampling error at most 0.09 and 0.14 symbol; at 128 BER 1.9e-6 to 2.7e-5 (QPSK) and 2.5e-5 to 3.6e-5 (16QAM), mean sampling error within 0.008 symbol | BER within 1.5 dB of AWGN | `make test FILTER=top_adapt`, `make test-long FILTER=top_adapt` |
 | Y rows turned before joint cost against the outputs' phase in TRACK | QPSK 0.536 rad apart, rows turned −0.549, −0.009 rad apart in JOINT; 16QAM 0.570, −0.573, 0.002 | within 0.1 rad | `make test TEST=top_adapt_joint_qpsk`, `top_adapt_joint_16qam`, at 128 `make test-long FILTER=top_adapt_joint` |
-| Bring-up sequence of the requirements, every impairment on | QPSK at 16: EVM 2,635 and 2,687 (bound 3,649), BER 8.6e-5 (bound 4.8e-4); 16QAM at 16: EVM 621 and 614 (bound 732), BER 1.6e-4 (bound 3.5e-4); QPSK at 128: EVM 2,628 and 2,645, BER 8.6e-5; 16QAM at 128: EVM 609 and 602, BER 1.1e-4; SLIPS and LOL_COUNT 0 | lock, monitors as the plant | `make test TEST=top_bringup_qpsk`, `top_bringup_16qam`, `top_bringup_16qam_p128`, `make test-long TEST=top_bringup_qpsk_p128` |
+| Bring-up sequence of the requirements, every impairment on | QPSK at 16: EVM 2,635 and 2,687 (bound 3,649), BER 8.6e-5 (bound 4.8e-4); 16QAM at 16: EVM 621 and 614 (bound 732), BER 1.6e-4 (bound 3.5e-4); QPSK at 128: EVM 2,628 and 2,645, BER 8.6e-5; 16QAM at 128: EVM 609 and 602, BER 1.1e-4; SLIPS and LOL_COUNT 0 | lock, monitors as the plant | `make test TEST=top_bringup_qpsk`, `top_bringup_16qam`, `make test-long TEST=top_bringup_16qam_p128`, `top_bringup_qpsk_p128` |
 | Frequency acquisition over ±0.124 turn per symbol, 1,024 points, at 16 | worst 0.003 bin (QPSK) and 0.135 bin (16QAM) noise-free, 0.015 (QPSK 10 dB), 0.024 (16QAM 19 dB) | 0.05 bin QPSK, 1 bin otherwise | `make test-long FILTER=top_fest_acquire` |
 | Slips with the estimator at INTERVAL_US = 100, 2^22 symbols per polarization, dfTs ±1e-3 drifting toward zero, 0.5 MHz, model SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none in either format at 16 and at 128 (SLIPS 0/0 and no rotation in the checker over about 8.25 million compared symbols a run; BER 1.00e-3 to 1.05e-3 at 16 and 1.05e-3 to 1.15e-3 at 128; seven estimates a run at 16, one at 128) | none | `make slip-fest` |
 | False losses of lock and slips, 2^22 symbols, dfTs = 1e-3 | none at 16 and 128 (QPSK 9.8 dB, BER 1.5e-3; 16QAM 16.5 dB, BER 2.5e-3 at 16 and 2.3e-3 at 128) | none | `make false-lock`, `make false-lock PARALLEL=128` |
@@ -151,7 +151,7 @@ repeated slices (`SYN_SLICES_<unit>` in the Makefile), and the summary
 counts each slice as often as the design instantiates it: mrd_fe is its
 glue and one `mrd_fe_skew` and one `mrd_fe_iq` run, each counted twice,
 mrd_eq its glue and 256 `mrd_eq_mac` slots, and mrd_sbps its glue, two
-`mrd_sbps_chain` engines and one `mrd_sbps_rotate` run per STAGE, counted
+`mrd_sbps_chain` chains (each the X and Y engines of one block position) and one `mrd_sbps_rotate` run per STAGE, counted
 twice. The +15 ps of mrd_sbps is the stage-2 rotation timed from its ports
 with the 40% input budget, although a register of the chain drives them.
 Paths across a cut are timed only against that budget. mrd_ctl and
@@ -206,8 +206,8 @@ this tree except where the table says otherwise.
 | mrd_pilot | `mrd_pilot_slice`, `PARALLEL` 16, the format select and slicers of the glue with their inputs registered | 11,447 | 1,508 | 51% | +1,030.2 (0) | +1,224.6 (0) | +80.6 (0) | +14.6 (0) |
 | mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization | 8,946 | 1,195 | 45% | +587.0 (0) | +999.7 (0) | +80.8 (0) | +17.4 (0) |
 | mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 8,481 | 1,025 | 40% | +122.2 (0) | +793.6 (0) | +89.5 (0) | +16.9 (0) |
-| mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage and the direction product it feeds, timed the old way (below) | 9,417 | 1,164 | 41% | +893.1 (0) | +1,256.9 (0) | +46.7 (0) | +14.7 (0) |
-| mrd_ted | whole, `PARALLEL` 16: not run on this flow | 49,462 (synthesis) | | | +0.2 after global routing (earlier flow) | | +20.0 after global routing (earlier flow) | |
+| mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage (`mrd_spread_pow4` with its inputs registered), timed the old way (below) | 9,417 | 1,164 | 41% | +893.1 (0) | +1,256.9 (0) | +46.7 (0) | +14.7 (0) |
+| mrd_ted | whole, `PARALLEL` 16 | 52,033 | 6,747 | 42% | +99.4 (0) | +787.5 (0) | +71.4 (0) | +14.7 (0) |
 | mrd_eq | not yet: `mrd_eq_slice`, one complex filter of one output slot, synthesized | 40,588 (synthesis) | | | | | | |
 | mrd_sbps | not yet: `mrd_sbps_slice`, the decisions and cost sums of one stage slot, synthesized | 27,778 (synthesis) | | | | | | |
 
@@ -335,8 +335,6 @@ feature or a known weakness, with its reason.
   steps against the model only.
 - The front-end loops are LMS on products rather than sign-LMS, and their
   speed scales with the signal power.
-- When a testbench build times out, `scripts/run_tests.py` records it with
-  0 CPU s in its timing table.
 - The equivalence of two mutants rests partly on argument. M142's job
   proves one whole tap-step walk from its start (55 cycles, bounded), with
   every column sum taking each capture position exactly once, and that
