@@ -269,6 +269,109 @@ quadrant is then applied by swap and negate, multiplying by
 ``(-y.re, -y.im)`` and ``k = 3`` gives ``(-y.im, y.re)``. Outputs are 11-bit
 signed (``mrd_cr_sym_t``) and never overflow.
 
+Blocks without an estimate
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A block gets an SBPS estimate only when every word that holds it is valid.
+At 64 and 128 a block lies inside one word, so a block without an estimate
+has no valid symbol and nothing of it is decided. At 16 and 32 a block spans
+four or two words, and the valid words of a block with one invalid word are
+still decided. Their symbols are turned by the angle, spread and quadrant
+count held from the last block with an estimate. With one word in ten
+invalid at 16, a third of the blocks have no estimate (1 - 0.9^4).
+
+The held angle falls behind a residual frequency offset by about
+:math:`2\pi \cdot 64\,\mathrm{dfTs}` per block, which is 0.08 rad at
+dfTs = 2e-4. A 16QAM corner point is decided wrongly once it is turned by
+0.29 rad, so at 2e-4 the fourth block in a row without an estimate gives
+errors even without noise. QPSK has :math:`\pi/4`.
+
+The quadrant count moves by at most one step per estimate, and the step is
+right only while the phase moves less than :math:`\pi/4` from one estimate
+to the next. After a run of blocks without an estimate of about
+1/(512 dfTs) blocks or more (two at 1e-3, ten at 2e-4) the count can end a
+quarter turn off. The pilot logic corrects it after eight agreeing pilots,
+and until then the decisions of the following blocks are lost as well,
+although they have good estimates. This happens at every ``PARALLEL``, and
+at 128 one invalid word removes two blocks of each polarization. With
+``CTRL.ACQUIRE`` set, a gap while locked restarts acquisition instead
+(:doc:`interface`, Errors).
+
+The table gives the bit error rate of the floating-point model, which
+follows the same rule, at 16 with random invalid words. Each word is
+invalid with the given probability. There is no noise and no linewidth,
+and the settings are the register defaults. Each point is two seeds of
+2^19 symbols per polarization, of which the first 2^17 have no invalid
+word and are not counted. The number of slips corrected by the pilots
+follows in parentheses, and "lost" marks a run in which the pilot logic lost
+the frame. Removing the true phase instead gives no error at any point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format, dfTs
+     - 5% invalid
+     - 10%
+     - 15%
+     - 20%
+   * - QPSK, 1e-4
+     - 0
+     - 0
+     - 0
+     - 0
+   * - QPSK, 2e-4
+     - 0
+     - 7.2e-4 (2)
+     - 3.5e-3 (14)
+     - 2.1e-2 (75)
+   * - QPSK, 5e-4
+     - 6.1e-3 (24)
+     - 5.4e-2 (193)
+     - 2.35e-1, lost
+     - 4.81e-1, lost
+   * - QPSK, 1e-3
+     - 1.93e-1, lost
+     - 4.86e-1, lost
+     - 4.97e-1, lost
+     - 5.05e-1, lost
+   * - 16QAM, 1e-4
+     - 0
+     - 4.1e-5 (0)
+     - 3.0e-4 (0)
+     - 1.5e-3 (0)
+   * - 16QAM, 2e-4
+     - 1.2e-4 (0)
+     - 2.1e-3 (2)
+     - 9.7e-3 (16)
+     - 3.4e-2 (75)
+   * - 16QAM, 5e-4
+     - 1.1e-2 (24)
+     - 6.8e-2 (204)
+     - 2.18e-1, lost
+     - 3.87e-1, lost
+   * - 16QAM, 1e-3
+     - 1.75e-1, lost
+     - 3.83e-1, lost
+     - 3.98e-1, lost
+     - 4.02e-1, lost
+
+Without invalid words no point has an error. Where no slip occurs, every
+error falls in a block without an estimate. Blocks with an estimate, the
+first one after a gap included, err only while a slip is being corrected.
+At the SNR of the settings sweep (QPSK 20 dB, 16QAM 26 dB) with 0.5 MHz
+linewidth the errors start earlier (16QAM at 1e-4 gives 8.3e-5, 5.6e-4,
+2.1e-3 and 4.9e-3 from 5% to 20%, QPSK at 1e-4 slips twice with 15%), and
+from 5e-4 on the rates are close to those above. The true phase again gives
+no error. At 128 the model has no error at
+2e-4 with up to 10% invalid words, and at 5e-4 QPSK slips 12 times with 5%
+(5.2e-3), every error falling in the slips. The figures come from::
+
+  python3 dv/model/mrd_gap_errors.py --format 0
+  python3 dv/model/mrd_gap_errors.py --format 1
+  python3 dv/model/mrd_gap_errors.py --format 0 --snr 20 --lw 0.5e6
+  python3 dv/model/mrd_gap_errors.py --format 1 --snr 26 --lw 0.5e6
+  python3 dv/model/mrd_gap_errors.py --format 0 --parallel 128 --dfts 2e-4 5e-4 1e-3 --invalid 0.05 0.1 --seeds 1
+
 Configuration per block
 -----------------------
 

@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+"""Bit errors of the floating-point carrier recovery with random invalid words, by where they fall."""
+import argparse
+import math
+import sys
+
+import numpy as np
+
+import mrd_float_model as model
+import mrd_float_plant as plant
+
+# Where a valid data symbol sits: its block has an estimate and so had the one
+# before it, its block has an estimate after one without, or it has none.
+# Slip takes the symbols of blocks with an estimate that leave carrier recovery
+# and the pilot correction a quarter turn or more off.
+KINDS = ("steady", "after_gap", "held", "slip")
+
+
+# Pilot corrections with the symbol from which each applies
+def record_corrections(log, pilot=model.PilotTracker.pilot):
+    def wrapped(self, q, valid, block):
+        before = self.c
+        lost = pilot(self, q, valid, block)
+        if self.c != before:
+            log.append((self, block * model.BLOCK_LEN + self.slot + 1, self.c))
+        return lost
+    model.PilotTracker.pilot = wrapped
+
+
+def run(args, invalid, dfts, seed):
+    rng = np.random.default_rng(seed)
+    n = args.symbols
+    qam16 = args.format == 1
+    words = n // args.parallel
+    words_per_block = max(1, model.BLOCK_LEN // args.parallel)
+    blocks_per_word = max(1, args.parallel // model.BLOCK_LEN)
+
+    # Laser phase, then the same line and ADC as the NumPy plant
+    steps = math.sqrt(2.0 * math.pi * args.lw / plant.SYMBOL_RATE) * rng.standard_normal(n)
+    phase = rng.uniform(0.0, 2.0 * math.pi) + 2.0 * math.pi * dfts * np.arange(n) \
+        + np.concatenate([[0.0], np.cumsum(steps)[:-1]])
+    sigma = 0.0 if args.snr is None else math.sqrt(10.0 / (2.0 * 10.0 ** (args.snr / 10.0)))
+    received, tags = [], []
+    for pol in range(2):
+        sent, nibble, pos = plant.transmit(rng, n, pol, qam16)
+        r = sent * np.exp(1j * phase)
+        r = r + sigma * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
+        code = lambda v: np.clip(np.where(v >= 0, np.floor(v * plant.ADC_SCALE + 0.5),
+                                          -np.floor(-v * plant.ADC_SCALE + 0.5)), -128, 127)
+        received.append((code(r.real) + 1j * code(r.imag)) * (model.QAM_S / plant.ADC_SCALE))
+        tags.append({"sent": np.ones(n, bool), "format": np.full(n, int(qam16)), "pos": pos, "nibble": nibble})
+
+    # Gaps start once the pilot logic has framed, as in the top-level tests
+    word_valid = (rng.uniform(size=words) >= invalid) | (np.arange(words) * args.parallel < args.skip)
+    cfg = np.full((words, 2), plant.cfg_word(qam16, args), dtype=np.int64)
+    out, formats, _, _, _ = model.carrier_recovery(received[0], received[1], word_valid,
+                                                   np.zeros((words, 2), dtype=np.int64), cfg, args.parallel)
+    ideal = np.stack(received) * np.exp(-1j * phase)[None, :]
+    symbol_valid = np.repeat(word_valid, args.parallel)
+
+    # Kind of every symbol from the estimate flags of its block and the block before
+    estimated = np.repeat(word_valid, blocks_per_word).reshape(-1, words_per_block).all(axis=1)
+    before = np.concatenate([[True], estimated[:-1]])
+    kind = np.where(~estimated, 2, np.where(before, 0, 1))
+    kind = np.repeat(kind, model.BLOCK_LEN)[None, :].repeat(2, axis=0)
+
+    counts = {"bits": 0, "slips": 0, "losses": 0}
+    for name, signal in (("model", out), ("ideal", ideal)):
+        log = []
+        record_corrections(log)
+        nibbles, trackers = model.decide(signal, formats, symbol_valid, tags)
+        if name == "model":
+            counts["slips"] = sum(t.slips for t in trackers)
+            counts["losses"] = sum(t.frame_losses + (t.state != "FRAMED") for t in trackers)
+        symbol_kind = kind.copy()
+        for pol in range(2):
+            correction = np.zeros(n)
+            for tracker, at, c in log:
+                if tracker is trackers[pol]:
+                    correction[at:] = c
+            error = np.angle(signal[pol] / received[pol]) + phase + correction * math.pi / 2
+            off = np.abs(np.angle(np.exp(1j * error))) > math.pi / 4
+            symbol_kind[pol][off & (kind[pol] != 2)] = 3
+        for k, label in enumerate(KINDS):
+            counts[f"{name}_{label}"] = 0
+        for pol in range(2):
+            data = symbol_valid & (tags[pol]["pos"] % model.BLOCK_LEN != 0) & (np.arange(n) >= args.skip)
+            errors = model.popcount4(nibbles[pol] ^ tags[pol]["nibble"])
+            for k, label in enumerate(KINDS):
+                counts[f"{name}_{label}"] += int(errors[data & (symbol_kind[pol] == k)].sum())
+            if name == "model":
+                counts["bits"] += (4 if qam16 else 2) * int(data.sum())
+    return counts
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--format", type=int, default=1)
+    parser.add_argument("--snr", type=float, help="dB, noise-free when left out")
+    parser.add_argument("--lw", type=float, default=0.0, help="total linewidth, Hz")
+    parser.add_argument("--dfts", type=float, nargs="+", default=[1e-4, 2e-4, 5e-4, 1e-3])
+    parser.add_argument("--invalid", type=float, nargs="+", default=[0.0, 0.05, 0.1, 0.15, 0.2],
+                        help="probability that a word is invalid")
+    parser.add_argument("--parallel", type=int, default=16)
+    parser.add_argument("--stages", type=int, default=6)
+    parser.add_argument("--window", type=int, default=2)
+    parser.add_argument("--avg-log2", type=int, default=9)
+    parser.add_argument("--ring-l", type=int, default=3)
+    parser.add_argument("--sections", type=int, default=2)
+    parser.add_argument("--deadzone", type=int, default=1043)
+    parser.add_argument("--symbols", type=int, default=1 << 19, help="per polarization and seed")
+    parser.add_argument("--skip", type=int, default=1 << 17, help="symbols left out at the start")
+    parser.add_argument("--seeds", type=int, default=2)
+    args = parser.parse_args()
+
+    print("format invalid dfts bits errors steady after_gap held slip ideal slips losses ber")
+    for dfts in args.dfts:
+        for invalid in args.invalid:
+            total = {}
+            for seed in range(1, args.seeds + 1):
+                for key, value in run(args, invalid, dfts, seed).items():
+                    total[key] = total.get(key, 0) + value
+            errors = sum(total[f"model_{label}"] for label in KINDS)
+            ideal = sum(total[f"ideal_{label}"] for label in KINDS)
+            print(f"{'16QAM' if args.format else 'QPSK'} {invalid:.2f} {dfts:.0e} {total['bits']} {errors} "
+                  + " ".join(str(total[f"model_{label}"]) for label in KINDS)
+                  + f" {ideal} {total['slips']} {total['losses']} {errors / total['bits']:.2e}", flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
