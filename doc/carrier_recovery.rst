@@ -357,7 +357,8 @@ the frame. Removing the true phase instead gives no error at any point.
 
 Without invalid words no point has an error. Where no slip occurs, every
 error falls in a block without an estimate. Blocks with an estimate, the
-first one after a gap included, err only while a slip is being corrected.
+first one after a gap included, err only in runs with slips, and then
+almost only while a slip is being corrected.
 At the SNR of the settings sweep (QPSK 20 dB, 16QAM 26 dB) with 0.5 MHz
 linewidth the errors start earlier (16QAM at 1e-4 gives 8.3e-5, 5.6e-4,
 2.1e-3 and 4.9e-3 from 5% to 20%, QPSK at 1e-4 slips twice with 15%), and
