@@ -85,8 +85,10 @@ First review
        ``top_adapt_rows_qpsk`` and ``top_adapt_rows_16qam`` (a swap and an
        offset of 2 or -1 symbols corrected by the sequencer's requests, then
        frame lock and the BER bound). Each runs at 128 as well except
-       ``top_adapt_swap_qpsk``, and ``top_seq_rows``, ``top_adapt_rows_*``
-       and ``eqad_guard_qpsk`` run there in ``dv/tests/list_long``.
+       ``top_adapt_swap_qpsk``, ``eqad_guard_16qam_p16`` and
+       ``eqad_guard_slots_p16``. At 128, ``top_seq_rows_p128``,
+       ``top_adapt_rows_*_p128`` and ``eqad_guard_qpsk_p128`` are in
+       ``dv/tests/list_long``.
    * - R5
      - Mueller-Muller timing behind an adaptive equalizer has no restoring
        force, so phase and tap centroid drift together.
@@ -209,12 +211,12 @@ First review
        ``mrd_sbps_chain`` without its stage rotations, and one
        ``mrd_sbps_rotate`` per STAGE) of 1.5 to 8 minutes and at most
        0.5 GB in Yosys, and the summary counts each piece as often as the
-       design instantiates it: 2,414,154 cells, +15 ps from the stage-2
-       rotation's ports with the IO budget, +681 ps inside the chain.
+       design instantiates it: 2,436,162 cells, +15 ps from the stage-2
+       rotation's ports with the IO budget, +818 ps in the chain's glue.
        Paths that cross a cut are timed only against the IO budget. Every
        unit and every slice has positive setup slack. The smallest are
        +15 ps (mrd_sbps), +101 ps (mrd_unwrap), +103 ps (mrd_eq_mac) and
-       +188 ps (mrd_ctl, from an input port to an output port).
+       +195 ps (mrd_ctl).
    * - R13
      - A mid-block gap at 16 or 32 delayed the block's estimate and broke the
        constant latency.
