@@ -26,7 +26,7 @@ listed in the README.
        Verible formatting of ``rtl/`` and ``dv/``.
      - yes
    * - ``make test``
-     - The 211 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
+     - The 213 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
        128, and the top level at 16 and its short runs at 128.
      - yes
    * - ``make coverage-report``
@@ -40,8 +40,9 @@ listed in the README.
    * - ``make lint``, ``make elab``
      - Verilator ``-Wall`` and slang on every unit top at 16 and 128 and
        on the RAM wrappers at fixed sizes, and Yosys elaboration of every
-       unit at 16 and of ``mrd_top`` at 16 and 128 (no latch, loop,
-       undriven or multiply driven net).
+       unit at 16 and of ``mrd_top`` at 16 and 128, with ``mrd_eq_mac`` as
+       a black box at 128 (no latch, loop, undriven or multiply driven
+       net).
      - yes
    * - ``make mutants``
      - The 111 rows of ``dv/tests/mutants.tsv``, each a one-line fault in a
@@ -224,12 +225,14 @@ decision latency while estimates land (``top_fest_*``).
 ``dv/tests/list`` runs each top-level test at 16, and at 128 a subset:
 traffic in both formats, residual offsets of ±1e-3 in QPSK and 5e-4 in
 16QAM, latency, forced slips, format change, swap and offset, resets, random
-initial state, the estimator's interval test, the loop tests below and
-``top_seq_format_spread_p128``. ``dv/tests/list_long`` holds the traffic
-tests at 32 and 64, every other top-level test at 128 (the bring-ups and the
-estimator's word-split, drift, floor and latency tests among them), and at
-16 the longer sweeps, the adaptation at other clock offsets, the frequency
-acquisition sweep and the long slip and false-lock runs.
+initial state, the estimator's interval test, the loop tests below,
+``top_preset_commit_p128`` and ``top_seq_format_spread_p128``.
+``dv/tests/list_long`` holds the traffic tests at 32 and 64, every other
+top-level test at 128 but ``top_adapt_swap_qpsk``, ``top_qpsk_fest_5e-3``
+and ``top_qpsk_fest_drift`` (the bring-ups and the estimator's word-split,
+drift, floor and latency tests among them), and at 16 the longer sweeps,
+the adaptation at other clock offsets, the frequency acquisition sweep and
+the long slip and false-lock runs.
 
 The estimator tests at the top read ``FREQ_EST`` every 16 cycles and check
 each new value against the mean plant offset over the capture behind it,
@@ -419,10 +422,11 @@ must show the following.
        the outputs must agree, each within 0.1 rad modulo a quarter turn.
        The tracking run is made in JOINT.
 
-``dv/tests/list`` runs these at 16. ``dv/tests/list_long`` runs them all at
-128, and the acquisition at 50, -20 and -50 ppm at 16. At 128 the joint
-adaptation runs only there, in ``top_bringup_16qam_p128`` (which passes
-through JOINT) and the ``adapt_joint`` tests.
+``dv/tests/list`` runs these at 16. ``dv/tests/list_long`` runs all but
+``top_adapt_swap_qpsk`` at 128, and the acquisition at 50, -20 and -50 ppm
+at 16. At 128 the joint adaptation runs only there, in
+``top_bringup_16qam_p128`` (which passes through JOINT) and the
+``adapt_joint`` tests.
 
 A further group checks the loops that the traffic tests leave at their reset
 values or frozen (``tb_mrd_top_loops.svh``). The plant gains three receiver
@@ -521,135 +525,167 @@ every offset in ``dv/tests/list``, which takes about 8 CPU s at 16 and
 Features at the top level
 -------------------------
 
-Every feature of the README is exercised at the top level at 16 and at 128
-as below. A test named without a size runs at 16, and ``_p128`` marks the
-run at 128. Entries in ``dv/tests/list_long`` are marked (long). Where a
-test cannot fail on a part, the part is listed under the test that can.
+The table gives, for each feature in the README's list, the top-level tests
+that exercise it at 16 and at 128. A name without a size runs at 16, and
+``_p128`` marks the run at 128. Every test is in ``dv/tests/list`` (CI)
+unless it is marked (long), which places it in ``dv/tests/list_long``. None
+of them is marked known. Where a test cannot fail on a part of a feature,
+the row says which unit test checks that part.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 27 27 28
+   :widths: 16 27 30 27
 
    * - Feature
      - At 16
      - At 128
      - What fails the test
-   * - DC removal, Gram-Schmidt, gain balance
-     - ``top_fe_impair``
-     - ``top_fe_impair_p128``
-     - DC off the lane mean, ORTHO and GAIN off the plant, estimates moving
-       under FREEZE, BER.
-   * - IQ-skew FIR
-     - ``top_fe_skew``
-     - ``top_fe_skew_p128``
-     - BER with the skew corrected, and no gain over the uncorrected skew.
-   * - CMA, radius-directed, decision-directed adaptation
-     - ``top_adapt_qpsk``, ``top_adapt_16qam``, ``top_bringup_*``
-     - ``top_adapt_16qam_p128``, ``top_adapt_qpsk_p128``,
-       ``top_bringup_16qam_p128`` (all long)
-     - Main tap position, framing on separate polarizations, BER, code rate
-       after the modes in turn. A radius-directed mode that took no step
-       would not fail these, because decision-directed adaptation follows
-       (``eqad_rde_p16`` checks it).
-   * - Leakage, freeze
-     - ``top_eq_leak``
-     - ``top_eq_leak_p128``
-     - Taps against the leak rule, taps moving under FREEZE.
-   * - Polarization guard
-     - ``top_adapt_guard_*``, ``top_adapt_seq_guard_*``,
-       ``top_seq_lol_guard``
-     - ``top_adapt_guard_*_p128``, ``top_adapt_seq_guard_*_p128``,
-       ``top_seq_lol_guard_p128`` (all long)
-     - POL_GUARD event, acquisition on two polarizations, loss of lock.
-   * - Row swap, shift
-     - ``top_adapt_rows_*``, ``top_seq_rows``
-     - ``top_adapt_rows_*_p128``, ``top_seq_rows_p128`` (long)
-     - Number of swap and shift requests, offset 0 and BER after them.
-   * - Row rotation
-     - ``top_adapt_joint_*``, ``top_seq_joint``
-     - ``top_adapt_joint_*_p128``, ``top_seq_joint_p128`` (long)
-     - Y rows turned by the measured X to Y phase within 0.1 rad.
-       ``top_bringup_16qam_p128`` passes ROTATE with no Y phase, so it
-       cannot fail on the angle.
-   * - FFT of 256, 512, 1,024 points
-     - 256: ``top_fest_floor``, ``top_fest_interval``, ``top_fest_period``.
-       512: ``top_fest_split``, ``top_fest_drift``. 1,024:
-       ``top_fest_acquire_*``.
-     - 256: ``top_fest_floor_p128`` (long), ``top_fest_period_p128``.
-       512: ``top_fest_split_p128``, ``top_fest_drift_p128`` (long).
-       1,024: ``top_fest_acquire_*_p128``, ``top_fest_slip_*_p128``
-       (long).
-     - Every new estimate within one bin of the plant.
-   * - Interpolated peak
-     - ``top_fest_acquire_qpsk_0``, ``top_fest_acquire_qpsk_edge``
-     - ``top_fest_split_p128``, ``top_fest_floor_p128``,
-       ``top_fest_acquire_qpsk_*_p128`` (all long)
-     - Noise-free QPSK estimates within 0.05 bin, which the bin of the
-       peak alone cannot meet.
-   * - Floor
-     - ``top_fest_floor``
-     - ``top_fest_floor_p128`` (long)
-     - FLOOR, FEST_FLOOR and ``o_irq`` on noise, the NCO left alone.
-   * - Interval
-     - ``top_fest_interval``, ``top_fest_period``
-     - ``top_fest_interval_p128``, ``top_fest_period_p128``
-     - Short intervals refused, estimates 10,376 cycles apart at 25 µs.
-   * - SBPS stages 4 to 7, window 8 to 32, per-polarization and joint cost
-     - ``top_*_sweep``, ``top_*_latency``
-     - ``top_*_latency_p128``, ``top_*_sweep_p128`` (long)
-     - Bit-exact decisions against the model in the sweep, content at L in
-       every latency setting.
-   * - Spread and direction, unwrapping, sections
-     - ``top_bitexact_*``, ``top_*_sweep``, ``top_*_dfts_*``
-     - ``top_*_dfts_*_p128``, ``top_fest_split_p128`` (scoreboard, long),
-       ``top_bitexact_*_p128`` (long)
-     - Bit-exact decisions against the model, BER and no unforced slip at
-       dfTs ±1e-3.
-   * - Pilot alignment
-     - every framed test, ``top_xy_offset*``, ``top_pol_swap``
-     - the same ``_p128`` tests in ``dv/tests/list``
-     - Frame marks, pilot slots, swap and offset in STATUS.
-   * - Quadrant and slip correction
-     - ``slip_sweep``, ``top_16qam_slip_sweep``
-     - ``slip_sweep_p128``, ``top_16qam_slip_sweep_p128``
-     - Every forced slip restored within two frames, SLIPS.
-   * - Gray demapping
-     - every test with a BER check
-     - every test with a BER check
-     - The checker compares the bits of the transmitted nibble.
-   * - Format change in-band
-     - ``top_format_change``, ``top_seq_format_spread``
-     - ``top_format_change_p128``, ``top_seq_format_spread_p128``
-     - Switch at the announced boundary, no error, FORMAT_CHANGE.
-   * - Timing loop, decision-free and Mueller-Muller, PI code
-     - ``top_ted_df``, ``top_ted_mm``, ``top_adapt_*``
-     - ``top_ted_df_p128``, ``top_ted_mm_p128``, ``top_adapt_*_p128``
-       (long), ``top_bringup_16qam_p128`` (long)
-     - Manual code, code rate and sampling error with each detector alone.
-   * - Acquisition sequence
-     - ``top_bringup_*``, ``top_seq_acquire``
-     - ``top_bringup_*_p128``, ``top_seq_acquire_p128`` (all long)
-     - LOCK and JOINT reached from the bring-up writes, EVM, SLIPS and
-       LOL_COUNT, BER, states after ``CTRL.ACQUIRE`` and ``ACTION.RESTART``.
-   * - Sequencer restart on loss of lock
-     - ``top_seq_lol_*``, ``top_seq_fest_fail``, ``top_seq_frame_fail``,
-       ``top_valid_gap``
-     - the same ``_p128`` tests (long)
-     - LOCK cleared, LOL_COUNT, LOSS_OF_LOCK, lock again.
-   * - APB registers
-     - ``top_apb``, ``top_reset_*``
-     - ``top_apb_p128`` (long), ``top_reset_*_p128``
-     - Defaults, errors, strobes, W1C, reset domains.
-   * - Shadow commit at frame boundaries
-     - ``top_commit_boundary``, ``top_seq_format_spread``, ``top_*_sweep``
-     - ``top_commit_boundary_p128``, ``top_seq_format_spread_p128``
-     - The commit cycle against the plant's frame boundary, a whole commit.
-   * - Commit across ``i_preset_n``
-     - ``top_preset_commit``
-     - ``top_preset_commit_p128``
-     - Marker, committed and block settings against the timeline of Resets,
-       decisions against the model on that timeline, the next launch cycle,
-       COMMIT_BUSY and the events.
+   * - Front end: DC removal, IQ-skew FIR, Gram-Schmidt orthogonalization,
+       gain balance
+     - ``top_fe_impair`` (DC, orthogonalization, gain) and ``top_fe_skew``
+       (skew FIR).
+     - ``top_fe_impair_p128`` and ``top_fe_skew_p128``.
+     - DC off the lane mean, ORTHO and GAIN off the plant, estimates that
+       move under FREEZE, the BER, and a skew FIR that gains nothing over
+       the uncorrected skew.
+   * - Equalizer: 11-tap 2x2 butterfly, CMA, radius-directed and
+       decision-directed adaptation, leakage, freeze, polarization guard,
+       tap-row swap, shift and rotation
+     - Butterfly with loaded taps: ``top_jones``. Adaptation modes:
+       ``top_adapt_qpsk``, ``top_adapt_16qam``. Leakage and freeze:
+       ``top_eq_leak``. Guard: ``top_adapt_guard_qpsk``,
+       ``top_adapt_guard_16qam``, ``top_adapt_seq_guard_qpsk``,
+       ``top_adapt_seq_guard_16qam``, ``top_seq_lol_guard``. Swap and
+       shift: ``top_adapt_rows_qpsk``, ``top_adapt_rows_16qam``,
+       ``top_seq_rows``. Rotation: ``top_adapt_joint_qpsk``,
+       ``top_adapt_joint_16qam``, ``top_seq_joint``.
+     - Leakage and freeze: ``top_eq_leak_p128``. Everything else only in
+       the long list: ``top_jones_p128``, ``top_adapt_qpsk_p128``,
+       ``top_adapt_16qam_p128``, ``top_bringup_16qam_p128``,
+       ``top_adapt_guard_qpsk_p128``, ``top_adapt_guard_16qam_p128``,
+       ``top_adapt_seq_guard_qpsk_p128``,
+       ``top_adapt_seq_guard_16qam_p128``, ``top_seq_lol_guard_p128``,
+       ``top_adapt_rows_qpsk_p128``, ``top_adapt_rows_16qam_p128``,
+       ``top_seq_rows_p128``, ``top_adapt_joint_qpsk_p128``,
+       ``top_adapt_joint_16qam_p128``, ``top_seq_joint_p128`` (all long).
+     - The BER through inverse taps written over APB. The main tap
+       position, framing on two polarizations, the BER and the code rate
+       after the modes in turn. Taps against the leak rule and taps that
+       move under FREEZE. The POL_GUARD event. The number of swap and shift
+       requests and offset 0 after them. Y rows turned by the measured X to
+       Y phase within 0.1 rad. A radius-directed mode that took no step
+       would pass, because decision-directed adaptation follows it
+       (``eqad_rde_p16`` checks the mode).
+   * - Frequency estimator: 256 to 1,024 points, interpolated peak, floor,
+       interval, NCO update
+     - 256 points: ``top_fest_floor``, ``top_fest_interval``,
+       ``top_fest_period``, ``top_qpsk_fest_5e-3``,
+       ``top_qpsk_fest_drift``. 512: ``top_fest_split``,
+       ``top_fest_drift``, ``top_fest_latency``. 1,024:
+       ``top_fest_acquire_qpsk_edge``, ``top_fest_acquire_16qam_edge``,
+       ``top_fest_acquire_qpsk_snr10``, ``top_fest_acquire_qpsk_0``.
+       Interpolation: ``top_fest_acquire_qpsk_edge``,
+       ``top_fest_interval``.
+     - 256 points: ``top_fest_interval_p128``, ``top_fest_period_p128``,
+       ``top_fest_floor_p128`` (long). 512: ``top_fest_split_p128``,
+       ``top_fest_drift_p128``, ``top_fest_latency_p128`` (all long).
+       1,024: ``top_fest_acquire_qpsk_0p124_s61_p128``,
+       ``top_fest_acquire_16qam_m0p09_s62_p128`` and the other 26
+       ``top_fest_acquire_*_p128`` (all long). Interpolation:
+       ``top_fest_interval_p128``.
+     - An estimate more than one bin from the plant, or more than 0.05 bin
+       for noise-free QPSK, which the peak bin alone misses away from a bin
+       centre. FLOOR, FEST_FLOOR and ``o_irq`` on noise with the NCO left
+       alone. Short intervals not refused at each size, and estimates not
+       10,376 cycles apart at 25 µs. Lost frame lock or bit errors once the
+       NCO takes the estimate.
+   * - Carrier recovery: SBPS of 4 to 7 stages, window 8 to 32,
+       per-polarization or joint cost, spread and direction, lead/lag
+       unwrapping, sections
+     - ``top_qpsk_sweep`` and ``top_16qam_sweep`` (every value of STAGES,
+       WINDOW, JOINT_POL, AVG_LOG2, RING_L and SECTIONS),
+       ``top_bitexact_qpsk``, ``top_bitexact_16qam``,
+       ``top_qpsk_dfts_1e-3``, ``top_qpsk_dfts_m1e-3``,
+       ``top_16qam_dfts_1e-3``, ``top_qpsk_latency``,
+       ``top_16qam_latency``.
+     - ``top_qpsk_latency_p128`` and ``top_16qam_latency_p128`` (four to
+       seven stages, all three windows, joint cost and four section
+       settings, noise-free), ``top_qpsk_dfts_1e-3_p128``,
+       ``top_qpsk_dfts_m1e-3_p128``, ``top_16qam_dfts_5e-4_p128``,
+       ``top_preset_commit_p128``. The settings sweep and the bit-exact runs
+       only in the long list: ``top_qpsk_sweep_p128``,
+       ``top_16qam_sweep_p128``, ``top_bitexact_qpsk_p128``,
+       ``top_bitexact_16qam_p128`` (all long).
+     - Decisions against the model bit for bit (sweeps, bit-exact runs,
+       ``top_preset_commit_p128``). Content at L and bit errors under each
+       latency setting. The BER and an unforced slip at dfTs = ±1e-3 and
+       5e-4.
+   * - Pilots: frame alignment, quadrant and slip correction, Gray
+       demapping, in-band format change
+     - Alignment: ``top_qpsk_clean``, ``top_16qam_clean`` and every
+       other framed test, ``top_pol_swap``, ``top_xy_offset``,
+       ``top_xy_offset_m2``. Slips: ``slip_sweep``,
+       ``top_16qam_slip_sweep``. Demapping: ``top_qpsk_ber``,
+       ``top_16qam_ber`` and every test with a BER check. Format change:
+       ``top_format_change``, ``top_seq_format_spread``.
+     - ``top_qpsk_clean_p128``, ``top_16qam_clean_p128``,
+       ``top_qpsk_noisy_p128``, ``top_16qam_noisy_p128``,
+       ``top_pol_swap_p128``, ``top_xy_offset_p128``,
+       ``top_xy_offset_m2_p128``, ``slip_sweep_p128``,
+       ``top_16qam_slip_sweep_p128``, ``top_format_change_p128``,
+       ``top_seq_format_spread_p128``.
+     - Frame marks, pilot slots and valid words in the checker, swap and
+       offset in STATUS, a forced slip not restored within two frames, the
+       SLIPS count, the bits of each symbol against the transmitter, and a
+       format switch away from the announced boundary or without
+       FORMAT_CHANGE.
+   * - Timing loop: decision-free and Mueller-Muller detectors,
+       ``o_pi_code``
+     - ``top_ted_df``, ``top_ted_mm``, and the loop in every
+       ``top_adapt_`` test.
+     - ``top_ted_df_p128``, ``top_ted_mm_p128``, and the loop in
+       ``top_adapt_qpsk_p128`` and the other ``top_adapt_*_p128`` (long).
+     - ``o_pi_code`` not following a manual PI_CODE in the next cycle, the
+       code rate more than 10% off the plant's clock, the mean and peak
+       sampling error, the BER. ``top_ted_mm`` would also pass if mode 3
+       selected the decision-free detector (``tb_mrd_ted`` checks the
+       selection).
+   * - Acquisition sequencer and restart on loss of lock
+     - ``top_bringup_qpsk``, ``top_bringup_16qam``, ``top_seq_acquire``.
+       Restarts: ``top_seq_lol_frame``, ``top_seq_lol_pilot``,
+       ``top_seq_lol_gap``, ``top_seq_lol_guard``, ``top_seq_fest_fail``,
+       ``top_seq_frame_fail``, ``top_valid_gap``.
+     - None in ``dv/tests/list``. In the long list:
+       ``top_bringup_qpsk_p128``, ``top_bringup_16qam_p128``,
+       ``top_seq_acquire_p128``, ``top_seq_lol_frame_p128``,
+       ``top_seq_lol_pilot_p128``, ``top_seq_lol_gap_p128``,
+       ``top_seq_lol_guard_p128``, ``top_seq_fest_fail_p128``,
+       ``top_seq_frame_fail_p128``, ``top_valid_gap_p128`` (all long).
+     - LOCK and JOINT not reached from the bring-up writes, EVM, SLIPS,
+       LOL_COUNT and the BER, the states after ``CTRL.ACQUIRE`` and
+       ``ACTION.RESTART``, and for each cause of loss LOCK, LOL_COUNT,
+       LOSS_OF_LOCK and lock again.
+   * - APB4 registers, shadowed settings committed at frame boundaries
+     - ``top_apb``, ``top_reset_rst``, ``top_reset_preset``,
+       ``top_commit_boundary``, ``top_preset_commit``, ``top_qpsk_sweep``,
+       ``top_16qam_sweep``.
+     - ``top_reset_rst_p128``, ``top_reset_preset_p128``,
+       ``top_commit_boundary_p128``, ``top_preset_commit_p128``,
+       ``top_seq_format_spread_p128``, ``top_apb_p128`` (long).
+     - Defaults, PSLVERR cases, byte strobes, write-one-to-clear and the
+       reset domains. A commit outside the cycle of the plant's frame
+       boundary or only part of one. Marker, committed and block settings
+       off the timeline of Resets in :doc:`interface` across a preset.
+
+Every test of ``dv/tests/list`` in the table passed in the CI run of commit
+961ecbb (213 of 213), and ``rtl/``, ``dv/`` and the lists are unchanged
+since then. The long list is run by groups (Where the checks run). The
+README gives results at 128 for the adaptation runs, both bring-ups, the
+sequencer and valid-gap runs and the slip runs with the estimator. It
+gives none for ``top_fest_floor_p128``, ``top_fest_split_p128``,
+``top_fest_drift_p128``, ``top_fest_latency_p128``, the
+``top_fest_acquire_*_p128`` runs, ``top_jones_p128``, ``top_apb_p128``, the
+sweeps or the bit-exact runs at 128.
 
 Long runs
 ---------
@@ -676,9 +712,9 @@ model's point. All run outside CI.
 Coverage
 --------
 
-Every build of ``make test`` carries Verilator's line, branch and user
-(cover property) counters, and each run writes its counts to
-``build/tests/coverage/<test>.dat``. ``make ci`` merges them with
+The builds of ``make test`` carry Verilator's line, branch and user (cover
+property) counters where the report reads them (below), and each run writes
+its counts to ``build/tests/coverage/<test>.dat``. ``make ci`` merges them with
 ``verilator_coverage`` right after the tests and reads the result with
 ``scripts/coverage.py`` (``make coverage-report``), so the coverage comes
 from the same runs that pass or fail. ``make coverage`` runs the tests and
@@ -708,8 +744,9 @@ report came out identical:
 - The top level at 16 counts only ``mrd_pkg``, ``mrd_cr_cfg``,
   ``mrd_ctl_seq``, ``mrd_eqad_taps``, ``mrd_fest_interp`` and ``mrd_top``,
   the files with points that no other counted run reached. The rest of the
-  RTL took 98% of the increments of its runs, and without them its 70 runs
-  took 851 instead of 1,307 CPU s.
+  RTL took 98% of the increments of its runs, and without them the 70 runs
+  of the top level at 16 that the list held then took 851 instead of
+  1,307 CPU s.
 - The top level at 128, the mrd_eqad loop at 128, tb_mrd_cr at 16, 32 and
   128, tb_mrd_ctl at 16 and 64, and tb_mrd_ted at 16 are built without
   counters. The unit testbenches at 128 reach the code that exists only at
@@ -1291,3 +1328,10 @@ earlier build. Each is also a line of the known issues in the README.
    * - CI
      - CI has run on two CPUs of an 8-core machine (``taskset``), not on a
        2-core machine.
+   * - CI at 128
+     - At 128, the adaptation modes, the polarization guard, the tap-row
+       swap, shift and rotation, the acquisition sequencer and its restarts,
+       and estimates at 512 and 1,024 points and under the floor run at the
+       top level only in ``dv/tests/list_long``, outside CI. CI checks them
+       at the top at 16 and in the unit tests at 128 (Features at the top
+       level).
