@@ -59,7 +59,7 @@ listed in the README.
      - no
    * - ``make ber``, ``make slip``, ``make slip-fest``, ``make false-lock``
      - The long runs of 2^20 and 2^22 symbols (Long runs below), at 16 and
-       128.
+       128. ``make false-lock`` runs at 16 unless ``PARALLEL`` is given.
      - no
    * - ``make synth``, ``make pnr-slices``, ``make pnr-summary``,
        ``make netlist-x``, ``make netlist-test``, ``make netlist-read``
