@@ -372,11 +372,11 @@ compared with the transmitted data.
    * - T1
      - The direction vote held only seven samples. In QPSK at 9.8 dB with
        dfTs = 1e-3 a single head-to-middle sample has the wrong sign in about
-       27% of blocks, so the vote was wrong in about 8% of blocks and each
+       27% of blocks, so the vote was wrong in about 9% of blocks and each
        wrong sign made the unwrapper step. The run showed 29 slips in 2^16
        symbols.
      - high
-     - A vote of 127 samples, wrong in about 3e-9 of blocks.
+     - A vote of 127 samples, wrong in about 2e-8 of blocks.
      - ``top_qpsk_dfts_1e-3``, ``top_qpsk_dfts_m1e-3`` and the other
        ``top_*_dfts_*`` tests (no slip at the residual offsets), ``slip_sweep``
        and ``make slip`` (no slip in 2^22 symbols per polarization at
