@@ -208,7 +208,7 @@ this tree except where the table says otherwise.
 | mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 8,481 | 1,025 | 40% | +122.2 (0) | +793.6 (0) | +89.5 (0) | +16.9 (0) |
 | mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage (`mrd_spread_pow4` with its inputs registered), timed the old way (below) | 9,417 | 1,164 | 41% | +893.1 (0) | +1,256.9 (0) | +46.7 (0) | +14.7 (0) |
 | mrd_ted | whole, `PARALLEL` 16 | 52,033 | 6,747 | 42% | +99.4 (0) | +787.5 (0) | +71.4 (0) | +14.7 (0) |
-| mrd_eq | not yet: `mrd_eq_slice`, one complex filter of one output slot, synthesized | 40,588 (synthesis) | | | | | | |
+| mrd_eq | `mrd_eq_slice`, one complex filter of one output slot | 41,478 | 5,383 | 42% | +904.6 (0) | +1,256.2 (0) | +92.6 (0) | +17.7 (0) |
 | mrd_sbps | not yet: `mrd_sbps_slice`, the decisions and cost sums of one stage slot, synthesized | 27,778 (synthesis) | | | | | | |
 
 The virtual clock's latency used to come from the tree as CTS estimated it,
