@@ -34,9 +34,9 @@ module mrd_ram_1p
     logic [    TW-1:0] tile;
     logic [ WT*MW-1:0] wdata_pad;
     logic [ WT*MW-1:0] rd_tile   [DT];
-    logic              rd_q;
-    logic [    TW-1:0] tile_q;
-    logic [ WIDTH-1:0] hold_q;
+    logic              rd_r;
+    logic [    TW-1:0] tile_r;
+    logic [ WIDTH-1:0] hold_r;
     logic [ WIDTH-1:0] rd_word;
 
     assign addr_pad  = (MAW + TW)'(i_addr);
@@ -208,12 +208,12 @@ module mrd_ram_1p
 
     // The macro output changes on writes and idle cycles: keep the last word read
     always_ff @(posedge i_clk) begin
-      rd_q <= i_en && !i_we;
-      if (i_en && !i_we) tile_q <= tile;
-      if (rd_q) hold_q <= rd_word;
+      rd_r <= i_en && !i_we;
+      if (i_en && !i_we) tile_r <= tile;
+      if (rd_r) hold_r <= rd_word;
     end
-    assign rd_word = rd_tile[tile_q][WIDTH-1:0];
-    assign o_rdata = rd_q ? rd_word : hold_q;
+    assign rd_word = rd_tile[tile_r][WIDTH-1:0];
+    assign o_rdata = rd_r ? rd_word : hold_r;
 `endif
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];

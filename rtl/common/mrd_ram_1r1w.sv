@@ -40,9 +40,9 @@ module mrd_ram_1r1w
     logic [    TW-1:0] rtile;
     logic [ WT*MW-1:0] wdata_pad;
     logic [ WT*MW-1:0] rd_tile   [DT];
-    logic              rd_q;
-    logic [    TW-1:0] rtile_q;
-    logic [ WIDTH-1:0] hold_q;
+    logic              rd_r;
+    logic [    TW-1:0] rtile_r;
+    logic [ WIDTH-1:0] hold_r;
     logic [ WIDTH-1:0] rd_word;
 
     assign waddr_pad = (MAW + TW)'(i_waddr);
@@ -106,12 +106,12 @@ module mrd_ram_1r1w
 
     // The macro output is undefined on idle cycles: keep the last word read
     always_ff @(posedge i_clk) begin
-      rd_q <= i_re;
-      if (i_re) rtile_q <= rtile;
-      if (rd_q) hold_q <= rd_word;
+      rd_r <= i_re;
+      if (i_re) rtile_r <= rtile;
+      if (rd_r) hold_r <= rd_word;
     end
-    assign rd_word = rd_tile[rtile_q][WIDTH-1:0];
-    assign o_rdata = rd_q ? rd_word : hold_q;
+    assign rd_word = rd_tile[rtile_r][WIDTH-1:0];
+    assign o_rdata = rd_r ? rd_word : hold_r;
 `endif
   end else begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];

@@ -42,8 +42,8 @@ module mrd_sbps_chain
   mrd_sbps_lanes_t       win_r   [       1:COST_TAP] [SBPS_POLS];
   mrd_sbps_lanes_t       coarse_r[     1:COARSE_TAP] [SBPS_POLS];
 
-  mrd_sbps_win_t         z       [  SBPS_STAGES_MAX] [SBPS_POLS];
-  mrd_sbps_angle_t       angle   [SBPS_STAGES_MAX+1] [SBPS_POLS];
+  mrd_sbps_win_t         z_r     [  SBPS_STAGES_MAX] [SBPS_POLS];
+  mrd_sbps_angle_t       phi_r   [SBPS_STAGES_MAX+1] [SBPS_POLS];
 
   // Block flags
   always_ff @(posedge i_clk) begin
@@ -86,11 +86,11 @@ module mrd_sbps_chain
     end
   end
 
-  assign z[0] = i_z;
+  assign z_r[0] = i_z;
 
   always_comb begin
     for (int unsigned pol = 0; pol < SBPS_POLS; pol++) begin
-      angle[0][pol] = '0;
+      phi_r[0][pol] = '0;
     end
   end
 
@@ -124,7 +124,7 @@ module mrd_sbps_chain
       ) u_rotate (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
-          .i_z    (z[slot][pol]),
+          .i_z    (z_r[slot][pol]),
           .i_blk  (entry_blk),
           .o_pos  (pos[pol]),
           .o_neg  (neg[pol])
@@ -159,17 +159,17 @@ module mrd_sbps_chain
     assign enable = (STAGE <= 32'(stages_r[ENTRY+3]));
 
     always_ff @(posedge i_clk) begin
-      angle_r[0] <= angle[slot];
+      angle_r[0] <= phi_r[slot];
       for (int unsigned cycle = 1; cycle < SBPS_SLOT_CYCLES - 1; cycle++) begin
         angle_r[cycle] <= angle_r[cycle-1];
       end
       for (int unsigned pol = 0; pol < SBPS_POLS; pol++) begin
         if (!enable) begin
-          angle[slot+1][pol] <= angle_r[SBPS_SLOT_CYCLES-2][pol];
+          phi_r[slot+1][pol] <= angle_r[SBPS_SLOT_CYCLES-2][pol];
         end else if (pick[pol]) begin
-          angle[slot+1][pol] <= angle_r[SBPS_SLOT_CYCLES-2][pol] + STEP;
+          phi_r[slot+1][pol] <= angle_r[SBPS_SLOT_CYCLES-2][pol] + STEP;
         end else begin
-          angle[slot+1][pol] <= angle_r[SBPS_SLOT_CYCLES-2][pol] - STEP;
+          phi_r[slot+1][pol] <= angle_r[SBPS_SLOT_CYCLES-2][pol] - STEP;
         end
       end
     end
@@ -187,7 +187,7 @@ module mrd_sbps_chain
         pos_r[1] <= pos_r[0];
         neg_r[1] <= neg_r[0];
         for (int unsigned pol = 0; pol < SBPS_POLS; pol++) begin
-          z[slot+1][pol] <= pick[pol] ? pos_r[1][pol] : neg_r[1][pol];
+          z_r[slot+1][pol] <= pick[pol] ? pos_r[1][pol] : neg_r[1][pol];
         end
       end
     end
@@ -195,7 +195,7 @@ module mrd_sbps_chain
 
   assign o_blk = blk_r[SBPS_SPAN];
   assign o_est = est_r[SBPS_SPAN];
-  assign o_phi = angle[SBPS_STAGES_MAX];
+  assign o_phi = phi_r[SBPS_STAGES_MAX];
 
   // Assertions
   a_est_has_blk :
@@ -208,7 +208,7 @@ module mrd_sbps_chain
     for (genvar pol = 0; pol < SBPS_POLS; pol++) begin : g_pol
       a_angle_grid :
       assert property (@(posedge i_clk) disable iff (!i_rst_n) est_r[EXIT] |-> angle_on_grid(
-          angle[slot+1][pol], slot + 1, stages_r[EXIT]
+          phi_r[slot+1][pol], slot + 1, stages_r[EXIT]
       ));
     end
   end

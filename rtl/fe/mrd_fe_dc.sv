@@ -101,9 +101,13 @@ module mrd_fe_dc
     end
 
     if ((LEVELS - level) % 2 == 0) begin : g_reg
+      logic signed [NODE_W-1:0] node_r[NODES];
+
       always_ff @(posedge i_clk) begin
-        node <= node_nxt;
+        node_r <= node_nxt;
       end
+
+      assign node = node_r;
     end else begin : g_wire
       assign node = node_nxt;
     end
