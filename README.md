@@ -209,7 +209,7 @@ this tree except where the table says otherwise.
 | mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage (`mrd_spread_pow4` with its inputs registered), timed the old way (below) | 9,417 | 1,164 | 41% | +893.1 (0) | +1,256.9 (0) | +46.7 (0) | +14.7 (0) |
 | mrd_ted | whole, `PARALLEL` 16 | 52,033 | 6,747 | 42% | +99.4 (0) | +787.5 (0) | +71.4 (0) | +14.7 (0) |
 | mrd_eq | `mrd_eq_slice`, one complex filter of one output slot | 41,478 | 5,383 | 42% | +904.6 (0) | +1,256.2 (0) | +92.6 (0) | +17.7 (0) |
-| mrd_sbps | not yet: `mrd_sbps_slice`, the decisions and cost sums of one stage slot, synthesized | 27,778 (synthesis) | | | | | | |
+| mrd_sbps | `mrd_sbps_slice`, the decisions and cost sums of one stage slot of one engine | 36,435 | 4,946 | 47% | +707.2 (0) | +1,254.2 (0) | +82.3 (0) | +14.5 (0) |
 
 The virtual clock's latency used to come from the tree as CTS estimated it,
 spanning the earliest arrival at the fast corner to the latest at the slow
