@@ -206,7 +206,7 @@ this tree except where the table says otherwise.
 | mrd_pilot | `mrd_pilot_slice`, `PARALLEL` 16, the format select and slicers of the glue with their inputs registered | 11,447 | 1,508 | 51% | +1,030.2 (0) | +1,224.6 (0) | +80.6 (0) | +14.6 (0) |
 | mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization | 8,946 | 1,195 | 45% | +587.0 (0) | +999.7 (0) | +80.8 (0) | +17.4 (0) |
 | mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 8,481 | 1,025 | 40% | +122.2 (0) | +793.6 (0) | +89.5 (0) | +16.9 (0) |
-| mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage (`mrd_spread_pow4` with its inputs registered), timed the old way (below) | 9,417 | 1,164 | 41% | +893.1 (0) | +1,256.9 (0) | +46.7 (0) | +14.7 (0) |
+| mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage (`mrd_spread_pow4` with its inputs registered) | 9,417 | 1,164 | 41% | +893.1 (0) | +1,325.2 (0) | +75.6 (0) | +14.7 (0) |
 | mrd_ted | whole, `PARALLEL` 16 | 52,033 | 6,747 | 42% | +99.4 (0) | +787.5 (0) | +71.4 (0) | +14.7 (0) |
 | mrd_eq | `mrd_eq_slice`, one complex filter of one output slot | 41,478 | 5,383 | 42% | +904.6 (0) | +1,256.2 (0) | +92.6 (0) | +17.7 (0) |
 | mrd_sbps | `mrd_sbps_slice`, the decisions and cost sums of one stage slot of one engine | 36,435 | 4,946 | 47% | +707.2 (0) | +1,254.2 (0) | +82.3 (0) | +14.5 (0) |
