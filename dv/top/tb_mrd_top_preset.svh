@@ -4,6 +4,7 @@ localparam int unsigned PRESET_TO_CR = LAT_FE + LAT_EQ + LAT_NCO;
 localparam int unsigned PRESET_TO_PILOT = lat_to_pilot(PARALLEL);
 localparam logic [31:0] PRESET_CTRL_FORCE = 32'h2;
 localparam logic [31:0] PRESET_EVENTS = 32'h1 << IRQ_COMMIT | 32'h1 << IRQ_FORMAT;
+localparam longint PRESET_WRITE_SPAN = 14;
 
 // The commit in flight at the preset, and the one written after it
 localparam logic [31:0] PRESET_SBPS_FLIGHT = 32'h0000_0015;
@@ -24,6 +25,12 @@ mrd_cr_cfg_t preset_launch_cfg[longint];
 // Design against the timeline
 int unsigned preset_cfg_errors = 0;
 string preset_cfg_first = "";
+
+// Where the markers landed, and the offsets whose next commit met a boundary in the trip
+int preset_marker_slot = -1;
+int preset_marker_symbol = -1;
+bit preset_marker_moved = 1'b0;
+string preset_trip_offsets = "";
 
 function automatic bit preset_test(string name);
   return name == "preset_commit";
@@ -101,6 +108,7 @@ function automatic void preset_model_settings(
   mrd_cr_cfg_t [WORD_BLOCKS-1:0] expect_blk;
   longint marked;
   bit marker_here, first_word;
+  int position;
 
   if (!preset_track || scoreboard == null) return;
 
@@ -114,6 +122,13 @@ function automatic void preset_model_settings(
     preset_pending = 1'b1;
     preset_pending_slot = preset_launch_slot[marked];
     preset_pending_cfg = shown;
+    position = int'((scoreboard.cr_model.word_count % int'(words_per_block(PARALLEL))) *
+                    int'(PARALLEL) + int'(preset_pending_slot)) % int'(BLOCK_LEN);
+    if (preset_marker_slot >= 0 && (preset_marker_slot != int'(preset_pending_slot) ||
+                                    preset_marker_symbol != position))
+      preset_marker_moved = 1'b1;
+    preset_marker_slot   = int'(preset_pending_slot);
+    preset_marker_symbol = position;
   end
 
   // Block settings switch at the first block that starts at or after the marker
@@ -188,12 +203,12 @@ endtask
 // cycles, then 16QAM with new SBPS and SPREAD written at once
 task automatic preset_step(int offset, int unsigned hold, bit to_qpsk, output bit passed);
   longint b1, c1, previous, p0, decided_qpsk, cr_defaults, window_first, window_last;
-  longint start, done, gone, b2, c2;
+  longint start, done, gone, b2, c2, q, opening, sampled;
   logic [31:0] irq_status, status, expect_events;
   mrd_cr_cfg_t flight, next;
   int unsigned cfg_before, board_before, failures_before;
   string verdict;
-  bit busy;
+  bit busy, early, in_trip;
 
   cfg_before = preset_cfg_errors;
   failures_before = failures;
@@ -235,39 +250,59 @@ task automatic preset_step(int offset, int unsigned hold, bit to_qpsk, output bi
   end
   preset_expect_launch(c1, int'(b1 % PARALLEL), flight);
 
-  // Preset, then STATUS of the cycle after it
+  // The first boundary open to the next commit decides whether its SBPS write
+  // can go into the preset, where it waits for PREADY and completes in cycle
+  // q + 1. With a boundary inside the trip (128), this lets a design that lost
+  // its count launch there at every offset that leaves a cycle for it.
+  gone = c1 + longint'(LATENCY);
+  q = p0 + longint'(hold) - 1;
+  opening = preset_boundary_after(preset_max(q + 2, gone + 1)) / PARALLEL;
+  early = opening > q + PRESET_WRITE_SPAN;
+
+  // Preset, then STATUS
   seq_wait_until(p0 - 1);
   preset_hold = hold;
-  seq_wait_until(p0 + longint'(hold));
+  seq_wait_until(p0);
+  start = cycle;
+  if (early) apb.write(ADDR_SBPS, PRESET_SBPS_NEXT);
+  seq_wait_until(early ? q + 2 : q + 1);
+  sampled = cycle;
   read_status(status);
-  busy = offset + int'(hold) <= int'(LATENCY);
+  busy = sampled <= gone;
   if (status[STATUS_COMMIT_BUSY] != busy)
     fail($sformatf(
-         "offset %0d: STATUS 0x%08h in the cycle after the preset, COMMIT_BUSY should read %0b",
+         "offset %0d: STATUS 0x%08h of cycle %0d (preset to %0d), COMMIT_BUSY should read %0b",
          offset,
          status,
+         sampled,
+         q,
          busy
          ));
+  in_trip = early && preset_boundary_after(q + 2) / PARALLEL <= gone;
+  if (in_trip) preset_trip_offsets = {preset_trip_offsets, $sformatf(" %0d", offset)};
 
-  // New settings, with no boundary while the writes are open
-  b2 = preset_boundary_after(cycle);
-  if (b2 / PARALLEL <= cycle + 14) seq_wait_until(b2 / PARALLEL + 2);
-  start = cycle;
+  // The rest of the settings, with no open boundary while the writes are open
+  if (!early) begin
+    seq_wait_until(opening + 2);
+    start = cycle;
+  end
   apb.write(ADDR_CTRL, PRESET_CTRL_FORCE);
   apb.write(ADDR_MODE, 32'h1);
-  apb.write(ADDR_SBPS, PRESET_SBPS_NEXT);
+  if (!early) apb.write(ADDR_SBPS, PRESET_SBPS_NEXT);
   apb.write(ADDR_SPREAD, PRESET_SPREAD_NEXT);
   @(tick);
   done = cycle;
-  if (preset_boundary_after(start) / PARALLEL <= done + 1)
+  if (preset_boundary_after(preset_max(start, gone + 1)) / PARALLEL <= done + 1)
     fail($sformatf(
-         "offset %0d: a boundary fell inside the writes of cycles %0d to %0d", offset, start, done
+         "offset %0d: an open boundary fell inside the writes of cycles %0d to %0d",
+         offset,
+         start,
+         done
          ));
 
   // The next launch waits for the first boundary after the old marker has left
-  gone = c1 + longint'(LATENCY);
-  b2   = preset_boundary_after(preset_max(done + 2, gone + 1));
-  c2   = b2 / PARALLEL;
+  b2 = preset_boundary_after(preset_max(done + 2, gone + 1));
+  c2 = b2 / PARALLEL;
   preset_expect_launch(c2, int'(b2 % PARALLEL), next);
   plant.switch_format_at(b2, FMT_16QAM);
   fec.add_window(b2 - BLOCK_LEN, b2 + BLOCK_LEN);
@@ -316,7 +351,7 @@ endtask
 
 task automatic test_preset_commit();
   string failed;
-  int first, last, step;
+  int first, last, step, hold;
   bit ok, passed;
 
   if (!scoreboard_on) begin
@@ -346,7 +381,12 @@ task automatic test_preset_commit();
 
   failed = "";
   for (int offset = first; offset <= last; offset += step) begin
-    preset_step(offset, 1 + offset % 3, offset % 2 != 0, passed);
+    // Presets of one to three cycles, cut short where the longer one would
+    // end on the boundary inside the trip
+    hold = 1 + offset % 3;
+    if (offset + 1 < int'(FRAME_WORDS) && offset + hold >= int'(FRAME_WORDS))
+      hold = int'(FRAME_WORDS) - 1 - offset;
+    preset_step(offset, hold, offset % 2 != 0, passed);
     if (!passed) failed = {failed, $sformatf(" %0d", offset)};
   end
   if (failed != "") fail($sformatf("offsets that failed:%s", failed));
@@ -354,6 +394,21 @@ task automatic test_preset_commit();
     $display(
         "offsets %0d to %0d in steps of %0d: settings and decisions as the model", first, last, step
     );
+  if (preset_marker_slot < 0) fail("no commit marker reached the carrier-recovery input");
+  else if (preset_marker_moved)
+    $display(
+        "markers at several slots, the last at slot %0d of the word, symbol %0d of its block",
+        preset_marker_slot,
+        preset_marker_symbol
+    );
+  else
+    $display(
+        "markers at slot %0d of the word, symbol %0d of its block",
+        preset_marker_slot,
+        preset_marker_symbol
+    );
+  if (preset_trip_offsets == "") $display("no offset let the next commit launch inside the trip");
+  else $display("offsets that let the next commit launch inside the trip:%0s", preset_trip_offsets);
 
   run_symbols(FRAME_LEN, 1'b1);
   fec.disarm();
