@@ -516,11 +516,22 @@ linewidth that cost quadrant slips, which the model reproduced.
 At 16 a frame lasts 256 cycles, longer than the marker's trip, so the next
 boundary always comes after the old marker has left, and a count lost at the
 preset shows only in ``STATUS.COMMIT_BUSY``. At 128 the boundary 32 cycles
-after the launch lies inside the trip. Before ``mrd_ctl`` kept its count
-across a preset, offsets 0 to 13 at 128 launched the next commit there, and
-the old marker brought 16QAM to the slicer a frame early. Both sizes run
-every offset in ``dv/tests/list``, which takes about 8 CPU s at 16 and
-130 CPU s at 128.
+after the launch lies inside the trip. The test starts the next commit's
+SBPS write in the first preset cycle, so that it completes in ``q + 1``, and
+reads ``STATUS.COMMIT_BUSY`` two cycles after the preset. Presets at offsets
+0 to 30 can then meet that boundary with the old marker in flight (a launch
+needs a cycle after the write, and the boundary is 32 cycles after the old
+launch). Before ``mrd_ctl`` kept its count across a preset, those offsets
+launched the next commit there, and the old marker brought 16QAM to the
+slicer a frame early. From offset 31 on a lost count would show only in
+``STATUS.COMMIT_BUSY``. Every offset runs in ``dv/tests/list`` with the
+marker at symbols 24, 0 and 63 of a block at 16 (``top_preset_commit``,
+``_first``, ``_last``) and at slots 56 and 127 at 128
+(``top_preset_commit_p128``, ``_s127_p128``), and at slots 63, 64 and 0 in
+``dv/tests/list_long``. A run at 16 takes about 8 CPU s and one at 128
+about 150 CPU s. With the marker on the first symbol of a block carrier
+recovery can slip a quadrant around the preset, and the model slips with it
+(``top_preset_commit_slip`` and ``top_preset_commit_s0_p128``, known).
 
 Features at the top level
 -------------------------
