@@ -200,8 +200,11 @@ power-up both are asserted before the first APB access and the first word.
 configuration register, every shadow register, the committed settings and the
 pending flags. Traffic continues under the default settings. With
 ``CTRL.ACQUIRE`` clear the sequencer stops. While ``i_preset_n`` is asserted
-the APB completer accepts no transfer: ``o_pready`` is low, so a transfer
-started then completes in the first cycle after the reset ends.
+the APB completer accepts no transfer: ``o_pready`` is low, so a register
+transfer started then completes in the first cycle after the reset ends
+(``q + 1`` below). A tap-window transfer completes in ``q + 3``, or in
+``q + 4`` for a write with a byte strobe clear, because its wait states
+start in ``q + 1``.
 
 A commit marker in flight belongs to the datapath, and a preset leaves it
 and its count alone. Let the preset last from cycle ``p`` (its first cycle)
@@ -215,7 +218,8 @@ inclusive. The preset acts as follows.
 * ``o_commit`` and ``o_cr_cfg``. In cycle ``p`` the register file decides
   from its registers as they were before the reset. A commit that falls due
   then (it can only fall due with no marker in flight, so ``p > t + L`` for
-  the commit before it) is launched: ``o_commit`` is set and ``o_cr_cfg``
+  the commit before it unless ``i_rst_n`` has removed that marker) is
+  launched: ``o_commit`` is set and ``o_cr_cfg``
   shows its new settings in cycle ``p``. Without a launch ``o_cr_cfg`` shows
   the committed settings from before the reset in cycle ``p``. From cycle
   ``p + 1`` to ``q`` ``o_commit`` is low and ``o_cr_cfg`` shows the
@@ -274,12 +278,15 @@ inclusive. The preset acts as follows.
   cycle ``p``), and is an opportunity under the rules of Commit below (a
   frame boundary with frame lock, any cycle without it, and an announced
   boundary for a format change with frame lock and without
-  ``CTRL.FORCE_FORMAT``).
+  ``CTRL.FORCE_FORMAT``). An announce word received before or during the
+  preset still holds every commit to the boundary it announces.
 * ``STATUS.COMMIT_BUSY`` is set in every cycle from ``t`` to ``t + L``,
   in the preset cycles too, so it shows the marker in flight after the
   preset until it has left. A read returns the value of the cycle before
   its completion, so a read that waits through the preset returns the value
-  of cycle ``q``.
+  of cycle ``q``. For the configuration and shadow registers and for
+  ``STATUS.FORMAT`` and ``FORMAT_PENDING`` that is the default, even for a
+  preset of one cycle.
 * Events. A commit raises COMMIT_DONE (and FORMAT_CHANGE, if it changed the
   format) in cycle ``t + L``. A preset in any cycle from ``t`` to ``t + L``
   cancels both, including for a commit launched in cycle ``p`` itself. A
@@ -297,10 +304,13 @@ accepted. It also removes every commit marker in flight, because every
 sideband register of the datapath is cleared and the unwrap delay line, whose
 RAM is not reset, passes no sideband until it has been written through again.
 In every cycle of ``i_rst_n`` the carrier-recovery input and the slicer
-format take the settings on ``o_cr_cfg`` directly (the defaults if
-``i_preset_n`` is asserted in the same cycle), so a commit that was in
+format take the settings on ``o_cr_cfg`` directly, so a commit that was in
 flight is completed everywhere, and a commit launched while ``i_rst_n`` is
-asserted is in place at the edge that ends its launch cycle. ``i_rst_n``
+asserted is in place at the edge that ends its launch cycle. The preset wins
+in a cycle in which both resets are asserted. The units then take the
+defaults, so a commit launched in the first cycle of a preset that meets
+``i_rst_n`` takes effect nowhere, and ``o_cr_cfg`` shows the defaults from
+the next cycle on. ``i_rst_n``
 clears the commit count at the edge that ends each of its cycles:
 ``STATUS.COMMIT_BUSY`` falls, no COMMIT_DONE or FORMAT_CHANGE is raised for
 a commit in flight at the reset or launched during it, and the next commit
@@ -821,9 +831,16 @@ it commits at the start of the third frame after the frame in which the
 announce word was received. With ``CTRL.FORCE_FORMAT`` set, or without frame
 lock, it commits like any other register. Other shadow registers, including
 ``MODE.JOINT_POL``, written while a format change is pending commit at their
-own next boundary without it. Once an announce word has fixed the boundary of
-a pending format change, other commits wait for that boundary and are made
-together with the format, so that no commit in flight can block it.
+own next boundary without it.
+
+Once an announce word has been received with frame lock, no other commit is
+launched before the boundary it announces, whether or not a format change is
+pending. Registers written in between are committed at that boundary,
+together with the format if one is pending by then, so that no commit in
+flight can block it. This matters at 128, where a commit launched at the
+start of frame ``F + 2`` would still be in flight at ``F + 3``. The
+announced boundary is frame timing, not configuration, so it is kept through
+``i_preset_n`` and dropped by ``i_rst_n`` and by the loss of frame lock.
 
 Errors
 ------
