@@ -410,6 +410,8 @@ module tb_mrd_ctl;
     C_SEQ_PRESET_MID,
     C_SEQ_GATE_COMMIT,
     C_SEQ_LOL_SATURATE,
+    C_RST_IN_FLIGHT,
+    C_RESETS_AT_LAUNCH,
     C_COUNT
   } cover_e;
 
@@ -1181,6 +1183,8 @@ module tb_mrd_ctl;
       preset_model();
     end
     if (!rst_n) rst_model();
+    if (!rst_n && cycle <= m_busy_until) reached[C_RST_IN_FLIGHT]++;
+    if (!rst_n && !preset_n && m_launch_now) reached[C_RESETS_AT_LAUNCH]++;
 
     // The sequencer sees the committed set of the cycle before
     qam_held      = m_com_mode[0];
@@ -1646,6 +1650,302 @@ module tb_mrd_ctl;
     adc_sof      = 1'b0;
     quiet_inputs();
     settle_commits();
+  endtask
+
+  // Launches logged from cycle `from` to cycle `upto`, against a list
+  function automatic void expect_launches(longint from, longint upto, longint launches[$],
+                                          string what);
+    bit due;
+    foreach (pl_log[i]) begin
+      if (pl_log[i].cyc < from || pl_log[i].cyc > upto) continue;
+      due = 1'b0;
+      foreach (launches[k]) if (launches[k] == pl_log[i].cyc) due = 1'b1;
+      check(pl_log[i].commit == due, $sformatf(
+            "%s: o_commit %0b in cycle %0d, launches expected at %p",
+            what,
+            pl_log[i].commit,
+            pl_log[i].cyc,
+            launches
+            ));
+    end
+  endfunction
+
+  function automatic mrd_cr_cfg_t logged_cfg(longint at);
+    foreach (pl_log[i]) if (pl_log[i].cyc == at) return pl_log[i].cfg;
+    fail($sformatf("TB: cycle %0d not logged", at));
+    return '0;
+  endfunction
+
+  task automatic to_cycle(longint at);
+    while (cycle < at - 1) @(negedge clk);
+  endtask
+
+  task automatic from_defaults();
+    quiet_inputs();
+    settle_commits();
+    preset_n = 1'b0;
+    idle(2);
+    preset_n = 1'b1;
+    wr(12'h0A0, 32'hFF);
+  endtask
+
+  // Resets around a commit without frame lock, expected values from the
+  // interface document (Resets). i_rst_n removes the marker, so the next
+  // commit does not wait for t + L + 1, and a preset alone keeps it.
+  task automatic t_commit_resets();
+    localparam longint L = longint'(L_SPEC);
+    mrd_cr_cfg_t cfg_def, cfg_a, cfg_b, cfg_after;
+    longint t, r, launches[$];
+
+    cfg_def = cr_from_words(reg_reset[R_MODE], reg_reset[R_SBPS], reg_reset[R_SPREAD]);
+    cfg_a   = cr_from_words(reg_reset[R_MODE], 32'h0000_0015, reg_reset[R_SPREAD]);
+    cfg_b   = cr_from_words(reg_reset[R_MODE], reg_reset[R_SBPS], 32'h0207_0135);
+
+    // i_rst_n alone, ten cycles into the flight, with a SPREAD write that
+    // completes in the reset cycle
+    from_defaults();
+    pl_log.delete();
+    pl_on = 1'b1;
+    wr(12'h024, 32'h0000_0015);
+    t = last_done + 1;
+    r = t + 10;
+    to_cycle(r - 1);
+    fork
+      wr(12'h028, 32'h0207_0135);
+      begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join
+    check(last_done == r && !last_err, $sformatf(
+          "TB: SPREAD write done at %0d err %0b, i_rst_n at %0d", last_done, last_err, r));
+    to_cycle(t + L + 2);
+    rd(12'h0A0);
+    check(!last_rdata[6], $sformatf("no COMMIT_DONE for a marker removed by i_rst_n: %h", last_rdata
+          ));
+    to_cycle(r + L + 3);
+    rd(12'h0A0);
+    check(last_rdata[6], $sformatf("COMMIT_DONE of the commit after i_rst_n: %h", last_rdata));
+    pl_on = 1'b0;
+    launches = '{t, r + 1};
+    expect_launches(t, r + L + 2, launches, "i_rst_n in flight");
+    cfg_after = logged_cfg(r + 1);
+    check(logged_cfg(r) == cfg_a && cfg_after.avg_log2 == cfg_b.avg_log2,
+          "o_cr_cfg around i_rst_n in flight");
+
+    // Both resets in the launch cycle, then a SPREAD write set up in the
+    // first cycle after them
+    from_defaults();
+    pl_log.delete();
+    pl_on = 1'b1;
+    wr(12'h024, 32'h0000_0015);
+    t = last_done + 1;
+    rst_n    = 1'b0;
+    preset_n = 1'b0;
+    @(negedge clk);
+    rst_n    = 1'b1;
+    preset_n = 1'b1;
+    wr(12'h028, 32'h0207_0135);
+    check(last_done == t + 2, $sformatf("TB: SPREAD write done at t + %0d", last_done - t));
+    rd(12'h014);
+    check(last_rdata[6] && last_done == t + 4, $sformatf(
+          "STATUS.COMMIT_BUSY in the launch after both resets: %h", last_rdata));
+    to_cycle(t + L + 1);
+    rd(12'h0A0);
+    check(!last_rdata[6], $sformatf("no COMMIT_DONE for a launch under both resets: %h", last_rdata
+          ));
+    to_cycle(t + L + 6);
+    rd(12'h0A0);
+    check(last_rdata[6], $sformatf("COMMIT_DONE after both resets: %h", last_rdata));
+    pl_on = 1'b0;
+    launches = '{t, t + 3};
+    expect_launches(t, t + L + 5, launches, "both resets at a launch");
+    check(logged_cfg(t) == cfg_a, "o_cr_cfg in the launch cycle under both resets");
+    check(logged_cfg(t + 1) == cfg_def && logged_cfg(t + 2) == cfg_def,
+          "o_cr_cfg after both resets");
+    check(logged_cfg(t + 3) == cfg_b, "o_cr_cfg of the commit after both resets");
+
+    // A preset in the launch cycle and a write set up in the first cycle
+    // after it: the marker stays counted
+    from_defaults();
+    pl_log.delete();
+    pl_on = 1'b1;
+    wr(12'h024, 32'h0000_0015);
+    t = last_done + 1;
+    preset_n = 1'b0;
+    @(negedge clk);
+    preset_n = 1'b1;
+    wr(12'h028, 32'h0207_0135);
+    to_cycle(t + 2 * L + 4);
+    rd(12'h0A0);
+    check(last_rdata[7:6] == 2'b01, $sformatf(
+          "COMMIT_DONE of the second commit only: %h", last_rdata));
+    pl_on = 1'b0;
+    launches = '{t, t + L + 1};
+    expect_launches(t, t + 2 * L + 3, launches, "preset at a launch, write right after");
+
+    // A format launched in a one-cycle preset, with STATUS read through it
+    from_defaults();
+    wr(12'h020, 32'h0000_0001);
+    t = last_done + 1;
+    fork
+      rd(12'h014);
+      begin
+        preset_n = 1'b0;
+        @(negedge clk);
+        preset_n = 1'b1;
+      end
+    join
+    check(last_rdata[6], $sformatf("STATUS through a one-cycle preset at a launch: %h", last_rdata
+          ));
+    settle_commits();
+  endtask
+
+  // A commit of the sequencer's joint gate waits behind a software commit.
+  // A preset in the flight leaves nothing to commit, one in the due cycle
+  // launches it from the registers as they were, and one after its launch
+  // cancels its events.
+  task automatic t_commit_seq_preset();
+    localparam longint L = longint'(L_SPEC);
+    longint t, p, launches[$];
+    mrd_cr_cfg_t gate_cfg;
+    for (int k = 0; k < 3; k++) begin
+      from_defaults();
+      wr(12'h020, 32'h0000_0010);
+      settle_commits();
+      check(cr_cfg.joint_pol, "TB: joint cost committed in IDLE");
+      wr(12'h0A0, 32'hFF);
+      pl_log.delete();
+      pl_on = 1'b1;
+      wr(12'h024, 32'h0000_0015);
+      t = last_done + 1;
+      // The sequencer leaves IDLE and closes the gate in the flight
+      wr(12'h010, 32'h0000_0001);
+      case (k)
+        0: p = t + 20;
+        1: p = t + L + 1;
+        default: p = t + L + 3;
+      endcase
+      to_cycle(p);
+      preset_n = 1'b0;
+      @(negedge clk);
+      preset_n = 1'b1;
+      to_cycle(t + L + 2);
+      rd(12'h0A0);
+      check(last_rdata[6] == (k != 0), $sformatf(
+            "COMMIT_DONE of the software commit, preset at t + %0d: %h", p - t, last_rdata));
+      wr(12'h0A0, 32'hFF);
+      to_cycle(t + 2 * L + 8);
+      rd(12'h0A0);
+      check(last_rdata[6] == 1'b0, $sformatf(
+            "no COMMIT_DONE for the gate commit, preset at t + %0d: %h", p - t, last_rdata));
+      pl_on = 1'b0;
+      if (k == 0) launches = '{t};
+      else launches = '{t, t + L + 1};
+      expect_launches(t, t + 2 * L + 6, launches, $sformatf("gate commit, preset at t + %0d", p - t
+                      ));
+      gate_cfg = logged_cfg(t + L + 1);
+      if (k != 0)
+        check(!gate_cfg.joint_pol && gate_cfg.stages == 3'd5, $sformatf(
+              "o_cr_cfg %h of the gate commit", gate_cfg));
+    end
+    from_defaults();
+  endtask
+
+  // A format change at 128, where a frame (32 cycles) is shorter than a
+  // marker's flight, so a commit launched at the start of F + 2 is still in
+  // flight at the announced start of F + 3. In the first pass a preset in
+  // the cycle of the announce drops the pending format, and MODE is written
+  // again in the cycle after it. In the second the format is written just
+  // after another commit was launched at the start of F + 2. The interface
+  // document asks for the format at the start of F + 3 in both.
+  task automatic t_format_late();
+    localparam longint L = longint'(L_SPEC);
+    localparam longint FW = longint'(FRAME_WORDS);
+    longint f, announce_at;
+    int pilot_word;
+    string what;
+    bit [6:0] slot;
+    mrd_cr_cfg_t at_boundary;
+
+    // Pilot 15 of F reaches the pilot input, and its announce leaves a word later
+    pilot_word  = int'(((WORD_LEN - 1) * BLOCK_LEN) / PARALLEL);
+    pilot_word  = pilot_word + int'(lat_to_pilot(PARALLEL)) + 1;
+    announce_at = longint'(pilot_word);
+    for (int n = 0; n < 2; n++) begin
+      from_defaults();
+      frame_lock = 1'b1;
+      slot = 7'($urandom_range(((PARALLEL < 64) ? PARALLEL : 64) - 1));
+      if (n == 0) begin
+        // 16QAM pending, with the MODE commit of the write made and gone
+        wr(12'h020, 32'h0000_0001);
+        adc_sof           = 1'b1;
+        adc_sof_slot      = slot;
+        adc_sof_announced = 1'b0;
+        @(negedge clk);
+        adc_sof = 1'b0;
+        settle_commits();
+        rd(12'h014);
+        check(last_rdata[7] && !last_rdata[6], $sformatf("TB: format pending, STATUS %h", last_rdata
+              ));
+      end
+      pl_log.delete();
+      pl_on = 1'b1;
+      f = cycle + 4;
+      fork
+        for (int i = 0; i < 4; i++) begin
+          to_cycle(f + longint'(i) * FW);
+          adc_sof           = 1'b1;
+          adc_sof_slot      = slot;
+          adc_sof_announced = (i == 3);
+          @(negedge clk);
+          adc_sof           = 1'b0;
+          adc_sof_announced = 1'b0;
+        end
+        begin
+          to_cycle(f + announce_at);
+          announce = 1'b1;
+          @(negedge clk);
+          announce = 1'b0;
+        end
+        if (n == 0) begin
+          to_cycle(f + announce_at);
+          fork
+            wr(12'h020, 32'h0000_0001);
+            begin
+              preset_n = 1'b0;
+              @(negedge clk);
+              preset_n = 1'b1;
+            end
+          join
+        end else begin
+          to_cycle(f + 2 * FW - 3);
+          wr(12'h024, 32'h0000_0015);
+          to_cycle(f + 2 * FW + 1);
+          wr(12'h020, 32'h0000_0001);
+        end
+      join
+      to_cycle(f + 3 * FW + 2);
+      rd(12'h014);
+      what = (n == 0) ? "MODE written again after a preset" : "format written behind a commit";
+      check(last_rdata[8:7] == 2'b10, $sformatf(
+            "%s: STATUS %h after the announced start, expected 16QAM committed", what, last_rdata));
+      to_cycle(f + 3 * FW + L + 2);
+      rd(12'h0A0);
+      check(last_rdata[7], $sformatf("%s: no FORMAT_CHANGE, IRQ_STATUS %h", what, last_rdata));
+      pl_on = 1'b0;
+      at_boundary = logged_cfg(f + 3 * FW);
+      check(at_boundary.format == FMT_16QAM, $sformatf(
+            "%s: o_cr_cfg.format %0d at the announced start", what, at_boundary.format));
+      foreach (pl_log[i])
+      if (pl_log[i].cyc == f + 3 * FW)
+        check(pl_log[i].commit, $sformatf("%s: no launch at the announced start", what));
+      settle_commits();
+      frame_lock = 1'b0;
+    end
+    from_defaults();
   endtask
 
   // Wait until no commit is in flight and nothing is waiting to commit
@@ -3080,10 +3380,69 @@ module tb_mrd_ctl;
     idle(4);
   endtask
 
+  // Every case in turn, then the cover points
+  task automatic t_all();
+    cover_e case_name;
+    $display("tb_mrd_ctl: header at cycle %0d", cycle);
+    t_header();
+    $display("tb_mrd_ctl: reset_values at cycle %0d", cycle);
+    t_reset_values();
+    $display("tb_mrd_ctl: config_rw at cycle %0d", cycle);
+    t_config_rw();
+    $display("tb_mrd_ctl: errors at cycle %0d", cycle);
+    t_errors();
+    $display("tb_mrd_ctl: taps at cycle %0d", cycle);
+    t_taps();
+    $display("tb_mrd_ctl: irq_counters at cycle %0d", cycle);
+    t_irq_counters();
+    $display("tb_mrd_ctl: monitors at cycle %0d", cycle);
+    t_monitors();
+    $display("tb_mrd_ctl: rst_domain at cycle %0d", cycle);
+    t_rst_domain();
+    $display("tb_mrd_ctl: preset at cycle %0d", cycle);
+    t_preset();
+    $display("tb_mrd_ctl: commit_unlocked at cycle %0d", cycle);
+    t_commit_unlocked();
+    $display("tb_mrd_ctl: commit_locked at cycle %0d", cycle);
+    t_commit_locked();
+    $display("tb_mrd_ctl: commit_deferred at cycle %0d", cycle);
+    t_commit_deferred();
+    $display("tb_mrd_ctl: commit_sweep at cycle %0d", cycle);
+    t_commit_sweep();
+    $display("tb_mrd_ctl: commit_preset at cycle %0d", cycle);
+    t_commit_preset();
+    $display("tb_mrd_ctl: commit_resets at cycle %0d", cycle);
+    t_commit_resets();
+    $display("tb_mrd_ctl: commit_seq_preset at cycle %0d", cycle);
+    t_commit_seq_preset();
+    $display("tb_mrd_ctl: seq_walk at cycle %0d", cycle);
+    t_seq_walk();
+    $display("tb_mrd_ctl: seq_failures at cycle %0d", cycle);
+    t_seq_failures();
+    $display("tb_mrd_ctl: seq_losses at cycle %0d", cycle);
+    t_seq_losses();
+    $display("tb_mrd_ctl: seq_acquire at cycle %0d", cycle);
+    t_seq_acquire();
+    $display("tb_mrd_ctl: seq_overrides at cycle %0d", cycle);
+    t_seq_overrides();
+    $display("tb_mrd_ctl: seq_resets at cycle %0d", cycle);
+    t_seq_resets();
+    $display("tb_mrd_ctl: seq_saturate at cycle %0d", cycle);
+    t_seq_saturate();
+    $display("tb_mrd_ctl: random at cycle %0d", cycle);
+    t_random(RANDOM_CYCLES);
+
+    for (int c = 0; c < C_COUNT; c++) begin
+      case_name = cover_e'(c);
+      if (reached[c] == 0 && !(c == C_RESID_NEWER && BLOCKS == 1))
+        fail($sformatf("case never reached: %s", case_name.name()));
+    end
+  endtask
+
   // Main sequence
   initial begin
-    int     seed;
-    cover_e case_name;
+    int    seed;
+    string only;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_mrd_ctl: PARALLEL %0d, seed %0d", PARALLEL, seed);
@@ -3113,55 +3472,17 @@ module tb_mrd_ctl;
     preset_n = 1'b1;
     idle(2);
 
-    $display("tb_mrd_ctl: header at cycle %0d", cycle);
-    t_header();
-    $display("tb_mrd_ctl: reset_values at cycle %0d", cycle);
-    t_reset_values();
-    $display("tb_mrd_ctl: config_rw at cycle %0d", cycle);
-    t_config_rw();
-    $display("tb_mrd_ctl: errors at cycle %0d", cycle);
-    t_errors();
-    $display("tb_mrd_ctl: taps at cycle %0d", cycle);
-    t_taps();
-    $display("tb_mrd_ctl: irq_counters at cycle %0d", cycle);
-    t_irq_counters();
-    $display("tb_mrd_ctl: monitors at cycle %0d", cycle);
-    t_monitors();
-    $display("tb_mrd_ctl: rst_domain at cycle %0d", cycle);
-    t_rst_domain();
-    $display("tb_mrd_ctl: preset at cycle %0d", cycle);
-    t_preset();
-    $display("tb_mrd_ctl: commit_unlocked at cycle %0d", cycle);
-    t_commit_unlocked();
-    $display("tb_mrd_ctl: commit_locked at cycle %0d", cycle);
-    t_commit_locked();
-    $display("tb_mrd_ctl: commit_deferred at cycle %0d", cycle);
-    t_commit_deferred();
-    $display("tb_mrd_ctl: commit_sweep at cycle %0d", cycle);
-    t_commit_sweep();
-    $display("tb_mrd_ctl: commit_preset at cycle %0d", cycle);
-    t_commit_preset();
-    $display("tb_mrd_ctl: seq_walk at cycle %0d", cycle);
-    t_seq_walk();
-    $display("tb_mrd_ctl: seq_failures at cycle %0d", cycle);
-    t_seq_failures();
-    $display("tb_mrd_ctl: seq_losses at cycle %0d", cycle);
-    t_seq_losses();
-    $display("tb_mrd_ctl: seq_acquire at cycle %0d", cycle);
-    t_seq_acquire();
-    $display("tb_mrd_ctl: seq_overrides at cycle %0d", cycle);
-    t_seq_overrides();
-    $display("tb_mrd_ctl: seq_resets at cycle %0d", cycle);
-    t_seq_resets();
-    $display("tb_mrd_ctl: seq_saturate at cycle %0d", cycle);
-    t_seq_saturate();
-    $display("tb_mrd_ctl: random at cycle %0d", cycle);
-    t_random(RANDOM_CYCLES);
-
-    for (int c = 0; c < C_COUNT; c++) begin
-      case_name = cover_e'(c);
-      if (reached[c] == 0 && !(c == C_RESID_NEWER && BLOCKS == 1))
-        fail($sformatf("case never reached: %s", case_name.name()));
+    // One directed case alone, without the cover points of the full run
+    if ($value$plusargs("CASE=%s", only)) begin
+      $display("tb_mrd_ctl: case %s alone, cover points not checked", only);
+      case (only)
+        "commit_resets": t_commit_resets();
+        "commit_seq_preset": t_commit_seq_preset();
+        "format_late": t_format_late();
+        default: fail($sformatf("unknown case %s", only));
+      endcase
+    end else begin
+      t_all();
     end
     $display("tb_mrd_ctl: %0d cycles, %0d checks, %0d errors", cycle, checks, errors);
     if (errors == 0) $display("TEST PASSED");
