@@ -15,7 +15,6 @@ module tb_mrd_ctl;
   localparam int TAP_WORDS = 88;
   localparam int RANDOM_CYCLES = 60000;
   localparam int WATCHDOG_CYCLES = 2000000;
-  localparam int MAX_REPORTS = 20;
 
   // Register table
   typedef enum int {
@@ -310,9 +309,13 @@ module tb_mrd_ctl;
   int errors = 0;
   int checks = 0;
 
+  // Mismatches printed, +REPORTS=N to see more
+  int max_reports = 20;
+  initial void'($value$plusargs("REPORTS=%d", max_reports));
+
   function automatic void fail(string msg);
     errors++;
-    if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: %s", cycle, msg);
+    if (errors <= max_reports) $display("ERROR cycle %0d: %s", cycle, msg);
   endfunction
 
   function automatic void check(bit ok, string msg);
@@ -412,6 +415,11 @@ module tb_mrd_ctl;
     C_SEQ_LOL_SATURATE,
     C_RST_IN_FLIGHT,
     C_RESETS_AT_LAUNCH,
+    C_LAUNCH_AFTER_RST,
+    C_HOLD_NO_FORMAT,
+    C_HOLD_THROUGH_PRESET,
+    C_HOLD_LOCK_LOSS,
+    C_HOLD_RST,
     C_COUNT
   } cover_e;
 
@@ -428,7 +436,11 @@ module tb_mrd_ctl;
   longint        m_busy_until;
   bit            m_armed;
   bit            m_format_flight;
+  // Announce received with frame lock and its boundary still ahead. Kept
+  // across presets, cleared by i_rst_n and by the loss of frame lock.
   bit            m_announced;
+  bit            m_hold_preset;
+  longint        m_removed_until;
   bit     [ 7:0] m_irq;
   // Counters and EVM wide enough to saturate only at their register maxima
   bit     [31:0] m_slips_x;
@@ -495,7 +507,6 @@ module tb_mrd_ctl;
     m_com_spread    = reg_reset[R_SPREAD];
     m_armed         = 1'b0;
     m_format_flight = 1'b0;
-    m_announced     = 1'b0;
   endfunction
 
   function automatic void rst_model();
@@ -549,7 +560,7 @@ module tb_mrd_ctl;
   bit ev_format_change;
 
   function automatic void commit_step();
-    bit pending, force_format, free, boundary, format_go, any_written, launch, defer;
+    bit pending, force_format, free, boundary, format_go, any_written, launch, hold, announced_sof;
     bit joint, joint_go;
     bit [6:0] slot;
     mrd_cr_cfg_t expected;
@@ -564,6 +575,7 @@ module tb_mrd_ctl;
     // The committed JOINT_POL is the written one while the sequencer's gate is open
     joint            = m_word[R_MODE][4] && seq_gate(q_state);
     joint_go         = joint != m_com_mode[4];
+    announced_sof    = adc_sof && adc_sof_announced;
     if (frame_lock) begin
       boundary  = adc_sof;
       format_go = pending && (adc_sof_announced || force_format);
@@ -571,19 +583,29 @@ module tb_mrd_ctl;
       boundary  = 1'b1;
       format_go = pending;
     end
-    // An announce word fixes the boundary of a pending format change, and
-    // every other commit waits for it
-    defer = (m_announced || (frame_lock && announce)) && pending && frame_lock && !force_format;
-    launch = free && boundary && (any_written || format_go || joint_go) && (!defer || format_go);
+    // An announce word received with frame lock, in this cycle or before,
+    // holds every commit to the boundary it announces
+    hold = frame_lock && (m_announced || announce) && !announced_sof;
+    launch = free && boundary && (any_written || format_go || joint_go) && !hold;
     m_launch_now = launch;
-    m_announced = frame_lock && (announce || (m_announced && !adc_sof_announced));
     slot = (launch && frame_lock) ? adc_sof_slot : 7'd0;
 
     if (frame_lock && adc_sof && !free && (any_written || pending)) reached[C_BOUNDARY_BUSY]++;
     if (frame_lock && adc_sof && free && pending && !adc_sof_announced && !force_format)
       reached[C_FORMAT_HELD]++;
-    if (defer && adc_sof && free && any_written && !format_go) reached[C_COMMIT_DEFERRED]++;
-    if (defer && launch && any_written) reached[C_DEFERRED_TOGETHER]++;
+    if (hold && adc_sof && free && (any_written || joint_go)) begin
+      if (pending) reached[C_COMMIT_DEFERRED]++;
+      else reached[C_HOLD_NO_FORMAT]++;
+      if (m_hold_preset) reached[C_HOLD_THROUGH_PRESET]++;
+    end
+    if (m_announced && announced_sof && launch && any_written) reached[C_DEFERRED_TOGETHER]++;
+    if (m_announced && !frame_lock) reached[C_HOLD_LOCK_LOSS]++;
+    if (m_announced && !rst_n) reached[C_HOLD_RST]++;
+    if (launch && !preset_n && cycle <= m_removed_until) reached[C_LAUNCH_AFTER_RST]++;
+
+    m_announced = frame_lock && (announce || (m_announced && !announced_sof));
+    if (!m_announced) m_hold_preset = 1'b0;
+    else if (!preset_n) m_hold_preset = 1'b1;
 
     if (launch) begin
       if (frame_lock) reached[C_COMMIT_LOCKED]++;
@@ -1255,8 +1277,14 @@ module tb_mrd_ctl;
     dev_wdata_nxt     = tap_wdata;
     dev_rdata_nxt     = (tap_req && int'(tap_addr) < TAP_WORDS) ? dev_tap[tap_addr] : 20'h0;
     dev_reset_nxt     = !rst_n;
-    // i_rst_n removes the marker in flight from the next cycle on
-    if (!rst_n) m_busy_until = -1;
+    // i_rst_n removes the marker in flight and drops an announced boundary,
+    // both from the next cycle on
+    if (!rst_n) begin
+      if (m_busy_until > m_removed_until) m_removed_until = m_busy_until;
+      m_busy_until  = -1;
+      m_announced   = 1'b0;
+      m_hold_preset = 1'b0;
+    end
     if (tap_req) begin
       check(tap_addr == 7'((paddr - 12'h400) >> 2), "o_tap_addr");
       check(int'(tap_addr) < TAP_WORDS, "o_tap_addr out of range");
@@ -1798,8 +1826,69 @@ module tb_mrd_ctl;
         preset_n = 1'b1;
       end
     join
-    check(last_rdata[6], $sformatf("STATUS through a one-cycle preset at a launch: %h", last_rdata
+    check(last_rdata[8:6] == 3'b001, $sformatf(
+          "STATUS through a one-cycle preset at a launch: %h, expected COMMIT_BUSY only", last_rdata
           ));
+    settle_commits();
+
+    // Shadow registers read through a one-cycle preset give the defaults
+    for (int n = 0; n < 3; n++) begin
+      wr(12'h020 + 12'(4 * n), (n == 0) ? 32'h0000_0011 : (n == 1) ? 32'h0000_0015 : 32'h0207_0135);
+      fork
+        rd(12'h020 + 12'(4 * n));
+        begin
+          preset_n = 1'b0;
+          @(negedge clk);
+          preset_n = 1'b1;
+        end
+      join
+      check(last_rdata == reg_reset[R_MODE+n], $sformatf(
+            "%s read through a one-cycle preset: %h", reg_name[R_MODE+n], last_rdata));
+    end
+    settle_commits();
+
+    // i_rst_n removes the marker ten cycles into its flight, and a SPREAD
+    // write completed in the reset cycle launches in a preset right after it.
+    // The next write waits for that launch's marker.
+    from_defaults();
+    pl_log.delete();
+    pl_on = 1'b1;
+    wr(12'h024, 32'h0000_0015);
+    t = last_done + 1;
+    r = t + 10;
+    to_cycle(r - 1);
+    fork
+      wr(12'h028, 32'h0207_0135);
+      begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n    = 1'b1;
+        preset_n = 1'b0;
+        @(negedge clk);
+        preset_n = 1'b1;
+      end
+    join
+    check(last_done == r, $sformatf("TB: SPREAD write done at %0d, i_rst_n at %0d", last_done, r));
+    to_cycle(r + 2);
+    wr(12'h024, 32'h0000_0016);
+    rd(12'h014);
+    check(last_rdata[8:6] == 3'b001, $sformatf(
+          "STATUS after a launch in the preset that follows i_rst_n: %h", last_rdata));
+    to_cycle(r + 2 * L + 6);
+    rd(12'h0A0);
+    check(last_rdata[7:6] == 2'b01, $sformatf(
+          "COMMIT_DONE of the commit after the preset only: %h", last_rdata));
+    pl_on = 1'b0;
+    launches = '{t, r + 1, r + L + 2};
+    expect_launches(t, r + 2 * L + 4, launches, "launch in a preset right after i_rst_n");
+    check(logged_cfg(r + 1) == cr_from_words(reg_reset[R_MODE], 32'h0000_0015, 32'h0207_0135),
+          "o_cr_cfg of a launch in a preset right after i_rst_n");
+    check(logged_cfg(r + 2) == cfg_def && logged_cfg(r + L + 1) == cfg_def,
+          "o_cr_cfg after a launch in a preset right after i_rst_n");
+    check(logged_cfg(r + L + 2) == cr_from_words(
+          reg_reset[R_MODE], 32'h0000_0016, reg_reset[R_SPREAD]),
+          "o_cr_cfg of the commit after the preset");
     settle_commits();
   endtask
 
@@ -1854,30 +1943,84 @@ module tb_mrd_ctl;
     from_defaults();
   endtask
 
-  // A format change at 128, where a frame (32 cycles) is shorter than a
-  // marker's flight, so a commit launched at the start of F + 2 is still in
-  // flight at the announced start of F + 3. In the first pass a preset in
-  // the cycle of the announce drops the pending format, and MODE is written
-  // again in the cycle after it. In the second the format is written just
-  // after another commit was launched at the start of F + 2. The interface
-  // document asks for the format at the start of F + 3 in both.
+  // Cycles from the ADC start of frame F to the announce word of F: pilot 15
+  // of F reaches the pilot input, and the announce leaves a word later
+  function automatic longint announce_offset();
+    return longint'(int'(((WORD_LEN - 1) * BLOCK_LEN) / PARALLEL)) +
+        longint'(lat_to_pilot(PARALLEL)) + 1;
+  endfunction
+
+  // Frame starts of F to F + 4 from cycle f with F + 3 announced, and the
+  // announce word of F
+  task automatic frames_with_announce(longint f, bit [6:0] slot);
+    fork
+      for (int i = 0; i < 5; i++) begin
+        to_cycle(f + longint'(i) * longint'(FRAME_WORDS));
+        adc_sof           = 1'b1;
+        adc_sof_slot      = slot;
+        adc_sof_announced = (i == 3);
+        @(negedge clk);
+        adc_sof           = 1'b0;
+        adc_sof_announced = 1'b0;
+      end
+      begin
+        to_cycle(f + announce_offset());
+        announce = 1'b1;
+        @(negedge clk);
+        announce = 1'b0;
+      end
+    join
+  endtask
+
+  function automatic bit [6:0] random_sof_slot();
+    return 7'($urandom_range(((PARALLEL < 64) ? PARALLEL : 64) - 1));
+  endfunction
+
+  // Launches, their slot and settings, and the events of the last one
+  task automatic expect_hold_result(string what, longint from, longint upto, longint launches[$],
+                                    bit [6:0] slot, mrd_cr_cfg_t cfg, bit format_change,
+                                    int errors_before);
+    longint last;
+    last = launches[launches.size()-1];
+    to_cycle(last + longint'(L_SPEC) + 2);
+    rd(12'h0A0);
+    check(last_rdata[7:6] == {format_change, 1'b1}, $sformatf(
+          "%s: IRQ_STATUS %h after the launch at %0d", what, last_rdata, last));
+    pl_on = 1'b0;
+    expect_launches(from, upto, launches, what);
+    foreach (pl_log[i]) begin
+      if (pl_log[i].cyc != last) continue;
+      check(pl_log[i].slot == slot, $sformatf(
+            "%s: o_commit_slot %0d, expected %0d", what, pl_log[i].slot, slot));
+      check(pl_log[i].cfg == cfg, $sformatf(
+            "%s: o_cr_cfg %h at the launch, expected %h", what, pl_log[i].cfg, cfg));
+    end
+    $display("tb_mrd_ctl: %s, launch expected at %0d: %0s", what, last,
+             (errors == errors_before) ? "pass" : $sformatf("FAIL, %0d mismatches",
+                                                            errors - errors_before));
+  endtask
+
+  // A format change announced in frame F and the commits around it. At 128 a
+  // frame (32 cycles) is shorter than a marker's flight, so a commit launched
+  // at the start of F + 2 would still be in flight at the announced start of
+  // F + 3. In the first pass a preset in the cycle of the announce drops the
+  // pending format, and MODE is written again in the cycle after it. In the
+  // second SBPS is written just before the start of F + 2 and the format just
+  // after it. The announce holds both to the start of F + 3, where one commit
+  // carries everything.
   task automatic t_format_late();
-    localparam longint L = longint'(L_SPEC);
     localparam longint FW = longint'(FRAME_WORDS);
-    longint f, announce_at;
-    int pilot_word;
+    longint f, launches[$];
     string what;
     bit [6:0] slot;
-    mrd_cr_cfg_t at_boundary;
+    mrd_cr_cfg_t cfg;
+    int errors_before;
 
-    // Pilot 15 of F reaches the pilot input, and its announce leaves a word later
-    pilot_word  = int'(((WORD_LEN - 1) * BLOCK_LEN) / PARALLEL);
-    pilot_word  = pilot_word + int'(lat_to_pilot(PARALLEL)) + 1;
-    announce_at = longint'(pilot_word);
     for (int n = 0; n < 2; n++) begin
       from_defaults();
+      errors_before = errors;
       frame_lock = 1'b1;
-      slot = 7'($urandom_range(((PARALLEL < 64) ? PARALLEL : 64) - 1));
+      slot = random_sof_slot();
       if (n == 0) begin
         // 16QAM pending, with the MODE commit of the write made and gone
         wr(12'h020, 32'h0000_0001);
@@ -1895,23 +2038,9 @@ module tb_mrd_ctl;
       pl_on = 1'b1;
       f = cycle + 4;
       fork
-        for (int i = 0; i < 4; i++) begin
-          to_cycle(f + longint'(i) * FW);
-          adc_sof           = 1'b1;
-          adc_sof_slot      = slot;
-          adc_sof_announced = (i == 3);
-          @(negedge clk);
-          adc_sof           = 1'b0;
-          adc_sof_announced = 1'b0;
-        end
-        begin
-          to_cycle(f + announce_at);
-          announce = 1'b1;
-          @(negedge clk);
-          announce = 1'b0;
-        end
+        frames_with_announce(f, slot);
         if (n == 0) begin
-          to_cycle(f + announce_at);
+          to_cycle(f + announce_offset());
           fork
             wr(12'h020, 32'h0000_0001);
             begin
@@ -1927,21 +2056,121 @@ module tb_mrd_ctl;
           wr(12'h020, 32'h0000_0001);
         end
       join
-      to_cycle(f + 3 * FW + 2);
+      what = (n == 0) ? "MODE written again after a preset" : "format written behind SBPS";
       rd(12'h014);
-      what = (n == 0) ? "MODE written again after a preset" : "format written behind a commit";
       check(last_rdata[8:7] == 2'b10, $sformatf(
             "%s: STATUS %h after the announced start, expected 16QAM committed", what, last_rdata));
-      to_cycle(f + 3 * FW + L + 2);
-      rd(12'h0A0);
-      check(last_rdata[7], $sformatf("%s: no FORMAT_CHANGE, IRQ_STATUS %h", what, last_rdata));
-      pl_on = 1'b0;
-      at_boundary = logged_cfg(f + 3 * FW);
-      check(at_boundary.format == FMT_16QAM, $sformatf(
-            "%s: o_cr_cfg.format %0d at the announced start", what, at_boundary.format));
-      foreach (pl_log[i])
-      if (pl_log[i].cyc == f + 3 * FW)
-        check(pl_log[i].commit, $sformatf("%s: no launch at the announced start", what));
+      cfg = cr_from_words(32'h0000_0001, (n == 0) ? reg_reset[R_SBPS] : 32'h0000_0015,
+                          reg_reset[R_SPREAD]);
+      launches = '{f + 3 * FW};
+      expect_hold_result(what, f, f + 4 * FW, launches, slot, cfg, 1'b1, errors_before);
+      settle_commits();
+      frame_lock = 1'b0;
+    end
+    from_defaults();
+  endtask
+
+  // Commits after an announce word, with frame lock throughout unless the
+  // case drops it. The last launch is at the announced start of F + 3 while
+  // the hold lasts, and at the start of F + 2 once it has ended.
+  //   0  no format pending, SBPS just before F + 2 and SPREAD just after it
+  //   1  the format written in the last cycle before F + 3
+  //   2  a two-cycle preset that ends in the announce cycle, MODE.FORMAT
+  //      written in its last cycle and completed in the cycle after it
+  //   3  frame lock lost for the cycle before F + 2, SBPS completed in it
+  //   4  i_rst_n in the cycle before F + 2, SBPS completed in it
+  //   5  as 4 with 16QAM pending from before F. SBPS goes alone at F + 2,
+  //      and the format at F + 3 unless that marker is still in flight.
+  task automatic t_announce_hold();
+    localparam longint FW = longint'(FRAME_WORDS);
+    longint f, a, launches[$];
+    bit [6:0] slot;
+    mrd_cr_cfg_t cfg;
+    bit format_change;
+    int errors_before;
+    string names[6] = '{
+        "announce with no format pending",
+        "format written before the announced start",
+        "preset over the announce",
+        "frame lock lost after the announce",
+        "i_rst_n after the announce",
+        "i_rst_n after the announce with the format pending"
+    };
+
+    a = announce_offset();
+    for (int k = 0; k < 6; k++) begin
+      from_defaults();
+      errors_before = errors;
+      frame_lock = 1'b1;
+      slot = random_sof_slot();
+      if (k == 5) begin
+        wr(12'h020, 32'h0000_0001);
+        adc_sof           = 1'b1;
+        adc_sof_slot      = slot;
+        adc_sof_announced = 1'b0;
+        @(negedge clk);
+        adc_sof = 1'b0;
+        settle_commits();
+      end
+      pl_log.delete();
+      pl_on = 1'b1;
+      f = cycle + 4;
+      fork
+        frames_with_announce(f, slot);
+        case (k)
+          0: begin
+            to_cycle(f + 2 * FW - 2);
+            wr(12'h024, 32'h0000_0015);
+            to_cycle(f + 2 * FW + 1);
+            wr(12'h028, 32'h0207_0135);
+          end
+          1: begin
+            to_cycle(f + 3 * FW - 2);
+            wr(12'h020, 32'h0000_0001);
+          end
+          2: begin
+            to_cycle(f + a - 1);
+            preset_n = 1'b0;
+            @(negedge clk);
+            fork
+              wr(12'h020, 32'h0000_0001);
+              begin
+                @(negedge clk);
+                preset_n = 1'b1;
+              end
+            join
+          end
+          default: begin
+            to_cycle(f + 2 * FW - 2);
+            fork
+              wr(12'h024, 32'h0000_0015);
+              begin
+                @(negedge clk);
+                if (k == 3) frame_lock = 1'b0;
+                else rst_n = 1'b0;
+                @(negedge clk);
+                frame_lock = 1'b1;
+                rst_n      = 1'b1;
+              end
+            join
+          end
+        endcase
+      join
+      format_change = k inside {1, 2};
+      case (k)
+        0: cfg = cr_from_words(reg_reset[R_MODE], 32'h0000_0015, 32'h0207_0135);
+        1, 2: cfg = cr_from_words(32'h0000_0001, reg_reset[R_SBPS], reg_reset[R_SPREAD]);
+        default: cfg = cr_from_words(reg_reset[R_MODE], 32'h0000_0015, reg_reset[R_SPREAD]);
+      endcase
+      if (k < 3) launches = '{f + 3 * FW};
+      else launches = '{f + 2 * FW};
+      if (k == 5 && FW > longint'(L_SPEC)) begin
+        launches.push_back(f + 3 * FW);
+        cfg.format    = FMT_16QAM;
+        format_change = 1'b1;
+      end
+      expect_hold_result(names[k], f, f + 4 * FW, launches, slot, cfg, format_change,
+                         errors_before);
       settle_commits();
       frame_lock = 1'b0;
     end
@@ -2408,6 +2637,29 @@ module tb_mrd_ctl;
       end
     join
     rd(12'h410);
+    // Tap-window transfers set up in the first cycle of a preset: a read, a
+    // write, and a write with a byte strobe clear
+    for (int n = 0; n < 3; n++) begin
+      longint setup_at;
+      setup_at = cycle + 1;
+      fork
+        apb(n != 0, 12'h41C, 32'h000A_5A5A, (n == 2) ? 4'b0101 : 4'hF);
+        begin
+          preset_n = 1'b0;
+          repeat (n + 1) @(negedge clk);
+          preset_n = 1'b1;
+        end
+      join
+      check(!last_err && last_done == setup_at + longint'(n) + ((n == 2) ? 4 : 3), $sformatf(
+            "tap transfer %0d through a preset of %0d cycles from %0d: done at %0d err %0b",
+            n,
+            n + 1,
+            setup_at,
+            last_done,
+            last_err
+            ));
+    end
+    rd(12'h41C);
     // i_rst_n only in the last cycle of i_preset_n under pending transfers
     for (int n = 0; n < 2; n++) begin
       preset_n = 1'b0;
@@ -2637,6 +2889,7 @@ module tb_mrd_ctl;
   int mon_format_edge;
   int mon_spread_edge;
   int mon_spread_write_edge;
+  int mon_announce_edge;
   int mon_last_sof_edge;
   int mon_base_edge;
   mrd_cr_cfg_t mon_cfg_prev;
@@ -2652,6 +2905,7 @@ module tb_mrd_ctl;
         mon_last_sof_edge = mon_edge;
       end
       if (adc_sof && adc_sof_announced && frame_lock) mon_announced_edge = mon_edge;
+      if (announce && frame_lock) mon_announce_edge = mon_edge;
       if (cr_cfg.format != mon_cfg_prev.format) mon_format_edge = mon_edge;
       if (cr_cfg.avg_log2 != mon_cfg_prev.avg_log2) mon_spread_edge = mon_edge;
       if (psel && penable && pready && pwrite && paddr[11:2] == 10'h00A)
@@ -2692,6 +2946,7 @@ module tb_mrd_ctl;
       mon_format_edge = 0;
       mon_spread_edge = 0;
       mon_announced_edge = 0;
+      mon_announce_edge = 0;
       mon_spread_write_edge = 0;
 
       // Frame F starts here
@@ -2730,7 +2985,15 @@ module tb_mrd_ctl;
             mon_format_edge,
             mon_announced_edge
             ));
-      if (mon_spread_write_edge < mon_announced_edge)
+      if (mon_spread_write_edge >= mon_announce_edge && mon_spread_write_edge < mon_announced_edge)
+        check(mon_spread_edge == mon_announced_edge, $sformatf(
+              "SPREAD written at edge %0d after the announce at %0d committed at %0d, expected the announced start at %0d",
+              mon_spread_write_edge,
+              mon_announce_edge,
+              mon_spread_edge,
+              mon_announced_edge
+              ));
+      else if (mon_spread_write_edge < mon_announced_edge)
         check(mon_spread_edge != 0 && mon_spread_edge <= mon_announced_edge, $sformatf(
               "SPREAD written at edge %0d committed at %0d, after the announced start at %0d",
               mon_spread_write_edge,
@@ -3415,6 +3678,10 @@ module tb_mrd_ctl;
     t_commit_resets();
     $display("tb_mrd_ctl: commit_seq_preset at cycle %0d", cycle);
     t_commit_seq_preset();
+    $display("tb_mrd_ctl: format_late at cycle %0d", cycle);
+    t_format_late();
+    $display("tb_mrd_ctl: announce_hold at cycle %0d", cycle);
+    t_announce_hold();
     $display("tb_mrd_ctl: seq_walk at cycle %0d", cycle);
     t_seq_walk();
     $display("tb_mrd_ctl: seq_failures at cycle %0d", cycle);
@@ -3463,6 +3730,9 @@ module tb_mrd_ctl;
     adc_sof_slot      = '0;
     quiet_inputs();
     m_busy_until = -1;
+    m_removed_until = -1;
+    m_announced = 1'b0;
+    m_hold_preset = 1'b0;
     preset_model();
     rst_model();
     seq_reset();
@@ -3479,6 +3749,7 @@ module tb_mrd_ctl;
         "commit_resets": t_commit_resets();
         "commit_seq_preset": t_commit_seq_preset();
         "format_late": t_format_late();
+        "announce_hold": t_announce_hold();
         default: fail($sformatf("unknown case %s", only));
       endcase
     end else begin
