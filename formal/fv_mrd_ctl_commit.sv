@@ -165,8 +165,9 @@ module fv_mrd_ctl_commit
   assert property (@(posedge i_clk) !(started_r && commit && flight_r != '0));
 
   // An announce word with frame lock fixes a boundary ahead, lost with the lock
+  // or at i_rst_n and kept through presets
   always_ff @(posedge i_clk) begin
-    if (!i_preset_n || !i_frame_lock) begin
+    if (!i_rst_n || !i_frame_lock) begin
       announced_r <= 1'b0;
     end else if (i_announce) begin
       announced_r <= 1'b1;
@@ -181,6 +182,11 @@ module fv_mrd_ctl_commit
 
   assign format_allowed = !i_frame_lock || i_force_format || i_adc_sof_announced;
   assign announced = announced_r || (i_frame_lock && i_announce);
+
+  // No launch from an announce word to its boundary but at that boundary
+  f_held_to_announced :
+  assert property (@(posedge i_clk)
+      !(started_r && commit && i_frame_lock && announced && !i_adc_sof_announced));
 
   always_ff @(posedge i_clk) begin
     // A commit due in the first preset cycle is still made from the state
@@ -239,10 +245,8 @@ module fv_mrd_ctl_commit
         if (i_frame_lock) begin
           f_on_boundary : assert (i_adc_sof);
         end
-        // Once an announce word has fixed the boundary of a format change,
-        // no commit is made ahead of it
-        if (announced && pending && i_frame_lock && !i_force_format) begin
-          f_wait_announced : assert (i_adc_sof_announced);
+        // A commit held for an announced boundary takes a pending format along
+        if (announced && pending && i_frame_lock) begin
           f_with_format : assert (cfg.format == shadow_r.format);
         end
       end
@@ -252,14 +256,13 @@ module fv_mrd_ctl_commit
         if (!i_frame_lock && (any_written || pending)) begin
           f_unlocked_at_once : assert (commit);
         end
-        if (i_frame_lock && i_adc_sof && any_written && !pending) begin
-          f_locked_at_boundary : assert (commit);
-        end
-        if (i_frame_lock && i_adc_sof && pending && format_allowed) begin
-          f_format_at_boundary : assert (commit);
-        end
-        if (i_frame_lock && i_adc_sof && any_written && pending && !announced) begin
-          f_others_not_held : assert (commit);
+        if (i_frame_lock && i_adc_sof && (!announced || i_adc_sof_announced)) begin
+          if (any_written) begin
+            f_locked_at_boundary : assert (commit);
+          end
+          if (pending && format_allowed) begin
+            f_format_at_boundary : assert (commit);
+          end
         end
       end
     end

@@ -3,8 +3,9 @@
 // and marks the word and slot where they begin (the next frame boundary with
 // frame lock, slot 0 of the next word without it). A format change waits for
 // an announced boundary unless it is forced or the frame is not locked, and
-// once an announce word has fixed that boundary, other commits wait for it
-// too. The committed set holds until the marker has left the pipeline.
+// from an announce word with frame lock to the boundary it announces every
+// commit waits for that boundary. The committed set holds until the marker has
+// left the pipeline.
 module mrd_ctl_commit
   import mrd_pkg::*;
   import mrd_reg_pkg::*;
@@ -147,6 +148,7 @@ module mrd_ctl_commit
   logic                     format_flight_r;
   logic                     format_pending;
   logic                     format_go;
+  logic                     hold;
   logic                     boundary;
   logic                     launch;
 
@@ -162,17 +164,16 @@ module mrd_ctl_commit
   assign o_joint_pol = mode_r.joint_pol;
 
   // Announced boundary ahead. An announce word found in frame F fixes the
-  // start of frame F + 3, and a commit made at an earlier boundary can still
-  // be in flight there at 128, so the other commits are held for it.
+  // start of frame F + 3, and at 128 a commit made at an earlier boundary can
+  // still be in flight there, so every commit is held for it, from the
+  // announce cycle on. This is frame timing, so a preset keeps it and only
+  // i_rst_n or the loss of lock drops it.
   logic announced_r;
-  logic announced;
-  logic defer;
 
-  assign announced = announced_r || (i_frame_lock && i_announce);
-  assign defer = announced && format_pending && i_frame_lock && !i_force_format;
+  assign hold = i_frame_lock && (announced_r || i_announce);
 
   always_ff @(posedge i_clk) begin
-    if (!i_preset_n) begin
+    if (!i_rst_n) begin
       announced_r <= 1'b0;
     end else begin
       announced_r <= i_frame_lock && (i_announce || (announced_r && !i_adc_sof_announced));
@@ -192,7 +193,7 @@ module mrd_ctl_commit
     // defaults at the next edge, and its marker is counted like any other.
     launch = (busy_r == '0) && boundary &&
         (mode_written_r || sbps_written_r || spread_written_r || format_go || joint_go) &&
-        (!defer || format_go);
+        (!hold || i_adc_sof_announced);
   end
 
   always_comb begin
@@ -341,27 +342,33 @@ module mrd_ctl_commit
       |-> i_adc_sof_announced)
   else $error("mrd_ctl_commit: format committed at an unannounced boundary");
 
-  a_deferred_to_announced :
-  assert property (@(posedge i_clk) disable iff (!i_preset_n)
-      o_commit && defer |-> i_adc_sof_announced && i_adc_sof)
-  else $error("mrd_ctl_commit: commit made ahead of an announced format boundary");
+  // Announced boundary, across presets too
+  a_held_to_announced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_commit && hold |-> i_adc_sof_announced && i_adc_sof)
+  else $error("mrd_ctl_commit: commit made ahead of an announced boundary");
 
-  // Written from the announce word on, without the internal defer flag
+  // The same from the ports, without the internal hold flag
   a_held_for_announced :
-  assert property (@(posedge i_clk) disable iff (!i_preset_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_frame_lock && i_announce |->
-      (!(o_commit && format_pending && !i_force_format) || i_adc_sof_announced) until
+      (!o_commit || i_adc_sof_announced) until
       (!i_frame_lock || (i_adc_sof_announced && !i_announce)))
   else $error("mrd_ctl_commit: commit made between an announce word and its boundary");
 
-  a_deferred_together :
-  assert property (@(posedge i_clk) disable iff (!i_preset_n)
-      o_commit && defer |-> o_cr_cfg.format == mode_r.format)
-  else $error("mrd_ctl_commit: deferred commit made without the format");
+  a_held_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_commit && hold && format_pending |-> o_cr_cfg.format == mode_r.format)
+  else $error("mrd_ctl_commit: held commit made without the pending format");
 
   a_announced_locked :
-  assert property (@(posedge i_clk) disable iff (!i_preset_n) announced_r |-> $past(i_frame_lock))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) announced_r |-> $past(i_frame_lock))
   else $error("mrd_ctl_commit: announced boundary held without frame lock");
+
+  a_announced_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold && !i_adc_sof_announced |=> announced_r)
+  else $error("mrd_ctl_commit: announced boundary dropped before it was reached");
 
   a_no_empty_commit :
   assert property (@(posedge i_clk) disable iff (!i_preset_n)
