@@ -1454,6 +1454,7 @@ module tb_mrd_top;
   `include "tb_mrd_top_fest.svh"
   `include "tb_mrd_top_loops.svh"
   `include "tb_mrd_top_preset.svh"
+  `include "tb_mrd_top_modes.svh"
 
   // Every core test and every group runs in a process of its own. Verilator
   // inlines each task into the process that calls it, and the g++ time of a
@@ -1490,7 +1491,7 @@ module tb_mrd_top;
   `MRD_CORE_TEST("bitexact", test_bitexact())
   `MRD_CORE_TEST("sweep", test_sweep())
 
-  localparam int unsigned GROUPS = 5;
+  localparam int unsigned GROUPS = 6;
   bit group_go[GROUPS];
   bit group_done[GROUPS];
   bit group_handled[GROUPS];
@@ -1523,6 +1524,12 @@ module tb_mrd_top;
     wait (group_go[4]);
     run_preset_test(test_name, group_handled[4]);
     group_done[4] = 1'b1;
+  end
+
+  initial begin
+    wait (group_go[5]);
+    run_modes_test(test_name, group_handled[5]);
+    group_done[5] = 1'b1;
   end
 
   initial begin
@@ -1590,6 +1597,7 @@ module tb_mrd_top;
     setup_loops_test(test_name);
     setup_fest_test(test_name);
     setup_preset_test(test_name);
+    setup_modes_test(test_name);
     pattern_rng   = new(seed + 99);
     scoreboard_on = 1'b0;
 `ifdef MRD_TOP_SCOREBOARD
@@ -1616,6 +1624,8 @@ module tb_mrd_top;
       ) + loops_test_cycles(
           test_name
       ) + preset_test_cycles(
+          test_name
+      ) + modes_test_cycles(
           test_name
       );
 
