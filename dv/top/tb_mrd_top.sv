@@ -1454,6 +1454,7 @@ module tb_mrd_top;
   `include "tb_mrd_top_fest.svh"
   `include "tb_mrd_top_loops.svh"
   `include "tb_mrd_top_preset.svh"
+  `include "tb_mrd_top_format.svh"
 
   // Every core test and every group runs in a process of its own. Verilator
   // inlines each task into the process that calls it, and the g++ time of a
@@ -1480,6 +1481,7 @@ module tb_mrd_top;
   `MRD_CORE_TEST("latency", test_latency())
   `MRD_CORE_TEST("slip_sweep", test_slip_sweep())
   `MRD_CORE_TEST("format_change", test_format_change())
+  `MRD_CORE_TEST("format_late", test_format_late())
   `MRD_CORE_TEST("pol_swap", test_pol_status(1'b1, 0))
   `MRD_CORE_TEST("xy_offset", test_pol_status(1'b0, xy_offset))
   `MRD_CORE_TEST("jones", test_jones())
