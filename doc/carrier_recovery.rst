@@ -251,8 +251,36 @@ and then :math:`\hat\varphi_p = \hat\varphi`, :math:`\hat\theta_p =
 \hat\theta`. ``D2`` is twice :math:`(\hat\varphi_p + \hat\theta_p/2) -
 (\hat\varphi - \hat\theta/2)`, so the step is that difference rounded to a
 multiple of :math:`\pi/2` and limited to ±1, with an exact tie giving no step.
-A block without an estimate (an invalid block) changes no state and is
-compensated with the held angle, spread and count.
+
+A block without an estimate (an invalid block) carries the held angle forward
+by the mean phase change per block, so that a residual frequency offset does
+not leave it behind. Each polarization keeps a running sum ``A`` of block
+steps (signed, 26 bits, 9 of them fraction), zero after reset. For a block
+``n`` with an estimate the step taken from the held angle is::
+
+  S(n) = φ - φp + 16384*step          (17 bits signed, φp before the update)
+
+For a block ``n`` without an estimate::
+
+  m     = clamp(rnd(A(n-2), 9), -8192, 8191)
+  a     = φp + m
+  wrap  = +1 when a >= 8192, -1 when a < -8192, else 0
+  φp    = a - 16384*wrap
+  k     = (k + wrap) mod 4
+
+``θp`` is held, and the block is compensated with the new ``φp``, the held
+``θp`` and the new ``k``. After every block ``n``, valid or not, the sum is
+updated with the step of the block eight places back::
+
+  A(n) = A(n-1) + S(n-8) - (A(n-1) >>> 9)   when block n-8 had an estimate
+  A(n) = A(n-1)                              otherwise
+
+``A(n)`` is the sum after block ``n``, so an invalid block uses the sum as it
+stood after the block two places back. ``rnd(A, 9)`` is the mean of about the
+last 512 steps, in angle units. The lags of two and eight blocks cost nothing
+in accuracy and leave the sum off the quadrant chain's critical path at 128,
+where two blocks pass per cycle. With every block valid, ``A`` is never read,
+and the angles, counts and decisions are those of the rule above alone.
 
 The block is split into ``N = 1 << SPREAD.SECTIONS`` sections (1, 2, 4, 8 or
 16) of ``64/N`` symbols. Section ``q`` (0 to ``N-1``) is rotated by::
@@ -388,7 +416,8 @@ Restart
 A restart (``ACTION.RESTART`` or the sequencer) is a one-cycle pulse. A pulse
 in cycle ``t`` acts on every block whose last word is at the carrier-recovery
 input in cycle ``t`` or later. Those blocks see the spread sums, counts and
-votes and the unwrap history and quadrant counts as after reset. Blocks whose
+votes, the unwrap history and quadrant counts, and the mean step sum ``A``
+with its eight held steps as after reset. Blocks whose
 last word entered before cycle ``t`` finish under the old state. Each unit
 delays the pulse to the pipeline stage where its state is updated, so the rule
 holds although the state sits deep in the pipeline.
