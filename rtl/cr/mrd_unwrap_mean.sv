@@ -1,0 +1,210 @@
+// Mean block step of one polarization, for blocks without an estimate. A
+// leaky sum of the steps of the blocks with an estimate is updated for every
+// block with the step of the block eight places back, and a block reads the
+// sum as it stood two blocks earlier. Both lags keep the sum and its rounded
+// mean in registers at the arrival of a block, also at two blocks per cycle.
+module mrd_unwrap_mean
+  import mrd_pkg::*;
+#(
+    parameter int unsigned PARALLEL = 128,
+    localparam int unsigned BPW = blocks_per_word(PARALLEL),
+    localparam int unsigned STEP_W = ANGLE_W + 1
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    // Restart, in the cycle of the first blocks it clears
+    input  logic                               i_restart,
+    // Blocks at arrival
+    input  logic        [BPW-1:0]              i_blk,
+    // Steps of the blocks one cycle after arrival
+    input  logic        [BPW-1:0]              i_step_blk,
+    input  logic        [BPW-1:0]              i_step_valid,
+    input  logic signed [BPW-1:0][ STEP_W-1:0] i_step,
+    // Mean step of each block at arrival, from registers
+    output logic signed [BPW-1:0][ANGLE_W-1:0] o_mean
+);
+
+  localparam int unsigned SUM_W = 26;
+  localparam int unsigned MEAN_FRAC = 9;
+  localparam int unsigned LAG = 8;
+  localparam int unsigned LAG_W = $clog2(LAG);
+  localparam int unsigned ROUND_W = SUM_W - MEAN_FRAC + 1;
+  localparam logic signed [ROUND_W-1:0] MEAN_MAX = ROUND_W'(ANGLE_EIGHTH - 1);
+  localparam logic signed [ROUND_W-1:0] MEAN_MIN = -ROUND_W'(ANGLE_EIGHTH);
+
+  if (BPW > 2) begin : g_bpw_check
+    $error("mrd_unwrap_mean: at most two blocks per word");
+  end
+
+  function automatic logic signed [ANGLE_W-1:0] mean_of(logic signed [SUM_W-1:0] sum);
+    logic signed [SUM_W:0] rounded;
+    logic signed [ROUND_W-1:0] mean;
+    rounded = (SUM_W + 1)'(sum) + (SUM_W + 1)'(2 ** (MEAN_FRAC - 1));
+    mean = ROUND_W'(rounded >>> MEAN_FRAC);
+    if (mean > MEAN_MAX) mean = MEAN_MAX;
+    else if (mean < MEAN_MIN) mean = MEAN_MIN;
+    return ANGLE_W'(mean);
+  endfunction
+
+  // Held steps, newest first
+  logic [LAG-1:0] held_valid_r;
+  logic signed [LAG-1:0][STEP_W-1:0] held_step_r;
+
+  // Sum after the last block and after the one before it
+  logic signed [SUM_W-1:0] sum_last_r;
+  logic signed [SUM_W-1:0] sum_before_r;
+  logic signed [ANGLE_W-1:0] mean_before_r;
+
+  // Step of the block eight places back. The blocks one cycle past arrival
+  // are not held yet, so the index moves back by their count.
+  logic [BPW-1:0][LAG_W-1:0] ahead;
+  logic [BPW-1:0] oldest_valid;
+  logic signed [BPW-1:0][STEP_W-1:0] oldest_step;
+
+  always_comb begin
+    ahead[0] = '0;
+    for (int b = 0; b < BPW; b++) ahead[0] += LAG_W'(i_step_blk[b]);
+  end
+
+  for (genvar b = 0; b < BPW; b++) begin : g_oldest
+    logic [LAG_W-1:0] index;
+    assign index = LAG_W'(LAG - 1) - ahead[b];
+    assign oldest_valid[b] = held_valid_r[index] && !i_restart;
+    assign oldest_step[b] = held_step_r[index];
+    if (b + 1 < BPW) begin : g_next
+      assign ahead[b+1] = ahead[b] + LAG_W'(i_blk[b]);
+    end
+  end
+
+  // Sum update per block
+  logic signed [BPW:0][SUM_W-1:0] sum_run;
+  logic signed [BPW:0][SUM_W-1:0] sum_before;
+
+  assign sum_run[0] = i_restart ? '0 : sum_last_r;
+  assign sum_before[0] = i_restart ? '0 : sum_before_r;
+
+  for (genvar b = 0; b < BPW; b++) begin : g_sum
+    logic signed [SUM_W-1:0] run;
+    logic signed [SUM_W-1:0] oldest;
+    logic signed [SUM_W-1:0] next;
+    assign run = sum_run[b];
+    assign oldest = SUM_W'($signed(oldest_step[b]));
+    assign next = oldest_valid[b] ? run + oldest - (run >>> MEAN_FRAC) : run;
+    assign sum_run[b+1] = i_blk[b] ? next : sum_run[b];
+    assign sum_before[b+1] = i_blk[b] ? sum_run[b] : sum_before[b];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_last_r <= '0;
+      sum_before_r <= '0;
+      mean_before_r <= '0;
+    end else begin
+      sum_last_r <= sum_run[BPW];
+      sum_before_r <= sum_before[BPW];
+      mean_before_r <= mean_of(sum_before[BPW]);
+    end
+  end
+
+  // Mean per block, 0 on a restart as the sums
+  assign o_mean[0] = i_restart ? '0 : mean_before_r;
+
+  if (BPW > 1) begin : g_second
+    logic signed [ANGLE_W-1:0] mean_last_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        mean_last_r <= '0;
+      end else begin
+        mean_last_r <= mean_of(sum_run[BPW]);
+      end
+    end
+
+    assign o_mean[1] = i_restart ? '0 : (i_blk[0] ? mean_last_r : mean_before_r);
+  end
+
+  // Held steps
+  logic [LAG-1:0] held_valid_nxt;
+  logic signed [LAG-1:0][STEP_W-1:0] held_step_nxt;
+
+  always_comb begin
+    held_valid_nxt = held_valid_r;
+    held_step_nxt  = held_step_r;
+    for (int b = 0; b < BPW; b++) begin
+      if (i_step_blk[b]) begin
+        held_valid_nxt = {held_valid_nxt[LAG-2:0], i_step_valid[b]};
+        held_step_nxt  = {held_step_nxt[LAG-2:0], i_step[b]};
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart) begin
+      held_valid_r <= '0;
+    end else begin
+      held_valid_r <= held_valid_nxt;
+    end
+    held_step_r <= held_step_nxt;
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Sum and mean with wide arithmetic, block by block
+  longint sva_sum[BPW+1];
+  longint sva_before[BPW+1];
+  longint sva_mean[BPW];
+  longint sva_sum_last_r;
+  longint sva_sum_before_r;
+  logic sva_checked_r;
+
+  always_comb begin
+    sva_sum[0] = i_restart ? 0 : longint'(sum_last_r);
+    sva_before[0] = i_restart ? 0 : longint'(sum_before_r);
+    for (int b = 0; b < BPW; b++) begin
+      longint mean;
+      longint oldest;
+      mean = (sva_before[b] + 2 ** (MEAN_FRAC - 1)) >>> MEAN_FRAC;
+      if (mean > longint'(ANGLE_EIGHTH) - 1) mean = longint'(ANGLE_EIGHTH) - 1;
+      if (mean < -longint'(ANGLE_EIGHTH)) mean = -longint'(ANGLE_EIGHTH);
+      oldest = longint'($signed(oldest_step[b]));
+      sva_mean[b] = mean;
+      sva_sum[b+1] = sva_sum[b];
+      sva_before[b+1] = sva_before[b];
+      if (i_blk[b]) begin
+        if (oldest_valid[b]) sva_sum[b+1] = sva_sum[b] + oldest - (sva_sum[b] >>> MEAN_FRAC);
+        sva_before[b+1] = sva_sum[b];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    sva_checked_r <= i_rst_n;
+    sva_sum_last_r <= sva_sum[BPW];
+    sva_sum_before_r <= sva_before[BPW];
+  end
+
+  a_sum_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sva_checked_r |-> (longint'(sum_last_r) == sva_sum_last_r) &&
+      (longint'(sum_before_r) == sva_sum_before_r))
+  else $error("mrd_unwrap_mean: sum breaks the update rule");
+
+  for (genvar b = 0; b < BPW; b++) begin : g_sva
+    logic signed [ANGLE_W-1:0] mean;
+    assign mean = o_mean[b];
+
+    a_mean_rule :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk[b] |-> (longint'(mean) == sva_mean[b]))
+    else $error("mrd_unwrap_mean: mean of block %0d is not that of the sum two blocks back", b);
+  end
+
+  a_restart_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart |=> (held_valid_r == '0))
+  else $error("mrd_unwrap_mean: restart left a held step");
+`endif
+
+  // Cover points
+  c_mean_used :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_blk[0] && (o_mean[0] != '0));
+
+endmodule
