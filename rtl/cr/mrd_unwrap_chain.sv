@@ -69,36 +69,54 @@ module mrd_unwrap_chain
   assign prev_phi[0]   = i_restart ? '0 : hist_phi_r;
   assign prev_theta[0] = i_restart ? '0 : hist_theta_r;
 
-  // History carried from the register through the blocks without an
-  // estimate, from registers only
-  logic signed [BPW:0][ANGLE_W-1:0] held_phi;
-  logic signed [BPW-1:0][1:0] held_wrap;
-
-  assign held_phi[0] = prev_phi[0];
-
-  for (genvar b = 0; b < BPW; b++) begin : g_held
-    logic signed [ANGLE_W:0] sum;
-    // Packed elements are unsigned, so each is signed here
-    assign sum = (ANGLE_W + 1)'($signed(held_phi[b])) + (ANGLE_W + 1)'($signed(mean[b]));
-    assign held_wrap[b] = carry_wrap(sum[ANGLE_W:EIGHTH_LOG2]);
-    assign held_phi[b+1] = i_blk[b] ? carry_angle(sum) : held_phi[b];
-  end
-
-  // At 128 the second block may carry the estimate of the first. That add
-  // runs beside the estimate select, so the path from the estimates into the
-  // angle stage gains one adder and no more.
+  // Carried angles. Every candidate is formed from registers, or at 128 from
+  // the estimate of the first block, and the restart, the blocks and the
+  // estimates only select among them at the end. A restart clears the
+  // history and the mean, which leaves a zero angle and no wrap.
   for (genvar b = 0; b < BPW; b++) begin : g_arrive
     logic signed [ANGLE_W-1:0] carried_phi;
     logic signed [1:0] carried_wrap;
 
     if (b == 0) begin : g_first
-      assign carried_phi  = held_phi[b+1];
-      assign carried_wrap = held_wrap[b];
-    end else begin : g_second
       logic signed [ANGLE_W:0] sum;
-      assign sum = (ANGLE_W + 1)'($signed(i_phi[b-1])) + (ANGLE_W + 1)'($signed(mean[b]));
-      assign carried_phi = est[b-1] ? carry_angle(sum) : held_phi[b+1];
-      assign carried_wrap = est[b-1] ? carry_wrap(sum[ANGLE_W:EIGHTH_LOG2]) : held_wrap[b];
+      // Packed elements are unsigned, so each is signed here
+      assign sum = (ANGLE_W + 1)'(hist_phi_r) + (ANGLE_W + 1)'($signed(mean[0]));
+      assign carried_phi = i_restart ? '0 : carry_angle(sum);
+      assign carried_wrap = i_restart ? '0 : carry_wrap(sum[ANGLE_W:EIGHTH_LOG2]);
+    end else begin : g_second
+      logic signed [ANGLE_W:0] first_sum;
+      logic signed [ANGLE_W-1:0] first_phi;
+      logic signed [ANGLE_W:0] held_sum;
+      logic signed [ANGLE_W:0] est_sum;
+      logic signed [ANGLE_W:0] restart_sum;
+      logic signed [ANGLE_W-1:0] held_phi;
+      logic signed [1:0] held_wrap;
+      logic signed [ANGLE_W-1:0] est_phi;
+      logic signed [1:0] est_wrap;
+
+      // History carried through the first block, then through this one
+      assign first_sum = (ANGLE_W + 1)'(hist_phi_r) + (ANGLE_W + 1)'($signed(mean[0]));
+      assign first_phi = carry_angle(first_sum);
+      assign held_sum = (ANGLE_W + 1)'(first_phi) + (ANGLE_W + 1)'($signed(mean[1]));
+      assign held_phi = i_restart ? '0 : i_blk[0] ? carry_angle(held_sum) : first_phi;
+      assign held_wrap = i_restart ? '0 : i_blk[0] ? carry_wrap(
+          held_sum[ANGLE_W:EIGHTH_LOG2]
+      ) : carry_wrap(
+          first_sum[ANGLE_W:EIGHTH_LOG2]
+      );
+
+      // Estimate of the first block carried through this one
+      assign est_sum = (ANGLE_W + 1)'($signed(i_phi[0])) + (ANGLE_W + 1)'($signed(mean[1]));
+      assign restart_sum = (ANGLE_W + 1)'($signed(i_phi[0]));
+      assign est_phi = i_restart ? carry_angle(restart_sum) : carry_angle(est_sum);
+      assign est_wrap = i_restart ? carry_wrap(
+          restart_sum[ANGLE_W:EIGHTH_LOG2]
+      ) : carry_wrap(
+          est_sum[ANGLE_W:EIGHTH_LOG2]
+      );
+
+      assign carried_phi = est[0] ? est_phi : held_phi;
+      assign carried_wrap = est[0] ? est_wrap : held_wrap;
     end
 
     assign est[b] = i_blk[b] && i_est_valid[b];
@@ -239,6 +257,17 @@ module mrd_unwrap_chain
   logic signed [BPW-1:0][1:0] sva_step;
   logic signed [BPW-1:0][1:0] sva_wrap;
 
+  // Mean seen by each block
+  int sva_mean[BPW];
+
+  always_comb begin
+    for (int b = 0; b < BPW; b++) begin
+      if (i_restart) sva_mean[b] = 0;
+      else if (b > 0 && i_blk[0]) sva_mean[b] = int'($signed(mean[BPW-1]));
+      else sva_mean[b] = int'($signed(mean[0]));
+    end
+  end
+
   always_comb begin
     sva_phi[0]   = i_restart ? 0 : int'(hist_phi_r);
     sva_theta[0] = i_restart ? 0 : int'(hist_theta_r);
@@ -258,7 +287,7 @@ module mrd_unwrap_chain
         sva_phi[b+1]   = int'($signed(i_phi[b]));
         sva_theta[b+1] = int'($signed(i_theta[b]));
       end else if (i_blk[b]) begin
-        carried = sva_phi[b] + int'($signed(mean[b]));
+        carried = sva_phi[b] + sva_mean[b];
         if (carried >= ANGLE_EIGHTH) sva_wrap[b] = 2'sd1;
         else if (carried < -ANGLE_EIGHTH) sva_wrap[b] = -2'sd1;
         sva_step[b]  = sva_wrap[b];
@@ -330,7 +359,8 @@ module mrd_unwrap_chain
   cover property (@(posedge i_clk) disable iff (!i_rst_n) step_r[0] == -2'sd1);
 
   c_carry :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_blk[0] && !est[0] && (mean[0] != '0));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_blk[0] && !est[0] && !i_restart && (mean[0] != '0));
 
   if (BPW > 1) begin : g_cover_pair
     c_two_steps :

@@ -20,7 +20,9 @@ module mrd_unwrap_mean
     input  logic        [BPW-1:0]              i_step_blk,
     input  logic        [BPW-1:0]              i_step_valid,
     input  logic signed [BPW-1:0][ STEP_W-1:0] i_step,
-    // Mean step of each block at arrival, from registers
+    // Mean step at arrival of the first block of a word and, at 128, of a
+    // block after another one in the same word. Both come from registers and
+    // are not cleared by a restart.
     output logic signed [BPW-1:0][ANGLE_W-1:0] o_mean
 );
 
@@ -106,8 +108,7 @@ module mrd_unwrap_mean
     end
   end
 
-  // Mean per block, 0 on a restart as the sums
-  assign o_mean[0] = i_restart ? '0 : mean_before_r;
+  assign o_mean[0] = mean_before_r;
 
   if (BPW > 1) begin : g_second
     logic signed [ANGLE_W-1:0] mean_last_r;
@@ -120,7 +121,7 @@ module mrd_unwrap_mean
       end
     end
 
-    assign o_mean[1] = i_restart ? '0 : (i_blk[0] ? mean_last_r : mean_before_r);
+    assign o_mean[1] = mean_last_r;
   end
 
   // Held steps
@@ -149,52 +150,98 @@ module mrd_unwrap_mean
 
   // Assertions
 `ifndef SYNTHESIS
-  // Sum and mean with wide arithmetic, block by block
-  longint sva_sum[BPW+1];
-  longint sva_before[BPW+1];
+  // The rule with wide arithmetic and its own bookkeeping. Blocks are
+  // numbered at arrival, and the step of each is kept under its number once
+  // it is known. A step counts when its block came after the last restart.
+  localparam int unsigned SVA_RING = 16;
+
+  int unsigned sva_arrive_r;
+  int unsigned sva_known_r;
+  int unsigned sva_first_r;
+  longint sva_sum_r;
+  longint sva_before_r;
+  longint sva_ring_step_r[SVA_RING];
+  logic sva_ring_valid_r[SVA_RING];
+  int unsigned sva_arrive;
+  int unsigned sva_first;
+  longint sva_sum;
+  longint sva_before;
   longint sva_mean[BPW];
-  longint sva_sum_last_r;
-  longint sva_sum_before_r;
-  logic sva_checked_r;
 
   always_comb begin
-    sva_sum[0] = i_restart ? 0 : longint'(sum_last_r);
-    sva_before[0] = i_restart ? 0 : longint'(sum_before_r);
+    sva_arrive = sva_arrive_r;
+    sva_first = i_restart ? sva_arrive_r : sva_first_r;
+    sva_sum = i_restart ? 0 : sva_sum_r;
+    sva_before = i_restart ? 0 : sva_before_r;
     for (int b = 0; b < BPW; b++) begin
       longint mean;
-      longint oldest;
-      mean = (sva_before[b] + 2 ** (MEAN_FRAC - 1)) >>> MEAN_FRAC;
+      longint next;
+      int unsigned oldest;
+      mean = (sva_before + 2 ** (MEAN_FRAC - 1)) >>> MEAN_FRAC;
       if (mean > longint'(ANGLE_EIGHTH) - 1) mean = longint'(ANGLE_EIGHTH) - 1;
       if (mean < -longint'(ANGLE_EIGHTH)) mean = -longint'(ANGLE_EIGHTH);
-      oldest = longint'($signed(oldest_step[b]));
       sva_mean[b] = mean;
-      sva_sum[b+1] = sva_sum[b];
-      sva_before[b+1] = sva_before[b];
+      next = sva_sum;
+      oldest = sva_arrive - LAG;
       if (i_blk[b]) begin
-        if (oldest_valid[b]) sva_sum[b+1] = sva_sum[b] + oldest - (sva_sum[b] >>> MEAN_FRAC);
-        sva_before[b+1] = sva_sum[b];
+        if (sva_arrive >= sva_first + LAG && sva_ring_valid_r[oldest&(SVA_RING-1)])
+          next = sva_sum + sva_ring_step_r[oldest&(SVA_RING-1)] - (sva_sum >>> MEAN_FRAC);
+        sva_before = sva_sum;
+        sva_sum = next;
+        sva_arrive++;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    sva_checked_r <= i_rst_n;
-    sva_sum_last_r <= sva_sum[BPW];
-    sva_sum_before_r <= sva_before[BPW];
+    if (!i_rst_n) begin
+      sva_arrive_r <= 0;
+      sva_known_r <= 0;
+      sva_first_r <= 0;
+      sva_sum_r <= 0;
+      sva_before_r <= 0;
+    end else begin
+      automatic int unsigned known = sva_known_r;
+      for (int b = 0; b < BPW; b++) begin
+        if (i_step_blk[b]) begin
+          sva_ring_step_r[known&(SVA_RING-1)]  <= longint'($signed(i_step[b]));
+          sva_ring_valid_r[known&(SVA_RING-1)] <= i_step_valid[b];
+          known++;
+        end
+      end
+      sva_known_r <= known;
+      sva_arrive_r <= sva_arrive;
+      sva_first_r <= sva_first;
+      sva_sum_r <= sva_sum;
+      sva_before_r <= sva_before;
+    end
   end
 
   a_sum_rule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      sva_checked_r |-> (longint'(sum_last_r) == sva_sum_last_r) &&
-      (longint'(sum_before_r) == sva_sum_before_r))
-  else $error("mrd_unwrap_mean: sum breaks the update rule");
+      (longint'(sum_last_r) == sva_sum_r) && (longint'(sum_before_r) == sva_before_r))
+  else $error("mrd_unwrap_mean: sum %0d breaks the update rule (%0d)", sum_last_r, sva_sum_r);
+
+  a_sum_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sva_sum_r >= -(longint'(1) << (SUM_W - 1))) && (sva_sum_r < (longint'(1) << (SUM_W - 1))))
+  else $error("mrd_unwrap_mean: sum %0d out of %0d bits", sva_sum_r, SUM_W);
+
+  a_step_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sva_known_r + LAG >= sva_arrive)
+  else $error("mrd_unwrap_mean: step of the block eight places back not known at arrival");
 
   for (genvar b = 0; b < BPW; b++) begin : g_sva
     logic signed [ANGLE_W-1:0] mean;
-    assign mean = o_mean[b];
+    if (b == 0) begin : g_first
+      assign mean = o_mean[0];
+    end else begin : g_second
+      assign mean = i_blk[0] ? o_mean[1] : o_mean[0];
+    end
 
     a_mean_rule :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_blk[b] |-> (longint'(mean) == sva_mean[b]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_blk[b] |-> ((i_restart ? 0 : longint'(mean)) == sva_mean[b]))
     else $error("mrd_unwrap_mean: mean of block %0d is not that of the sum two blocks back", b);
   end
 
@@ -205,6 +252,6 @@ module mrd_unwrap_mean
 
   // Cover points
   c_mean_used :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_blk[0] && (o_mean[0] != '0));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_blk[0] && !i_restart && (o_mean[0] != '0));
 
 endmodule
