@@ -237,6 +237,17 @@ module fv_mrd_unwrap_chain
     end
   end
 
+  // Mean that the chain gives each block
+  logic signed [BPW-1:0][ANGLE_W-1:0] dut_mean;
+
+  always_comb begin
+    for (int b = 0; b < BPW; b++) begin
+      if (i_restart) dut_mean[b] = '0;
+      else if (b > 0 && i_blk[0]) dut_mean[b] = u_dut.mean[BPW-1];
+      else dut_mean[b] = u_dut.mean[0];
+    end
+  end
+
   for (genvar b = 0; b < BPW; b++) begin : g_check
     always_ff @(posedge i_clk) begin
       if (past_valid_r && i_rst_n) begin
@@ -247,7 +258,7 @@ module fv_mrd_unwrap_chain
         f_step_rule : assert (step[b] == ref_step_r[1][b]);
         f_angle_rule :
         assert (!i_blk[b] || (phi[b] == ref_phi[b+1] && theta[b] == ref_theta[b+1]));
-        f_mean_rule : assert (!i_blk[b] || u_dut.mean[b] == ref_mean[b]);
+        f_mean_rule : assert (!i_blk[b] || dut_mean[b] == ref_mean[b]);
       end
     end
   end
