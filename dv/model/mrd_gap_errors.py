@@ -50,8 +50,11 @@ def run(args, invalid, dfts, seed):
         received.append((code(r.real) + 1j * code(r.imag)) * (model.QAM_S / plant.ADC_SCALE))
         tags.append({"sent": np.ones(n, bool), "format": np.full(n, int(qam16)), "pos": pos, "nibble": nibble})
 
-    # Gaps start once the pilot logic has framed, as in the top-level tests
-    word_valid = (rng.uniform(size=words) >= invalid) | (np.arange(words) * args.parallel < args.skip)
+    # Gaps of a fixed number of words start once the pilot logic has framed, as
+    # in the top-level tests
+    starts = rng.uniform(size=words) < invalid / args.burst
+    word_valid = np.convolve(starts, np.ones(args.burst, dtype=int))[:words] == 0
+    word_valid |= np.arange(words) * args.parallel < args.skip
     cfg = np.full((words, 2), plant.cfg_word(qam16, args), dtype=np.int64)
     out, formats, _, _, _ = model.carrier_recovery(received[0], received[1], word_valid,
                                                    np.zeros((words, 2), dtype=np.int64), cfg, args.parallel)
@@ -111,6 +114,7 @@ def main():
     parser.add_argument("--symbols", type=int, default=1 << 19, help="per polarization and seed")
     parser.add_argument("--skip", type=int, default=1 << 17, help="symbols left out at the start")
     parser.add_argument("--seeds", type=int, default=2)
+    parser.add_argument("--burst", type=int, default=1, help="invalid words in a row")
     args = parser.parse_args()
 
     print("format invalid dfts bits errors steady after_gap held slip ideal slips losses ber")
