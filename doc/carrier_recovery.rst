@@ -368,11 +368,14 @@ of frame, and removing the true phase instead gives no error at any point.
      - 4.3e-4
      - 7.2e-4
 
-Every error in the table falls in a block without an estimate, and the
-rates hardly depend on dfTs because they come from the phase noise of the
-0.5 MHz linewidth. At 128 the model has no error with 5% or 10% invalid
-words at dfTs = 2e-4, 5e-4 and 1e-3 in either format, with or without noise
-(one seed each). The figures come from::
+Every error in the table falls in a block without an estimate. The rates
+hardly depend on dfTs because they come from the phase noise of the
+0.5 MHz linewidth, which the mean cannot predict. At 26 dB without the
+linewidth 16QAM has no error at 1e-3, and with the linewidth alone it has
+7.9e-5 and 5.8e-4 at 10% and 20%. At 128 the model has no error with 5% or
+10% invalid words in either format, without noise at dfTs = 2e-4, 5e-4 and
+1e-3 and with noise at 2e-4 and 1e-3 (one seed each). The figures come
+from::
 
   python3 dv/model/mrd_gap_errors.py --format 0
   python3 dv/model/mrd_gap_errors.py --format 1
@@ -382,7 +385,8 @@ words at dfTs = 2e-4, 5e-4 and 1e-3 in either format, with or without noise
   python3 dv/model/mrd_gap_errors.py --format 1 --parallel 128 --dfts 2e-4 5e-4 1e-3 --invalid 0.05 0.1 --seeds 1
 
 and the same two at 128 with ``--snr`` and ``--lw`` as above and ``--dfts
-2e-4 1e-3``.
+2e-4 1e-3``, and for the linewidth alone with ``--lw 0.5e6 --dfts 1e-3
+--invalid 0.1 0.2``.
 
 The carried angle is only as good as the mean, and two cases still fail.
 The first is a gap soon after the sum starts from zero. The sum is a leaky
