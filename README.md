@@ -142,7 +142,9 @@ first, and `make netlist-read` needs no synthesis.
 | Synthesized netlists at 16 from X, Icarus | every control output known after reset in all eleven units (mrd_eq with its mac slots, mrd_sbps with its rotations and cost slots driven X, because Icarus cannot hold them) | all known | `make netlist-x UNIT=<unit>` |
 | Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors. On this RTL: mrd_ctl `ctl_p16` (1,039,047 cycles, with `NET_MODE=compare` equal to the RTL from each held output's first strobe), mrd_sbps `cr_sbps_p16` in two parts after the cost fix (every cell but the rotations, 9,634 cycles and 3,340 angles, then the 14 rotations alone), mrd_fest `fest_floor_p16` (29,519) and mrd_unwrap `cr_unwrap_p16` (9,643). On the tree before the mrd_ctl and mrd_sbps changes: mrd_ted `ted_qpsk_p16` (68,575 cycles, `o_pi_code` equal to the RTL in every cycle with `NET_MODE=compare`), mrd_pilot `pilot_p16` (193,847), mrd_nco `nco_p16` (151,345), mrd_spread `cr_spread_p16` (20,034), mrd_eqad `eqad_p16` (4,652), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest, `NET_RTL=` and `NET_ONLY=mrd_sbps_rotate` for mrd_sbps) |
 | Unit test on the RTL as slang reads it for synthesis, at 16 | all eleven units pass with 0 errors (the same tests and cycles as the netlist runs, mrd_ctl 1,039,047) | passes | `make netlist-read UNIT=<unit>` |
-| A preset at every offset of a commit marker's trip, then a commit at the next boundary | every decision equal to the model, the second commit launched in the cycle the spec gives, at 16 and 128 (the test at 128 fails on the RTL before the fix, deciding the first symbols after the boundary in the new format one frame early) | as the spec | `make test TEST=top_preset_commit`, `top_preset_commit_p128` |
+| A preset at every offset of a commit marker's trip, then a commit at the next boundary | every decision equal to the model, the second commit launched in the cycle the spec gives, with the marker at symbols 24, 0 and 63 of a block at 16 and at slots 56 and 127 at 128 (offsets 0 to 30 at 128 can meet the boundary inside the trip) | as the spec | `make test TEST=top_preset_commit`, `top_preset_commit_first`, `top_preset_commit_last`, `top_preset_commit_p128`, `top_preset_commit_s127_p128` |
+| A format written after its announce word, with another shadow write just before the start of frame F + 2 | both commit in one launch at the announced start of F + 3, every decision equal to the model, at 16 and 128 (at 128 the RTL before the fix launched the other write at F + 2 and left the format pending) | as the spec | `make test TEST=top_format_late`, `top_format_late_p128`, `ctl_format_late_p128`, `ctl_announce_hold_p128` |
+| Radius-directed steps and the Mueller-Muller detector at the top level | main taps started at 1.078 in MODE 2 follow the mean path of the RDE rule at 1.110 of its pace (1.067 at 128) and end within 0.004 of its fixed point, EVM falls from 338 to 80 (predicted drop 264); with the xy row giving an asymmetry of ∓400 in mode 3 the loop locks at −0.195 and +0.197 symbol against the Mueller-Muller prediction of ∓0.192, where the decision-free detector (peak 59) cannot balance it | as the model | `make test TEST=top_eq_rde`, `top_eq_rde_p128`, `top_ted_mm_asym`, `make test-long TEST=top_ted_mm_asym_p128` |
 
 Synthesis at 128 before placement, slow corner, 2.409 ns
 (`make synth UNIT=<unit>`, then `make synth-summary`). Every unit and every
@@ -155,9 +157,10 @@ mrd_eq its glue and 256 `mrd_eq_mac` slots, and mrd_sbps its glue, two
 twice. The +15 ps of mrd_sbps is the stage-2 rotation timed from its ports
 with the 40% input budget, although a register of the chain drives them.
 Paths across a cut are timed only against that budget. mrd_ctl and
-mrd_sbps were synthesized on this RTL, after their last changes, and the
-other units on the tree before it, which differs from this one only in
-those two units. Runs took 0.3 to 36 minutes, on a shared machine, with a
+mrd_unwrap were synthesized on this RTL, after their last changes. The other
+units were synthesized on earlier trees, which differ from this one only in
+comments and in the names of a few registers of mrd_fe_dc, mrd_sbps_chain
+and the RAM wrappers (proved equal with Yosys and ABC). Runs took 0.3 to 36 minutes, on a shared machine, with a
 peak of 3.6 GB (the timing of mrd_unwrap).
 
 | Unit | Cells | Area (µm²) | Worst setup slack (ps) |
@@ -171,10 +174,10 @@ peak of 3.6 GB (the timing of mrd_unwrap).
 | mrd_sbps (glue, 2 chains, 14 rotations) | 2,436,162 | 327,881 | +15 |
 | mrd_sbps_chain slice, with its rotations | 1,124,398 | 152,592 | +15 (chain glue alone +818) |
 | mrd_spread | 256,066 | 33,471 | +854 |
-| mrd_unwrap | 1,211,590 | 160,007 | +101 |
+| mrd_unwrap | 1,216,008 | 160,231 | +78 |
 | mrd_pilot | 595,997 | 72,123 | +484 |
 | mrd_ted | 51,239 | 6,544 | +561 |
-| mrd_ctl | 7,639 | 965 | +195 |
+| mrd_ctl | 7,536 | 952 | +207 |
 
 Place and route at 16, 415 MHz, ASAP7, one unit or slice at a time,
 flat (`make pnr-slices PNR_UNITS=<unit>`, then
@@ -238,26 +241,9 @@ feature or a known weakness, with its reason.
   the 16QAM bring-up at 16 and the QPSK bring-up at 128 see with the Jones
   matrix turning, are therefore not counted. Neither run shows a slip in
   tracking.
-- Place and route at 16 is not complete. mrd_ted (49,462 cells) has no
-  finished layout. It was tried twice with an earlier flow (against the
-  ideal clock edge hold repair ran out of buffers in CTS, then with the
-  latency-matched port delays it passed global routing, setup +0.2 ps at
-  WC and hold +20.0 ps, before detailed routing was stopped at 12.9 GB to
-  free memory), and once more with this flow, stopped in placement to
-  leave the machine to the layouts that had to be timed again.
-  `mrd_eq_slice` and the mrd_sbps cost-sum slice are synthesized only.
-  `mrd_sbps_rotate_slice` was laid out on the RTL before the `mrd_sbps_cost`
-  fix, which added 786 cells to a cost slot at 16 (+176.5 ps against
-  +160.1 ps before placement). No slice holds the glue input paths of
-  mrd_fest (+383 ps before placement), because a wrapper would hold the
-  whole unit, 97,009 cells and 40 macros at 16 (`doc/architecture.rst`,
-  Layout slices).
-- `mrd_spread_slice` was laid out and timed with the earlier check, which
-  took the port latency from the tree as CTS estimated it at both corners,
-  and was not run again. That check could pass input hold at the fast
-  corner with up to 56 ps more slack than the routed tree gives
-  (`mrd_fest_slice`), so its fast-corner input hold (+14.7 ps reported) is
-  not signed off.
+- No layout slice holds the glue input paths of mrd_fest (+383 ps before
+  placement), because a wrapper would hold the whole unit, 97,009 cells and
+  40 macros at 16 (`doc/architecture.rst`, Layout slices).
 - The flow repairs hold against one port latency that spans both corners,
   because OpenSTA 3.1 takes one clock latency for every corner and its
   modes did not take a latency of their own. The repair therefore pads
@@ -273,13 +259,21 @@ feature or a known weakness, with its reason.
   models written with non-blocking assignments, because Verilator 5.052
   writes the state of the ASAP7 flop primitive with a blocking assignment.
   `syn/netlist.py` replaces the primitive in its copy of the cell models.
-- In 16QAM with 10% to 15% invalid words, a residual frequency offset gives
-  bit errors at constant latency (`top_16qam_latency` with the estimator
-  on, `+FEST=00080010`, 137 errors), because blocks without valid symbols
-  are compensated with a held angle. No test in the lists runs this
-  setting. `top_qpsk_sweep_gaps` and `top_16qam_sweep_gaps`
-  (`dv/tests/list_long`, marked known) fail at 16 for the same reason, with
-  decisions that match the model exactly.
+- A block without an estimate (one with an invalid word) is carried
+  forward by the mean step per block, which cannot follow laser phase
+  noise. In 16QAM at 26 dB with 0.5 MHz linewidth and 10% invalid words the
+  floating-point model gives 8.8e-5 at 16, and `top_16qam_sweep_gaps`
+  (`dv/tests/list_long`, known) has 2 and 5 bit errors in two steps where
+  1.9 are allowed, with decisions that match the model exactly. Gaps within
+  about 1,500 blocks of a reset, a restart or a step of the residual offset,
+  and runs of invalid words longer than about 16 blocks, can still end in a
+  quadrant slip, which the pilots correct and count
+  (`doc/carrier_recovery.rst`, Blocks without an estimate).
+  `top_16qam_latency_fest` (known) gives 175 bit errors and no slip with
+  the estimator on, not yet traced. `top_16qam_latency_dfts` (known) slips
+  once after a commit of four stages with a window of 8 while every word is
+  valid (the false minimum below). With `CTRL.ACQUIRE` set, a gap while
+  locked restarts acquisition (`doc/interface.rst`, Errors).
 - The estimator's interpolation side can be wrong within a few hundredths
   of a bin of a bin centre, where the error stays small (worst 0.26 bin at
   16QAM 17 dB over 120 estimates at 16). At N = 256 it discards about a
@@ -306,18 +300,18 @@ feature or a known weakness, with its reason.
   the maxima taken from its register table.
 - CI has run on two CPUs of an 8-core machine (taskset), not on a 2-core
   machine (Build and test).
-- CI runs no joint adaptation at 128. `top_bringup_16qam_p128`,
-  `top_adapt_joint_*_p128` and `top_seq_joint_p128` run in
-  `dv/tests/list_long`, and at 16 the same tests run in CI.
+- At 128 the adaptation modes, the polarization guard, the tap-row swap,
+  shift and rotation, the acquisition sequencer and its restarts, and
+  estimates at 512 and 1,024 points and under the floor run at the top level
+  only in `dv/tests/list_long`, outside CI. Of these, `top_fest_floor_p128`,
+  `top_fest_split_p128`, `top_fest_drift_p128`, `top_fest_latency_p128`,
+  the `top_fest_acquire_*_p128` runs, `top_jones_p128`, `top_apb_p128` and
+  the sweeps and bit-exact runs at 128 have no recorded result on this RTL
+  (`doc/test_plan.rst`, Features at the top level).
 - `top_seq_rows_p128` does not count bit errors. It checks the valid and
   frame-start marks, STATUS and LOL_COUNT, while its checker logs 5,248 bit
   errors in 20,664 bits, which the test expects because the row shift moves
   Y against the line.
-- `tb_mrd_unwrap` and `tb_mrd_cr` check that a position without an
-  estimate due has a zero step, which is weaker than the comparison of the
-  step-valid mask they made before that output was removed. The assertion
-  `a_step_needs_estimate` of mrd_unwrap_chain checks the same rule in every
-  run.
 - `read_slang` drops an `always_comb` that indexes with a size cast of
   nested loop variables (such as `t[5'(r*8+j)]`) and leaves its outputs
   undriven, and it ignores `(* anyconst *)`. Both were found while writing
@@ -345,15 +339,14 @@ feature or a known weakness, with its reason.
 - A commit that falls due in the first cycle of `i_preset_n` is launched
   with the settings from before the preset, and the defaults take over in
   the next cycle (`doc/interface.rst`, Resets).
-- `top_preset_commit` runs without phase noise (24 dB, no linewidth),
-  because carrier recovery running a few blocks in the other format around
-  a preset slips a quadrant under 0.5 MHz linewidth (the model slips with
-  it). It runs one seed per size, so the marker lands at one slot (56 at
-  128), and at 128 the offsets at which a second commit could meet the old
-  marker stop at 13, because the test's register writes must finish before
-  the next boundary. At 16 a frame outlasts the marker, so on the RTL
-  before the fix the test failed only on `STATUS.COMMIT_BUSY`.
-- At the top level a radius-directed mode that took no step would go
-  unnoticed, because decision-directed adaptation always follows it, and
-  `top_ted_mm` would also pass if mode 3 selected the decision-free
-  detector. `eqad_rde_p16` and `tb_mrd_ted` check both at the unit level.
+- `top_preset_commit` runs without phase noise. At 16 with 0.5 MHz
+  linewidth the design matched the model on every symbol, but carrier
+  recovery slipped a quadrant 68 times around the presets (all restored by
+  the pilots), which the checker against the transmitters counts as errors.
+  With the marker on the first symbol of a block it can slip around a preset
+  even without phase noise, and the model slips with it
+  (`top_preset_commit_slip` at 16 and `top_preset_commit_s0_p128`, known).
+  At 128 the only frame boundary inside the marker's trip is 32 cycles after
+  the launch, so a second commit can meet the old marker only for presets
+  at offsets 0 to 30. From offset 31 on, a lost count would show only in
+  `STATUS.COMMIT_BUSY`.
