@@ -125,7 +125,8 @@ Unit tests
    * - ``tb_mrd_unwrap``
      - ``cr_unwrap_*``
      - Every compensated symbol and quadrant step bit-exact, noise-free wraps
-       at ±1e-3, SECTIONS, held state over invalid blocks, restart.
+       at ±1e-3, SECTIONS, the step and count of every block with or without an
+       estimate, restart.
    * - ``tb_mrd_cr``
      - ``cr_chain_*`` and the other ``cr_*`` cases
      - The carrier-recovery units connected as at the top, bit-exact, with
@@ -786,6 +787,10 @@ the report after an RTL change may mean that a file has to be added.
      - The quadrant count steps by +1 and by -1.
    * - ``mrd_unwrap_chain.c_two_steps``
      - At 128, both blocks of one word step the count.
+   * - ``mrd_unwrap_chain.c_carry``
+     - A block without an estimate carries the held angle forward.
+   * - ``mrd_unwrap_mean.c_mean_used``
+     - A nonzero mean step is there for a block.
    * - ``mrd_nco.c_new_frequency``
      - A new frequency reaches a valid block (at 128, always the second
        block of its word).
@@ -1262,22 +1267,14 @@ earlier build. Each is also a line of the known issues in the README.
        which takes far longer than a top-level run. These are covered in
        ``tb_mrd_ctl`` only, with the maxima taken from its register table.
    * - carrier recovery
-     - 16QAM with 10% to 15% invalid words and a residual frequency offset
-       with the estimator on gives bit errors (``top_16qam_latency`` with
-       ``+FEST=00080010``). No test of the lists runs this setting, and
-       ``top_qpsk_sweep_gaps`` and ``top_16qam_sweep_gaps`` of
-       ``dv/tests/list_long`` are marked known at 16 for the same cause.
+     - Blocks without an estimate are carried forward by the mean step,
+       which cannot follow laser phase noise. ``top_16qam_sweep_gaps``,
+       ``top_16qam_latency_fest`` and ``top_16qam_latency_dfts`` of
+       ``dv/tests/list_long`` are marked known at 16 (the last slips on the
+       false minimum of a window of 8), while the QPSK gap runs pass.
    * - adaptation
      - Polarization rotation faster than 1e-7 rad per symbol at 128. At 16,
        1.5e-7 is tracked and 2e-7 misses the 16QAM BER bound.
-   * - adaptation
-     - At the top level a radius-directed mode that took no step would go
-       unnoticed, because decision-directed adaptation follows it in every
-       test. ``eqad_rde_p16`` checks the mode in the loop testbench.
-   * - timing loop
-     - ``top_ted_mm`` would also pass if mode 3 selected the
-       decision-free detector, because both detectors settle on the same
-       phase. The selection is checked in ``tb_mrd_ted`` only.
    * - timing loop
      - Clock offsets beyond ±50 ppm, the acquisition range. 100 ppm at 128
        was not pulled in within 8,000 cycles, and no test of the lists runs
