@@ -441,3 +441,86 @@ Found by reading
        test at 128 decided the first symbols after the boundary in the new
        format one frame early, and at 16, where a frame outlasts the
        marker, it failed only on ``STATUS.COMMIT_BUSY``.
+
+Review of the commit across resets
+----------------------------------
+
+The fix of C1 was reviewed again against the requirements and the Commit and
+Resets text, with cases worked cycle by cycle and the directed ones run in
+``tb_mrd_ctl``. The gap row was found while tracing the known error rates
+of the gap runs in the floating-point model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - At 128 a frame lasts 32 cycles and a commit is in flight for 58. A
+       shadow write that completed just before the start of frame
+       ``F + 2``, with no format pending at the announce, launched there and
+       was still in flight at ``F + 3``, so a format written after the
+       announce stayed pending while the line had switched. A preset in the
+       announce cycle also dropped the announced boundary. The new format's
+       symbols were decided in the old one (data corruption, 128 only).
+     - medium
+     - From an announce word with frame lock to its boundary no commit is
+       launched except at that boundary, whether or not a format is
+       pending, and the announced boundary is kept through ``i_preset_n``.
+     - ``ctl_format_late_p16`` and ``_p128``, ``ctl_announce_hold_p16``
+       and ``_p128``, the property ``f_held_to_announced`` of the proof
+       ``mrd_ctl_commit`` (fails on the old RTL at step 4), and
+       ``top_format_late`` and ``top_format_late_p128`` (every decision
+       against the model).
+   * - D2
+     - With both resets in one cycle the Resets text said both that a
+       commit launched then is in place at the end of the cycle and that
+       the units take the defaults.
+     - medium (text)
+     - The preset wins, as the RTL does. The text says so.
+     - ``ctl_*`` (``t_commit_resets``) on the register side. No top-level
+       test asserts both resets in one cycle.
+   * - D3
+     - The text said a transfer started during a preset completes in the
+       first cycle after it, which the tap window with its wait states does
+       not.
+     - low (text)
+     - A tap transfer completes in ``q + 3``, or ``q + 4`` for a write with
+       a byte strobe clear.
+     - ``ctl_*`` (``t_preset``, ``PREADY`` checked in every cycle).
+   * - D4
+     - The value read back after a preset of one cycle was not stated.
+     - low (text)
+     - Configuration and shadow registers, ``STATUS.FORMAT`` and
+       ``FORMAT_PENDING`` read their defaults.
+     - ``ctl_*`` (``t_preset``, ``t_commit_resets``).
+   * - D5
+     - The text said a commit launched in the first preset cycle can only
+       follow a marker that has left, which ``i_rst_n`` removing that
+       marker contradicts.
+     - low (text)
+     - The exception is named.
+     - ``ctl_*`` (``t_commit_resets``, a launch in the first preset cycle
+       right after ``i_rst_n``).
+   * - D6
+     - A block without an estimate was compensated with the angle held from
+       the last block with one. With invalid words and a residual frequency
+       offset the held angle fell behind (0.08 rad per block at
+       dfTs = 2e-4), so the valid words of such blocks at 16 and 32 were
+       decided wrongly without a flag, and a run of such blocks could end a
+       quarter turn off at every ``PARALLEL`` (data corruption with
+       ``CTRL.ACQUIRE`` clear).
+     - high
+     - The held angle is carried forward by the mean step per block, with
+       the wrap into the quadrant count (:doc:`carrier_recovery`, Unwrap).
+       Errors left by laser phase noise in 16QAM are in the README's known
+       issues.
+     - ``cr_unwrap_p16`` and ``_p128`` and the ``cr_valid_gap_*`` cases
+       (step and count of every block against the model, wraps of blocks
+       without an estimate counted), the proof ``mrd_unwrap_chain``
+       (``f_mean_rule``, ``f_quad_wrap``), and ``top_qpsk_sweep_gaps`` and
+       ``top_qpsk_latency_dfts`` in ``dv/tests/list_long``.
