@@ -205,7 +205,7 @@ this tree except where the table says otherwise.
 | mrd_nco | `mrd_nco_rot`, one rotation slot of 16 | 9,015 | 1,092 | 40% | +363.5 (0) | +913.9 (0) | +66.8 (0) | +19.6 (0) |
 | mrd_eqad | `mrd_eqad_step`, `POSITIONS` 4, the tap step at the four positions of 16 | 33,962 | 3,920 | 44% | +591.1 (0) | +1,043.3 (0) | +87.1 (0) | +17.3 (0) |
 | mrd_fest | `mrd_fest_slice`, the power and peak stage and the X butterfly | 40,170 | 5,133 | 42% | +129.8 (0) | +1,220.0 (0) | +69.7 (0) | +16.8 (0) |
-| mrd_sbps | `mrd_sbps_rotate_slice`, `STAGE` 2, `LANES` 12, the stage-2 test rotations of 12 lanes with their cost sums and the stage compare (RTL before the cost fix below) | 34,915 | 4,460 | 41% | +521.6 (0) | +1,274.4 (0) | +82.8 (0) | +12.4 (0) |
+| mrd_sbps | `mrd_sbps_rotate_slice`, `STAGE` 2, `LANES` 12, the stage-2 test rotations of 12 lanes with their cost sums and the stage compare | 34,489 | 4,423 | 42% | +567.7 (0) | +1,277.0 (0) | +86.7 (0) | +14.7 (0) |
 | mrd_pilot | `mrd_pilot_slice`, `PARALLEL` 16, the format select and slicers of the glue with their inputs registered | 11,447 | 1,508 | 51% | +1,030.2 (0) | +1,224.6 (0) | +80.6 (0) | +14.6 (0) |
 | mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization | 8,946 | 1,195 | 45% | +587.0 (0) | +999.7 (0) | +80.8 (0) | +17.4 (0) |
 | mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 8,481 | 1,025 | 40% | +122.2 (0) | +793.6 (0) | +89.5 (0) | +16.9 (0) |
