@@ -50,12 +50,12 @@ to end at every `PARALLEL`: top-level tests at 16 and 128 in CI, and at 32,
 64 and the rest of 128 in `make test-long`. The bring-up sequence of the
 requirements (a few register writes, `CTRL.ACQUIRE`, a poll of
 `STATUS.LOCK`) reaches lock from the centre-spike taps with every plant
-impairment on, in both formats, at 16 and at 128. Release 1.0 is not
-declared, because the layouts at 16 are not complete: mrd_ctl and slices of
-seven units are laid out and meet setup and hold at both corners, the
-mrd_spread slice was timed only with an earlier check, and mrd_ted,
-`mrd_eq_slice` and the mrd_sbps cost-sum slice have no finished layout
-(layout table below).
+impairment on, in both formats, at 16 and at 128. Every unit or its layout
+slices pass place and route at 16 at both corners (layout table below).
+Release 1.0 is not declared. Blocks without an estimate still cost 16QAM
+bit errors under laser phase noise, one gap run has errors not yet traced,
+and several top-level runs at 128 outside CI have no result on this RTL
+(known issues).
 `doc/test_plan.rst` says which checks run where and what is not tested.
 
 ## Build and test
@@ -193,9 +193,9 @@ flow's final report with it, then signs off each corner with the latency of
 its own routed tree (`syn/pnr_sta.tcl`). Slack in ps, with the number of
 violating endpoints in parentheses. Every layout below has no router DRC
 violation and every net routed. Each was run in this tree's flow
-(`mrd_fest_slice`, `mrd_sbps_rotate_slice` and the first part of
-`mrd_pilot_slice` before the buffer limit below was raised), on the RTL of
-this tree except where the table says otherwise.
+(`mrd_fest_slice` and the first part of `mrd_pilot_slice` before the buffer
+limit below was raised), on this RTL or on an earlier tree that differs from
+it only in comments and register names.
 
 | Unit | Laid out | Cells | Area (µm²) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---:|---:|---:|---:|---:|---:|---:|
@@ -214,22 +214,16 @@ this tree except where the table says otherwise.
 | mrd_eq | `mrd_eq_slice`, one complex filter of one output slot | 41,478 | 5,383 | 42% | +904.6 (0) | +1,256.2 (0) | +92.6 (0) | +17.7 (0) |
 | mrd_sbps | `mrd_sbps_slice`, the decisions and cost sums of one stage slot of one engine | 36,435 | 4,946 | 47% | +707.2 (0) | +1,254.2 (0) | +82.3 (0) | +14.5 (0) |
 
-The virtual clock's latency used to come from the tree as CTS estimated it,
-spanning the earliest arrival at the fast corner to the latest at the slow
-one, at both corners. The routed tree is about 30% faster, so that check
-missed output hold at the fast corner where the real tree does not
-(mrd_eqad_step −4.6 ps on 45 ports, mrd_fest_slice −16.3 ps) and passed
-input hold with up to 56 ps to spare that it does not have. Every layout
-above but `mrd_spread_slice` was run in this tree's flow and timed with each
-corner's own tree, and the earlier layouts of `mrd_fe_dc`,
-`mrd_fe_skew_slot`, `mrd_nco_rot`, `mrd_pilot_search` and `mrd_unwrap_slice` were
-run again for that. `mrd_spread_slice` keeps its figures from the earlier
-flow and check, so its input hold at the fast corner is not signed off. The
-hold repair after CTS may now use buffers up to 30% of the instances,
-because `mrd_pilot_slice` needed 22% (every registered input is padded for
-hold) and stopped at the flow's default of 20%. mrd_ted was started once
-more and stopped in placement to leave the machine to the layouts above, so its
-best figure is still the one after global routing from an earlier flow.
+The flow's own final report, which takes one port latency spanning both
+corners, is more pessimistic than the sign-off above. It shows hold misses at
+the fast corner for `mrd_eqad_step` (−4.6 ps), `mrd_fest_slice` (−16.3 ps),
+`mrd_eq_slice` (−12.7 ps), `mrd_sbps_slice` (−11.5 ps) and
+`mrd_sbps_rotate_slice` (−1.4 ps), and for mrd_ted also a setup miss of
+−5.9 ps and a hold miss of −16.7 ps, because CTS estimated a slower tree
+(latency up to 358.6 ps at the slow corner against 253.3 ps routed). The
+hold repair after CTS may use buffers up to 30% of the instances, because
+`mrd_pilot_slice` needed 22% (every registered input is padded for hold).
+mrd_ted, 52,033 cells, routed in 36 minutes with a peak of 16.2 GB.
 
 ## Known issues
 
