@@ -144,7 +144,7 @@ first, and `make netlist-read` needs no synthesis.
 | Unit test on the RTL as slang reads it for synthesis, at 16 | all eleven units pass with 0 errors (the same tests and cycles as the netlist runs), mrd_ctl and mrd_unwrap on this RTL and the others on earlier trees whose logic is the same | passes | `make netlist-read UNIT=<unit>` |
 | A preset at every offset of a commit marker's trip, then a commit at the next boundary | every decision equal to the model, the second commit launched in the cycle the spec gives, with the marker at symbols 24, 0 and 63 of a block at 16 and at slots 56 and 127 at 128 (offsets 0 to 30 at 128 can meet the boundary inside the trip) | as the spec | `make test TEST=top_preset_commit`, `top_preset_commit_first`, `top_preset_commit_last`, `top_preset_commit_p128`, `top_preset_commit_s127_p128` |
 | A format written after its announce word, with another shadow write just before the start of frame F + 2 | both commit in one launch at the announced start of F + 3, every decision equal to the model, at 16 and 128 (at 128 the RTL before the fix launched the other write at F + 2 and left the format pending) | as the spec | `make test TEST=top_format_late`, `top_format_late_p128`, `ctl_format_late_p128`, `ctl_announce_hold_p128` |
-| Invalid words at a residual offset, QPSK at 16 (dfTs −2e-4 in the sweep with gaps, 5e-4 with 10% to 15% invalid words) | 0 bit errors, decisions equal to the model, with blocks without an estimate carried forward by the mean step (the held angle before gave 545 bit errors and 18 slips) | none | `make test-long TEST=top_qpsk_sweep_gaps`, `top_qpsk_latency_dfts` |
+| Invalid words at a residual offset, QPSK at 16 (dfTs −2e-4 in the sweep with gaps, 5e-4 with 10% to 15% invalid words) | 0 bit errors, decisions equal to the model, with blocks without an estimate carried forward by the mean step (the held angle gave 545 bit errors and one slip in the sweep, and 16,406 bit errors and 18 slips in the latency run) | none | `make test-long TEST=top_qpsk_sweep_gaps`, `top_qpsk_latency_dfts` |
 | Radius-directed steps and the Mueller-Muller detector at the top level | main taps started at 1.078 in MODE 2 follow the mean path of the RDE rule at 1.110 of its pace (1.067 at 128) and end within 0.004 of its fixed point, EVM falls from 338 to 80 (predicted drop 264); with the xy row giving an asymmetry of ∓400 in mode 3 the loop locks at −0.195 and +0.197 symbol against the Mueller-Muller prediction of ∓0.192, where the decision-free detector (peak 59) cannot balance it | as the model | `make test TEST=top_eq_rde`, `top_eq_rde_p128`, `top_ted_mm_asym`, `make test-long TEST=top_ted_mm_asym_p128` |
 
 Synthesis at 128 before placement, slow corner, 2.409 ns
