@@ -53,9 +53,9 @@ requirements (a few register writes, `CTRL.ACQUIRE`, a poll of
 impairment on, in both formats, at 16 and at 128. Every unit or its layout
 slices pass place and route at 16 at both corners (layout table below).
 Release 1.0 is not declared. Blocks without an estimate still cost 16QAM
-bit errors under laser phase noise, one gap run has errors not yet traced,
-and several top-level runs at 128 outside CI have no result on this RTL
-(known issues).
+bit errors under laser phase noise, two 16QAM gap runs fail after a commit
+of a window of 8 at a residual offset, and several top-level runs at 128
+outside CI have no result on this RTL (known issues).
 `doc/test_plan.rst` says which checks run where and what is not tested.
 
 ## Build and test
@@ -264,10 +264,12 @@ feature or a known weakness, with its reason.
   and runs of invalid words longer than about 16 blocks, can still end in a
   quadrant slip, which the pilots correct and count
   (`doc/carrier_recovery.rst`, Blocks without an estimate).
-  `top_16qam_latency_fest` (known) gives 175 bit errors and no slip with
-  the estimator on, not yet traced. `top_16qam_latency_dfts` (known) slips
-  once after a commit of four stages with a window of 8 while every word is
-  valid (the false minimum below). With `CTRL.ACQUIRE` set, a gap while
+  `top_16qam_latency_fest` (known, estimator on) gives 175 bit errors and
+  no slip, and `top_16qam_latency_dfts` (known) slips once. Both start right
+  after the commit of a four-stage SBPS with a window of 8, in words that
+  are all valid, which points at the false minimum of a 16QAM window of 8
+  (below). This was not traced further, and `top_16qam_latency` at zero
+  offset passes the same settings with 0 errors. With `CTRL.ACQUIRE` set, a gap while
   locked restarts acquisition (`doc/interface.rst`, Errors).
 - The estimator's interpolation side can be wrong within a few hundredths
   of a bin of a bin centre, where the error stays small (worst 0.26 bin at
