@@ -251,36 +251,8 @@ and then :math:`\hat\varphi_p = \hat\varphi`, :math:`\hat\theta_p =
 \hat\theta`. ``D2`` is twice :math:`(\hat\varphi_p + \hat\theta_p/2) -
 (\hat\varphi - \hat\theta/2)`, so the step is that difference rounded to a
 multiple of :math:`\pi/2` and limited to ±1, with an exact tie giving no step.
-
-A block without an estimate (an invalid block) carries the held angle forward
-by the mean phase change per block, so that a residual frequency offset does
-not leave it behind. Each polarization keeps a running sum ``A`` of block
-steps (signed, 26 bits, 9 of them fraction), zero after reset. For a block
-``n`` with an estimate the step taken from the held angle is::
-
-  S(n) = φ - φp + 16384*step          (17 bits signed, φp before the update)
-
-For a block ``n`` without an estimate::
-
-  m     = clamp(rnd(A(n-2), 9), -8192, 8191)
-  a     = φp + m
-  wrap  = +1 when a >= 8192, -1 when a < -8192, else 0
-  φp    = a - 16384*wrap
-  k     = (k + wrap) mod 4
-
-``θp`` is held, and the block is compensated with the new ``φp``, the held
-``θp`` and the new ``k``. After every block ``n``, valid or not, the sum is
-updated with the step of the block eight places back::
-
-  A(n) = A(n-1) + S(n-8) - (A(n-1) >>> 9)   when block n-8 had an estimate
-  A(n) = A(n-1)                              otherwise
-
-``A(n)`` is the sum after block ``n``, so an invalid block uses the sum as it
-stood after the block two places back. ``rnd(A, 9)`` is the mean of about the
-last 512 steps, in angle units. The lags of two and eight blocks cost nothing
-in accuracy and leave the sum off the quadrant chain's critical path at 128,
-where two blocks pass per cycle. With every block valid, ``A`` is never read,
-and the angles, counts and decisions are those of the rule above alone.
+A block without an estimate (an invalid block) changes no state and is
+compensated with the held angle, spread and count.
 
 The block is split into ``N = 1 << SPREAD.SECTIONS`` sections (1, 2, 4, 8 or
 16) of ``64/N`` symbols. Section ``q`` (0 to ``N-1``) is rotated by::
@@ -304,152 +276,102 @@ A block gets an SBPS estimate only when every word that holds it is valid.
 At 64 and 128 a block lies inside one word, so a block without an estimate
 has no valid symbol and nothing of it is decided. At 16 and 32 a block spans
 four or two words, and the valid words of a block with one invalid word are
-still decided. With one word in ten invalid at 16, a third of the blocks have
-no estimate (1 - 0.9^4).
+still decided. Their symbols are turned by the angle, spread and quadrant
+count held from the last block with an estimate. With one word in ten
+invalid at 16, a third of the blocks have no estimate (1 - 0.9^4).
 
-Such a block is turned by the held angle carried forward by the mean step
-``m``, with the held spread and the quadrant count after its wrap (Unwrap
-above). At a constant residual offset the mean is the phase change per
-block, so the carried angle follows the carrier through the gap and the
-count wraps where the true phase does. At dfTs = 1e-3, for example, the
-phase turns by 0.40 rad (4194 angle units) per block, and once the sum has
-settled ``m`` is 4194 or 4195. A block in a gap is then off by the error of
-the mean times its distance from the last estimate, plus the laser phase
-noise over that distance.
+The held angle falls behind a residual frequency offset by about
+:math:`2\pi \cdot 64\,\mathrm{dfTs}` per block, which is 0.08 rad at
+dfTs = 2e-4. A 16QAM corner point is decided wrongly once it is turned by
+0.29 rad, so at 2e-4 the fourth block in a row without an estimate gives
+errors even without noise. QPSK has :math:`\pi/4`.
+
+The quadrant count moves by at most one step per estimate, and the step is
+right only while the phase moves less than :math:`\pi/4` from one estimate
+to the next. After a run of blocks without an estimate of about
+1/(512 dfTs) blocks or more (two at 1e-3, ten at 2e-4) the count can end a
+quarter turn off. The pilot logic corrects it after eight agreeing pilots,
+and until then the decisions of the following blocks are lost as well,
+although they have good estimates. This happens at every ``PARALLEL``, and
+at 128 one invalid word removes two blocks of each polarization. With
+``CTRL.ACQUIRE`` set, a gap while locked restarts acquisition instead
+(:doc:`interface`, Errors).
 
 The table gives the bit error rate of the floating-point model, which
 follows the same rule, at 16 with random invalid words. Each word is
-invalid with the given probability. The settings are the register defaults.
-Each point is two seeds of 2^19 symbols per polarization, of which the first
-2^17 have no invalid word and are not counted. No point has a slip or a loss
-of frame, and removing the true phase instead gives no error at any point.
+invalid with the given probability. There is no noise and no linewidth,
+and the settings are the register defaults. Each point is two seeds of
+2^19 symbols per polarization, of which the first 2^17 have no invalid
+word and are not counted. The number of slips corrected by the pilots
+follows in parentheses, and "lost" marks a run in which the pilot logic lost
+the frame. Removing the true phase instead gives no error at any point.
 
 .. list-table::
    :header-rows: 1
 
-   * - Format, channel, dfTs
+   * - Format, dfTs
      - 5% invalid
      - 10%
      - 15%
      - 20%
-   * - QPSK, no noise, 1e-4 to 1e-3
+   * - QPSK, 1e-4
      - 0
      - 0
      - 0
      - 0
-   * - 16QAM, no noise, 1e-4 to 1e-3
+   * - QPSK, 2e-4
      - 0
+     - 7.2e-4 (2)
+     - 3.5e-3 (14)
+     - 2.1e-2 (75)
+   * - QPSK, 5e-4
+     - 6.1e-3 (24)
+     - 5.4e-2 (193)
+     - 2.35e-1, lost
+     - 4.81e-1, lost
+   * - QPSK, 1e-3
+     - 1.93e-1, lost
+     - 4.86e-1, lost
+     - 4.97e-1, lost
+     - 5.05e-1, lost
+   * - 16QAM, 1e-4
      - 0
-     - 0
-     - 0
-   * - QPSK, 20 dB, 0.5 MHz, 1e-4 to 1e-3
-     - 0
-     - 0
-     - 0
-     - 0
-   * - 16QAM, 26 dB, 0.5 MHz, 1e-4
-     - 5.6e-6
-     - 7.3e-5
-     - 3.6e-4
-     - 6.3e-4
-   * - 16QAM, 26 dB, 0.5 MHz, 2e-4
-     - 7.0e-6
-     - 8.8e-5
-     - 3.9e-4
-     - 6.6e-4
-   * - 16QAM, 26 dB, 0.5 MHz, 5e-4
-     - 9.2e-6
-     - 9.0e-5
-     - 3.7e-4
-     - 6.3e-4
-   * - 16QAM, 26 dB, 0.5 MHz, 1e-3
-     - 1.4e-5
-     - 1.1e-4
-     - 4.3e-4
-     - 7.2e-4
+     - 4.1e-5 (0)
+     - 3.0e-4 (0)
+     - 1.5e-3 (0)
+   * - 16QAM, 2e-4
+     - 1.2e-4 (0)
+     - 2.1e-3 (2)
+     - 9.7e-3 (16)
+     - 3.4e-2 (75)
+   * - 16QAM, 5e-4
+     - 1.1e-2 (24)
+     - 6.8e-2 (204)
+     - 2.18e-1, lost
+     - 3.87e-1, lost
+   * - 16QAM, 1e-3
+     - 1.75e-1, lost
+     - 3.83e-1, lost
+     - 3.98e-1, lost
+     - 4.02e-1, lost
 
-Every error in the table falls in a block without an estimate. The rates
-hardly depend on dfTs because they come from the phase noise of the
-0.5 MHz linewidth, which the mean cannot predict. At 26 dB without the
-linewidth 16QAM has no error at 1e-3, and with the linewidth alone it has
-7.9e-5 and 5.8e-4 at 10% and 20%. At 128 the model has no error with 5% or
-10% invalid words in either format, without noise at dfTs = 2e-4, 5e-4 and
-1e-3 and with noise at 2e-4 and 1e-3 (one seed each). The figures come
-from::
+Without invalid words no point has an error. Where no slip occurs, every
+error falls in a block without an estimate. Blocks with an estimate, the
+first one after a gap included, err only in runs with slips, and then
+almost only while a slip is being corrected.
+At the SNR of the settings sweep (QPSK 20 dB, 16QAM 26 dB) with 0.5 MHz
+linewidth the errors start earlier (16QAM at 1e-4 gives 8.3e-5, 5.6e-4,
+2.1e-3 and 4.9e-3 from 5% to 20%, QPSK at 1e-4 slips twice with 15%), and
+from 5e-4 on the rates are close to those above. The true phase again gives
+no error. At 128 the model has no error at
+2e-4 with up to 10% invalid words, and at 5e-4 QPSK slips 12 times with 5%
+(5.2e-3), every error falling in the slips. The figures come from::
 
   python3 dv/model/mrd_gap_errors.py --format 0
   python3 dv/model/mrd_gap_errors.py --format 1
   python3 dv/model/mrd_gap_errors.py --format 0 --snr 20 --lw 0.5e6
   python3 dv/model/mrd_gap_errors.py --format 1 --snr 26 --lw 0.5e6
   python3 dv/model/mrd_gap_errors.py --format 0 --parallel 128 --dfts 2e-4 5e-4 1e-3 --invalid 0.05 0.1 --seeds 1
-  python3 dv/model/mrd_gap_errors.py --format 1 --parallel 128 --dfts 2e-4 5e-4 1e-3 --invalid 0.05 0.1 --seeds 1
-
-and the same two at 128 with ``--snr`` and ``--lw`` as above and ``--dfts
-2e-4 1e-3``, and for the linewidth alone with ``--lw 0.5e6 --dfts 1e-3
---invalid 0.1 0.2``.
-
-The carried angle is only as good as the mean, and two cases still fail.
-The first is a gap soon after the sum starts from zero. The sum is a leaky
-average with a time constant of 512 blocks, so ``n`` blocks after a reset
-or a restart the mean still lacks :math:`(1 - 1/512)^n` of the step, 37%
-after 512 blocks and 1% after 2400. The same holds after a step of the
-residual offset, for example a new NCO frequency, because a frequency
-clear does not touch the sum. The second is a long run of invalid words, in
-which the error of the mean and the phase noise add up block by block. At
-0.5 MHz the phase noise alone has a standard deviation of 0.06 rad times
-the square root of the run length in blocks.
-
-When the angle error reaches :math:`\pi/4` the quadrant count ends a
-quarter turn off. The pilot logic corrects it after eight agreeing pilots,
-and until then the decisions of the following blocks are lost as well. With
-``CTRL.ACQUIRE`` set, a gap while locked restarts acquisition instead
-(:doc:`interface`, Errors). The second table shows both cases at 16, with
-the number of slips corrected by the pilots in parentheses. The early gaps
-start 512 blocks after reset, once the pilot logic has framed, and the
-errors are counted over the next 1024 blocks (two seeds, no noise). The long
-runs are 10% of the words invalid in runs of a fixed length, with the
-channels of the first table.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - QPSK
-     - 16QAM
-   * - Early gaps, 10%, dfTs = 5e-4
-     - 0
-     - 1.0e-4
-   * - Early gaps, 20%, dfTs = 5e-4
-     - 0
-     - 6.9e-3 (2)
-   * - Early gaps, 10%, dfTs = 1e-3
-     - 0
-     - 2.1e-2 (9)
-   * - Early gaps, 20%, dfTs = 1e-3
-     - 4.9e-2 (25)
-     - 2.1e-1 (38), frame lost
-   * - Runs of 64 words (16 blocks), noise, dfTs = 1e-3
-     - 1.1e-6
-     - 1.2e-4
-   * - Runs of 256 words (64 blocks), noise, dfTs = 2e-4
-     - 8.8e-4 (5)
-     - 7.7e-4 (4)
-   * - Runs of 256 words (64 blocks), noise, dfTs = 1e-3
-     - 1.05e-3 (5)
-     - 1.1e-3 (5)
-   * - Runs of 1024 words (256 blocks), no noise, dfTs = 1e-3
-     - 3.3e-4 (2)
-     - 3.3e-4 (2)
-
-In the last row the slips come from the mean, which 2400 blocks after reset
-is still about 0.004 rad per block short. The figures come from::
-
-  python3 dv/model/mrd_gap_errors.py --format 0 --dfts 5e-4 1e-3 --invalid 0.1 0.2 --skip 32768 --symbols 98304
-  python3 dv/model/mrd_gap_errors.py --format 1 --dfts 5e-4 1e-3 --invalid 0.1 0.2 --skip 32768 --symbols 98304
-  python3 dv/model/mrd_gap_errors.py --format 0 --snr 20 --lw 0.5e6 --dfts 2e-4 1e-3 --invalid 0.1 --burst 64 256
-  python3 dv/model/mrd_gap_errors.py --format 1 --snr 26 --lw 0.5e6 --dfts 2e-4 1e-3 --invalid 0.1 --burst 64 256
-  python3 dv/model/mrd_gap_errors.py --format 0 --dfts 1e-3 --invalid 0.1 --burst 1024
-  python3 dv/model/mrd_gap_errors.py --format 1 --dfts 1e-3 --invalid 0.1 --burst 1024
 
 Configuration per block
 -----------------------
@@ -466,8 +388,7 @@ Restart
 A restart (``ACTION.RESTART`` or the sequencer) is a one-cycle pulse. A pulse
 in cycle ``t`` acts on every block whose last word is at the carrier-recovery
 input in cycle ``t`` or later. Those blocks see the spread sums, counts and
-votes, the unwrap history and quadrant counts, and the mean step sum ``A``
-with its eight held steps as after reset. Blocks whose
+votes and the unwrap history and quadrant counts as after reset. Blocks whose
 last word entered before cycle ``t`` finish under the old state. Each unit
 delays the pulse to the pipeline stage where its state is updated, so the rule
 holds although the state sits deep in the pipeline.

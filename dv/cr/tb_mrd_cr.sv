@@ -87,8 +87,8 @@ module tb_mrd_cr;
   mrd_side_t side_out;
   mrd_cr_sym_t [PARALLEL-1:0] x_out;
   mrd_cr_sym_t [PARALLEL-1:0] y_out;
-  logic [BPW-1:0][1:0] quad_x;
-  logic [BPW-1:0][1:0] quad_y;
+  logic [1:0] quad_x;
+  logic [1:0] quad_y;
   logic signed [BPW-1:0][1:0] step_x;
   logic signed [BPW-1:0][1:0] step_y;
 
@@ -158,16 +158,14 @@ module tb_mrd_cr;
       .o_y        (y_out)
   );
 
-  // Steps and counts from inside the unwrapper, the counts held for a cycle
-  // to line up with the word that they turned
+  // Steps and counts from inside the unwrapper, the count held for a cycle
+  // to line up with the word that it turned
   assign step_x = u_unwrap.u_chain_x.step_r;
   assign step_y = u_unwrap.u_chain_y.step_r;
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(BPW); b++) begin
-      quad_x[b] <= u_unwrap.u_rotate_x.quad_e5_r[b];
-      quad_y[b] <= u_unwrap.u_rotate_y.quad_e5_r[b];
-    end
+    quad_x <= u_unwrap.u_rotate_x.quad_e5_r[BPW-1];
+    quad_y <= u_unwrap.u_rotate_y.quad_e5_r[BPW-1];
   end
 
   // Watchdog
@@ -221,7 +219,7 @@ module tb_mrd_cr;
 
   class word_entry;
     mrd_cr_word_result word;
-    int quad[BPW][2];
+    int quad[2];
     block_item item[BPW];
     int offset;
   endclass
@@ -268,8 +266,6 @@ module tb_mrd_cr;
   int gaps_mid_block = 0;
   int steps_up = 0;
   int steps_down = 0;
-  int invalid_steps_checked = 0;
-  int invalid_wraps = 0;
   int commits_done = 0;
 
   // Directed-check state, per source and polarization
@@ -1081,22 +1077,20 @@ module tb_mrd_cr;
       int got[2];
       got[0] = int'($signed(step_x[b]));
       got[1] = int'($signed(step_y[b]));
-      // A position with no block two cycles ago must not step
+      // A position with no estimate two cycles ago must not step
       if (!mask[b]) begin
         if (got[0] != 0 || got[1] != 0)
-          fail($sformatf("unwrap: position %0d: step x %0d y %0d with no block", b, got[0], got[1]
-               ));
+          fail($sformatf(
+               "unwrap: position %0d: step x %0d y %0d with no estimate", b, got[0], got[1]));
         continue;
       end
       for (int p = 0; p < 2; p++) begin
         steps_checked++;
-        if (!e.result[b].est_valid) invalid_steps_checked++;
         if (got[p] != e.result[b].step[p])
           fail($sformatf(
-               "unwrap: block %0d pol %0d (estimate %0d): step %0d, expected %0d",
+               "unwrap: block %0d pol %0d: step %0d, expected %0d",
                e.item[b].number,
                p,
-               e.result[b].est_valid,
                got[p],
                e.result[b].step[p]
                ));
@@ -1115,16 +1109,14 @@ module tb_mrd_cr;
       if (side_out !== w.word.side)
         fail($sformatf(
              "unwrap: word %0d: o_side %h, expected %h", w.word.word, side_out, w.word.side));
-      for (int b = 0; b < int'(BPW); b++)
-      if (quad_x[b] !== 2'(w.quad[b][0]) || quad_y[b] !== 2'(w.quad[b][1]))
+      if (quad_x !== 2'(w.quad[0]) || quad_y !== 2'(w.quad[1]))
         fail($sformatf(
-             "unwrap: word %0d block %0d: count x %0d y %0d, expected x %0d y %0d",
+             "unwrap: word %0d: count x %0d y %0d, expected x %0d y %0d",
              w.word.word,
-             w.item[b].number,
-             quad_x[b],
-             quad_y[b],
-             w.quad[b][0],
-             w.quad[b][1]
+             quad_x,
+             quad_y,
+             w.quad[0],
+             w.quad[1]
              ));
       for (int k = 0; k < int'(PARALLEL); k++) begin
         got_x.push_back(x_out[k]);
@@ -1463,18 +1455,16 @@ module tb_mrd_cr;
           first_seen = 1'b1;
           for (int p = 0; p < 2; p++) first_wraps[p] = wraps_of(item.middle[p]);
         end
-        if (!steps_due.exists(due + STEP_DELAY)) steps_due[due+STEP_DELAY] = new();
-        entry = steps_due[due+STEP_DELAY];
-        entry.mask[b] = 1'b1;
-        entry.result[b] = results[i];
-        entry.item[b] = item;
         if (results[i].est_valid) begin
+          if (!steps_due.exists(due + STEP_DELAY)) steps_due[due+STEP_DELAY] = new();
+          entry = steps_due[due+STEP_DELAY];
+          entry.mask[b] = 1'b1;
+          entry.result[b] = results[i];
+          entry.item[b] = item;
           for (int p = 0; p < 2; p++) begin
             check_phi(MODEL, item, p, results[i].phi[p]);
             check_step(MODEL, item, p, results[i].step[p]);
           end
-        end else begin
-          for (int p = 0; p < 2; p++) if (results[i].step[p] != 0) invalid_wraps++;
         end
         for (int p = 0; p < 2; p++)
         check_theta(MODEL, item, p, results[i].theta[p], results[i].votes[p]);
@@ -1482,7 +1472,7 @@ module tb_mrd_cr;
       foreach (words[i]) begin
         automatic word_entry entry = new();
         entry.word = words[i];
-        foreach (results[r]) entry.quad[results[r].position] = results[r].quad;
+        entry.quad = results[results.size()-1].quad;
         entry.item = blocks_now;
         entry.offset = (PARALLEL >= BLOCK_LEN) ? 0 : i * int'(PARALLEL);
         words_due[epoch_start+words[i].word+LATENCY] = entry;
@@ -1502,8 +1492,6 @@ module tb_mrd_cr;
     if (due < now) fail($sformatf("run: estimate due in cycle %0d never compared", due));
     foreach (words_due[due])
     if (due < now) fail($sformatf("run: word due in cycle %0d never compared", due));
-    foreach (steps_due[due])
-    if (due < now) fail($sformatf("run: step due in cycle %0d never compared", due));
 
     $display(
         "tb_mrd_cr: compared %0d settings, %0d angles, %0d spreads, %0d steps, %0d words (%0d symbols), %0d invalid blocks",
@@ -1548,11 +1536,8 @@ module tb_mrd_cr;
         if (WPB > 1 && gaps_mid_block == 0) fail("coverage: no mid-block gap");
         if (steps_up == 0 || steps_down == 0)
           fail("coverage: quadrant steps of both signs not exercised");
-        if (invalid_wraps == 0) fail("coverage: no invalid block wrapped");
-        $display(
-            "tb_mrd_cr: %0d invalid blocks (%0d steps checked, %0d wraps), %0d mid-block gaps, %0d steps up, %0d down",
-            invalid_blocks, invalid_steps_checked, invalid_wraps, gaps_mid_block, steps_up,
-            steps_down);
+        $display("tb_mrd_cr: %0d invalid blocks, %0d mid-block gaps, %0d steps up, %0d down",
+                 invalid_blocks, gaps_mid_block, steps_up, steps_down);
       end
       TEST_WRAP_NOISE_FREE: begin
         $display("tb_mrd_cr: %0d step checks (%0d steps), %0d decisions, %0d decision errors",
@@ -1654,9 +1639,6 @@ module tb_mrd_cr;
         end
         if (gap_held_checks == 0 || gap_clear_checks == 0 || gap_valid_checks == 0)
           fail("coverage: invalid blocks with and without a clear not checked");
-        $display("tb_mrd_cr: %0d steps of invalid blocks checked, %0d wraps",
-                 invalid_steps_checked, invalid_wraps);
-        if (invalid_wraps == 0) fail("coverage: no invalid block wrapped");
       end
       TEST_SBPS_BOUND: begin
         for (int s = 0; s < SOURCES; s++)

@@ -15,10 +15,6 @@ module tb_mrd_unwrap;
   localparam int WATCHDOG_CYCLES = CYCLES + 2000;
   localparam int MAX_REPORTS = 10;
 
-  // The first segment drifts long enough for the mean step to follow it, so
-  // that blocks without an estimate wrap
-  localparam int FIRST_DRIFT_BLOCKS = 400;
-
   // Frequency offsets of the drift segments, cycles per symbol
   localparam real DRIFT = 1.0e-3;
 
@@ -46,8 +42,8 @@ module tb_mrd_unwrap;
   mrd_side_t side_out;
   mrd_cr_sym_t [PARALLEL-1:0] x_out;
   mrd_cr_sym_t [PARALLEL-1:0] y_out;
-  logic [BPW-1:0][1:0] quad_x_out;
-  logic [BPW-1:0][1:0] quad_y_out;
+  logic [1:0] quad_x_out;
+  logic [1:0] quad_y_out;
   logic signed [BPW-1:0][1:0] step_x_out;
   logic signed [BPW-1:0][1:0] step_y_out;
 
@@ -76,16 +72,14 @@ module tb_mrd_unwrap;
   );
 
   // Steps and counts from inside the unwrapper. The rotation turns a word by
-  // the counts of its blocks one cycle before the word leaves, so we hold
-  // them for a cycle to line them up with x_out and y_out.
+  // the count of its last block one cycle before the word leaves, so we hold
+  // that count for a cycle to line it up with x_out and y_out.
   assign step_x_out = dut.u_chain_x.step_r;
   assign step_y_out = dut.u_chain_y.step_r;
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < int'(BPW); b++) begin
-      quad_x_out[b] <= dut.u_rotate_x.quad_e5_r[b];
-      quad_y_out[b] <= dut.u_rotate_y.quad_e5_r[b];
-    end
+    quad_x_out <= dut.u_rotate_x.quad_e5_r[BPW-1];
+    quad_y_out <= dut.u_rotate_y.quad_e5_r[BPW-1];
   end
 
   // Watchdog
@@ -105,8 +99,7 @@ module tb_mrd_unwrap;
 
   class word_entry;
     mrd_cr_word_result word;
-    int quad[BPW][2];
-    int block[BPW];
+    int quad[2];
   endclass
 
   class step_entry;
@@ -132,8 +125,6 @@ module tb_mrd_unwrap;
   int steps_down = 0;
   int wraps_checked = 0;
   int invalid_blocks = 0;
-  int invalid_steps_checked = 0;
-  int invalid_wraps = 0;
   int restarts_done = 0;
   int resets_done = 0;
   int sections_seen[5];
@@ -179,7 +170,7 @@ module tb_mrd_unwrap;
     segment_kind = (pick < 35) ? SEGMENT_MODEL : (pick < 55) ? SEGMENT_DRIFT_UP :
         (pick < 75) ? SEGMENT_DRIFT_DOWN : SEGMENT_RANDOM;
     segments_seen[segment_kind]++;
-    segment_left = (segments_done == 1) ? FIRST_DRIFT_BLOCKS : 20 + int'($urandom_range(60));
+    segment_left = 20 + int'($urandom_range(60));
     case (segment_kind)
       SEGMENT_DRIFT_UP: begin
         segment_slope = 2.0 * PI * DRIFT;
@@ -273,16 +264,14 @@ module tb_mrd_unwrap;
         words_checked++;
         if (side_out !== e.word.side)
           fail($sformatf("word %0d: o_side %h, expected %h", e.word.word, side_out, e.word.side));
-        for (int b = 0; b < int'(BPW); b++)
-        if (quad_x_out[b] !== 2'(e.quad[b][0]) || quad_y_out[b] !== 2'(e.quad[b][1]))
+        if (quad_x_out !== 2'(e.quad[0]) || quad_y_out !== 2'(e.quad[1]))
           fail($sformatf(
-               "word %0d block %0d: count x %0d y %0d, expected x %0d y %0d",
+               "word %0d: count x %0d y %0d, expected x %0d y %0d",
                e.word.word,
-               e.block[b],
-               quad_x_out[b],
-               quad_y_out[b],
-               e.quad[b][0],
-               e.quad[b][1]
+               quad_x_out,
+               quad_y_out,
+               e.quad[0],
+               e.quad[1]
                ));
         for (int k = 0; k < int'(PARALLEL); k++) begin
           if (x_out[k] !== e.word.x[k] || y_out[k] !== e.word.y[k]) begin
@@ -334,11 +323,11 @@ module tb_mrd_unwrap;
         steps_due.delete(now);
       end
       for (int b = 0; b < int'(BPW); b++) begin
-        // A position with no block two cycles ago must not step
+        // A position with no estimate two cycles ago must not step
         if (!mask[b]) begin
           if (step_x_out[b] !== 2'sd0 || step_y_out[b] !== 2'sd0)
             fail($sformatf(
-                 "position %0d: step x %0d y %0d with no block",
+                 "position %0d: step x %0d y %0d with no estimate",
                  b,
                  signed_value(
                      16'(step_x_out[b]), 2
@@ -350,14 +339,12 @@ module tb_mrd_unwrap;
           continue;
         end
         steps_checked += 2;
-        if (!e.result[b].est_valid) invalid_steps_checked += 2;
         if (signed_value(16'(step_x_out[b]), 2) == -2 || signed_value(16'(step_y_out[b]), 2) == -2)
           fail($sformatf("block %0d: step beyond one quadrant", e.result[b].block));
         if (step_x_out[b] !== 2'(e.result[b].step[0]) || step_y_out[b] !== 2'(e.result[b].step[1]))
           fail($sformatf(
-               "block %0d (estimate %0d): step x %0d y %0d, expected x %0d y %0d",
+               "block %0d: step x %0d y %0d, expected x %0d y %0d",
                e.result[b].block,
-               e.result[b].est_valid,
                signed_value(
                    16'(step_x_out[b]), 2
                ),
@@ -382,7 +369,6 @@ module tb_mrd_unwrap;
 
   initial begin
     automatic int seed = 1;
-    automatic int gap_percent = 2;
     automatic int epoch_cycle = 0;
     automatic int epoch_start = 0;
     automatic int reset_left = 0;
@@ -391,11 +377,10 @@ module tb_mrd_unwrap;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($value$plusargs("TRACE=%d", trace_block));
-    void'($value$plusargs("GAP_PERCENT=%d", gap_percent));
     void'($urandom(seed));
     $display("tb_mrd_unwrap: PARALLEL=%0d SEED=%0d", PARALLEL, seed);
     channel = new();
-    gaps = new(gap_percent, 4);
+    gaps = new(2, 4);
     model = new(PARALLEL);
     model.force_estimates = 1'b1;
     estimator = new(PARALLEL);
@@ -522,8 +507,8 @@ module tb_mrd_unwrap;
         entry.result[b] = results[i];
         if (!results[i].est_valid) invalid_blocks++;
 
-        // Steps two cycles after the estimates, for every block
-        begin
+        // Steps two cycles after the estimates, for blocks with an estimate
+        if (results[i].est_valid) begin
           automatic step_entry step;
           if (steps_due.exists(due + STEP_DELAY)) begin
             step = steps_due[due+STEP_DELAY];
@@ -536,8 +521,6 @@ module tb_mrd_unwrap;
           if (results[i].step[0] != 0 || results[i].step[1] != 0) steps_nonzero++;
           if (results[i].step[0] > 0 || results[i].step[1] > 0) steps_up++;
           if (results[i].step[0] < 0 || results[i].step[1] < 0) steps_down++;
-          if (!results[i].est_valid)
-            for (int p = 0; p < 2; p++) if (results[i].step[p] != 0) invalid_wraps++;
         end
 
         // Noise-free drift: the count moves exactly at the true wraps
@@ -578,10 +561,7 @@ module tb_mrd_unwrap;
         automatic word_entry entry = new();
         automatic int input_cycle = epoch_start + words[i].word;
         entry.word = words[i];
-        foreach (results[r]) begin
-          entry.quad[results[r].position]  = results[r].quad;
-          entry.block[results[r].position] = results[r].block;
-        end
+        entry.quad = results[results.size()-1].quad;
         words_due[input_cycle+LATENCY] = entry;
       end
 
@@ -631,15 +611,13 @@ module tb_mrd_unwrap;
     if (segments_seen[s] == 0) fail($sformatf("segment kind %0d not exercised", s));
     if (steps_up == 0 || steps_down == 0) fail("quadrant steps of both signs not exercised");
     if (wraps_checked == 0) fail("no drift wrap checked");
-    if (invalid_wraps == 0) fail("no block without an estimate wrapped");
 
     $display("tb_mrd_unwrap: %0d words (%0d symbols)", words_checked, symbols_checked);
     $display(
         "tb_mrd_unwrap: %0d steps (%0d blocks with a step, %0d up, %0d down), %0d drift checks",
         steps_checked, steps_nonzero, steps_up, steps_down, wraps_checked);
-    $display(
-        "tb_mrd_unwrap: %0d invalid blocks (%0d steps checked, %0d wraps), %0d restarts, %0d resets",
-        invalid_blocks, invalid_steps_checked, invalid_wraps, restarts_done, resets_done);
+    $display("tb_mrd_unwrap: %0d invalid blocks, %0d restarts, %0d resets", invalid_blocks,
+             restarts_done, resets_done);
     if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
     else if (symbols_checked == 0 || steps_checked == 0) $display("TEST FAILED: nothing compared");
     else if (restarts_done == 0 || resets_done == 0) $display("TEST FAILED: no restart or reset");

@@ -23,13 +23,6 @@ package mrd_cr_model_pkg;
   localparam longint CR_LIMIT = longint'(1) << (CR_W - 1);
   localparam longint SYM_LIMIT = longint'(1) << (SYM_W - 1);
 
-  // Mean step of blocks without an estimate
-  localparam int MEAN_LAG = 8;
-  localparam int unsigned MEAN_FRAC = 9;
-  localparam longint MEAN_STEP_LIMIT = longint'(1) << 16;
-  localparam longint MEAN_SUM_LIMIT = longint'(1) << 25;
-  localparam longint EIGHTH = longint'(ANGLE_EIGHTH);
-
   // Arithmetic helpers
 
   function automatic longint rnd(longint v, int unsigned f);
@@ -375,72 +368,28 @@ package mrd_cr_model_pkg;
     int quad;
     int step;
 
-    // Mean step: the sum after the last two blocks and the steps of the last
-    // eight, oldest first
-    longint sum;
-    longint sum_before;
-    longint held_step[$];
-    bit held_valid[$];
-
     function new();
       reset();
     endfunction
 
     function void reset();
-      phi = 0;
+      phi   = 0;
       theta = 0;
-      quad = 0;
-      step = 0;
-      sum = 0;
-      sum_before = 0;
-      held_step.delete();
-      held_valid.delete();
-      for (int i = 0; i < MEAN_LAG; i++) begin
-        held_step.push_back(0);
-        held_valid.push_back(1'b0);
-      end
+      quad  = 0;
+      step  = 0;
     endfunction
 
-    // Mean step per block from the sum after the block two places back
-    function longint mean_step();
-      return clamp(rnd(sum_before, MEAN_FRAC), -EIGHTH, EIGHTH - 1);
-    endfunction
-
-    // One block in stream order, with or without an estimate. Returns the
-    // quadrant step, which for a block without an estimate is its wrap.
+    // Returns the quadrant step of a block with an estimate, 0 otherwise
     function int update(bit est_valid, int phi_new, int theta_new);
-      longint d2, carried, block_step, oldest_step, next_sum;
-      bit oldest_valid;
+      longint d2;
       step = 0;
-      block_step = 0;
-
-      if (est_valid) begin
-        d2 = 2 * (longint'(phi) - longint'(phi_new)) + longint'(theta) + longint'(theta_new);
-        if (d2 > QUARTER) step = 1;
-        else if (d2 < -QUARTER) step = -1;
-        block_step = longint'(phi_new) - longint'(phi) + QUARTER * step;
-        if (block_step < -MEAN_STEP_LIMIT || block_step >= MEAN_STEP_LIMIT)
-          $error("mrd_cr_model: block step %0d out of 17 bits", block_step);
-        phi   = phi_new;
-        theta = theta_new;
-      end else begin
-        carried = longint'(phi) + mean_step();
-        if (carried >= EIGHTH) step = 1;
-        else if (carried < -EIGHTH) step = -1;
-        phi = int'(carried - QUARTER * step);
-      end
-      quad = (quad + step) & 3;
-
-      // Sum update with the step of the block eight places back
-      oldest_step = held_step.pop_front();
-      oldest_valid = held_valid.pop_front();
-      held_step.push_back(block_step);
-      held_valid.push_back(est_valid);
-      next_sum = oldest_valid ? sum + oldest_step - (sum >>> MEAN_FRAC) : sum;
-      if (next_sum < -MEAN_SUM_LIMIT || next_sum >= MEAN_SUM_LIMIT)
-        $error("mrd_cr_model: mean step sum %0d out of 26 bits", next_sum);
-      sum_before = sum;
-      sum = next_sum;
+      if (!est_valid) return 0;
+      d2 = 2 * (longint'(phi) - longint'(phi_new)) + longint'(theta) + longint'(theta_new);
+      if (d2 > QUARTER) step = 1;
+      else if (d2 < -QUARTER) step = -1;
+      quad  = (quad + step) & 3;
+      phi   = phi_new;
+      theta = theta_new;
       return step;
     endfunction
 

@@ -19,8 +19,6 @@ RING_POWER = {RING_INNER: 2.0 * QAM_S**2, RING_OUTER: 18.0 * QAM_S**2}
 QPSK_POWER = 10.0 * QAM_S**2
 ANGLE_UNIT = 2.0 * math.pi / 65536.0
 VOTE_LEN = 127
-MEAN_LEN = 512
-MEAN_LAG = 8
 WORD_LEN = 16
 SLIP_CONFIRM = 8
 FRAME_MISS_LIMIT = 6
@@ -185,27 +183,11 @@ def unwrap(phi, theta, valid, blocks, cfgs):
     quadrants = np.zeros(len(blocks), dtype=int)
     phi_prev = theta_prev = 0.0
     k = 0
-
-    # Mean step of the blocks with an estimate, as in the bit-exact rule: the sum
-    # after the last two blocks and the steps of the last eight
-    total = total_before = 0.0
-    held = deque([None] * MEAN_LAG)
     for b in range(len(blocks)):
         if valid[b]:
             d2 = 2.0 * (phi_prev - phi[b]) + theta_prev + theta[b]
-            step = 1 if d2 > math.pi / 2 else -1 if d2 < -math.pi / 2 else 0
-            held.append(phi[b] - phi_prev + step * math.pi / 2)
+            k = (k + (1 if d2 > math.pi / 2 else -1 if d2 < -math.pi / 2 else 0)) % 4
             phi_prev, theta_prev = phi[b], theta[b]
-        else:
-            carried = phi_prev + min(max(total_before / MEAN_LEN, -math.pi / 4), math.pi / 4)
-            step = 1 if carried >= math.pi / 4 else -1 if carried < -math.pi / 4 else 0
-            held.append(None)
-            phi_prev = carried - step * math.pi / 2
-        k = (k + step) % 4
-        oldest = held.popleft()
-        total_before = total
-        if oldest is not None:
-            total += oldest - total / MEAN_LEN
         quadrants[b] = k
         sections = cfgs[b].sections
         span = BLOCK_LEN // sections

@@ -27,7 +27,7 @@ def record_corrections(log, pilot=model.PilotTracker.pilot):
     model.PilotTracker.pilot = wrapped
 
 
-def run(args, invalid, burst, dfts, seed):
+def run(args, invalid, dfts, seed):
     rng = np.random.default_rng(seed)
     n = args.symbols
     qam16 = args.format == 1
@@ -50,11 +50,8 @@ def run(args, invalid, burst, dfts, seed):
         received.append((code(r.real) + 1j * code(r.imag)) * (model.QAM_S / plant.ADC_SCALE))
         tags.append({"sent": np.ones(n, bool), "format": np.full(n, int(qam16)), "pos": pos, "nibble": nibble})
 
-    # Gaps of a fixed number of words start once the pilot logic has framed, as
-    # in the top-level tests
-    starts = rng.uniform(size=words) < invalid / burst
-    word_valid = np.convolve(starts, np.ones(burst, dtype=int))[:words] == 0
-    word_valid |= np.arange(words) * args.parallel < args.skip
+    # Gaps start once the pilot logic has framed, as in the top-level tests
+    word_valid = (rng.uniform(size=words) >= invalid) | (np.arange(words) * args.parallel < args.skip)
     cfg = np.full((words, 2), plant.cfg_word(qam16, args), dtype=np.int64)
     out, formats, _, _, _ = model.carrier_recovery(received[0], received[1], word_valid,
                                                    np.zeros((words, 2), dtype=np.int64), cfg, args.parallel)
@@ -114,23 +111,20 @@ def main():
     parser.add_argument("--symbols", type=int, default=1 << 19, help="per polarization and seed")
     parser.add_argument("--skip", type=int, default=1 << 17, help="symbols left out at the start")
     parser.add_argument("--seeds", type=int, default=2)
-    parser.add_argument("--burst", type=int, nargs="+", default=[1], help="invalid words in a row")
     args = parser.parse_args()
 
-    print("format invalid burst dfts bits errors steady after_gap held slip ideal slips losses ber")
-    for burst in args.burst:
-        for dfts in args.dfts:
-            for invalid in args.invalid:
-                total = {}
-                for seed in range(1, args.seeds + 1):
-                    for key, value in run(args, invalid, burst, dfts, seed).items():
-                        total[key] = total.get(key, 0) + value
-                errors = sum(total[f"model_{label}"] for label in KINDS)
-                ideal = sum(total[f"ideal_{label}"] for label in KINDS)
-                print(f"{'16QAM' if args.format else 'QPSK'} {invalid:.2f} {burst} {dfts:.0e} "
-                      + f"{total['bits']} {errors} "
-                      + " ".join(str(total[f"model_{label}"]) for label in KINDS)
-                      + f" {ideal} {total['slips']} {total['losses']} {errors / total['bits']:.2e}", flush=True)
+    print("format invalid dfts bits errors steady after_gap held slip ideal slips losses ber")
+    for dfts in args.dfts:
+        for invalid in args.invalid:
+            total = {}
+            for seed in range(1, args.seeds + 1):
+                for key, value in run(args, invalid, dfts, seed).items():
+                    total[key] = total.get(key, 0) + value
+            errors = sum(total[f"model_{label}"] for label in KINDS)
+            ideal = sum(total[f"ideal_{label}"] for label in KINDS)
+            print(f"{'16QAM' if args.format else 'QPSK'} {invalid:.2f} {dfts:.0e} {total['bits']} {errors} "
+                  + " ".join(str(total[f"model_{label}"]) for label in KINDS)
+                  + f" {ideal} {total['slips']} {total['losses']} {errors / total['bits']:.2e}", flush=True)
     return 0
 
 

@@ -1,5 +1,4 @@
 rtl/cr/mrd_unwrap_delay.sv
-rtl/cr/mrd_unwrap_mean.sv
 rtl/cr/mrd_unwrap_chain.sv
 rtl/cr/mrd_unwrap_angle.sv
 rtl/cr/mrd_unwrap_slot.sv
