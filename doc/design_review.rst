@@ -507,20 +507,22 @@ of the gap runs in the floating-point model.
      - ``ctl_*`` (``t_commit_resets``, a launch in the first preset cycle
        right after ``i_rst_n``).
    * - D6
-     - A block without an estimate was compensated with the angle held from
+     - A block without an estimate is compensated with the angle held from
        the last block with one. With invalid words and a residual frequency
-       offset the held angle fell behind (0.08 rad per block at
-       dfTs = 2e-4), so the valid words of such blocks at 16 and 32 were
-       decided wrongly without a flag, and a run of such blocks could end a
+       offset the held angle falls behind (0.08 rad per block at
+       dfTs = 2e-4), so the valid words of such blocks at 16 and 32 are
+       decided wrongly without a flag, and a run of such blocks can end a
        quarter turn off at every ``PARALLEL`` (data corruption with
        ``CTRL.ACQUIRE`` clear).
      - high
-     - The held angle is carried forward by the mean step per block, with
-       the wrap into the quadrant count (:doc:`carrier_recovery`, Unwrap).
-       Errors left by laser phase noise in 16QAM are in the README's known
-       issues.
-     - ``cr_unwrap_p16`` and ``_p128`` and the ``cr_valid_gap_*`` cases
-       (step and count of every block against the model, wraps of blocks
-       without an estimate counted), the proof ``mrd_unwrap_chain``
-       (``f_mean_rule``, ``f_quad_wrap``), and ``top_qpsk_sweep_gaps`` and
-       ``top_qpsk_latency_dfts`` in ``dv/tests/list_long``.
+     - None yet. A carry of the held angle by the mean step per block,
+       with its wrap into the quadrant count, removed the QPSK errors but
+       slipped ten times in ``top_fest_latency``, where a new estimate steps
+       the residual offset while 10% of the words are invalid, so it was
+       taken out. A fix must follow a step of the offset.
+     - ``top_qpsk_sweep_gaps``, ``top_16qam_sweep_gaps``,
+       ``top_16qam_latency_fest``, ``top_16qam_latency_dfts`` and
+       ``top_qpsk_latency_dfts`` in ``dv/tests/list_long`` (known, decisions
+       equal to the model), and the floating-point study of
+       ``dv/model/mrd_gap_errors.py`` (:doc:`carrier_recovery`, Blocks
+       without an estimate).

@@ -125,8 +125,7 @@ Unit tests
    * - ``tb_mrd_unwrap``
      - ``cr_unwrap_*``
      - Every compensated symbol and quadrant step bit-exact, noise-free wraps
-       at ±1e-3, SECTIONS, the step and count of every block with or without an
-       estimate, restart.
+       at ±1e-3, SECTIONS, held state over invalid blocks, restart.
    * - ``tb_mrd_cr``
      - ``cr_chain_*`` and the other ``cr_*`` cases
      - The carrier-recovery units connected as at the top, bit-exact, with
@@ -787,10 +786,6 @@ the report after an RTL change may mean that a file has to be added.
      - The quadrant count steps by +1 and by -1.
    * - ``mrd_unwrap_chain.c_two_steps``
      - At 128, both blocks of one word step the count.
-   * - ``mrd_unwrap_chain.c_carry``
-     - A block without an estimate carries the held angle forward.
-   * - ``mrd_unwrap_mean.c_mean_used``
-     - A nonzero mean step is there for a block.
    * - ``mrd_nco.c_new_frequency``
      - A new frequency reaches a valid block (at 128, always the second
        block of its word).
@@ -1267,11 +1262,12 @@ earlier build. Each is also a line of the known issues in the README.
        which takes far longer than a top-level run. These are covered in
        ``tb_mrd_ctl`` only, with the maxima taken from its register table.
    * - carrier recovery
-     - Blocks without an estimate are carried forward by the mean step,
-       which cannot follow laser phase noise. ``top_16qam_sweep_gaps``,
-       ``top_16qam_latency_fest`` and ``top_16qam_latency_dfts`` of
-       ``dv/tests/list_long`` are marked known at 16 (the last slips on the
-       false minimum of a window of 8), while the QPSK gap runs pass.
+     - With invalid words and a residual frequency offset, blocks without an
+       estimate are decided with a held angle and can slip
+       (:doc:`carrier_recovery`, Blocks without an estimate). The gap runs
+       ``top_*_sweep_gaps`` and ``top_*_latency_dfts`` and
+       ``top_16qam_latency_fest`` of ``dv/tests/list_long`` are marked known
+       at 16, with decisions equal to the model.
    * - adaptation
      - Polarization rotation faster than 1e-7 rad per symbol at 128. At 16,
        1.5e-7 is tracked and 2e-7 misses the 16QAM BER bound.

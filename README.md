@@ -52,10 +52,11 @@ requirements (a few register writes, `CTRL.ACQUIRE`, a poll of
 `STATUS.LOCK`) reaches lock from the centre-spike taps with every plant
 impairment on, in both formats, at 16 and at 128. Every unit or its layout
 slices pass place and route at 16 at both corners (layout table below).
-Release 1.0 is not declared. Blocks without an estimate still cost 16QAM
-bit errors under laser phase noise, two 16QAM gap runs fail after a commit
-of a window of 8 at a residual offset, and several top-level runs at 128
-outside CI have no result on this RTL (known issues).
+Release 1.0 is not declared. With invalid words and a residual frequency
+offset, blocks without an estimate are decided with a held angle, which
+corrupts decisions without a flag while `CTRL.ACQUIRE` is clear, and
+several top-level runs at 128 outside CI have no result on this RTL (known
+issues).
 `doc/test_plan.rst` says which checks run where and what is not tested.
 
 ## Build and test
@@ -139,12 +140,11 @@ first, and `make netlist-read` needs no synthesis.
 | Formal (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, SBPS block tracking, tap-step walk, RAM wrappers) | 28 of 28 jobs pass: 21 unbounded proofs (14 PDR, 7 k-induction), 3 bounded over one whole tap-step walk (55 cycles at 8, 16 and 32 positions), 2 bounded at 12 cycles (RAM macro branch), 2 cover runs; sizes and depths in `doc/test_plan.rst` | all | `make formal` |
 | Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,369 of 2,388), 97% of branches (1,005 of 1,034), 12 of 12 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
 | Mutants | 111 rows: 102 killed, 9 proved equal to the original, none waived (M142 by the tap-step walk job at 32 positions and M014 by the SBPS block-tracking job, both on the mutated copy, the others by Yosys at PARALLEL 16 or their only size); the fault of M029, dropped with its line, is back as M173 | survivors get a test or a proof, at most two waived | `make mutants` |
-| Synthesized netlists at 16 from X, Icarus | every control output known after reset in all eleven units (mrd_ctl and mrd_unwrap on this RTL) (mrd_eq with its mac slots, mrd_sbps with its rotations and cost slots driven X, because Icarus cannot hold them) | all known | `make netlist-x UNIT=<unit>` |
-| Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors. On this RTL: mrd_ctl `ctl_p16` (1,048,740 cycles) and mrd_unwrap `cr_unwrap_p16` (9,643). On earlier trees whose logic is the same: mrd_sbps `cr_sbps_p16` in two parts after the cost fix (every cell but the rotations, 9,634 cycles and 3,340 angles, then the 14 rotations alone), mrd_fest `fest_floor_p16` (29,519), mrd_ted `ted_qpsk_p16` (68,575 cycles, `o_pi_code` equal to the RTL in every cycle with `NET_MODE=compare`), mrd_pilot `pilot_p16` (193,847), mrd_nco `nco_p16` (151,345), mrd_spread `cr_spread_p16` (20,034), mrd_eqad `eqad_p16` (4,652), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest, `NET_RTL=` and `NET_ONLY=mrd_sbps_rotate` for mrd_sbps) |
-| Unit test on the RTL as slang reads it for synthesis, at 16 | all eleven units pass with 0 errors (the same tests and cycles as the netlist runs), mrd_ctl and mrd_unwrap on this RTL and the others on earlier trees whose logic is the same | passes | `make netlist-read UNIT=<unit>` |
+| Synthesized netlists at 16 from X, Icarus | every control output known after reset in all eleven units (mrd_ctl on this RTL) (mrd_eq with its mac slots, mrd_sbps with its rotations and cost slots driven X, because Icarus cannot hold them) | all known | `make netlist-x UNIT=<unit>` |
+| Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors. On this RTL: mrd_ctl `ctl_p16` (1,048,740 cycles). On earlier trees whose logic is the same: mrd_unwrap `cr_unwrap_p16` (9,643), mrd_sbps `cr_sbps_p16` in two parts after the cost fix (every cell but the rotations, 9,634 cycles and 3,340 angles, then the 14 rotations alone), mrd_fest `fest_floor_p16` (29,519), mrd_ted `ted_qpsk_p16` (68,575 cycles, `o_pi_code` equal to the RTL in every cycle with `NET_MODE=compare`), mrd_pilot `pilot_p16` (193,847), mrd_nco `nco_p16` (151,345), mrd_spread `cr_spread_p16` (20,034), mrd_eqad `eqad_p16` (4,652), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest, `NET_RTL=` and `NET_ONLY=mrd_sbps_rotate` for mrd_sbps) |
+| Unit test on the RTL as slang reads it for synthesis, at 16 | all eleven units pass with 0 errors (the same tests and cycles as the netlist runs), mrd_ctl on this RTL and the others on earlier trees whose logic is the same | passes | `make netlist-read UNIT=<unit>` |
 | A preset at every offset of a commit marker's trip, then a commit at the next boundary | every decision equal to the model, the second commit launched in the cycle the spec gives, with the marker at symbols 24, 0 and 63 of a block at 16 and at slots 56 and 127 at 128 (offsets 0 to 30 at 128 can meet the boundary inside the trip) | as the spec | `make test TEST=top_preset_commit`, `top_preset_commit_first`, `top_preset_commit_last`, `top_preset_commit_p128`, `top_preset_commit_s127_p128` |
 | A format written after its announce word, with another shadow write just before the start of frame F + 2 | both commit in one launch at the announced start of F + 3, every decision equal to the model, at 16 and 128 (at 128 the RTL before the fix launched the other write at F + 2 and left the format pending) | as the spec | `make test TEST=top_format_late`, `top_format_late_p128`, `ctl_format_late_p128`, `ctl_announce_hold_p128` |
-| Invalid words at a residual offset, QPSK at 16 (dfTs −2e-4 in the sweep with gaps, 5e-4 with 10% to 15% invalid words) | 0 bit errors, decisions equal to the model, with blocks without an estimate carried forward by the mean step (the held angle gave 545 bit errors and one slip in the sweep, and 16,406 bit errors and 18 slips in the latency run) | none | `make test-long TEST=top_qpsk_sweep_gaps`, `top_qpsk_latency_dfts` |
 | Radius-directed steps and the Mueller-Muller detector at the top level | main taps started at 1.078 in MODE 2 follow the mean path of the RDE rule at 1.110 of its pace (1.067 at 128) and end within 0.004 of its fixed point, EVM falls from 338 to 80 (predicted drop 264); with the xy row giving an asymmetry of ∓400 in mode 3 the loop locks at −0.195 and +0.197 symbol against the Mueller-Muller prediction of ∓0.192, where the decision-free detector (peak 59) cannot balance it | as the model | `make test TEST=top_eq_rde`, `top_eq_rde_p128`, `top_ted_mm_asym`, `make test-long TEST=top_ted_mm_asym_p128` |
 
 Synthesis at 128 before placement, slow corner, 2.409 ns
@@ -157,8 +157,8 @@ mrd_eq its glue and 256 `mrd_eq_mac` slots, and mrd_sbps its glue, two
 `mrd_sbps_chain` chains (each the X and Y engines of one block position) and one `mrd_sbps_rotate` run per STAGE, counted
 twice. The +15 ps of mrd_sbps is the stage-2 rotation timed from its ports
 with the 40% input budget, although a register of the chain drives them.
-Paths across a cut are timed only against that budget. mrd_ctl and
-mrd_unwrap were synthesized on this RTL, after their last changes. The other
+Paths across a cut are timed only against that budget. mrd_ctl was
+synthesized on this RTL, after its last change. The other
 units were synthesized on earlier trees, which differ from this one only in
 comments and in the names of a few registers of mrd_fe_dc, mrd_sbps_chain
 and the RAM wrappers (proved equal with Yosys and ABC). Runs took 0.3 to 36 minutes, on a shared machine, with a
@@ -175,7 +175,7 @@ peak of 3.6 GB (the timing of mrd_unwrap).
 | mrd_sbps (glue, 2 chains, 14 rotations) | 2,436,162 | 327,881 | +15 |
 | mrd_sbps_chain slice, with its rotations | 1,124,398 | 152,592 | +15 (chain glue alone +818) |
 | mrd_spread | 256,066 | 33,471 | +854 |
-| mrd_unwrap | 1,216,008 | 160,231 | +78 |
+| mrd_unwrap | 1,211,590 | 160,007 | +101 |
 | mrd_pilot | 595,997 | 72,123 | +484 |
 | mrd_ted | 51,239 | 6,544 | +561 |
 | mrd_ctl | 7,536 | 952 | +207 |
@@ -254,23 +254,28 @@ feature or a known weakness, with its reason.
   models written with non-blocking assignments, because Verilator 5.052
   writes the state of the ASAP7 flop primitive with a blocking assignment.
   `syn/netlist.py` replaces the primitive in its copy of the cell models.
-- A block without an estimate (one with an invalid word) is carried
-  forward by the mean step per block, which cannot follow laser phase
-  noise. In 16QAM at 26 dB with 0.5 MHz linewidth and 10% invalid words the
-  floating-point model gives 8.8e-5 at 16, and `top_16qam_sweep_gaps`
-  (`dv/tests/list_long`, known) has 2 and 5 bit errors in two steps where
-  1.9 are allowed, with decisions that match the model exactly. Gaps within
-  about 1,500 blocks of a reset, a restart or a step of the residual offset,
-  and runs of invalid words longer than about 16 blocks, can still end in a
-  quadrant slip, which the pilots correct and count
-  (`doc/carrier_recovery.rst`, Blocks without an estimate).
-  `top_16qam_latency_fest` (known, estimator on) gives 175 bit errors and
-  no slip, and `top_16qam_latency_dfts` (known) slips once. Both start right
-  after the commit of a four-stage SBPS with a window of 8, in words that
-  are all valid, which points at the false minimum of a 16QAM window of 8
-  (below). This was not traced further, and `top_16qam_latency` at zero
-  offset passes the same settings with 0 errors. With `CTRL.ACQUIRE` set, a gap while
-  locked restarts acquisition (`doc/interface.rst`, Errors).
+- With invalid ADC words and a residual frequency offset, decisions are
+  corrupted without a flag while `CTRL.ACQUIRE` is clear (with it set, a
+  gap while locked restarts acquisition, `doc/interface.rst`, Errors). A
+  block gets no estimate unless every word that holds it is valid, and it
+  is compensated with the angle held from the last block with one, which
+  falls 2π·64·dfTs behind per block. At 16 and 32 the valid words of such a
+  block are decided with that angle, and after about 1/(512·dfTs) blocks
+  without an estimate the quadrant count can end a quarter turn off until
+  eight pilots correct it, at every `PARALLEL`. The floating-point model at
+  16 without noise gives 2.1e-3 (16QAM) and 7.2e-4 (QPSK) at dfTs 2e-4 with
+  10% invalid words and loses the frame at 1e-3 with 5%
+  (`doc/carrier_recovery.rst`, Blocks without an estimate). At the top
+  level at 16, with decisions equal to the bit-exact model,
+  `top_qpsk_sweep_gaps` gives 545 bit errors and one slip,
+  `top_qpsk_latency_dfts` 16,406 bit errors and 18 slips,
+  `top_16qam_latency_dfts` 1,514 and one slip, and `top_16qam_latency_fest`
+  61 (all in `dv/tests/list_long`, known, with `top_16qam_sweep_gaps`). A
+  carry of the held angle by the mean step per block removed the QPSK
+  errors but slipped ten times in `top_fest_latency`, where a new estimate
+  steps the residual offset while 10% of the words are invalid, and was
+  taken out again. A fix must follow a step of the offset, for example by
+  clearing the mean on a new frequency as the spread unit does.
 - The estimator's interpolation side can be wrong within a few hundredths
   of a bin of a bin centre, where the error stays small (worst 0.26 bin at
   16QAM 17 dB over 120 estimates at 16). At N = 256 it discards about a
@@ -309,6 +314,11 @@ feature or a known weakness, with its reason.
   frame-start marks, STATUS and LOL_COUNT, while its checker logs 5,248 bit
   errors in 20,664 bits, which the test expects because the row shift moves
   Y against the line.
+- `tb_mrd_unwrap` and `tb_mrd_cr` check that a position without an
+  estimate due has a zero step, which is weaker than the comparison of the
+  step-valid mask they made before that output was removed. The assertion
+  `a_step_needs_estimate` of mrd_unwrap_chain checks the same rule in every
+  run.
 - `read_slang` drops an `always_comb` that indexes with a size cast of
   nested loop variables (such as `t[5'(r*8+j)]`) and leaves its outputs
   undriven, and it ignores `(* anyconst *)`. Both were found while writing
