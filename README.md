@@ -200,7 +200,7 @@ it only in comments and register names.
 
 | Unit | Laid out | Cells | Area (µm²) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---:|---:|---:|---:|---:|---:|---:|
-| mrd_ctl | whole, `PARALLEL` 16 | 7,879 | 988 | 45% | +65.6 (0) | +246.5 (0) | +78.2 (0) | +16.8 (0) |
+| mrd_ctl | whole, `PARALLEL` 16 | 7,718 | 981 | 44% | +70.1 (0) | +230.4 (0) | +79.1 (0) | +16.2 (0) |
 | mrd_fe | `mrd_fe_dc`, `PARALLEL` 16, the DC removal with the unit's slowest path | 3,219 | 431 | 43% | +492.7 (0) | +961.1 (0) | +91.8 (0) | +19.3 (0) |
 | mrd_fe | `mrd_fe_skew_slot`, one of the 32 skew filter slots | 6,482 | 831 | 41% | +261.7 (0) | +874.6 (0) | +84.4 (0) | +17.2 (0) |
 | mrd_nco | `mrd_nco_rot`, one rotation slot of 16 | 9,015 | 1,092 | 40% | +363.5 (0) | +913.9 (0) | +66.8 (0) | +19.6 (0) |
