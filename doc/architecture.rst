@@ -331,14 +331,17 @@ Layout slices
 Every unit is laid out at ``PARALLEL`` = 16 on its own and flat, with the
 constraints of ``syn/constraint.sdc``. mrd_ctl and mrd_ted go whole. The
 other units are far past the 40,000 cells that the flow handles in the
-memory we have (detailed routing of mrd_ted, at 49,462 cells, had reached
-12.9 GB), so each is laid out as a slice of up to about 40,000 cells that
+memory we have (detailed routing of mrd_ted, 52,033 cells after placement,
+peaked at 16.2 GB), so each is laid out as a slice of up to about 40,000
+cells that
 keeps the unit's slowest paths. We chose each slice by the module that holds
 the worst endpoints when the synthesized unit at 16 is timed before
 placement at the slow corner with its unit constraints (the slack figures
 below). mrd_eq and mrd_sbps were not synthesized whole at 16, and their
 slices follow the sliced synthesis at 128 and the timing of the slice
-itself.
+itself. The cells and slack figures below are those of the synthesis
+that chose each slice, on the RTL of that time. The README gives the cells
+and slack of each layout.
 
 .. list-table::
    :header-rows: 1
