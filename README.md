@@ -72,23 +72,27 @@ coverage from those runs. The compiler cache is kept in
 `/var/cache/mrd-ccache`, outside the clone. Wall-clock limits are set for
 8 CPUs and grow by 8/nproc on fewer, because CI runs its steps side by side.
 
+On all 8 CPUs, with nothing else running, a clean-clone `.ci/run` of
+commit 9458008 with an empty HOME and the compiler cache of the runs before
+it (2,340 hits, 257 misses) took 1,011 s wall and 7,153 CPU s: 359 passed,
+0 failed (`make test` 225 tests with 5,041 CPU s, coverage 4 checks, 28
+formal jobs, 102 mutant kills and 9 proved equal, with mutants 1,329 CPU s,
+elab 302, lint 251, formal 221). Coverage of that run: 99% of lines (2,369
+of 2,388), 97% of branches (1,005 of 1,034) and 12 of 12 cover points.
+Later commits change only documents.
+
 On two CPUs (`taskset -c 6,7` on the 8-core machine, while layouts ran on
-the other six), a clean-clone `.ci/run` of commit 7968820 with an empty HOME
-and an empty compiler cache took 4,179 s wall and 8,271 CPU s: 347 passed,
-0 failed (`make test` 213 tests, coverage 4 checks, 28 formal jobs, 102
-mutant kills, with test 5,198 CPU s, mutants 2,283, elab 312, lint 243,
-formal 227). That is within the 120-minute limit and the 10,800 CPU s that
-2 cores give in 90 minutes. Later commits change only the layout scripts,
-the netlist probes and documents, which CI does not run. The same run
-before the limits grew with the CPU count failed three jobs on time-outs
-alone (`top_fest_period_p128`, the elaboration of mrd_top at 128 and the
-proof of mutant M006). Coverage of that run: 99% of lines (2,369 of 2,388),
-97% of branches (1,005 of 1,034) and 12 of 12 cover points. On all 8 CPUs, beside a layout, a clean-clone
-`.ci/run` of commit 961ecbb with an empty HOME and the compiler cache of
-the runs before it (2,584 hits, 37 misses) took 901 s wall and 6,132 CPU s,
-347 passed, 0 failed. A run capped at 9 GB of memory on 6 CPUs lost 31
-checks to out-of-memory kills (the top level at 128 and its lint and
-elaboration), so CI on that many CPUs needs more than 9 GB.
+the other six), a clean-clone `.ci/run` of the earlier commit 7968820 with
+an empty HOME and an empty compiler cache took 4,179 s wall and 8,271 CPU s
+(347 passed, 0 failed). That is within the 120-minute limit and the
+10,800 CPU s that 2 cores give in 90 minutes. Commit 9458008 adds 13 test runs
+that took 353 CPU s in the 8-CPU run (most of it `top_eq_rde_p128` and
+`top_preset_commit_s127_p128`) and was not run on two CPUs. The same
+two-CPU run before the limits grew with the CPU count failed three jobs on
+time-outs alone (`top_fest_period_p128`, the elaboration of mrd_top at 128
+and the proof of mutant M006). A run capped at 9 GB of memory on 6 CPUs
+lost 31 checks to out-of-memory kills (the top level at 128 and its lint
+and elaboration), so CI on that many CPUs needs more than 9 GB.
 
 ```
 make lint       # Verilator -Wall and slang at PARALLEL 16 and 128
