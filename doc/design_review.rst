@@ -172,15 +172,14 @@ First review
        Makefile, Layout slices in ``doc/architecture.rst``), and
        ``make pnr-summary PNR_BUILD=build/pnr`` times each layout again at
        both corners. One equalizer output slot alone is 80,301 cells, so
-       the mrd_eq slice is one complex filter of one slot (40,588 cells,
-       synthesized only). Laid out with no DRC violation and every net
-       routed, and meeting setup and hold at both corners with each
-       corner's own port latency: mrd_ctl whole, and slices of mrd_fe (the
-       DC removal and one skew slot), mrd_nco, mrd_eqad, mrd_fest, mrd_sbps
-       (the stage-2 rotations of 12 lanes), mrd_pilot (the frame search and
-       the glue slicers) and mrd_unwrap. ``mrd_spread_slice`` was timed with
-       the earlier port latency only. mrd_ted, ``mrd_eq_slice`` and the
-       mrd_sbps cost-sum slice have no finished layout.
+       the mrd_eq slice is one complex filter of one slot. Laid out with no
+       DRC violation and every net routed, and meeting setup and hold at
+       both corners with each corner's own port latency: mrd_ctl and
+       mrd_ted whole, and slices of mrd_fe (the DC removal and one skew
+       slot), mrd_eq (one complex filter), mrd_eqad, mrd_nco, mrd_fest,
+       mrd_sbps (the stage-2 rotations of 12 lanes, and the decisions and
+       cost sums of one stage slot), mrd_spread, mrd_unwrap and mrd_pilot
+       (the frame search and the glue slicers).
    * - R11
      - An exponential spread average needs two chained carry-propagate adds
        per cycle at 128 (about 2.6 ns).

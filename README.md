@@ -139,7 +139,7 @@ first, and `make netlist-read` needs no synthesis.
 | Frequency acquisition over ±0.124 turn per symbol, 1,024 points, at 16 | worst 0.003 bin (QPSK) and 0.135 bin (16QAM) noise-free, 0.015 (QPSK 10 dB), 0.024 (16QAM 19 dB) | 0.05 bin QPSK, 1 bin otherwise | `make test-long FILTER=top_fest_acquire` |
 | Slips with the estimator at INTERVAL_US = 100, 2^22 symbols per polarization, dfTs ±1e-3 drifting toward zero, 0.5 MHz, model SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none in either format at 16 and at 128 (SLIPS 0/0 and no rotation in the checker over about 8.25 million compared symbols a run; BER 1.00e-3 to 1.05e-3 at 16 and 1.05e-3 to 1.15e-3 at 128; seven estimates a run at 16, one at 128) | none | `make slip-fest` |
 | False losses of lock and slips, 2^22 symbols, dfTs = 1e-3 | none at 16 and 128 (QPSK 9.8 dB, BER 1.5e-3; 16QAM 16.5 dB, BER 2.5e-3 at 16 and 2.3e-3 at 128) | none | `make false-lock`, `make false-lock PARALLEL=128` |
-| Sequencer tests at 128 (`dv/tests/list_long`) | every `top_seq_*_p128` and `top_valid_gap_p128` passes on this RTL (13 runs); the joint-polarization fallback (taps slowed in JOINT to their speed in cycles at 16) returns to TRACK 3,504 cycles after the Y phase starts to move, and the loss on the pilot-error rate comes at the 17th error | pass | `make test-long FILTER=top_seq`, `TEST=top_valid_gap_p128` |
+| Sequencer tests at 128 (`dv/tests/list_long`) | every `top_seq_*_p128` and `top_valid_gap_p128` passed on the tree before the announce hold of mrd_ctl, which acts only after an announce word (13 runs); the joint-polarization fallback (taps slowed in JOINT to their speed in cycles at 16) returns to TRACK 3,504 cycles after the Y phase starts to move, and the loss on the pilot-error rate comes at the 17th error | pass | `make test-long FILTER=top_seq`, `TEST=top_valid_gap_p128` |
 | Front-end loops, tap leakage and freeze, each timing detector alone, estimate interval, commit cycle, at the top level at 16 and 128 | pass: DC within 0.18 LSB of the lane mean, ORTHO and GAIN within 0.035 and 4.3% of the plant, skew BER 4.5e-4 corrected against 3.2e-3 uncorrected; 37 and 38 leak steps in 4,004 cycles; code rate within 0.3% of 10 ppm with either detector; estimates 10,376 cycles apart at 25 µs; commits in the boundary cycle | as the plant and the spec | `make test FILTER=top_fe_`, `TEST=top_eq_leak`, `FILTER=top_ted_`, `FILTER=top_fest_period`, `FILTER=top_commit_boundary` |
 | Formal (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, SBPS block tracking, tap-step walk, RAM wrappers) | 28 of 28 jobs pass: 21 unbounded proofs (14 PDR, 7 k-induction), 3 bounded over one whole tap-step walk (55 cycles at 8, 16 and 32 positions), 2 bounded at 12 cycles (RAM macro branch), 2 cover runs; sizes and depths in `doc/test_plan.rst` | all | `make formal` |
 | Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,369 of 2,388), 97% of branches (1,005 of 1,034), 12 of 12 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
