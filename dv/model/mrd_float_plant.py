@@ -29,6 +29,19 @@ def cfg_word(qam16, args):
         | (args.ring_l << 16) | (args.sections << 13) | args.deadzone
 
 
+def laser_phase(rng, n, dfts, lw):
+    """One laser phase for both polarizations: offset and Wiener noise."""
+    steps = math.sqrt(2.0 * math.pi * lw / SYMBOL_RATE) * rng.standard_normal(n)
+    return rng.uniform(0.0, 2.0 * math.pi) + 2.0 * math.pi * dfts * np.arange(n) \
+        + np.concatenate([[0.0], np.cumsum(steps)[:-1]])
+
+
+def adc(v):
+    """ADC codes of one lane, scaled back to the equalizer output."""
+    code = np.where(v >= 0, np.floor(v * ADC_SCALE + 0.5), -np.floor(-v * ADC_SCALE + 0.5))
+    return np.clip(code, -128, 127) * (model.QAM_S / ADC_SCALE)
+
+
 def transmit(rng, n, pol, qam16):
     """Line points, nibbles and frame positions of one polarization, pilots as the testbench sends them."""
     pos = (int(rng.integers(0, FRAME_LEN)) + np.arange(n)) % FRAME_LEN
@@ -59,10 +72,7 @@ def run(args, seed):
     n = args.symbols
     qam16 = args.format == 1
 
-    # One laser phase for both polarizations: offset and Wiener noise
-    steps = math.sqrt(2.0 * math.pi * args.lw / SYMBOL_RATE) * rng.standard_normal(n)
-    phase = rng.uniform(0.0, 2.0 * math.pi) + 2.0 * math.pi * args.dfts * np.arange(n) \
-        + np.concatenate([[0.0], np.cumsum(steps)[:-1]])
+    phase = laser_phase(rng, n, args.dfts, args.lw)
     sigma = math.sqrt(10.0 / (2.0 * 10.0 ** (args.snr / 10.0)))
 
     received, tags = [], []
@@ -77,10 +87,6 @@ def run(args, seed):
         r = r + sigma * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
 
         # ADC, then the front end and centre-spike taps at unit gain
-        def adc(v):
-            code = np.where(v >= 0, np.floor(v * ADC_SCALE + 0.5), -np.floor(-v * ADC_SCALE + 0.5))
-            return np.clip(code, -128, 127) * (model.QAM_S / ADC_SCALE)
-
         received.append(adc(r.real) + 1j * adc(r.imag))
         tags.append({"sent": np.ones(n, bool), "format": np.full(n, int(qam16)), "pos": pos, "nibble": nibble})
 

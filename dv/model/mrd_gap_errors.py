@@ -36,18 +36,14 @@ def run(args, invalid, dfts, seed):
     blocks_per_word = max(1, args.parallel // model.BLOCK_LEN)
 
     # Laser phase, then the same line and ADC as the NumPy plant
-    steps = math.sqrt(2.0 * math.pi * args.lw / plant.SYMBOL_RATE) * rng.standard_normal(n)
-    phase = rng.uniform(0.0, 2.0 * math.pi) + 2.0 * math.pi * dfts * np.arange(n) \
-        + np.concatenate([[0.0], np.cumsum(steps)[:-1]])
+    phase = plant.laser_phase(rng, n, dfts, args.lw)
     sigma = 0.0 if args.snr is None else math.sqrt(10.0 / (2.0 * 10.0 ** (args.snr / 10.0)))
     received, tags = [], []
     for pol in range(2):
         sent, nibble, pos = plant.transmit(rng, n, pol, qam16)
         r = sent * np.exp(1j * phase)
         r = r + sigma * (rng.standard_normal(n) + 1j * rng.standard_normal(n))
-        code = lambda v: np.clip(np.where(v >= 0, np.floor(v * plant.ADC_SCALE + 0.5),
-                                          -np.floor(-v * plant.ADC_SCALE + 0.5)), -128, 127)
-        received.append((code(r.real) + 1j * code(r.imag)) * (model.QAM_S / plant.ADC_SCALE))
+        received.append(plant.adc(r.real) + 1j * plant.adc(r.imag))
         tags.append({"sent": np.ones(n, bool), "format": np.full(n, int(qam16)), "pos": pos, "nibble": nibble})
 
     # Gaps start once the pilot logic has framed, as in the top-level tests
