@@ -11,8 +11,8 @@ proc mrd_constrain { module } {
   } else {
     # Modules without a clock get the unit IO budget on a virtual clock
     create_clock -name core_clock -period 2409
-    set_input_delay -max 963.6 -clock core_clock [all_inputs]
-    set_output_delay -max 963.6 -clock core_clock [all_outputs]
+    set_input_delay -max 1204.5 -clock core_clock [all_inputs]
+    set_output_delay -max 1204.5 -clock core_clock [all_outputs]
   }
   # The synchronous resets fan out to every control or configuration register
   # and are not buffered before placement, so their paths are left to the
