@@ -142,8 +142,9 @@ For each block and polarization the spread unit picks a head ``h``, a tail
   ``t`` the highest-indexed qualifying symbol among ``64-L`` to 63, and
   ``mid`` the lowest-indexed qualifying symbol among 32 to ``32+L-1``.
 
-A valid block has a *spread sample* when it has both ``h`` and ``t``, and a
-*direction sample* when it has both ``h`` and ``mid``.
+A valid block has a *spread sample* when it has both ``h`` and ``t``, a
+*head direction sample* when it has both ``h`` and ``mid``, and a *tail
+direction sample* when it has both ``mid`` and ``t``.
 
 Each chosen symbol is raised to the normalized fourth power::
 
@@ -165,16 +166,23 @@ together with the sine term of the same product::
   s = clamp(rnd(vh.im*vt.re - vh.re*vt.im, 12), -4096, 4096)
 
 so that ``(c, s)`` is :math:`h^4 \overline{t^4}` scaled to 4096, whose angle
-is minus four times the spread. The direction sample is positive when
+is minus four times the spread. The head direction sample is positive when
 ``vmid.im*vh.re - vmid.re*vh.im >= 0`` and negative otherwise, which is the
-sign of :math:`\mathrm{Im}\{m^4 \overline{h^4}\}`.
+sign of :math:`\mathrm{Im}\{m^4 \overline{h^4}\}`. The tail direction sample
+is positive when ``vt.im*vmid.re - vt.re*vmid.im >= 0``, the sign of
+:math:`\mathrm{Im}\{t^4 \overline{m^4}\}`.
 
 The vote is long because a single direction sample is unreliable at the
-operating point. In QPSK at 9.8 dB with dfTs = 1e-3 the head-to-middle
-fourth-power angle is about 0.79 rad with a noise of about 1.3 rad, so one
-sample has the wrong sign in about 27% of blocks. A vote of seven would then
-be wrong in about 9% of blocks, and each wrong sign makes the unwrapper step
-by a quadrant. A vote of 127 is wrong in about 2e-8 of blocks.
+operating point. In QPSK at 9.95 dB with dfTs = -7.15e-4 the head-to-middle
+fourth-power angle is about 0.58 rad against a noise of about 1.3 rad, so one
+sample has the right sign in only about 65% of blocks. A vote of 127 such
+samples has a mean of about 37 and a standard deviation of about 11, and
+over 2^22 symbols it wanders through zero. A wrong sign moves the lead/lag
+difference by twice the spread, which leaves about 0.2 rad of the
+unwrapper's margin at that offset. The vote therefore holds both halves of
+the last 511 blocks or so, 1023 samples, which puts its mean about 10
+standard deviations from zero there and about 3 at 2.5e-4, where a wrong
+sign costs only 0.2 rad.
 
 We average the complex product rather than the cosine alone. Noise on the
 symbols shrinks the mean of ``c`` as well as turning it, so the arccos of a
@@ -186,7 +194,7 @@ length before the arccos table.
 Each polarization keeps two running sums ``SC`` and ``SS`` of the last
 ``2^A`` spread samples (``A = SPREAD.AVG_LOG2``, 0 to 9), a count of samples
 held (0 to ``2^A``), a delay line of past ``(c, s)`` pairs and a vote over the
-last ``VOTE_LEN`` (127) direction samples. A block is processed in this
+last ``VOTE_LEN`` (1023) direction samples. A block is processed in this
 order:
 
 1. Clear. When the block carries the NCO's new-frequency flag, or its
@@ -197,16 +205,19 @@ order:
    the count is already ``2^A`` the sums also subtract the pair taken ``2^A``
    samples earlier, otherwise the count goes up by one. Both sums fit in 23
    bits signed.
-3. Vote. With a direction sample, the vote drops its oldest entry when it
-   holds ``VOTE_LEN`` and takes the new one.
-4. Output. While the count is below ``2^A`` the block's spread is zero.
+3. Vote. The head direction sample and then the tail direction sample, each
+   where the block has it, enter the vote, which drops its oldest entry when
+   it holds ``VOTE_LEN``.
+4. Output. While the count is below ``2^A`` the block's tracking spread
+   :math:`\theta_t` and its spread :math:`\hat\theta` are both zero.
    Otherwise the cosine ``q`` of the mean vector is formed as below, the
    table index is ``(q + 4096) >> 3``, and the magnitude is
-   ``ACOS_TABLE[index]``, which holds
-   :math:`\mathrm{round}(2^{16}/(2\pi) \cdot \arccos(c)/4)` at the centre of
-   each index step. A magnitude below ``SPREAD.DEADZONE`` gives zero.
-   Otherwise the sign comes from the vote, which is positive when the held
-   entries sum to zero or more.
+   ``ACOS_TABLE[index]``. Entry ``i`` holds
+   :math:`2^{16}/(2\pi) \cdot \arccos((8i + 4 - 4096)/4096)/4`, rounded half
+   away from zero. The sign comes from the vote, which is positive when the
+   held entries sum to zero or more, and gives :math:`\theta_t`. The spread
+   :math:`\hat\theta` is :math:`\theta_t`, or zero when the magnitude is below
+   ``SPREAD.DEADZONE``.
 
 The cosine of the mean vector is taken without a divide. Let ``a = |SC|``,
 ``b = |SS|`` and ``m = max(a, b)``. When ``m`` is zero, ``q = 4095``.
@@ -228,8 +239,11 @@ between 4096 and 8192. The shift keeps the larger of ``a1`` and ``b1`` in
 the exact cosine, under 0.001 rad of spread at the 0.1 rad deadzone. A
 ``SC`` that is zero or positive counts as positive.
 
-The result :math:`\hat\theta` is the block's phase change, in ``[-8192,
-8192]``. Because the table is indexed by the cosine, a spread beyond
+Both results are the block's phase change from its head to its tail, in
+``[-8192, 8192]``. The section angles take :math:`\hat\theta`, so the deadzone
+keeps noise out of the compensation at a small residual, and the unwrapper
+takes :math:`\theta_t`, which follows the residual below the deadzone as
+well. Because the table is indexed by the cosine, a spread beyond
 :math:`\pi/4` (a fourth power beyond :math:`\pi`) folds back and its magnitude
 saturates without a sign error. A block without a spread sample leaves the sums
 unchanged, and one without a direction sample leaves the vote unchanged. An
@@ -239,33 +253,69 @@ until direction samples arrive.
 Unwrap
 ------
 
-Each polarization keeps the previous block's angle and spread
-(:math:`\hat\varphi_p`, :math:`\hat\theta_p`) and a quadrant count ``k``
-(modulo 4), all zero after reset. For a block with an SBPS estimate::
+Each polarization keeps a history angle :math:`\varphi_h` (16 bits signed),
+the previous block's tracking spread :math:`\theta_p` and a quadrant count
+``k`` (modulo 4), all zero after reset. The history is the middle phase of the
+last block, in the frame of the count ``k``, and the lead/lag comparison of
+*Low Complexity Carrier Recovery System Design for Baudrate Sampled Coherent
+Datacenter Interconnects*, section II-C, is made against it. Every block,
+with an estimate or without, updates the state in symbol order.
 
-  D2   = 2*(φp - φ) + θp + θ          (twice lead of previous minus lag of this)
+For a block with an SBPS estimate :math:`\hat\varphi` and tracking spread
+:math:`\theta_t`::
+
+  D2   = 2*(φh - φ) + θp + θt        (17 bits signed)
   step = +1 when D2 > 16384, -1 when D2 < -16384, else 0
   k    = (k + step) mod 4
+  φh   = φ + ((D2 - 32768*step + 2) >>> 2)
+  θp   = θt
 
-and then :math:`\hat\varphi_p = \hat\varphi`, :math:`\hat\theta_p =
-\hat\theta`. ``D2`` is twice :math:`(\hat\varphi_p + \hat\theta_p/2) -
-(\hat\varphi - \hat\theta/2)`, so the step is that difference rounded to a
-multiple of :math:`\pi/2` and limited to ±1, with an exact tie giving no step.
-A block without an estimate (an invalid block) changes no state and is
-compensated with the held angle, spread and count.
+``D2`` is twice the lead of the history, :math:`\varphi_h + \theta_p/2`,
+minus the lag of this block, :math:`\hat\varphi - \theta_t/2`. The step is
+that difference rounded to a multiple of :math:`\pi/2` and limited to ±1, with
+an exact tie giving no step. The new history lies halfway between the block's
+own angle and the angle the old history predicted for it, in the frame of the
+new count. One outlying estimate therefore moves the next comparison by half
+its error rather than all of it. In 16QAM an SBPS estimate can be 0.6 rad off
+its neighbours under noise, and with the block's own angle as the history the
+comparison with the next block then crossed the threshold a second time and
+left the count a quarter turn off. The history stays within ±16384, so
+16 bits signed hold it and 17 bits signed hold ``D2``.
+
+A block without an estimate (an invalid block) has its middle phase
+predicted from the history::
+
+  c    = θt + ((θt * COAST_GAIN + 512) >>> 10)
+  a    = φh + c
+  step = +1 when a >= 8192, -1 when a < -8192, else 0
+  k    = (k + step) mod 4
+  φh   = a - 16384*step
+  θp   = θt
+
+The tracking spread is the phase change from the head to the tail of a block,
+and the step from one block's middle to the next is 64 symbols, so ``c``
+scales it by 64 over the mean head-to-tail distance. ``COAST_GAIN`` is 16 in
+QPSK and, in 16QAM, 16, 27, 35 or 41 for ``RING_L`` 1 to 4, because the head
+and tail are the first and last qualifying symbols among ``RING_L`` at each
+edge (mean distances 63, 62.33, 61.86 and 61.53 symbols).
 
 The block is split into ``N = 1 << SPREAD.SECTIONS`` sections (1, 2, 4, 8 or
-16) of ``64/N`` symbols. Section ``q`` (0 to ``N-1``) is rotated by::
+16) of ``64/N`` symbols. Its angle :math:`\varphi_c` is :math:`\hat\varphi`
+for a block with an estimate and the new :math:`\varphi_h` for a block
+without one, and its spread is :math:`\hat\theta` in either case. Section
+``q`` (0 to ``N-1``) is rotated by::
 
   off   = (θ*(2q + 1 - N) + N) >>> (log2(N) + 1)
-  alpha = (φ + off) mod 2^16
+  alpha = (φc + off) mod 2^16
   idx   = ((alpha + 32) >> 6) mod 1024
   y.re  = rnd(r.re*COS_TABLE[idx] + r.im*SIN_TABLE[idx], 12)
   y.im  = rnd(r.im*COS_TABLE[idx] - r.re*SIN_TABLE[idx], 12)
 
-where ``off`` is :math:`\hat\theta (2q+1-N)/(2N)` rounded half up. The
-quadrant is then applied by swap and negate, multiplying by
-:math:`e^{-jk\pi/2}`: ``k = 1`` gives ``(y.im, -y.re)``, ``k = 2`` gives
+where ``off`` is :math:`\hat\theta (2q+1-N)/(2N)` rounded half up, and
+``COS_TABLE[i]`` and ``SIN_TABLE[i]`` hold :math:`4096\cos(2\pi i/1024)` and
+:math:`4096\sin(2\pi i/1024)`, rounded half away from zero. The quadrant is
+then applied by swap and negate, multiplying by :math:`e^{-jk\pi/2}` with the
+block's new count: ``k = 1`` gives ``(y.im, -y.re)``, ``k = 2`` gives
 ``(-y.re, -y.im)`` and ``k = 3`` gives ``(-y.im, y.re)``. Outputs are 11-bit
 signed (``mrd_cr_sym_t``) and never overflow.
 
@@ -274,104 +324,18 @@ Blocks without an estimate
 
 A block gets an SBPS estimate only when every word that holds it is valid.
 At 64 and 128 a block lies inside one word, so a block without an estimate
-has no valid symbol and nothing of it is decided. At 16 and 32 a block spans
+has no valid symbol and nothing of it is decided, but its prediction still
+carries the history and the count across the gap. At 16 and 32 a block spans
 four or two words, and the valid words of a block with one invalid word are
-still decided. Their symbols are turned by the angle, spread and quadrant
-count held from the last block with an estimate. With one word in ten
-invalid at 16, a third of the blocks have no estimate (1 - 0.9^4).
+still decided with the predicted angle. With one word in ten invalid at 16,
+a third of the blocks have no estimate (1 - 0.9^4).
 
-The held angle falls behind a residual frequency offset by about
-:math:`2\pi \cdot 64\,\mathrm{dfTs}` per block, which is 0.08 rad at
-dfTs = 2e-4. A 16QAM corner point is decided wrongly once it is turned by
-0.29 rad, so at 2e-4 the fourth block in a row without an estimate gives
-errors even without noise. QPSK has :math:`\pi/4`.
-
-The quadrant count moves by at most one step per estimate, and the step is
-right only while the phase moves less than :math:`\pi/4` from one estimate
-to the next. After a run of blocks without an estimate of about
-1/(512 dfTs) blocks or more (two at 1e-3, ten at 2e-4) the count can end a
-quarter turn off. The pilot logic corrects it after eight agreeing pilots,
-and until then the decisions of the following blocks are lost as well,
-although they have good estimates. This happens at every ``PARALLEL``, and
-at 128 one invalid word removes two blocks of each polarization. With
-``CTRL.ACQUIRE`` set, a gap while locked restarts acquisition instead
-(:doc:`interface`, Errors).
-
-The table gives the bit error rate of the floating-point model, which
-follows the same rule, at 16 with random invalid words. Each word is
-invalid with the given probability. There is no noise and no linewidth,
-and the settings are the register defaults. Each point is two seeds of
-2^19 symbols per polarization, of which the first 2^17 have no invalid
-word and are not counted. The number of slips corrected by the pilots
-follows in parentheses, and "lost" marks a run in which the pilot logic lost
-the frame. Removing the true phase instead gives no error at any point.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Format, dfTs
-     - 5% invalid
-     - 10%
-     - 15%
-     - 20%
-   * - QPSK, 1e-4
-     - 0
-     - 0
-     - 0
-     - 0
-   * - QPSK, 2e-4
-     - 0
-     - 7.2e-4 (2)
-     - 3.5e-3 (14)
-     - 2.1e-2 (75)
-   * - QPSK, 5e-4
-     - 6.1e-3 (24)
-     - 5.4e-2 (193)
-     - 2.35e-1, lost
-     - 4.81e-1, lost
-   * - QPSK, 1e-3
-     - 1.93e-1, lost
-     - 4.86e-1, lost
-     - 4.97e-1, lost
-     - 5.05e-1, lost
-   * - 16QAM, 1e-4
-     - 0
-     - 4.1e-5 (0)
-     - 3.0e-4 (0)
-     - 1.5e-3 (0)
-   * - 16QAM, 2e-4
-     - 1.2e-4 (0)
-     - 2.1e-3 (2)
-     - 9.7e-3 (16)
-     - 3.4e-2 (75)
-   * - 16QAM, 5e-4
-     - 1.1e-2 (24)
-     - 6.8e-2 (204)
-     - 2.18e-1, lost
-     - 3.87e-1, lost
-   * - 16QAM, 1e-3
-     - 1.75e-1, lost
-     - 3.83e-1, lost
-     - 3.98e-1, lost
-     - 4.02e-1, lost
-
-Without invalid words no point has an error. Where no slip occurs, every
-error falls in a block without an estimate. Blocks with an estimate, the
-first one after a gap included, err only in runs with slips, and then
-almost only while a slip is being corrected.
-At the SNR of the settings sweep (QPSK 20 dB, 16QAM 26 dB) with 0.5 MHz
-linewidth the errors start earlier (16QAM at 1e-4 gives 8.3e-5, 5.6e-4,
-2.1e-3 and 4.9e-3 from 5% to 20%, QPSK at 1e-4 slips twice with 15%), and
-from 5e-4 on the rates are close to those above. The true phase again gives
-no error. At 128 the model has no error at
-2e-4 with up to 10% invalid words, and at 5e-4 QPSK slips 12 times with 5%
-(5.2e-3), every error falling in the slips. The figures come from::
-
-  python3 dv/model/mrd_gap_errors.py --format 0
-  python3 dv/model/mrd_gap_errors.py --format 1
-  python3 dv/model/mrd_gap_errors.py --format 0 --snr 20 --lw 0.5e6
-  python3 dv/model/mrd_gap_errors.py --format 1 --snr 26 --lw 0.5e6
-  python3 dv/model/mrd_gap_errors.py --format 0 --parallel 128 --dfts 2e-4 5e-4 1e-3 --invalid 0.05 0.1 --seeds 1
+The prediction follows a residual frequency offset through a run of blocks
+without an estimate, because the tracking spread has no deadzone. Its error
+grows with the run by the error of ``c``, which is a few thousandths of a
+radian per block from the mean head-to-tail distance and the table. A run of
+invalid words right after the spread sums were cleared (a new frequency or a
+restart) is predicted with a zero spread until the average has filled again.
 
 Configuration per block
 -----------------------
