@@ -101,13 +101,17 @@ with ``m <= STAGES`` does the following, and a stage beyond ``STAGES`` passes
 
 The engine output is :math:`\hat\varphi = a`, an odd multiple of
 ``2^(13-STAGES)`` in ``[-8192, 8192)``. The largest error for noise-free
-symbols is :math:`\pi/(4 \cdot 2^{M})` with ``M = STAGES``. Symbols at the
-carrier-recovery input are integers, so a noise-free point turned by the
-carrier phase is already rounded before SBPS sees it, and its angle moves by
-up to :math:`\sqrt{0.5}/r` rad at radius ``r`` (36.5 angle units for QPSK,
-81.5 for the 16QAM inner ring). The bound is therefore tested against the
-true phase with that input allowance for the smallest radius in the window
-added.
+symbols is :math:`\pi/(4 \cdot 2^{M})` with ``M = STAGES``, plus two
+allowances. An ADC code ``c`` that the front end, the equalizer and the NCO
+pass unchanged reaches carrier recovery as ``4c`` (:doc:`interface`), so a
+noise-free point turned by the carrier phase is rounded to a multiple of four
+before SBPS sees it, and its angle moves by up to :math:`4\sqrt{0.5}/r` rad
+at radius ``r`` (146 angle units for QPSK, 326 for the 16QAM inner ring).
+Each stage also turns by :math:`\arctan(S/C)` of its rounded constants
+rather than by :math:`\pi/2^{m+2}`. That differs by up to 1.2e-4 rad per
+stage and by at most 2.2 angle units over four stages and 4.4 over seven.
+The bound is tested against the true phase with both allowances added, the
+first for the smallest radius in the window.
 
 Decisions inside SBPS, for a rotated symbol ``u`` whose input symbol had ring
 ``g``:

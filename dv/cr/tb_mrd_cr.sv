@@ -24,9 +24,10 @@ module tb_mrd_cr;
   localparam real DEADZONE_RAD = 0.1;
   localparam real ZERO_FRACTION = 0.99;
 
-  // Largest displacement of a rounded point, in LSB
-  // Half an LSB on both axes moves a point by at most sqrt(0.5)/r rad
-  localparam real ROUNDING_LSB = 0.7071067811865476;
+  // Largest displacement of a rounded point, in LSB. ADC codes arrive as
+  // multiples of four, so half a code on both axes moves a point by at most
+  // 4 sqrt(0.5)/r rad.
+  localparam real ROUNDING_LSB = 4.0 * 0.7071067811865476;
 
   // A spread beyond pi/4 is compared as the cosine of four times its
   // magnitude. Rounded noise-free points still carry fourth powers a few
@@ -296,6 +297,7 @@ module tb_mrd_cr;
   int bound_failures[SOURCES][2];
   real bound_worst[SOURCES][2];
   real bound_worst_excess[SOURCES][2];
+  real bound_margin[SOURCES][2];
   longint track_sum[SOURCES][TRACK_SEGMENTS] = '{default: 0};
   int track_count[SOURCES][TRACK_SEGMENTS] = '{default: 0};
   int track_zero[SOURCES][TRACK_SEGMENTS] = '{default: 0};
@@ -518,6 +520,36 @@ module tb_mrd_cr;
     return $sqrt(real'(s.re) * real'(s.re) + real'(s.im) * real'(s.im));
   endfunction
 
+  // A noise-free point turned by the carrier phase and sampled by the ADC. The
+  // code c reaches carrier recovery as 4c through the front end at unit gain.
+  function automatic int adc_code(real value);
+    int code = (value >= 0.0) ? int'($floor(value + 0.5)) : -int'($floor(-value + 0.5));
+    return (code > 127) ? 127 : (code < -128) ? -128 : code;
+  endfunction
+
+  function automatic mrd_sym_t adc_point(cpx_t s, real angle);
+    mrd_sym_t r;
+    real re = real'(s.re) * $cos(angle) - real'(s.im) * $sin(angle);
+    real im = real'(s.re) * $sin(angle) + real'(s.im) * $cos(angle);
+    r.re = SYM_W'(4 * adc_code(re / 4.0));
+    r.im = SYM_W'(4 * adc_code(im / 4.0));
+    return r;
+  endfunction
+
+  // Each stage turns by the angle of its rounded constants, not by pi/2^(m+2),
+  // and the errors of the stages run add up in the reported angle
+  function automatic real turn_error(int stages);
+    real total = 0.0;
+    for (int m = 1; m <= stages; m++) begin
+      real nominal = PI / real'(1 << (m + 2));
+      real c = $floor(4096.0 * $cos(nominal) + 0.5);
+      real s = $floor(4096.0 * $sin(nominal) + 0.5);
+      real error = $atan2(s, c) - nominal;
+      total += (error < 0.0) ? -error : error;
+    end
+    return total * ANGLE_PER_RAD;
+  endfunction
+
   function automatic bit point_qualifies(cpx_t s);
     longint r2 = s.re * s.re + s.im * s.im;
     return r2 < longint'(R2_MID_LO) || r2 >= longint'(R2_MID_HI);
@@ -575,7 +607,9 @@ module tb_mrd_cr;
     for (int j = 0; j < BLOCK_LEN; j++) begin
       for (int p = 0; p < 2; p++) begin
         real angle = phase + ((p == 0) ? 0.0 : offset_y);
-        mrd_sym_t r = channel.receive(blk.tx[p][j], angle, segment.sigma);
+        mrd_sym_t r;
+        if (test == TEST_SBPS_BOUND) r = adc_point(blk.tx[p][j], angle);
+        else r = channel.receive(blk.tx[p][j], angle, segment.sigma);
         if (p == 0) blk.x.push_back(r);
         else blk.y.push_back(r);
         if (j == 0 || angle < low[p]) low[p] = angle;
@@ -627,7 +661,7 @@ module tb_mrd_cr;
         for (int j = lo; j < lo + window; j++)
         if (radius(blk.tx[q][j]) < smallest) smallest = radius(blk.tx[q][j]);
       end
-      blk.allowance[p] = ROUNDING_LSB / smallest * ANGLE_PER_RAD;
+      blk.allowance[p] = ROUNDING_LSB / smallest * ANGLE_PER_RAD + turn_error(int'(cfg.stages));
       blk.excluded[p]  = 1'b0;
       if (cfg.format == FMT_16QAM) begin
         for (int q = 0; q < 2; q++) begin
@@ -857,6 +891,7 @@ module tb_mrd_cr;
     bound_checks[source][f]++;
     if (error > bound_worst[source][f]) bound_worst[source][f] = error;
     if (excess > bound_worst_excess[source][f]) bound_worst_excess[source][f] = excess;
+    if (bound - error < bound_margin[source][f]) bound_margin[source][f] = bound - error;
     if (error > bound) begin
       bound_failures[source][f]++;
       fail($sformatf(
@@ -1242,6 +1277,7 @@ module tb_mrd_cr;
       bound_failures[s][p] = 0;
       bound_worst[s][p] = 0.0;
       bound_worst_excess[s][p] = -1.0e9;
+      bound_margin[s][p] = 1.0e9;
     end
 
     // Preset, then a datapath reset that adopts the committed settings
@@ -1644,7 +1680,7 @@ module tb_mrd_cr;
         for (int s = 0; s < SOURCES; s++)
         for (int f = 0; f < 2; f++)
         $display(
-            "tb_mrd_cr: %s %s: %0d angles checked, %0d over the bound, worst error %f, worst excess over pi/(4*2^M) %f",
+            "tb_mrd_cr: %s %s: %0d angles checked, %0d over the bound, worst error %f, worst excess over pi/(4*2^M) %f, smallest margin %f",
             who_of(
                 s
             ),
@@ -1652,7 +1688,8 @@ module tb_mrd_cr;
             bound_checks[s][f],
             bound_failures[s][f],
             bound_worst[s][f],
-            bound_worst_excess[s][f]
+            bound_worst_excess[s][f],
+            bound_margin[s][f]
         );
         $display("tb_mrd_cr: %0d angles excluded as windows without a qualifying symbol",
                  bound_excluded);
