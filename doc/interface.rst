@@ -92,6 +92,16 @@ Slot ``k`` of a decision word is symbol ``k`` of the ADC word that entered
 ``L`` cycles earlier. Decisions are never moved between slots, so no symbol
 can be lost or duplicated and every symbol sees the same latency.
 
+The front end and the equalizer work on 10-bit samples. With the front end
+off, an 8-bit code ``c`` enters the equalizer as ``4c``, so the QPSK level
+143 is code 35.75 and ``S`` = 64 is code 16. The front end and the decisions
+are specified for codes within ±90 on every lane, DC offsets included, and
+beyond that the behaviour is free. A complex sample at that level is at most
+127.3 codes from zero (509 at the equalizer input), so with the front end off
+and the centre-spike taps it reaches carrier recovery unclipped, because the
+front end, the equalizer and the NCO derotation clamp each axis only outside
+-512 to 511.
+
 Latency
 -------
 
