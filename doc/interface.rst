@@ -102,6 +102,11 @@ and the centre-spike taps it reaches carrier recovery unclipped, because the
 front end, the equalizer and the NCO derotation clamp each axis only outside
 -512 to 511.
 
+The front end passes zero samples for an invalid word, so the equalizer's
+look-ahead and look-back across a gap see zeros. The one exception is a skew
+code other than zero, where the Q lanes of the invalid word carry the skew
+filter's tails of the neighbouring words in up to three samples at each end.
+
 Latency
 -------
 
