@@ -87,7 +87,11 @@ sends it back to HUNT with the slot kept. The correction ``c`` is kept on a
 HUNT time-out and on a CONFIRM miss. A search entered after pilot symbol
 ``n`` (a time-out or a loss of frame) covers the blocks that start after
 ``n``. A restart clears every pilot state but keeps the decisions of the last
-64 symbols for the comparison of the first block of the new search.
+64 symbols for the comparison of the first block of the new search. A
+restart pulse in cycle ``t`` acts on the word at the pilot input in cycle
+``t``. That word is already processed from the cleared state, so its
+decisions take ``c = 0`` and no pilot marks, and the new search covers the
+blocks that start at or after its first symbol.
 
 *Frame lock* holds while both outputs are FRAMED, output X carries the X
 start word and output Y the Y start word, both at the same slot and with the
