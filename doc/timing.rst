@@ -64,8 +64,9 @@ as they are:
    e_df  = (sum over 8 pairs of corr * power) >>> 3
 
 ``>>>`` is an arithmetic shift (floor). Each product is at most 2^20 in
-magnitude, so the word error fits in 22 bits. The detector takes six cycles
-from ``i_eq_valid`` to its word error.
+magnitude, so the word error fits in 22 bits. The word error of an equalizer
+word valid on ``i_eq_valid`` in cycle ``w`` is on the filter input in cycle
+``w + 7``, after six cycles in the detector and one for the asymmetry sum.
 
 Mueller-Muller detector
 -----------------------
@@ -87,8 +88,9 @@ products are a 3-bit index times an 11-bit error. The word error is
    e_mm = sum over 8 pairs of
           l_a.re*e_b.re + l_a.im*e_b.im - l_b.re*e_a.re - l_b.im*e_a.im
 
-and the detector takes five cycles from ``i_slc_valid``. Both detectors are
-positive when the sampling is early, that is when a larger code is needed.
+and the word error of a slicer word valid on ``i_slc_valid`` in cycle ``w`` is
+on the filter input in cycle ``w + 6``. Both detectors are positive when the
+sampling is early, that is when a larger code is needed.
 
 Hand-over
 ---------
@@ -235,11 +237,14 @@ the interpolator, so the code keeps turning at the clock offset's rate (256 *
 PARALLEL * offset codes per word, for example 0.65 codes per word at 20 ppm
 and PARALLEL = 128).
 
-The filter takes two cycles to scale and clamp the error and updates ``phase``
-and ``integ`` in the third. The gains and the detector are taken with the
-error, and hold, freeze and manual mode in the cycle of the update.
-``o_pi_code`` is registered. The increment is clamped at twice the range of
-``integ`` before the add, which gives the same sum as the unclamped one.
+A word error on the filter input in cycle ``e`` is scaled in cycle ``e``,
+clamped in ``e + 1``, and changes ``phase``, ``integ`` and ``o_pi_code`` at
+the edge that ends cycle ``e + 2``, so the new code is out from cycle
+``e + 3``. The error carries ``e_asym`` from ``i_asym`` of cycle ``e - 2``.
+The gains and the detector are those of cycle ``e``, and hold, freeze, manual
+mode and the restart those of cycle ``e + 2``. The increment is clamped at
+twice the range of ``integ`` before the add, which gives the same sum as the
+unclamped one.
 
 Hold, freeze and manual code
 ----------------------------
@@ -270,6 +275,13 @@ the sequencer sets it in RESTART and SETTLE, with mode 1, because in mode 0
 the loop holds whatever the freeze (:doc:`sequencer`). In manual mode
 ``o_pi_code`` is TED_CTRL.PI_CODE from the next cycle, and since the phase is
 loaded with it the loop starts from that code when MANUAL is cleared.
+
+``i_rst_n`` clears ``phase``, ``integ``, ``o_pi_code`` and the words in the
+filter. If it is asserted in cycles ``r`` to ``s``, ``o_pi_code`` reads 0
+from cycle ``r + 1`` to cycle ``s + 1``. With TED_CTRL.MANUAL set (it is not
+reset by ``i_rst_n``) it reads PI_CODE from cycle ``s + 2`` on. Otherwise it
+stays at 0 until a word error that reaches the filter after the release moves
+it.
 
 The acquisition restart of the sequencer (``i_restart``, one cycle) clears the
 integrator, so every acquisition learns the clock offset from zero. The phase
@@ -371,8 +383,11 @@ drives the integrator into its lower clamp with full negative errors at
 KI_SHIFT 0, checks that eight frozen words then turn the code back by exactly
 16 codes each, and takes it to the upper clamp with one full positive error.
 A restart with the loop frozen must then stop the code, and a restart under
-the manual code must keep the integrator. Last come 40,000 cycles of random
-errors, gains, detectors, hold, freeze, manual codes and restarts.
+the manual code must keep the integrator. Sixteen resets of one to four
+cycles follow, with words in flight and half of them under the manual code,
+and the code must read as stated under Hold, freeze and manual code. Last
+come 40,000 cycles of random errors, gains, detectors, hold, freeze, manual
+codes, restarts and one-cycle resets.
 
 .. list-table::
    :header-rows: 1

@@ -210,9 +210,11 @@ module tb_mrd_fest;
   // One requested estimate. Gaps (count of valid words before each invalid
   // word) are applied during the capture. A reset, or a restart when
   // use_restart is set, can be given after reset_after cycles, in which case
-  // nothing may come out.
+  // nothing may come out. With timer_start set we are already in the cycle in
+  // which the interval timer must start the estimate, and nothing is requested.
   task automatic run_estimate(input int size_code, input string kind, input int gaps[$],
-                              input int reset_after, input bit use_restart = 1'b0);
+                              input int reset_after, input bit use_restart = 1'b0,
+                              input bit timer_start = 1'b0);
     int words;
     int run;
     int gap_index;
@@ -220,14 +222,16 @@ module tb_mrd_fest;
     int cycles;
     bit done;
     words = (256 << size_code) / PARALLEL;
-    wait_idle();
+    if (!timer_start) wait_idle();
     phase_x = 2.0 * PI * real'($urandom) / 4294967296.0;
     phase_y = 2.0 * PI * real'($urandom) / 4294967296.0;
     size = 2'(size_code);
 
     // Request in this cycle, so the capture looks from the next word on
-    step(1'b1);
-    req = 1'b1;
+    if (!timer_start) begin
+      step(1'b1);
+      req = 1'b1;
+    end
     if (reset_after < 0) begin
       logging = 1'b1;
       $fdisplay(log_fd, "E %0d %0d %0d %.12e %s %0d", estimates, 8 + size_code, PARALLEL, f_true,
@@ -252,7 +256,10 @@ module tb_mrd_fest;
         if (est_valid && est_floor) fail("FLOOR status still set after an accepted estimate");
         done = 1'b1;
       end
-      if (cycles == 1 && !busy) fail("request not taken while idle");
+      if (cycles == 1 && !busy)
+        fail(
+            timer_start ? "interval timer did not start the estimate" :
+                           "request not taken while idle");
       word_valid = 1'b1;
       if (run < words && gap_index < gaps.size() && since_gap == gaps[gap_index]) begin
         word_valid = 1'b0;
@@ -316,6 +323,60 @@ module tb_mrd_fest;
       end
       step(1'b1);
     end
+  endtask
+
+  // One-cycle reset in cycle when of a periodic estimate, counted from its
+  // first busy cycle. The reset leaves the timer run out, so with FEST.ENABLE
+  // set the next estimate starts in the first cycle after the release, gives
+  // the estimate of its own capture, and the one after it starts a whole
+  // interval later.
+  task automatic run_reset_pulse(input int size_code, input int interval, input int when);
+    int guard;
+    int start_cycle;
+    int rise;
+    int expect_period;
+    int no_gaps[$];
+    wait_idle();
+    size = 2'(size_code);
+    interval_us = US_W'(interval);
+    enable = 1'b1;
+    guard = 0;
+    while (!busy && guard < 1000000) begin
+      step(1'b1);
+      guard++;
+    end
+    if (!busy) fail("periodic estimate did not start");
+    repeat (when) begin
+      step(1'b1);
+      if (est_valid || floor_event) begin
+        fail("estimate came out before the reset pulse");
+        break;
+      end
+    end
+    rst_n = 1'b0;
+    step(1'b1);
+    rst_n = 1'b1;
+    if (busy) fail("busy in the first cycle after a one-cycle reset");
+    start_cycle = cycle;
+    run_estimate(size_code, "clean", no_gaps, -1, 1'b0, 1'b1);
+
+    rise  = -1;
+    guard = 0;
+    while (rise < 0 && guard < 1000000) begin
+      step(1'b1);
+      guard++;
+      if (est_valid || floor_event) fail("result strobe between two periodic estimates");
+      if (busy) rise = cycle;
+    end
+    enable = 1'b0;
+    expect_period = US_CYCLES * interval + interval / US_LONG_EVERY;
+    if (rise - 1 - start_cycle != expect_period)
+      fail($sformatf(
+           "estimate after the reset pulse followed by one %0d cycles later, expected %0d",
+           rise - 1 - start_cycle,
+           expect_period
+           ));
+    wait_idle();
   endtask
 
   // The interval timer starts again at a restart, so the next periodic
@@ -545,6 +606,29 @@ module tb_mrd_fest;
           f_true = -0.1 + 0.2 * real'($urandom) / 4294967296.0;
           run_estimate(s, "reset", gaps_none, when);
           run_estimate(s, "clean", gaps_none, -1);
+        end
+      end
+
+      // One-cycle reset with FEST.ENABLE set, first 196 cycles into an estimate
+      // of 512 points (in its load phase at 16 and 128), then in the load phase,
+      // the capture, anywhere, and within the last hundred cycles of an estimate
+      "reset_pulse": begin
+        for (int i = 0; i < count; i++) begin
+          int s;
+          int words;
+          int total;
+          int when;
+          s = (i + 1) % 3;
+          words = (256 << s) / PARALLEL;
+          total = words + (9 + s) * (128 << s) + 5 * (8 + s) + 81;
+          case (i % 6)
+            1: when = $urandom_range(words - 1);
+            3: when = $urandom_range(total - 3);
+            5: when = total - 3 - $urandom_range(90);
+            default: when = (i == 0) ? 196 : words + $urandom_range((128 << s) + LOAD_LAT - 1);
+          endcase
+          f_true = -0.1 + 0.2 * real'($urandom) / 4294967296.0;
+          run_reset_pulse(s, 16, when);
         end
       end
 

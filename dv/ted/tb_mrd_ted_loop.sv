@@ -89,6 +89,12 @@ module tb_mrd_ted_loop;
     valid_m[0] = valid;
     prop_m[0] = longint'(err) <<< (16 + (acquire ? BOOST_P : 0) - int'(kp_shift));
     inc_m[0] = longint'(err) <<< (16 + (acquire ? BOOST_I : 0) - int'(ki_shift));
+    if (!rst_n) begin
+      integ_m = 0;
+      phase_m = 0;
+      code_m  = 0;
+      valid_m = '{default: 1'b0};
+    end
   endtask
 
   int errors;
@@ -224,6 +230,40 @@ module tb_mrd_ted_loop;
     manual <= 1'b0;
     repeat (4) word(0, 1'b1);
 
+    // Resets of one to four cycles in r to s with words in flight. The code
+    // reads 0 from r + 1 to s + 1, and from s + 2 the manual code if that is
+    // set, else still 0 because the words in the filter are dropped.
+    for (int n = 0; n < 16; n++) begin
+      int length;
+      bit with_manual;
+      logic [7:0] code_set;
+      length = (n % 4 == 3) ? 2 + $urandom_range(2) : 1;
+      with_manual = n % 2;
+      code_set = 8'($urandom_range(1, 255));
+      acquire <= ($urandom_range(1) != 0);
+      repeat (6) word(ERR_HI / 2, 1'b1);
+      manual_code <= code_set;
+      manual <= with_manual;
+      word(ERR_HI / 2, 1'b1);
+      rst_n <= 1'b0;
+      repeat (length) begin
+        word(ERR_HI / 2, 1'b1);
+        if (code != 8'd0) begin
+          $display("ERROR: code %0d in or just after a reset of %0d cycles", code, length);
+          errors++;
+        end
+      end
+      rst_n <= 1'b1;
+      word(ERR_HI / 2, 1'b1);
+      if (code != (with_manual ? code_set : 8'd0)) begin
+        $display("ERROR: code %0d in the second cycle after a reset, expected %0d", code,
+                 with_manual ? code_set : 8'd0);
+        errors++;
+      end
+      manual <= 1'b0;
+      repeat (4) word(0, 1'b0);
+    end
+
     // Random words, gains, detectors, hold, freeze and manual code
     for (int c = 0; c < RANDOM_CYCLES; c++) begin
       if ($urandom_range(199) == 0) begin
@@ -235,6 +275,7 @@ module tb_mrd_ted_loop;
       if ($urandom_range(299) == 0) manual <= ($urandom_range(3) == 0);
       if ($urandom_range(49) == 0) manual_code <= 8'($urandom_range(255));
       restart <= ($urandom_range(499) == 0);
+      rst_n   <= ($urandom_range(999) != 0);
       acquire <= ($urandom_range(1) != 0);
       word(random_err(), $urandom_range(3) != 0);
     end

@@ -553,9 +553,12 @@ module mrd_fest
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bfly_issue && cnt_r == '0 |-> !(|bfly_v_r) && !(|load_v_r));
 
+  // A reset cycle still computes the next values of the old state, which the
+  // reset then drops, so the read-ahead is taken with i_rst_n of its cycle.
   a_load_read_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load_issue == $past(load_issue_nxt) && (!load_issue || pair_index == $past(pair_index_nxt)));
+      load_issue == $past(i_rst_n && load_issue_nxt)
+          && (!load_issue || pair_index == $past(pair_index_nxt)));
 
   a_centre_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
