@@ -143,8 +143,11 @@ average would need two chained carry-propagate adds).
 mrd_unwrap holds every symbol of both polarizations until its block's
 estimates arrive, 30 cycles after the block's last word. At 128 that is a
 delay line of 128 x 2 x 20 bits per word, behind the RAM wrapper. The
-quadrant chain of the two blocks of one polarization in a word is a select and
-a two-bit add, so it closes in one cycle.
+history of the quadrant chain carries from block to block, so at 128 the
+two blocks of one polarization in a word are chained within one cycle. Each
+block adds its precomputed terms to the history, compares the top bits with
+the step threshold and selects the new history, one adder deep per block,
+and the count is a two-bit add in a later stage.
 
 The exact arithmetic is in :doc:`carrier_recovery`.
 

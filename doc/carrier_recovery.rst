@@ -183,10 +183,11 @@ sample has the right sign in only about 65% of blocks. A vote of 127 such
 samples has a mean of about 37 and a standard deviation of about 11, and
 over 2^22 symbols it wanders through zero. A wrong sign moves the lead/lag
 difference by twice the spread, which leaves about 0.2 rad of the
-unwrapper's margin at that offset. The vote therefore holds both halves of
+unwrapper's margin at that offset, and the unwrap history (below) doubles that
+cost again to four times the spread. The vote therefore holds both halves of
 the last 511 blocks or so, 1023 samples, which puts its mean about 10
 standard deviations from zero there and about 3 at 2.5e-4, where a wrong
-sign costs only 0.2 rad.
+sign costs 0.4 rad.
 
 We average the complex product rather than the cosine alone. Noise on the
 symbols shrinks the mean of ``c`` as well as turning it, so the arccos of a
@@ -218,7 +219,9 @@ order:
    table index is ``(q + 4096) >> 3``, and the magnitude is
    ``ACOS_TABLE[index]``. Entry ``i`` holds
    :math:`2^{16}/(2\pi) \cdot \arccos((8i + 4 - 4096)/4096)/4`, rounded half
-   away from zero. The sign comes from the vote, which is positive when the
+   away from zero. Near zero the table is coarse (its last entry is 115, about
+   0.011 rad), so when ``q >= 4032`` the magnitude is taken from the sine
+   instead, as ``rnd(p0*2608, 12)`` with ``p0`` below. The sign comes from the vote, which is positive when the
    held entries sum to zero or more, and gives :math:`\theta_t`. The spread
    :math:`\hat\theta` is :math:`\theta_t`, or zero when the magnitude is below
    ``SPREAD.DEADZONE``.
@@ -235,8 +238,13 @@ position 0)::
   R  = RSQRT_TABLE[(F >> 14) - 256]
   q0 = min(rnd(a1*R, 12 + k), 4095)
   q  = q0 when SC >= 0, else -q0
+  p0 = min(rnd(b1*R, 12 + k), 4095)
 
-``RSQRT_TABLE`` has 768 entries, and entry ``j`` holds
+When ``m`` is zero, ``p0`` is zero as well. ``p0`` is the sine of the mean
+angle scaled to 4096, and ``2608/4096`` turns it into angle units of the
+spread (:math:`2^{16}/(2\pi \cdot 4 \cdot 4096)`). Below ``q = 4032``
+(:math:`4\theta` under 0.18 rad) the arcsine differs from its argument by
+less than 3 angle units of spread. ``RSQRT_TABLE`` has 768 entries, and entry ``j`` holds
 :math:`\mathrm{round}(2^{24}/\sqrt{(j + 256.5) \cdot 2^{14}})`, which lies
 between 4096 and 8192. The shift keeps the larger of ``a1`` and ``b1`` in
 ``[2048, 4096)`` and drops the bits below, so ``q`` is within about 0.12% of
@@ -271,7 +279,8 @@ For a block with an SBPS estimate :math:`\hat\varphi` and tracking spread
   D2   = 2*(φh - φ) + θp + θt        (17 bits signed)
   step = +1 when D2 > 16384, -1 when D2 < -16384, else 0
   k    = (k + step) mod 4
-  φh   = φ + ((D2 - 32768*step + 2) >>> 2)
+  φh   = φ + ((D2 - 32768*step + 2) >>> 2)     when θt is not zero
+  φh   = φ                                    when θt is zero
   θp   = θt
 
 ``D2`` is twice the lead of the history, :math:`\varphi_h + \theta_p/2`,
@@ -283,7 +292,12 @@ new count. One outlying estimate therefore moves the next comparison by half
 its error rather than all of it. In 16QAM an SBPS estimate can be 0.6 rad off
 its neighbours under noise, and with the block's own angle as the history the
 comparison with the next block then crossed the threshold a second time and
-left the count a quarter turn off. The history stays within ±16384, so
+left the count a quarter turn off. The halfway history lags a drift that the
+prediction leaves out by one block's advance, so ``D2`` settles at four
+times the missing drift instead of twice. While the average fills
+(:math:`\theta_t` zero) that drift is the whole residual, so the history is
+then the block's own angle, as in the paper, and ``D2`` stays within twice
+the residual per block up to 1e-3. The history stays within ±16384, so
 16 bits signed hold it and 17 bits signed hold ``D2``.
 
 A block without an estimate (an invalid block) has its middle phase
@@ -336,10 +350,22 @@ a third of the blocks have no estimate (1 - 0.9^4).
 
 The prediction follows a residual frequency offset through a run of blocks
 without an estimate, because the tracking spread has no deadzone. Its error
-grows with the run by the error of ``c``, which is a few thousandths of a
-radian per block from the mean head-to-tail distance and the table. A run of
-invalid words right after the spread sums were cleared (a new frequency or a
-restart) is predicted with a zero spread until the average has filled again.
+grows with the run by the error of ``c`` per block. That error comes from the
+spread average itself and from ``COAST_GAIN``, which assumes random data at
+the block edges. When the pilot falls within ``RING_L`` symbols of a block
+edge in 16QAM, the head or tail is the pilot more often and the mean distance
+is longer (62.43 symbols for the pilot at symbol 0 with ``RING_L`` 3), so the
+prediction gains about 0.004 rad per block at dfTs = 1e-3.
+
+Right after the spread sums are cleared (a new frequency, a restart, reset or
+a change of ``AVG_LOG2``) the tracking spread is zero until the average has
+filled again (``2^AVG_LOG2`` samples), so a block without an estimate is
+predicted without drift. A run of ``g`` such blocks in that time moves the
+next comparison by ``(g + 1)`` blocks of residual advance, which steps the
+count wrongly once that exceeds :math:`\pi/4` (``g >= 2`` at dfTs = 5e-4,
+``g >= 1`` at 1e-3). After a new frequency estimate the residual is small,
+so this concerns a restart with a residual offset (``ACTION.RESTART`` or a
+commit of ``AVG_LOG2``) followed by a gap before the average has filled.
 
 Configuration per block
 -----------------------

@@ -875,8 +875,8 @@ Errors
    * - Gap in ``i_adc_valid``
      - The gap travels as invalid words at constant latency. Processing blocks
        stay aligned to cycles, a block with a missing word gives no estimate,
-       and unwrap holds its last angle, spread and count. While locked it is
-       a loss of lock.
+       and unwrap predicts its angle and count from the history
+       (:doc:`carrier_recovery`, Unwrap). While locked it is a loss of lock.
    * - 16QAM block with no ring pair within RING_L
      - No spread or vote update for that block.
    * - Spread beyond :math:`\pi/4`

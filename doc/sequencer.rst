@@ -450,7 +450,7 @@ table lists what each unit clears. Anything not listed is kept.
      - The running sum, the sample window and the direction vote.
    * - mrd_unwrap
      - ``o_cr_restart``
-     - The quadrant count and the previous lead angle.
+     - The quadrant count, the history angle and the previous spread.
    * - mrd_eqad_phase
      - ``o_cr_restart``
      - The X to Y phase window.
