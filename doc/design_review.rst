@@ -375,11 +375,12 @@ compared with the transmitted data.
        wrong sign made the unwrapper step. The run showed 29 slips in 2^16
        symbols.
      - high
-     - A vote of 127 samples, wrong in about 2e-8 of blocks.
+     - A vote of 127 samples. Its error rate was worked out at
+       dfTs = 1e-3 only, and inside the range it wandered through zero
+       (row X1), so the vote now holds 1023 head and tail samples.
      - ``top_qpsk_dfts_1e-3``, ``top_qpsk_dfts_m1e-3`` and the other
-       ``top_*_dfts_*`` tests (no slip at the residual offsets), ``slip_sweep``
-       and ``make slip`` (no slip in 2^22 symbols per polarization at
-       dfTs = ±1e-3 at the SNR of BER 1e-3, at 16 and 128).
+       ``top_*_dfts_*`` tests (no slip at the residual offsets), and the
+       rows of X1.
    * - T2
      - The mean of cos 4θ shrinks with the angle noise of the symbols as
        well as with the phase change, so its arccos is biased upward at any
