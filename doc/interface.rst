@@ -203,8 +203,8 @@ pending flags. Traffic continues under the default settings. With
 the APB completer accepts no transfer: ``o_pready`` is low, so a register
 transfer started then completes in the first cycle after the reset ends
 (``q + 1`` below). A tap-window transfer completes in ``q + 3``, or in
-``q + 4`` for a write with a byte strobe clear, because its wait states
-start in ``q + 1``.
+``q + 4`` for a write with a strobe of bytes 0 to 2 clear, because its wait
+states start in ``q + 1``.
 
 A commit marker in flight belongs to the datapath, and a preset leaves it
 and its count alone. Let the preset last from cycle ``p`` (its first cycle)
@@ -327,8 +327,9 @@ Every register is 32 bits at a word address. Unlisted bits read zero and
 ignore writes. An access to an unmapped address, a write to a read-only
 register, or a write whose merged value (after byte strobes) holds an illegal
 field value gets ``PSLVERR``, changes nothing and reads zero. Registers answer
-with no wait state, and the tap window with one (two for a write with some
-byte strobes clear, which reads the tap first and writes the merged word).
+with no wait state, and the tap window with one (two for a write with a
+strobe of bytes 0 to 2 clear, which reads the tap in the cycle before its
+completion and writes the merged word).
 
 The *class* column says how a write takes effect:
 
@@ -338,7 +339,10 @@ The *class* column says how a write takes effect:
 * *status*: read only, in the ``i_rst_n`` domain.
 * *action*: write only, reads zero, in the ``i_rst_n`` domain.
 * *W1C*: a written one clears the bit, in the ``i_rst_n`` domain.
-* *tap*: the equalizer tap window, in the ``i_rst_n`` domain (below).
+* *tap*: the equalizer tap window, in the ``i_rst_n`` domain (below). A
+  write lands at the edge that ends its completion cycle, and a read returns
+  the tap as it is in the cycle before its completion, like every other
+  register.
 
 .. list-table::
    :header-rows: 1
@@ -754,6 +758,15 @@ working taps, and the equalizer sees them only after ``ACTION.TAP_LOAD`` (or
 after an adaptation step), so a host can load a full set and hand it over in
 one cycle. After ``i_rst_n`` the taps are the centre spike (xx and yy at
 position 5 equal 1.0, all others zero).
+
+An acquisition restart with the equalizer in mode 0 puts the centre spike
+into the working taps and the taps in use at the edge that ends its cycle
+(:doc:`adaptation`, Restart). A tap write that completes in the restart cycle
+or later lands on the spike, so writes keep their order against a write of
+``CTRL.ACQUIRE``. For example, a tap write issued right after the write that
+sets ACQUIRE completes one cycle after the restart and is kept. A hand-over
+that falls in the restart cycle (an ``ACTION.TAP_LOAD`` write completing in
+the cycle before) is lost, and mrd_eq uses the centre spike.
 
 Counters saturate at their maximum. ``ACTION.COUNTER_CLEAR`` clears them. An
 event that lands in the same cycle as the clear is counted after it, so the

@@ -105,7 +105,6 @@ module fv_mrd_ctl_apb
   logic         [      2:0] waits_r = '0;
   logic         [      1:0] tap_reads_r = '0;
   logic         [      1:0] tap_writes_r = '0;
-  logic         [TAP_W-1:0] tap_read_r;
 
   assign setup = i_psel && !i_penable;
   assign decoded = reg_decode(i_paddr[APB_ADDR_W-1:2]);
@@ -152,7 +151,6 @@ module fv_mrd_ctl_apb
       if (tap_req && !tap_we && tap_reads_r != 2'd3) tap_reads_r <= tap_reads_r + 1'b1;
       if (tap_req && tap_we && tap_writes_r != 2'd3) tap_writes_r <= tap_writes_r + 1'b1;
     end
-    if (tap_read_ack_r) tap_read_r <= i_tap_rdata;
   end
 
   // Checks
@@ -175,7 +173,9 @@ module fv_mrd_ctl_apb
         end else if (!i_pwrite && !tap_sel) begin
           f_read_data : assert (prdata == $past(i_rdata));
         end else if (!i_pwrite) begin
-          f_tap_read_data : assert (prdata == WORD_W'(signed'(tap_read_r)));
+          // Read in the cycle before completion, data taken at completion
+          f_tap_read_at_end : assert (tap_read_ack_r);
+          f_tap_read_data : assert (prdata == WORD_W'(signed'(i_tap_rdata)));
         end
       end
       f_write_once : assert (wr == (pready && i_pwrite && !err && !tap_sel));
@@ -198,6 +198,10 @@ module fv_mrd_ctl_apb
       end
       f_tap_one_read : assert (tap_reads_r <= 2'd1);
       f_tap_one_write : assert (tap_writes_r <= 2'd1);
+      // A tap write lands at the edge that ends its completion cycle
+      if (tap_req && tap_we) begin
+        f_tap_write_at_end : assert (pready);
+      end
       if (tap_req && tap_we && full_strobes) begin
         f_tap_full_write : assert (tap_wdata == i_pwdata[TAP_W-1:0]);
       end

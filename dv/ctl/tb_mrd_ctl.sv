@@ -458,6 +458,8 @@ module tb_mrd_ctl;
   int            m_evm_quiet;
   bit            m_lock_prev;
   bit     [19:0] m_tap            [TAP_WORDS];
+  // Taps of the cycle before, which a tap read returns
+  bit     [19:0] m_tap_prev       [TAP_WORDS];
   bit            m_restart_next;
   bit            m_tap_load_next;
   bit            m_nco_wr_next;
@@ -481,6 +483,7 @@ module tb_mrd_ctl;
   int            dev_addr_nxt;
   bit     [19:0] dev_wdata_nxt;
   bit            dev_reset_nxt;
+  bit            dev_spike_nxt;
 
   function automatic bit [19:0] spike(int word);
     // Real parts of xx and yy at position 5 are 1.0
@@ -488,11 +491,11 @@ module tb_mrd_ctl;
   endfunction
 
   always @(posedge clk) begin
-    if (dev_reset_nxt) begin
+    // A restart in mode 0 brings the spike back, and a write in that cycle wins
+    if (dev_reset_nxt || dev_spike_nxt) begin
       for (int w = 0; w < TAP_WORDS; w++) dev_tap[w] <= spike(w);
-    end else if (dev_we_nxt) begin
-      dev_tap[dev_addr_nxt] <= dev_wdata_nxt;
     end
+    if (dev_we_nxt) dev_tap[dev_addr_nxt] <= dev_wdata_nxt;
     tap_ack   <= dev_ack_nxt;
     tap_rdata <= dev_rdata_nxt;
   end
@@ -1030,7 +1033,7 @@ module tb_mrd_ctl;
     if (!pready) return;
 
     // Completion
-    if (tap) old = {{12{m_tap[int'(paddr[9:2])][19]}}, m_tap[int'(paddr[9:2])]};
+    if (tap) old = {{12{m_tap_prev[int'(paddr[9:2])][19]}}, m_tap_prev[int'(paddr[9:2])]};
     else old = m_word[r];
     mask = strobe_mask(pstrb);
     merged = (old & ~mask) | (pwdata & mask);
@@ -1165,8 +1168,8 @@ module tb_mrd_ctl;
 
   // One model cycle, sampled after the stimulus of the cycle has settled
   function automatic void step();
-    bit [31:0] view_now      [R_COUNT];
-    bit        view_exact    [R_COUNT];
+    bit [31:0] view_now      [  R_COUNT];
+    bit        view_exact    [  R_COUNT];
     bit        lock_now;
     bit [ 4:0] evm_log2_now;
     bit [31:0] ctrl_now;
@@ -1176,8 +1179,12 @@ module tb_mrd_ctl;
     bit [31:0] fest_now;
     bit        qam_held;
     int        avg_log2_held;
+    bit [19:0] tap_now       [TAP_WORDS];
+    bit        tap_spike;
 
     cycle++;
+    tap_now   = m_tap;
+    tap_spike = q_state == S_RESTART && m_word[R_EQ_CTRL][5:4] == 2'd0;
 
     // Pulses from writes of the cycle before
     check(restart == (q_state == S_RESTART), $sformatf(
@@ -1259,7 +1266,9 @@ module tb_mrd_ctl;
 
     lock_now            = seq_locked(q_state);
     evm_log2_now        = m_word[R_EVM_LEN][4:0];
+    if (tap_spike) for (int w = 0; w < TAP_WORDS; w++) m_tap[w] = spike(w);
     apb_step();
+    m_tap_prev = tap_now;
 
     if (rst_n) event_step(lock_now, evm_log2_now, lock_now || q_state == S_IDLE);
     seq_step(ctrl_now[0], eq_now[0], nco_now[0], mode_now[4], qam_held, avg_log2_held);
@@ -1277,6 +1286,7 @@ module tb_mrd_ctl;
     dev_wdata_nxt     = tap_wdata;
     dev_rdata_nxt     = (tap_req && int'(tap_addr) < TAP_WORDS) ? dev_tap[tap_addr] : 20'h0;
     dev_reset_nxt     = !rst_n;
+    dev_spike_nxt     = restart && eq_cfg.mode == 2'd0;
     // i_rst_n removes the marker in flight and drops an announced boundary,
     // both from the next cycle on
     if (!rst_n) begin
@@ -3643,6 +3653,148 @@ module tb_mrd_ctl;
     idle(4);
   endtask
 
+  // Tap window against the acquisition restart. Expected values follow the
+  // interface document: a write lands at the edge that ends its completion
+  // cycle, a read returns the tap of the cycle before its completion, and a
+  // restart in mode 0 puts the spike in at the end of its cycle, behind a
+  // write that completes in it.
+  longint tap_restart_at;
+  longint tap_frame_at;
+  bit     tap_in_frame;
+
+  initial begin
+    tap_restart_at = -1;
+    tap_frame_at   = -1;
+    tap_in_frame   = 1'b0;
+    forever begin
+      @(negedge clk);
+      #3;
+      if (restart) tap_restart_at = cycle;
+      if (seq_state_now == 4'(S_FRAME) && !tap_in_frame) tap_frame_at = cycle;
+      tap_in_frame = seq_state_now == 4'(S_FRAME);
+    end
+  end
+
+  function automatic bit [31:0] tap_word(bit [19:0] value);
+    return {{12{value[19]}}, value};
+  endfunction
+
+  // Tap in cycle x, with the old value, a write completing in cycle c and a
+  // restart in cycle r
+  function automatic bit [19:0] tap_at(longint x, longint c, longint r, bit [19:0] old,
+                                       bit [19:0] written, bit [19:0] reset);
+    if (c < r) return (x <= c) ? old : (x <= r) ? written : reset;
+    return (x <= r) ? old : (x <= c) ? reset : written;
+  endfunction
+
+  task automatic t_tap_order();
+    longint timeout, acquired, restart_at, done, first_done, offset;
+    bit [31:0] first_read;
+    int waited, word;
+    bit partial;
+    bit [3:0] strobes;
+    bit [11:0] addr;
+    bit [19:0] old, data, mask, base, written, reset, first_tap, last_tap;
+
+    timeout = 32 * longint'(FRAME_WORDS);
+    seq_setup(1'b0, 1'b1, 1'b1, 0);
+    idle(4);
+
+    // Input 1: a tap write that follows CTRL.ACQUIRE lands after the restart
+    wr(12'h498, 32'h0001_2345);
+    tap_restart_at = -1;
+    wr(12'h010, 32'h1);
+    acquired = last_done;
+    wr(12'h498, 32'h000E_EEEE);
+    check(tap_restart_at == acquired + 2 && last_done == acquired + 3, $sformatf(
+          "CTRL done in %0d, restart in %0d, tap write done in %0d",
+          acquired,
+          tap_restart_at,
+          last_done
+          ));
+    expect_read(12'h498, 32'hFFFE_EEEE, "tap written across the restart it follows");
+
+    // Input 2: FRAME time-outs, one write completing in R - 6 to R + 6 each
+    for (longint n = 0; n < 26; n++) begin
+      partial = n >= 13;
+      offset  = n % 13 - 6;
+      strobes = partial ? 4'(1 + n % 6) : 4'hF;
+      word    = (n % 2 == 0) ? 2 * 5 : 20 + int'(n);
+      addr    = 12'h400 + 12'(4 * word);
+      reset   = spike(word);
+      do begin
+        old  = 20'($urandom);
+        data = 20'($urandom);
+      end while (old == reset || data == reset || data == old);
+
+      waited = 0;
+      while (tap_frame_at <= tap_restart_at && waited < 8192 + 256) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(tap_frame_at > tap_restart_at, $sformatf("write %0d: FRAME not reached", n));
+      restart_at = tap_frame_at + timeout;
+      to_cycle(restart_at - 16);
+      wr(addr, 32'(old));
+      to_cycle(restart_at + offset - (partial ? 3 : 2));
+      wr(addr, {12'($urandom), data}, strobes);
+      done = last_done;
+      rd(addr);
+      first_read = last_rdata;
+      first_done = last_done;
+      to_cycle(restart_at + 12);
+      rd(addr);
+      check(tap_restart_at == restart_at && done == restart_at + offset, $sformatf(
+            "write %0d: restart in %0d, expected %0d, write done in %0d",
+            n,
+            tap_restart_at,
+            restart_at,
+            done
+            ));
+
+      mask    = 20'(strobe_mask(strobes));
+      base    = (done - 1 <= restart_at) ? old : reset;
+      written = (base & ~mask) | (data & mask);
+      first_tap = tap_at(first_done - 1, done, restart_at, old, written, reset);
+      last_tap = tap_at(restart_at + 20, done, restart_at, old, written, reset);
+      check(first_read == tap_word(first_tap) && last_rdata == tap_word(last_tap), $sformatf(
+            "%s write %0d with strobes %b done in R %0d: read %h in R %0d and %h later",
+            partial ? "partial" : "full",
+            n,
+            strobes,
+            offset,
+            first_read,
+            first_done - restart_at,
+            last_rdata
+            ));
+    end
+    wr(12'h010, 32'h0);
+    idle(4);
+
+    // Wait states, and completion after a preset ending in cycle q. Byte 3
+    // holds no tap bits, so its strobe alone makes no merge.
+    for (int n = 0; n < 4; n++) begin
+      longint last_preset;
+      strobes = (n == 2) ? 4'b0111 : (n == 3) ? 4'b1011 : 4'hF;
+      apb(n != 0, 12'h424, 32'h000C_3C3C + 32'(n), strobes);
+      check(last_waits == ((n == 3) ? 2 : 1), $sformatf(
+            "tap transfer %0d with strobes %b: %0d wait states", n, strobes, last_waits));
+      preset_n = 1'b0;
+      fork
+        apb(n != 0, 12'h424, 32'h0003_3333 + 32'(n), strobes);
+        begin
+          idle(2);
+          last_preset = cycle;
+          preset_n    = 1'b1;
+        end
+      join
+      check(!last_err && last_done == last_preset + ((n == 3) ? 4 : 3), $sformatf(
+            "tap transfer %0d with strobes %b done in q + %0d", n, strobes, last_done - last_preset
+            ));
+    end
+    rd(12'h424);
+  endtask
+
   // Every case in turn, then the cover points
   task automatic t_all();
     cover_e case_name;
@@ -3735,6 +3887,7 @@ module tb_mrd_ctl;
     m_hold_preset = 1'b0;
     preset_model();
     rst_model();
+    m_tap_prev = m_tap;
     seq_reset();
     @(negedge clk);
     idle(4);
@@ -3750,6 +3903,7 @@ module tb_mrd_ctl;
         "commit_seq_preset": t_commit_seq_preset();
         "format_late": t_format_late();
         "announce_hold": t_announce_hold();
+        "tap_order": t_tap_order();
         default: fail($sformatf("unknown case %s", only));
       endcase
     end else begin

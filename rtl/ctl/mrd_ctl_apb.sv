@@ -1,9 +1,11 @@
 // APB4 completer of the register file and bridge to the equalizer tap window.
 // Registers answer in the first access cycle with read data and decode errors
 // taken one cycle earlier, so only the i_rst_n check sits between the bus and
-// the completion. A tap access sends its request in the setup phase and
-// completes the cycle after the acknowledge, and a tap write with some strobes
-// clear reads the tap first and writes the merged word (a second wait state).
+// the completion. The tap window keeps one wait state (two for a write with a
+// strobe of bytes 0 to 2 clear) and acts at the end of the transfer: a read is
+// sent in the cycle before completion and its data taken in the completion
+// cycle, and a write lands at the edge that ends the completion cycle, after a
+// read in the cycle before it when it has to merge.
 module mrd_ctl_apb
   import mrd_reg_pkg::*;
   import mrd_ctl_pkg::*;
@@ -44,12 +46,11 @@ module mrd_ctl_apb
   localparam int unsigned TAP_W = mrd_pkg::TAP_ACC_W;
   localparam int unsigned TAP_BYTES = (TAP_W + 7) / 8;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     TAP_IDLE,
-    TAP_READ,
-    TAP_WRITE,
-    TAP_SKIP,
-    TAP_DONE
+    TAP_FIRST,
+    TAP_MERGE,
+    TAP_LAST
   } tap_state_e;
 
   // Decode
@@ -79,10 +80,12 @@ module mrd_ctl_apb
   tap_state_e             tap_state_nxt;
   tap_state_e             tap_state_r;
   logic                   tap_full;
+  logic                   tap_clear;
   logic       [TAP_W-1:0] tap_mask;
 
-  assign tap_full = &i_pstrb[TAP_BYTES-1:0];
-  assign tap_mask = TAP_W'(strobe_mask(i_pstrb));
+  assign tap_full  = &i_pstrb[TAP_BYTES-1:0];
+  assign tap_mask  = TAP_W'(strobe_mask(i_pstrb));
+  assign tap_clear = i_rst_n && !rst_hit_r;
 
   always_comb begin
     tap_state_nxt = tap_state_r;
@@ -91,28 +94,26 @@ module mrd_ctl_apb
     if (i_preset_n) begin
       case (tap_state_r)
         TAP_IDLE: begin
-          if (i_psel && tap_sel) begin
-            if (i_rst_n && !rst_hit_r) begin
-              o_tap_req     = 1'b1;
-              o_tap_we      = i_pwrite && tap_full;
-              tap_state_nxt = o_tap_we ? TAP_WRITE : TAP_READ;
-            end else begin
-              tap_state_nxt = TAP_SKIP;
-            end
-          end
+          if (i_psel && tap_sel) tap_state_nxt = TAP_FIRST;
         end
-        TAP_READ: begin
-          // Second half of a partial write
-          if (i_psel && i_pwrite && i_rst_n) begin
-            o_tap_req     = 1'b1;
-            o_tap_we      = 1'b1;
-            tap_state_nxt = TAP_WRITE;
+        TAP_FIRST: begin
+          if (i_psel && !i_pwrite) begin
+            o_tap_req     = tap_clear;
+            tap_state_nxt = TAP_LAST;
+          end else if (i_psel && !tap_full && tap_clear) begin
+            tap_state_nxt = TAP_MERGE;
           end else begin
-            tap_state_nxt = TAP_DONE;
+            tap_state_nxt = TAP_LAST;
           end
         end
-        TAP_WRITE, TAP_SKIP: tap_state_nxt = TAP_DONE;
-        TAP_DONE: begin
+        // Read of a partial write
+        TAP_MERGE: begin
+          o_tap_req     = i_psel && tap_clear;
+          tap_state_nxt = TAP_LAST;
+        end
+        TAP_LAST: begin
+          o_tap_req = complete && i_pwrite && tap_clear;
+          o_tap_we  = o_tap_req;
           if (complete || !i_psel) tap_state_nxt = TAP_IDLE;
         end
         default: tap_state_nxt = TAP_IDLE;
@@ -128,11 +129,10 @@ module mrd_ctl_apb
     end
   end
 
-  assign o_tap_addr = i_paddr[2+:TAP_WINDOW_ADDR_W];
+  assign o_tap_addr  = i_paddr[2+:TAP_WINDOW_ADDR_W];
 
-  // The write data follows the state alone, to keep i_rst_n off this path
-  assign o_tap_wdata = (tap_state_r == TAP_READ) ?
-      (i_tap_rdata & ~tap_mask) | (i_pwdata[TAP_W-1:0] & tap_mask) : i_pwdata[TAP_W-1:0];
+  // With every strobe set the merge passes the write data alone
+  assign o_tap_wdata = (i_tap_rdata & ~tap_mask) | (i_pwdata[TAP_W-1:0] & tap_mask);
 
   // Errors known from the address and data, taken with the read data. These
   // flops load in every cycle of a transfer up to its completion, including
@@ -154,27 +154,25 @@ module mrd_ctl_apb
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_psel && i_pwrite) begin
-      prdata_r <= '0;
-    end else if (tap_state_r == TAP_READ) begin
-      prdata_r <= {{(WORD_W - TAP_W) {i_tap_rdata[TAP_W-1]}}, i_tap_rdata};
-    end else if (i_psel && !tap_sel) begin
-      prdata_r <= static_error ? '0 : i_rdata;
+    if (i_psel && !tap_sel) begin
+      prdata_r <= (static_error || i_pwrite) ? '0 : i_rdata;
     end
   end
 
   // Completion
-  logic rst_error;
-  logic error;
+  logic              rst_error;
+  logic              error;
+  logic [WORD_W-1:0] tap_word;
 
-  assign complete  = access && i_preset_n && (!tap_sel_r || tap_state_r == TAP_DONE);
+  assign complete  = access && i_preset_n && (!tap_sel_r || tap_state_r == TAP_LAST);
   assign rst_error = rst_domain_r && (!i_rst_n || rst_hit_r);
   assign error     = static_error_r || rst_error;
+  assign tap_word  = i_pwrite ? '0 : {{(WORD_W - TAP_W) {i_tap_rdata[TAP_W-1]}}, i_tap_rdata};
 
   assign o_pready  = complete;
   assign o_pslverr = complete && error;
   assign o_wr      = complete && i_pwrite && !error && !tap_sel_r;
-  assign o_prdata  = (complete && !rst_error) ? prdata_r : '0;
+  assign o_prdata  = (complete && !error) ? (tap_sel_r ? tap_word : prdata_r) : '0;
 
   // Assertions
   a_ready_in_access :
@@ -190,9 +188,16 @@ module mrd_ctl_apb
   else $error("mrd_ctl_apb: PSLVERR without PREADY");
 
   a_tap_ack :
-  assert property (@(posedge i_clk) disable iff (!i_preset_n)
-      (tap_state_r == TAP_READ || tap_state_r == TAP_WRITE) |-> i_tap_ack)
+  assert property (@(posedge i_clk) o_tap_req && !o_tap_we |=> i_tap_ack)
   else $error("mrd_ctl_apb: tap acknowledge missing");
+
+  a_tap_read_at_end :
+  assert property (@(posedge i_clk) o_tap_req && !o_tap_we |=> o_pready || !i_preset_n)
+  else $error("mrd_ctl_apb: tap read not in the cycle before completion");
+
+  a_tap_write_at_end :
+  assert property (@(posedge i_clk) o_tap_req && o_tap_we |-> o_pready)
+  else $error("mrd_ctl_apb: tap write outside the completion cycle");
 
   a_tap_req_in_transfer :
   assert property (@(posedge i_clk) o_tap_req |-> i_psel && tap_sel && i_rst_n && i_preset_n)
@@ -238,7 +243,9 @@ module mrd_ctl_apb
   else $error("mrd_ctl_apb: tap written twice in one transfer");
 
   a_tap_merge_after_read :
-  assert property (@(posedge i_clk) o_tap_req && o_tap_we && !tap_full |-> tap_state_r == TAP_READ)
+  assert property (@(posedge i_clk) o_tap_req && o_tap_we && !tap_full |-> $past(
+      o_tap_req && !o_tap_we
+  ))
   else $error("mrd_ctl_apb: partial tap write without a read");
 
   a_strobes_known :
