@@ -759,14 +759,14 @@ after an adaptation step), so a host can load a full set and hand it over in
 one cycle. After ``i_rst_n`` the taps are the centre spike (xx and yy at
 position 5 equal 1.0, all others zero).
 
-An acquisition restart with the equalizer in mode 0 puts the centre spike
-into the working taps and the taps in use at the edge that ends its cycle
+An acquisition restart with ``EQ_CTRL.MODE`` at 0 puts the centre spike into
+the working taps and the taps in use at the edge that ends its cycle
 (:doc:`adaptation`, Restart). A tap write that completes in the restart cycle
-or later lands on the spike, so writes keep their order against a write of
-``CTRL.ACQUIRE``. For example, a tap write issued right after the write that
-sets ACQUIRE completes one cycle after the restart and is kept. A hand-over
-that falls in the restart cycle (an ``ACTION.TAP_LOAD`` write completing in
-the cycle before) is lost, and mrd_eq uses the centre spike.
+or later lands on the spike. For example, a tap write issued right after the
+write that sets ``CTRL.ACQUIRE`` completes one cycle after the restart and is
+kept. A hand-over that falls in the restart cycle (an ``ACTION.TAP_LOAD``
+write completing in the cycle before) is lost, and mrd_eq uses the centre
+spike.
 
 Counters saturate at their maximum. ``ACTION.COUNTER_CLEAR`` clears them. An
 event that lands in the same cycle as the clear is counted after it, so the
