@@ -108,7 +108,14 @@ its data. Each unit delays it by exactly its own latency.
        while ``i_rst_n`` is asserted, so ``first`` is set in reset cycles.
    * - ``freq_new[b]``
      - Set by mrd_nco on the block where a new frequency starts, so
-       mrd_spread clears its average there.
+       mrd_spread clears its average there. Every accepted estimate and
+       every restart with ``NCO_CTRL.MANUAL`` clear flags one. With MANUAL
+       set, a write of NCO_CTRL or NCO_FREQ flags one only when it changes
+       the frequency in force. That is the frequency last given to the NCO
+       by a write, an estimate or a restart, even one that has not taken
+       effect yet. For example, writing NCO_FREQ with its own value flags
+       nothing, and neither does clearing MANUAL and setting it again with
+       no estimate or restart in between.
    * - ``commit``, ``commit_slot``
      - New committed settings begin at this slot of this word.
 

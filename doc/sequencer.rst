@@ -558,6 +558,9 @@ Overrides
    * - ``NCO_CTRL.MANUAL``
      - The NCO keeps NCO_FREQ. FREQ makes no request and ends after its
        first cycle, and accepted estimates do not restart the SPREAD count.
+       A write of NCO_CTRL or NCO_FREQ flags a block, and so clears the
+       spread average, only when it changes the frequency in force. With
+       MANUAL clear every accepted estimate and every restart flags one.
 
 Resets
 ------

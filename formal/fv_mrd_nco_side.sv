@@ -51,11 +51,31 @@ module fv_mrd_nco_side
     if (!started_r) assume (!i_rst_n);
   end
 
-  // A new frequency: a write of NCO_FREQ in manual mode, otherwise an
-  // accepted estimate or a restart
+  // A new frequency: in manual mode a register write that differs from the
+  // last frequency given, otherwise an accepted estimate or a restart
   logic new_freq;
+  logic signed [NCO_W-1:0] given;
+  logic signed [NCO_W-1:0] given_r;
 
-  assign new_freq = i_cfg.manual ? i_cfg_wr : (i_fest_valid || i_restart);
+  always_comb begin
+    new_freq = 1'b0;
+    given = given_r;
+    if (i_cfg.manual) begin
+      new_freq = i_cfg_wr && (i_cfg.freq != given_r);
+      if (i_cfg_wr) given = i_cfg.freq;
+    end else if (i_restart) begin
+      new_freq = 1'b1;
+      given = '0;
+    end else if (i_fest_valid) begin
+      new_freq = 1'b1;
+      given = i_fest_freq;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) given_r <= i_cfg.manual ? i_cfg.freq : '0;
+    else given_r <= given;
+  end
 
   // Reference: the sideband LAT cycles back, new frequencies up to EVENTS
   // cycles back, and the word of the block at the output

@@ -9,7 +9,7 @@ module tb_mrd_nco;
   localparam int RING_W = 3;
   localparam int RING = 1 << RING_W;
   localparam int RANDOM_CYCLES = (PARALLEL >= 64) ? 40000 : 150000;
-  localparam int MIN_DIRECTED = 2 * 36 + 4;
+  localparam int MIN_DIRECTED = 2 * 36 + 4 + 10;
   localparam int WATCHDOG_CYCLES = RANDOM_CYCLES + 20000;
   localparam int PHASE_MASK = (1 << NCO_W) - 1;
   localparam int MAX_REPORTS = 10;
@@ -78,6 +78,7 @@ module tb_mrd_nco;
   int tags_checked = 0;
   int directed_checks = 0;
   int restarts_cleared = 0;
+  int rewrites_ignored = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -159,6 +160,7 @@ module tb_mrd_nco;
     logic [RING_W-1:0] slot_out;
     int n_t;
     int ev_value;
+    int planned;
     bit ev;
     int n;
     logic [TRIG_ADDR_W-1:0] idx;
@@ -181,8 +183,13 @@ module tb_mrd_nco;
     // Frequency event
     // An event whose block start still lies beyond this event's look-ahead
     // symbol is pending, so it only takes the new value.
-    // A restart sets the estimator frequency back to zero
-    ev       = (restart && !cfg.manual) || (cfg.manual ? cfg_wr : fest_valid);
+    // A restart sets the estimator frequency back to zero. A register write
+    // is new only when it differs from the last frequency given, which may
+    // not have taken effect yet.
+    planned = (changes.size() > 0) ? changes[$].value : freq;
+    ev       = (restart && !cfg.manual) ||
+        (cfg.manual ? cfg_wr && int'(cfg.freq) != planned : fest_valid);
+    if (cfg.manual && cfg_wr && int'(cfg.freq) == planned) rewrites_ignored++;
     ev_value = (restart && !cfg.manual) ? 0 : cfg.manual ? int'(cfg.freq) : int'(fest_freq);
     if (restart && !cfg.manual && freq != 0) restarts_cleared++;
     if (ev) begin
@@ -333,7 +340,7 @@ module tb_mrd_nco;
     drive_idle();
     if ($urandom_range(1023) < rate_wr) begin
       if ($urandom_range(1023) < rate_ctrl) cfg.manual = coin();
-      else cfg.freq = rand_freq();
+      else if ($urandom_range(3) != 0) cfg.freq = rand_freq();
       cfg_wr = 1'b1;
     end
     fest_valid = ($urandom_range(1023) < rate_fest);
@@ -508,6 +515,96 @@ module tb_mrd_nco;
     end
   endtask
 
+  // Directed: register writes that keep the frequency last given flag nothing
+  localparam int SETTLE_CYCLES = 2 * int'(LAT_NCO) + int'(WORDS_PER_BLOCK) + 8;
+
+  task automatic write_nco(bit manual, logic signed [NCO_W-1:0] value);
+    drive_idle();
+    cfg.manual = manual;
+    cfg.freq   = value;
+    cfg_wr     = 1'b1;
+    step();
+  endtask
+
+  task automatic expect_tags(int count, string what);
+    repeat (SETTLE_CYCLES) begin
+      drive_idle();
+      step();
+    end
+    if (tag_log.size() != count)
+      fail($sformatf("rewrite: %s gave %0d tags, expected %0d", what, tag_log.size(), count));
+    tag_log.delete();
+    directed_checks++;
+  endtask
+
+  task automatic directed_rewrite();
+    logic signed [NCO_W-1:0] other;
+    logic signed [NCO_W-1:0] third;
+    other = NCO_W'(24'sd10066);
+    third = NCO_W'(-24'sd5000);
+
+    // First writes after reset, with the frequency kept through the reset
+    cfg.manual = 1'b1;
+    cfg.freq = other;
+    apply_reset(3);
+    tag_log.delete();
+    write_nco(1'b1, other);
+    expect_tags(0, "first write of the frequency in force");
+    cfg.manual = 1'b0;
+    cfg.freq   = '0;
+    apply_reset(3);
+    tag_log.delete();
+    write_nco(1'b1, '0);
+    expect_tags(0, "MANUAL set with zero after a reset with MANUAL clear");
+
+    // NCO_CTRL or NCO_FREQ written again, three times in a row
+    write_nco(1'b1, '0);
+    write_nco(1'b1, '0);
+    write_nco(1'b1, '0);
+    expect_tags(0, "three writes of the frequency in force");
+
+    // MANUAL cleared and set again with nothing in between
+    write_nco(1'b0, '0);
+    expect_tags(0, "MANUAL cleared");
+    write_nco(1'b1, '0);
+    expect_tags(0, "MANUAL set again");
+
+    // An estimate while MANUAL is clear makes the old value new again
+    write_nco(1'b0, '0);
+    drive_idle();
+    fest_valid = 1'b1;
+    fest_freq  = third;
+    step();
+    expect_tags(1, "estimate with MANUAL clear");
+    write_nco(1'b1, '0);
+    expect_tags(1, "MANUAL set again after an estimate");
+
+    // A restart flags even at zero, and MANUAL set again at zero does not
+    write_nco(1'b0, '0);
+    drive_idle();
+    restart = 1'b1;
+    step();
+    write_nco(1'b1, '0);
+    expect_tags(1, "restart at zero, then MANUAL set again");
+
+    // The same value again before the first write takes effect
+    write_nco(1'b1, other);
+    write_nco(1'b1, other);
+    expect_tags(1, "two writes of one new value");
+
+    // Back to the value in force before a new one takes effect. At 128 each
+    // has a block, below it both share one block start.
+    while ((c_now + 1 + int'(NCO_APPLY_DELAY)) % int'(WORDS_PER_BLOCK) != 1 % int'(WORDS_PER_BLOCK))
+    begin
+      drive_idle();
+      step();
+    end
+    write_nco(1'b1, third);
+    write_nco(1'b1, other);
+    expect_tags((WORDS_PER_BLOCK >= 4) ? 1 : 2, "a new value and the old one again");
+    if (freq_out != other) fail("rewrite: o_freq left the value written last");
+  endtask
+
   // Reset in the middle of traffic, with events and register writes going on
   int mid_resets = 0;
 
@@ -596,22 +693,25 @@ module tb_mrd_nco;
     directed_identity();
     directed_quarter();
     directed_placement();
+    directed_rewrite();
     random_traffic();
 
     if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
     else if (words_checked < RANDOM_CYCLES * 9 / 10 || tags_checked < 100 ||
-             directed_checks < MIN_DIRECTED || restarts_cleared < 5)
+             directed_checks < MIN_DIRECTED || restarts_cleared < 5 || rewrites_ignored < 100)
       $display(
-          "TEST FAILED: too little checked (%0d words, %0d tags, %0d directed steps, %0d restarts)",
+          "TEST FAILED: too little checked (%0d words, %0d tags, %0d directed steps, %0d restarts, %0d rewrites)",
           words_checked,
           tags_checked,
           directed_checks,
-          restarts_cleared
+          restarts_cleared,
+          rewrites_ignored
       );
     else begin
       $display("checked %0d words, %0d tags, %0d directed steps, %0d resets in traffic",
                words_checked, tags_checked, directed_checks, mid_resets);
-      $display("%0d restarts cleared a frequency", restarts_cleared);
+      $display("%0d restarts cleared a frequency, %0d writes kept it", restarts_cleared,
+               rewrites_ignored);
       $display("TEST PASSED");
     end
     $finish;

@@ -239,6 +239,7 @@ module tb_mrd_top;
       blk_cfg = dut.cr_blk_cfg;
       cfg = dut.cr_cfg;
       preset_model_settings(side, blk_cfg, cfg);
+      nco_model_flags(side);
       scoreboard.sample(rst_hold == 0, preset_hold == 0, side, dut.cr_in_x, dut.cr_in_y, blk_cfg,
                         cfg, dut.cr_restart, dec_valid, dec_data, dec_pilot, dec_sof, dec_sof_slot);
     end
@@ -1456,6 +1457,7 @@ module tb_mrd_top;
   `include "tb_mrd_top_preset.svh"
   `include "tb_mrd_top_modes.svh"
   `include "tb_mrd_top_format.svh"
+  `include "tb_mrd_top_nco.svh"
 
   // Every core test and every group runs in a process of its own. Verilator
   // inlines each task into the process that calls it, and the g++ time of a
@@ -1492,6 +1494,7 @@ module tb_mrd_top;
   `MRD_CORE_TEST("valid_gap", test_valid_gap())
   `MRD_CORE_TEST("bitexact", test_bitexact())
   `MRD_CORE_TEST("sweep", test_sweep())
+  `MRD_CORE_TEST("nco_rewrite", test_nco_rewrite())
 
   localparam int unsigned GROUPS = 6;
   bit group_go[GROUPS];
@@ -1600,6 +1603,7 @@ module tb_mrd_top;
     setup_fest_test(test_name);
     setup_preset_test(test_name);
     setup_modes_test(test_name);
+    setup_nco_test(test_name);
     pattern_rng   = new(seed + 99);
     scoreboard_on = 1'b0;
 `ifdef MRD_TOP_SCOREBOARD
@@ -1628,6 +1632,8 @@ module tb_mrd_top;
       ) + preset_test_cycles(
           test_name
       ) + modes_test_cycles(
+          test_name
+      ) + nco_test_cycles(
           test_name
       );
 

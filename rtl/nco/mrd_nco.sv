@@ -1,8 +1,9 @@
 // Carrier NCO. Both polarizations are turned back by a phase that advances by
 // the frequency in force at every symbol, valid or not, counted from reset.
-// A new frequency from the register bank or the estimator starts at a block
-// boundary, and that block is flagged in the sideband. A restart sets the
-// estimator's frequency back to zero in the same way.
+// A new frequency from the estimator, or a register write that changes the
+// frequency last planned, starts at a block boundary, and that block is
+// flagged in the sideband. A restart sets the estimator's frequency back to
+// zero in the same way.
 module mrd_nco
   import mrd_pkg::*;
   import mrd_reg_pkg::*;
@@ -141,20 +142,38 @@ module mrd_nco
   localparam int unsigned WORDS_PER_BLOCK = words_per_block(PARALLEL);
   localparam int unsigned FLAG_SPAN = 2 * LAT_NCO + WORDS_PER_BLOCK;
 
-  logic                         sva_new;
-  logic [        FLAG_SPAN-1:0] sva_new_r;
-  logic [                  1:0] sva_word_r;
-  logic [$clog2(LAT_NCO+1)-1:0] sva_since_r;
-  logic [       BLOCKS_MAX-1:0] sva_flag;
+  logic                                sva_new;
+  logic signed [            NCO_W-1:0] sva_freq;
+  logic signed [            NCO_W-1:0] sva_freq_r;
+  logic        [        FLAG_SPAN-1:0] sva_new_r;
+  logic        [                  1:0] sva_word_r;
+  logic        [$clog2(LAT_NCO+1)-1:0] sva_since_r;
+  logic        [       BLOCKS_MAX-1:0] sva_flag;
 
-  assign sva_new = i_cfg.manual ? i_cfg_wr : (i_fest_valid || i_restart);
+  // A manual write is new only when it differs from the last frequency given
+  always_comb begin
+    sva_new  = 1'b0;
+    sva_freq = sva_freq_r;
+    if (i_cfg.manual) begin
+      sva_new  = i_cfg_wr && (i_cfg.freq != sva_freq_r);
+      sva_freq = i_cfg_wr ? i_cfg.freq : sva_freq_r;
+    end else if (i_restart) begin
+      sva_new  = 1'b1;
+      sva_freq = '0;
+    end else if (i_fest_valid) begin
+      sva_new  = 1'b1;
+      sva_freq = i_fest_freq;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      sva_freq_r  <= i_cfg.manual ? i_cfg.freq : '0;
       sva_new_r   <= '0;
       sva_word_r  <= '0;
       sva_since_r <= '0;
     end else begin
+      sva_freq_r <= sva_freq;
       sva_new_r  <= {sva_new_r[FLAG_SPAN-2:0], sva_new};
       sva_word_r <= (sva_word_r + 1'b1) & 2'(WORDS_PER_BLOCK - 1);
       if (32'(sva_since_r) < LAT_NCO) sva_since_r <= sva_since_r + 1'b1;

@@ -30,14 +30,20 @@ module mrd_nco_sched
   // Events
   // A restart is a new frequency of zero, and it wins over an estimate in the
   // same cycle. With the manual frequency in force there is nothing to clear.
+  // A register write counts only when it changes the frequency last planned,
+  // whatever its source, because a flag would empty the spread average for a
+  // frequency that did not change.
   logic                    clear_hit;
+  logic                    write_hit;
   logic                    event_hit;
   logic signed [NCO_W-1:0] event_freq;
   logic signed [NCO_W-1:0] init_freq;
+  logic signed [NCO_W-1:0] last_freq;
 
   assign init_freq  = i_cfg.manual ? i_cfg.freq : '0;
   assign clear_hit  = i_restart && !i_cfg.manual;
-  assign event_hit  = clear_hit || (i_cfg.manual ? i_cfg_wr : i_fest_valid);
+  assign write_hit  = i_cfg_wr && (i_cfg.freq != last_freq);
+  assign event_hit  = clear_hit || (i_cfg.manual ? write_hit : i_fest_valid);
   assign event_freq = clear_hit ? '0 : (i_cfg.manual ? i_cfg.freq : i_fest_freq);
 
   // Plan for the look-ahead word
@@ -52,6 +58,7 @@ module mrd_nco_sched
   if (BLOCKS > 1) begin : g_split
     // The next block start always falls inside the look-ahead word itself, so an
     // event never waits and there is nothing to replace.
+    assign last_freq     = plan_freq_r[0];
     assign plan_freq_nxt = event_hit ? event_freq : plan_freq_r[0];
     assign plan_new_nxt  = event_hit ? BLOCKS_MAX'(1 << (BLOCKS - 1)) : '0;
   end else begin : g_whole
@@ -65,6 +72,7 @@ module mrd_nco_sched
 
     // Hold the event until the look-ahead word opens a block. A later event
     // before then only swaps the value.
+    assign last_freq     = pend_r ? pend_freq_r : plan_freq_r[0];
     assign apply         = pend_r && (pos_r == '0);
     assign pend_nxt      = event_hit || (pend_r && !apply);
     assign pend_freq_nxt = event_hit ? event_freq : pend_freq_r;
