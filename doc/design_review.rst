@@ -515,14 +515,159 @@ of the gap runs in the floating-point model.
        quarter turn off at every ``PARALLEL`` (data corruption with
        ``CTRL.ACQUIRE`` clear).
      - high
-     - None yet. A carry of the held angle by the mean step per block,
-       with its wrap into the quadrant count, removed the QPSK errors but
-       slipped ten times in ``top_fest_latency``, where a new estimate steps
-       the residual offset while 10% of the words are invalid, so it was
-       taken out. A fix must follow a step of the offset.
+     - The prediction of row X3, which takes the tracking spread of the
+       spread average and so starts again from zero at every new frequency
+       (a carry by a separate mean step per block did not, and slipped in
+       ``top_fest_latency`` when a new estimate stepped the residual).
      - ``top_qpsk_sweep_gaps``, ``top_16qam_sweep_gaps``,
        ``top_16qam_latency_fest``, ``top_16qam_latency_dfts`` and
        ``top_qpsk_latency_dfts`` in ``dv/tests/list_long`` (known, decisions
        equal to the model), and the floating-point study of
        ``dv/model/mrd_gap_errors.py`` (:doc:`carrier_recovery`, Blocks
        without an estimate).
+
+Review of carrier recovery across the offset range
+--------------------------------------------------
+
+Slip runs at residual offsets between the ends of the target range, and gap
+runs with a residual offset, found the first three rows. The change that
+fixed them was then reviewed by a reviewer who had not worked on it, with
+only the specification, and gave rows X4 to X8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X1
+     - QPSK at 9.95 dB, dfTs = -7.15e-4, at 16 and 128. One head-to-middle
+       direction sample is right in about 65% of blocks, so the vote of 127
+       wandered through zero, the spread took the wrong sign and the count
+       stepped on noise (a slip, 444 to 861 symbols wrong until the pilots
+       corrected it).
+     - high
+     - Each block gives a head and a tail direction sample, and the vote
+       holds the last 1023 of them.
+     - ``top_qpsk_slip_offsets`` (-7.15e-4, 2.5e-4, -5e-4, 8e-4, -1e-3) and
+       ``make slip`` (2^22 symbols per polarization at 14 offsets of both
+       signs, both formats).
+   * - X2
+     - 16QAM at 16.88 dB, dfTs = +6.66e-4 and -6.68e-4. One SBPS estimate
+       0.6 to 0.7 rad off its neighbours was the history of the next block's
+       lead/lag comparison, which then crossed the threshold a second time,
+       so the count stayed a quarter turn off until eight pilots corrected it.
+     - high
+     - The unwrap history is halfway between the block's angle and the angle
+       predicted for it, so an outlier moves the next comparison by half its
+       error.
+     - ``cr_outlier_slip_*``, ``top_16qam_slip_offsets``, ``make slip``, and
+       the proof ``mrd_unwrap_chain`` of the new rule.
+   * - X3
+     - Invalid words with a residual offset. A block without an estimate
+       was turned by the angle held from the last block with one, which fell
+       behind the offset, so valid words at 16 and 32 were decided wrongly
+       (1,025 wrong decisions in 30,000 cycles at 5e-4) and runs of such
+       blocks left the count a quarter turn off at every ``PARALLEL``
+       (71,302 wrong decisions in 5,000 cycles at 128). Row D6.
+     - high
+     - The spread unit also gives a tracking spread without the deadzone,
+       and a block without an estimate is turned by the history advanced by
+       that spread, scaled from the head-to-tail distance to a whole block,
+       with the count stepping on its wraps.
+     - ``cr_valid_gap_*``, ``top_gap_offset_qpsk``, ``top_gap_offset_16qam``
+       and the long gap runs (``top_*_sweep_gaps``, ``top_*_latency_dfts``).
+   * - X4
+     - The arccos table is coarse near zero (its last entry is 0.011 rad),
+       so at zero residual the tracking spread read 0.011 rad and a gap of
+       about 70 blocks left the count a quarter turn off.
+     - high
+     - Below 0.18 rad of fourth-power angle the magnitude comes from the
+       normalized sine, which is exact to a few angle units.
+     - See the known issues for the state of this change.
+   * - X5
+     - While the average fills the tracking spread is zero, and the halfway
+       history lags the whole residual, so ``D2`` settled at four times the
+       advance per block and slipped above |dfTs| = 9.77e-4 after every
+       clear.
+     - high
+     - While the tracking spread is zero the history is the block's own
+       angle.
+     - See the known issues for the state of this change.
+   * - X6
+     - A gap while the average fills is predicted without drift, so at
+       5e-4 a run of two blocks without an estimate after a restart left the
+       count a quarter turn off.
+     - high
+     - None. After a new frequency the residual is small, and the case
+       needs a restart or an ``AVG_LOG2`` commit with a residual offset
+       followed by a gap within the fill. It is listed in the known issues.
+     - None.
+   * - X7
+     - The text gave a wrong direction sign as costing twice the spread,
+       while with the halfway history it costs four times.
+     - medium (text)
+     - Corrected (:doc:`carrier_recovery`, Spread).
+     - None needed.
+   * - X8
+     - ``COAST_GAIN`` assumes random data at the block edges, but the pilot
+       always qualifies. With the pilot at block symbol 0 in 16QAM the mean
+       head-to-tail distance is 62.43, not 61.86, and the prediction gains
+       about 0.004 rad per block at 1e-3 (wrong decisions after a run of
+       about 60 blocks).
+     - low
+     - None. Runs that long are outside the gap patterns of the tests. It is
+       stated in :doc:`carrier_recovery` and the known issues.
+     - None.
+   * - X9
+     - The text still said that unwrap holds its angle in a gap and that a
+       restart clears the previous lead angle, and that the quadrant chain is
+       a select and a two-bit add.
+     - low (text)
+     - Corrected in :doc:`interface`, :doc:`sequencer` and
+       :doc:`architecture`.
+     - None needed.
+
+Sign-off review
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - A tap-window access acted in the setup cycle of its transfer. A tap
+       write right after a write of ``CTRL.ACQUIRE`` was overwritten by the
+       restart spike it follows, writes completing in the restart cycle and
+       the next were lost, and a read two cycles after a restart returned the
+       old tap.
+     - high
+     - A tap read is sent in the cycle before completion and a write lands
+       at the end of its completion cycle.
+     - ``ctl_tap_order_p16``, ``ctl_tap_order_p128``, ``top_tap_restart``,
+       ``top_tap_restart_p128`` and the proof ``mrd_ctl_apb``.
+   * - G2
+     - A manual NCO write that left the frequency unchanged flagged a block,
+       which emptied the spread average (RESID_FREQ read 0 until it had
+       refilled).
+     - medium
+     - A manual write flags a block only when it changes the frequency last
+       planned.
+     - ``nco_*``, ``top_nco_rewrite``, ``top_nco_rewrite_p128`` and the
+       proof ``mrd_nco_side``.
+   * - G3
+     - ``a_load_read_ahead`` of mrd_fest fired after a one-cycle ``i_rst_n``
+       in the load phase, because ``$past`` sampled the reset cycle. Every
+       other property that reaches back a cycle was checked for the same
+       pattern and none needed a change.
+     - low
+     - The property takes ``i_rst_n`` of the sampled cycle.
+     - ``fest_reset_pulse_p16``, ``fest_reset_pulse_p128``.
