@@ -247,7 +247,7 @@ ci: ## check-tables format-check test coverage-report formal lint elab mutants, 
 #   through the stage compare into the window and angle registers.
 # make synth UNIT=<unit> runs the unit's slices after it.
 FLOW_HOME ?= /opt/orfs/flow
-SYN_UNITS ?= mrd_fe mrd_eq mrd_eqad mrd_nco mrd_fest mrd_sbps mrd_spread mrd_unwrap mrd_pilot mrd_ted mrd_ctl
+SYN_UNITS ?= mrd_fe mrd_eq mrd_eqad mrd_eqad_phase mrd_nco mrd_fest mrd_cr_cfg mrd_sbps mrd_spread mrd_unwrap mrd_pilot mrd_ted mrd_ctl
 SYN_JOBS ?= 2
 SBPS_STAGES := $(shell sed -n 's/.*SBPS_STAGES_MAX *= *\([0-9]*\);.*/\1/p' rtl/common/mrd_pkg.sv)
 SYN_SLICES_mrd_fe = mrd_fe_skew mrd_fe_iq

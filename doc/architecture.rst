@@ -217,9 +217,35 @@ the spread ring constants) are shift-and-add.
 Synthesis and layout
 --------------------
 
-Each unit is constrained on its own, with 40% of the period taken by the
-neighbouring unit on each input and output (``syn/constraint.sdc``), so a
-path that crosses two units meets the clock when both meet their budget.
+Each unit is constrained on its own (``syn/constraint.sdc``). Every input
+and output takes half of the period as its maximum delay, so the two halves
+of a path that leaves one unit and enters the next add up to the period, and
+a path from an input port straight to an output port of a unit gets no time
+at all. For hold, an output must not change before the clock edge and an
+input is taken to change from the edge on, so both minimum delays are zero.
+
+Two boundaries carry a path that cannot be split in halves. The launch
+decode of mrd_ctl is combinational from its frame inputs to ``o_commit``,
+``o_commit_slot`` and ``o_cr_cfg`` (see Commit in :doc:`interface`), and
+mrd_cr_cfg at the top level selects the settings of each block by the marker
+that mrd_nco delivers. The other end of each such boundary is held to a
+register instead: a port listed as registered in ``syn/constraint.sdc`` must
+reach, or come from, a register within 20% of the period, and its partner on
+the other side gets the other 80%. For example, ``o_adc_sof`` of mrd_pilot
+must leave its register within 482 ps, so ``i_adc_sof`` of mrd_ctl arrives
+at 482 ps, and ``o_commit`` must be in place 482 ps before the edge because
+mrd_fe takes it into its first sideband register. Each pair still adds up to
+the period, and each end is checked in the timing of its own unit. mrd_pilot
+takes the format of a marker from a register of ``i_format`` loaded in the
+cycle before, which is safe because no commit is launched while a marker is
+in flight, so the launch decode never reaches its slicers. With these budgets
+a path that crosses two units meets the clock when both units meet their
+constraints. The few gates of the top level between units (the block grid
+flag and the sideband assembly) and mrd_cr_cfg are not part of any unit.
+mrd_cr_cfg is synthesized and timed as a unit of its own, and its path from
+``i_cfg`` to ``o_blk_cfg`` misses, because it uses ``i_cfg`` in the marker
+cycle.
+
 The port delays refer to a virtual clock (``io_clock``). In a layout,
 ``syn/cts_io_latency.tcl`` runs right after clock tree synthesis and gives
 that clock a latency range taken from the unit's own tree, because the
@@ -275,7 +301,18 @@ taken over both path groups, because a path from an input port to an output
 port is timed on ``io_clock`` and can be worse than every path of
 ``core_clock`` (the worst path of mrd_ctl runs from ``i_announce`` to
 ``o_cr_cfg``).
-``syn/sta.tcl`` sorts its paths by slack for the same reason.
+``syn/sta.tcl`` sorts its paths by slack for the same reason. A module that
+``syn/sta.tcl`` times alone, without a clock, gets half of the period on
+each input and output.
+
+The synchronous resets ``i_rst_n`` and ``i_preset_n`` fan out to every
+control and configuration register and are not buffered before placement,
+so ``syn/sta.tcl`` sets a false path from them and ``make synth`` does not
+time them. Only the layouts at ``PARALLEL`` = 16 time reset paths, with the
+buffer tree that placement builds. At 128 the reset paths are untimed.
+
+``make synth-summary`` fails on negative setup slack of any run, which
+includes the ports of a slice. Hold is not checked before placement.
 
 ``make pnr UNIT=<unit> PARALLEL=16`` runs the whole OpenROAD flow on one unit
 from ``syn/config.mk``. The flow repairs hold at both corners with a margin
@@ -290,8 +327,9 @@ the worst of them. Then each corner is timed on its own. The script measures
 the clock arrival range at the register clock pins at that corner, sets it
 as the latency of ``io_clock`` and reports setup and hold at that corner.
 These are the figures of the table. The summary fails when a report, a
-section or a figure is missing, or when the flow's figures are not
-reproduced. A unit of up to about 40,000 cells is laid out whole, and a
+section or a figure is missing, when the flow's figures are not
+reproduced, and on negative setup or hold slack at either corner, a DRC
+count of the router above zero or an unrouted net. A unit of up to about 40,000 cells is laid out whole, and a
 larger one as a slice (see Layout slices).
 
 ``make netlist-x UNIT=<unit>`` and ``make netlist-test UNIT=<unit>`` take the
@@ -429,8 +467,12 @@ and slack of each layout.
        which the second slice holds with its inputs registered (+1,724.2
        ps between registers).
 
-A slice port takes the unit IO budget, 40% of the period, also where the unit
-drives it from a register. A module timed that way can miss where the unit
+A slice port takes the unit IO budget, half of the period, also where the
+unit drives it from a register, so a glue and its slice are budgeted as two
+units would be. A slice port driven by a register of the unit is not a unit
+boundary, and there the budget only costs the slice time. The glue run
+leaves its nets at a left-out slice untimed, so glue logic in front of a
+slice port is checked by no run. A module timed that way can miss where the unit
 has slack (``mrd_fest_peak`` alone misses by 388 ps at 128), so the slices
 that are not modules of the design (``syn/slices``) register such inputs, and
 the paths start from flops as they do in the unit. They are read for layout
@@ -456,7 +498,7 @@ FFT banks, and these are RAM macros that synthesis cannot see through. An
 output left open or an input tied to zero cannot remove the datapath, and the
 unit with its inputs registered would be about the 97,009 cells (and 40
 macros) that mrd_fest has at 16 after synthesis. In the design the setting
-comes from a register of mrd_ctl, so the path gets back the 40% of the period
+comes from a register of mrd_ctl, so the path gets back the half of the period
 that the port takes, and no layout at 16 covers it.
 
 ``make pnr-slices`` runs the flow on each slice in turn, each in

@@ -26,3 +26,48 @@ set_input_delay  -max [expr {0.50 * $clk_period}] -clock $io_clk_name $in_ports
 set_input_delay  -min 0 -clock $io_clk_name $in_ports
 set_output_delay -max [expr {0.50 * $clk_period}] -clock $io_clk_name $out_ports
 set_output_delay -min 0 -clock $io_clk_name $out_ports
+
+# Registered boundaries.  The launch decode of mrd_ctl is combinational from
+# its frame inputs to o_commit, o_commit_slot and o_cr_cfg, because the marker
+# rides on the word at the ADC input in the launch cycle, and mrd_cr_cfg at
+# the top selects the settings of each block by the marker that mrd_nco
+# delivers.  Neither fits in halves, so the other end of each of these
+# boundaries is held to a register: a port marked registered must reach, or
+# come from, a register within 0.2 of the period, and its partner gets the
+# other 0.8.  Each pair still adds up to the period, and each end is timed in
+# its own unit.  mrd_side_t bits 7 to 0 are commit and commit_slot.
+set side_marker {}
+for {set bit 0} {$bit < 8} {incr bit} {
+  lappend side_marker "i_side\[$bit\]" "o_side\[$bit\]"
+}
+set registered_in {
+  mrd_pilot  {i_format*}
+  mrd_eqad   {i_format*}
+  mrd_cr_cfg {i_cfg*}
+}
+dict set registered_in mrd_fe $side_marker
+set registered_out {
+  mrd_pilot {o_adc_sof o_adc_sof_slot* o_adc_sof_announced o_announce o_frame_lock}
+}
+dict set registered_out mrd_nco $side_marker
+set from_registered {
+  mrd_ctl    {i_adc_sof i_adc_sof_slot* i_adc_sof_announced i_announce i_frame_lock}
+  mrd_cr_cfg {i_commit i_commit_slot*}
+}
+set to_registered {
+  mrd_ctl {o_commit o_commit_slot* o_cr_cfg*}
+}
+set design $::env(DESIGN_NAME)
+foreach {table command delay} [list \
+    $registered_in set_input_delay 0.8 $registered_out set_output_delay 0.8 \
+    $from_registered set_input_delay 0.2 $to_registered set_output_delay 0.2] {
+  if { [dict exists $table $design] } {
+    foreach pattern [dict get $table $design] {
+      set ports [get_ports -quiet $pattern]
+      if { [llength $ports] == 0 } {
+        error "constraint.sdc: no port $pattern on $design"
+      }
+      $command -max [expr {$delay * $clk_period}] -clock $io_clk_name $ports
+    }
+  }
+}

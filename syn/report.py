@@ -10,7 +10,10 @@ modules SLICE, each run on its own (SLICE may be MODULE@NAME=V,NAME=V), and
 counts each slice as often as the unit's synth_boxes.tsv instantiates it with
 matching parameters (mrd_eq=mrd_eq_mac).  The second reads the flow's reports and logs of each
 layout and the corner timing of syn/pnr_sta.tcl, and writes summary.md beside
-the latter.  Either fails when a report, a section or a figure is missing.
+the latter.  Either fails when a report, a section or a figure is missing,
+and on a violation: negative setup slack of a run before placement (hold is
+left to the layout), or after layout negative setup or hold slack at either
+corner, a router DRC or an unrouted net.
 """
 import argparse
 import re
@@ -207,6 +210,15 @@ def slice_copies(glue, pieces):
     return copies
 
 
+def trouble(missing, failed):
+    out = []
+    if failed:
+        out += ["", "## Violations", ""] + [f"- {f}" for f in failed]
+    if missing:
+        out += ["", "## Missing", ""] + [f"- {m}" for m in missing]
+    return out
+
+
 def fmt_slack(path):
     return f"{path['slack']:.0f}"
 
@@ -319,12 +331,12 @@ def synth_main(args):
                 "as a whole. The slice run times it from or to its ports against the IO budget of "
                 "syn/constraint.sdc, and the glue run leaves the nets at the box untimed. "
                 "Cuts: " + "; ".join(cut) + "."]
-    if missing:
-        out += ["", "## Missing", ""] + [f"- {m}" for m in missing]
-    text = "\n".join(out) + "\n"
+    failed = [f"{run}: setup slack {d['path']['slack']:.1f} ps" for run, d in data.items()
+              if d["path"]["slack"] < 0]
+    text = "\n".join(out + trouble(missing, failed)) + "\n"
     (args.build / "summary.md").write_text(text)
     print(text, end="")
-    return 1 if missing or not data else 0
+    return 1 if missing or failed or not data else 0
 
 
 class Missing(Exception):
@@ -477,12 +489,16 @@ def pnr_main(args):
         out.append(f"- {d['unit']}: worst setup {d['flow_max'][0]:.2f} ps ({d['flow_max'][1]}), "
                    f"worst hold {d['flow_min'][0]:.2f} ps ({d['flow_min'][1]}), TNS {d['flow_tns']:.2f} ps, "
                    f"io_clock latency {d['flow_latency'][0]:.1f} to {d['flow_latency'][1]:.1f} ps")
-    if missing:
-        out += ["", "## Missing", ""] + [f"- {m}" for m in missing]
-    text = "\n".join(out) + "\n"
+    failed = []
+    for d in data:
+        failed += [f"{d['unit']}: {k.replace('_', ' ')} slack {d[k][0]:.2f} ps" for k in
+                   ("setup_WC", "setup_BC", "hold_WC", "hold_BC") if d[k][0] < 0]
+        failed += [f"{d['unit']}: {d[k]} {what}" for k, what in
+                   (("drc", "router DRC violations"), ("unrouted", "unrouted nets")) if d[k] > 0]
+    text = "\n".join(out + trouble(missing, failed)) + "\n"
     (args.sta / "summary.md").write_text(text)
     print(text, end="")
-    return 1 if missing or not data else 0
+    return 1 if missing or failed or not data else 0
 
 
 def main():

@@ -636,6 +636,7 @@ module tb_mrd_pilot;
   mrd_format_e commit_format = FMT_QPSK;
   int commit_lead = 0;
   int commit_now_slot = -1;
+  mrd_format_e marker_format = FMT_QPSK;
 
   // Episode state
   episode_e episode;
@@ -818,7 +819,9 @@ module tb_mrd_pilot;
       switch_format = (tx_format == FMT_QPSK) ? FMT_16QAM : FMT_QPSK;
       commit_line = switch_at;
       commit_format = switch_format;
-      commit_lead = int'($urandom_range(AHEAD - 1));
+      // mrd_ctl changes the bus when it launches the commit, AHEAD cycles
+      // before the marker arrives, and the pilot takes it a cycle early
+      commit_lead = int'($urandom_range(AHEAD, 1));
       format_switches++;
     end
     if (lock_cycle >= 0 && episode == EP_WORD_ERRORS && !corrupt_done &&
@@ -988,6 +991,7 @@ module tb_mrd_pilot;
     end
     if (hold_preset) committed = FMT_QPSK;
     format_in = committed;
+    marker_format = hold_preset ? FMT_QPSK : format_in;
     model.reset(committed);
     if (hold_preset) model.preset();
     reset_cycles[now] = 1'b1;
@@ -1082,7 +1086,10 @@ module tb_mrd_pilot;
     end
 
     // Other commits: at once while unlocked, or of the same format
-    if (!side_in.commit && commit_line < 0 && commit_now_slot >= 0) begin
+    // A commit at once waits until the bus has shown its format for a cycle
+    // outside a preset, as it has when mrd_ctl launches it
+    if (!side_in.commit && commit_line < 0 && commit_now_slot >= 0 && marker_format == committed)
+    begin
       side_in.commit = 1'b1;
       side_in.commit_slot = 7'(commit_now_slot);
       commit_now_slot = -1;
@@ -1109,6 +1116,7 @@ module tb_mrd_pilot;
           preset_pulse
       );
     r = model.push_word(side_in, word_x, word_y, committed, restart_pulse);
+    marker_format = preset_pulse ? FMT_QPSK : format_in;
     if (preset_pulse) begin
       model.preset();
       committed = FMT_QPSK;

@@ -85,11 +85,25 @@ module mrd_pilot
     end
   end
 
+  // The marker brings the format of the cycle before. No commit is launched
+  // while a marker is in flight, so i_format has held it since the launch, and
+  // the slicers then never see the launch decode of mrd_ctl, which is
+  // combinational from its frame inputs. The preset clears it like format_r.
+  mrd_format_e marker_format_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_preset_n) begin
+      marker_format_r <= FMT_QPSK;
+    end else begin
+      marker_format_r <= i_format;
+    end
+  end
+
   assign before_commit = (PARALLEL'(1) << i_side.commit_slot) - 1'b1;
 
   for (genvar k = 0; k < PARALLEL; k++) begin : g_format
     assign qam[k] = (i_side.commit && !before_commit[k]) ?
-        (i_format == FMT_16QAM) : (format_r == FMT_16QAM);
+        (marker_format_r == FMT_16QAM) : (format_r == FMT_16QAM);
   end
 
   // Word count from reset
