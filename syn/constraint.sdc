@@ -29,9 +29,10 @@ set_output_delay -min 0 -clock $io_clk_name $out_ports
 
 # Registered boundaries.  The launch decode of mrd_ctl is combinational from
 # its frame inputs to o_commit, o_commit_slot and o_cr_cfg, because the marker
-# rides on the word at the ADC input in the launch cycle, and mrd_cr_cfg at
-# the top selects the settings of each block by the marker that mrd_nco
-# delivers.  Neither fits in halves, so the other end of each of these
+# rides on the word at the ADC input in the launch cycle, its tap window
+# request is decoded from the APB inputs in the access cycle, and mrd_cr_cfg
+# at the top selects the settings of each block by the marker that mrd_nco
+# delivers.  None fits in halves, so the other end of each of these
 # boundaries is held to a register: a port marked registered must reach, or
 # come from, a register within 0.2 of the period, and its partner gets the
 # other 0.8.  Each pair still adds up to the period, and each end is timed in
@@ -42,20 +43,21 @@ for {set bit 0} {$bit < 8} {incr bit} {
 }
 set registered_in {
   mrd_pilot  {i_format*}
-  mrd_eqad   {i_format*}
+  mrd_eqad   {i_format* i_tap_req i_tap_we i_tap_addr* i_tap_wdata*}
   mrd_cr_cfg {i_cfg*}
 }
 dict set registered_in mrd_fe $side_marker
 set registered_out {
   mrd_pilot {o_adc_sof o_adc_sof_slot* o_adc_sof_announced o_announce o_frame_lock}
+  mrd_eqad  {o_tap_rdata*}
 }
 dict set registered_out mrd_nco $side_marker
 set from_registered {
-  mrd_ctl    {i_adc_sof i_adc_sof_slot* i_adc_sof_announced i_announce i_frame_lock}
+  mrd_ctl    {i_adc_sof i_adc_sof_slot* i_adc_sof_announced i_announce i_frame_lock i_tap_rdata*}
   mrd_cr_cfg {i_commit i_commit_slot*}
 }
 set to_registered {
-  mrd_ctl {o_commit o_commit_slot* o_cr_cfg*}
+  mrd_ctl {o_commit o_commit_slot* o_cr_cfg* o_tap_req o_tap_we o_tap_addr* o_tap_wdata*}
 }
 set design $::env(DESIGN_NAME)
 foreach {table command delay} [list \
