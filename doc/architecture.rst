@@ -224,12 +224,13 @@ a path from an input port straight to an output port of a unit gets no time
 at all. For hold, an output must not change before the clock edge and an
 input is taken to change from the edge on, so both minimum delays are zero.
 
-Three boundaries carry a path that cannot be split in halves. The launch
+Some boundaries carry a path that cannot be split in halves. The launch
 decode of mrd_ctl is combinational from its frame inputs to ``o_commit``,
 ``o_commit_slot`` and ``o_cr_cfg`` (see Commit in :doc:`interface`), the
 tap window request of mrd_ctl is decoded from the APB inputs in the access
-cycle, and mrd_cr_cfg at the top level selects the settings of each block by
-the marker that mrd_nco delivers. The other end of each such boundary is held to a
+cycle, mrd_cr_cfg at the top level selects the settings of each block by
+the marker that mrd_nco delivers, and the frequency setting of mrd_nco feeds
+its ramp product. The other end of each such boundary is held to a
 register instead: a port listed as registered in ``syn/constraint.sdc`` must
 reach, or come from, a register within 20% of the period, and its partner on
 the other side gets the other 80%. For example, ``o_adc_sof`` of mrd_pilot
@@ -237,7 +238,7 @@ must leave its register within 482 ps, so ``i_adc_sof`` of mrd_ctl arrives
 at 482 ps, and ``o_commit`` must be in place 482 ps before the edge because
 mrd_fe takes it into its first sideband register. The tap window of mrd_eqad
 takes its request into registers and answers from a register in the same
-way. Each pair still adds up to
+way, and ``o_nco_cfg`` of mrd_ctl comes from a register. Each pair still adds up to
 the period, and each end is checked in the timing of its own unit. mrd_pilot
 takes the format of a marker from a register of ``i_format`` loaded in the
 cycle before, which is safe because no commit is launched while a marker is
