@@ -224,31 +224,38 @@ a path from an input port straight to an output port of a unit gets no time
 at all. For hold, an output must not change before the clock edge and an
 input is taken to change from the edge on, so both minimum delays are zero.
 
-Some boundaries carry a path that cannot be split in halves. The launch
-decode of mrd_ctl is combinational from its frame inputs to ``o_commit``,
-``o_commit_slot`` and ``o_cr_cfg`` (see Commit in :doc:`interface`), the
-tap window request of mrd_ctl is decoded from the APB inputs in the access
-cycle, mrd_cr_cfg at the top level selects the settings of each block by
-the marker that mrd_nco delivers, and the frequency setting of mrd_nco feeds
-its ramp product. The other end of each such boundary is held to a
-register instead: a port listed as registered in ``syn/constraint.sdc`` must
-reach, or come from, a register within 20% of the period, and its partner on
-the other side gets the other 80%. For example, ``o_adc_sof`` of mrd_pilot
-must leave its register within 482 ps, so ``i_adc_sof`` of mrd_ctl arrives
-at 482 ps, and ``o_commit`` must be in place 482 ps before the edge because
-mrd_fe takes it into its first sideband register. The tap window of mrd_eqad
-takes its request into registers and answers from a register in the same
-way, and ``o_nco_cfg`` of mrd_ctl comes from a register. Each pair still adds up to
-the period, and each end is checked in the timing of its own unit. mrd_pilot
-takes the format of a marker from a register of ``i_format`` loaded in the
-cycle before, which is safe because no commit is launched while a marker is
-in flight, so the launch decode never reaches its slicers. With these budgets
-a path that crosses two units meets the clock when both units meet their
-constraints. The few gates of the top level between units (the block grid
-flag and the sideband assembly) and mrd_cr_cfg are not part of any unit.
-mrd_cr_cfg is synthesized and timed as a unit of its own, and its path from
-``i_cfg`` to ``o_blk_cfg`` misses, because it uses ``i_cfg`` in the marker
-cycle.
+Some boundaries carry a path that does not fit in half of the period on
+each side. The launch decode of mrd_ctl is combinational from its frame
+inputs to ``o_commit``, ``o_commit_slot`` and ``o_cr_cfg`` (see Commit in
+:doc:`interface`), mrd_cr_cfg at the top level selects the settings of each
+block by the marker that mrd_nco delivers, and the frequency setting of
+mrd_nco feeds its ramp product. The other end of each such boundary is held
+to a register instead. A port listed as registered in
+``syn/constraint.sdc`` must reach, or come from, a register within 20% of
+the period, and its partner on the other side gets the other 80%. For
+example, ``o_adc_sof`` of mrd_pilot must leave its register within 482 ps,
+so ``i_adc_sof`` of mrd_ctl arrives at 482 ps, and ``o_commit`` must be in
+place 482 ps before the edge, because mrd_fe takes it straight into its
+first sideband register. In the same way ``o_nco_cfg`` comes from a
+configuration register of mrd_ctl. Each pair still adds up to the period
+and each end is checked in the timing of its own unit, so a path that
+crosses two units meets the clock when both units meet their constraints.
+
+mrd_pilot takes the format of a marker from a register of ``i_format``
+loaded in the cycle before. No commit is launched while a marker is in
+flight, so that register holds the marker's format, and the launch decode
+of mrd_ctl ends in registers of mrd_pilot instead of running into its
+slicers. A testbench of mrd_pilot must therefore change ``i_format`` at
+least one cycle before the marker, as mrd_ctl does.
+
+mrd_eqad_phase and mrd_cr_cfg sit between units at the top level and are
+synthesized and timed as units of their own. mrd_cr_cfg passes ``i_cfg`` to
+the blocks in the marker cycle, so the launch decode of mrd_ctl runs through
+it into the carrier-recovery units, and its path from ``i_cfg`` to
+``o_blk_cfg`` misses. The block grid flag of the top level (a two-bit
+register and its compare) is timed by no run. The APB completer of mrd_ctl
+answers, and requests the tap window of mrd_eqad, combinationally from the
+APB inputs, which keep the half-period budgets, so these paths miss.
 
 The port delays refer to a virtual clock (``io_clock``). In a layout,
 ``syn/cts_io_latency.tcl`` runs right after clock tree synthesis and gives

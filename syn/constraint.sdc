@@ -30,9 +30,9 @@ set_output_delay -min 0 -clock $io_clk_name $out_ports
 # Registered boundaries.  Some paths cross a boundary with logic on both
 # sides that does not fit in halves: the launch decode of mrd_ctl from its
 # frame inputs to o_commit, o_commit_slot and o_cr_cfg (the marker rides on
-# the word at the ADC input in the launch cycle), its tap window request
-# decoded from the APB inputs, the block select of mrd_cr_cfg by the marker
-# of mrd_nco, and the frequency setting into the ramp product of mrd_nco.
+# the word at the ADC input in the launch cycle), the block select of
+# mrd_cr_cfg by the marker of mrd_nco, and the frequency setting into the
+# ramp product of mrd_nco.
 # The other end of each such boundary is held to a register instead.  A port
 # listed as registered must reach, or come from, a register within 0.2 of the
 # period, and its partner gets the other 0.8, so each pair still adds up to
@@ -46,23 +46,22 @@ for {set bit 0} {$bit < 8} {incr bit} {
 }
 set registered_in {
   mrd_pilot  {i_format*}
-  mrd_eqad   {i_format* i_tap_req i_tap_we i_tap_addr* i_tap_wdata*}
+  mrd_eqad   {i_format*}
   mrd_cr_cfg {i_cfg*}
 }
 dict set registered_in mrd_fe $side_in_marker
 set registered_out {
   mrd_pilot {o_adc_sof o_adc_sof_slot* o_adc_sof_announced o_announce o_frame_lock}
-  mrd_eqad  {o_tap_rdata*}
   mrd_ctl   {o_nco_cfg*}
 }
 dict set registered_out mrd_nco $side_out_marker
 set from_registered {
-  mrd_ctl    {i_adc_sof i_adc_sof_slot* i_adc_sof_announced i_announce i_frame_lock i_tap_rdata*}
+  mrd_ctl    {i_adc_sof i_adc_sof_slot* i_adc_sof_announced i_announce i_frame_lock}
   mrd_cr_cfg {i_commit i_commit_slot*}
   mrd_nco    {i_cfg*}
 }
 set to_registered {
-  mrd_ctl {o_commit o_commit_slot* o_cr_cfg* o_tap_req o_tap_we o_tap_addr* o_tap_wdata*}
+  mrd_ctl {o_commit o_commit_slot* o_cr_cfg*}
 }
 set design $::env(DESIGN_NAME)
 foreach {table command delay} [list \
