@@ -534,7 +534,8 @@ clean: ## Remove $(BUILD)/
 
 # ---------------------------------------------------------------- long runs (outside CI)
 # make ber [PARALLEL="16 128"] [SEED=1]   RTL against the floating-point model, 2^20 symbols a point
-# make slip [PARALLEL="16 128"] [SEED=1]  2^22 symbols at dfTs = +-1e-3, at the model's SNR for BER 1e-3
+# make slip [PARALLEL="16 128"] [SEED=1]  2^22 symbols at each offset of SLIP_DFTS, SNR of BER 1e-3
+#   partial runs: make slip LONG_PARALLEL=16 SLIP_FORMATS=1 SLIP_DFTS="-6.68e-4 8e-4"
 # make slip-fest [PARALLEL="16 128"]       top_fest_slip_* of dv/tests/list_long, the estimator every 100 us
 LONG_PARALLEL = $(or $(PARALLEL),16 128)
 .PHONY: ber slip slip-fest false-lock
@@ -542,8 +543,15 @@ ber: ## SNR gap of the RTL to the floating-point model at BER 1e-3, both formats
 	$(PYTHON) dv/ber/ber.py ber --parallel $(LONG_PARALLEL) --seed $(or $(SEED),1) --jobs $(NPROC) \
 	  --build-dir $(BUILD)/ber
 
-slip: ## Cycle slips over 2^22 symbols at dfTs = +-1e-3 and 0.5 MHz linewidth (after make ber)
-	$(PYTHON) dv/ber/ber.py slip --parallel $(LONG_PARALLEL) --seed $(or $(SEED),1) --jobs $(NPROC) \
+# Formats 0 (QPSK) and 1 (16QAM); the offsets sweep (0, 1e-3] at both signs
+SLIP_FORMATS ?= 0 1
+SLIP_DFTS ?= 2.5e-4 -2.5e-4 5e-4 -5e-4 6.5e-4 -6.5e-4 8e-4 -8e-4 1e-3 -1e-3 6.66e-4 -6.68e-4 -7.15e-4 -8.45e-4
+SLIP_SYMBOLS ?= 4194304
+# A run of 2^22 symbols took about a minute at 16
+SLIP_TIMEOUT ?= 7200
+slip: ## Cycle slips over 2^22 symbols at each offset of SLIP_DFTS in both formats, 0.5 MHz linewidth
+	$(PYTHON) dv/ber/ber.py slip --parallel $(LONG_PARALLEL) --formats $(SLIP_FORMATS) --offsets="$(SLIP_DFTS)" \
+	  --symbols $(SLIP_SYMBOLS) --timeout $(SLIP_TIMEOUT) --seed $(or $(SEED),1) --jobs $(NPROC) \
 	  --build-dir $(BUILD)/ber
 
 slip-fest: ## Slips over 2^22 symbols with the estimator at INTERVAL_US = 100 and a drifting offset (dv/tests/list_long)

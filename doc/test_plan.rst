@@ -275,6 +275,21 @@ cycles at 512 points is 84 frames at 128).
      - 2^22 symbols with an estimate every 100 µs against a drifting offset,
        with no slip (``dv/tests/list_long``).
 
+``top_qpsk_slip_offsets`` and ``top_16qam_slip_offsets`` run the setup of
+``make slip`` (Long runs below) in CI at four or five offsets of both signs
+in (0, 1e-3], with 2^19 symbols per polarization at each offset in QPSK and
+2^21 in 16QAM. Every offset starts from both resets with a new plant, seeded
+as the list entry gives (``+OFFSETS=dfts:seed,...``, or ``SEED`` plus the
+position), so an offset runs exactly as a test of that seed alone would. A
+slip in SLIPS or against the transmitters, a loss of lock, or a BER below
+the AWGN figure at that SNR (the noise would be missing) fails the test.
+Each test's first offset is a line on which the present design slips, and
+both tests are marked known until carrier recovery meets the slip target. In
+QPSK this is −7.15e-4 with seed 101, where output X turns about 0.47 million
+symbols after lock, and in 16QAM −2.5e-4 with seed 102, where output Y turns
+about 1.96 million symbols after lock, as it does in ``make slip``. The same
+entries at 128 are in ``dv/tests/list_long``.
+
 The sequencer tests at the top start from the centre spike with the
 firmware writes of the bring-up and watch the sequence through STATUS, the
 counters and the events. Where a state lasts only a cycle or two, a test
@@ -618,7 +633,8 @@ the row says which unit test checks that part.
        ``top_bitexact_qpsk``, ``top_bitexact_16qam``,
        ``top_qpsk_dfts_1e-3``, ``top_qpsk_dfts_m1e-3``,
        ``top_16qam_dfts_1e-3``, ``top_qpsk_latency``,
-       ``top_16qam_latency``.
+       ``top_16qam_latency``, ``top_qpsk_slip_offsets``,
+       ``top_16qam_slip_offsets`` (known).
      - ``top_qpsk_latency_p128`` and ``top_16qam_latency_p128`` (four to
        seven stages, all three windows, joint cost and four section
        settings, noise-free), ``top_qpsk_dfts_1e-3_p128``,
@@ -626,11 +642,14 @@ the row says which unit test checks that part.
        ``top_preset_commit_p128``. The settings sweep and the bit-exact runs
        only in the long list: ``top_qpsk_sweep_p128``,
        ``top_16qam_sweep_p128``, ``top_bitexact_qpsk_p128``,
-       ``top_bitexact_16qam_p128`` (all long).
+       ``top_bitexact_16qam_p128``, ``top_qpsk_slip_offsets_p128``,
+       ``top_16qam_slip_offsets_p128`` (all long, the last two known).
      - Decisions against the model bit for bit (sweeps, bit-exact runs,
        ``top_preset_commit_p128``). Content at L and bit errors under each
        latency setting. The BER and an unforced slip at dfTs = ±1e-3 and
-       5e-4.
+       5e-4. A slip in SLIPS or against the transmitters, or a loss of
+       lock, at any offset of ``top_*_slip_offsets`` at the SNR of the slip
+       target.
    * - Pilots: frame alignment, quadrant and slip correction, Gray
        demapping, in-band format change
      - Alignment: ``top_qpsk_clean``, ``top_16qam_clean`` and every
@@ -707,18 +726,37 @@ of a floating-point model of carrier recovery and the pilot logic
 per point, and prints the gap. The model's pilot logic follows
 :doc:`pilot`, including SEARCH and the return of both outputs to SEARCH on a
 loss of frame, and ``python3 dv/model/mrd_float_model.py --check`` checks it
-on a synthetic line. ``make slip`` counts cycle slips over 2^22
-symbols per polarization at dfTs = ±1e-3 and 0.5 MHz linewidth at the SNR
-where the model reaches BER 1e-3, which it takes from the results of
-``make ber`` at the same ``PARALLEL``. ``make slip-fest`` runs the
-``top_fest_slip_*`` entries of ``dv/tests/list_long``, 2^22 symbols with
-the estimator every 100 µs (``FEST`` = 0x0064_0012) against an offset that
-starts at ±1e-3 and drifts toward zero by 1e-10 per symbol, so the offset
-stays inside the range of the slip target. Their SNR is the model's point
-from ``make ber`` at 16 (9.95 dB QPSK, 16.88 dB 16QAM). ``make false-lock``
-counts false losses of lock and false slips over 2^22 symbols at the AWGN
+on a synthetic line.
+
+The slip target is no cycle slip over 2^22 symbols per polarization at any
+residual offset up to |dfTs| = 1e-3 with 0.5 MHz total linewidth. It holds
+at the SNR of BER 1e-3, which ``make ber`` puts at 9.95 dB for QPSK and
+16.88 dB for 16QAM, and every slip run uses these two figures.
+``make slip`` sweeps the offset over the whole range at both signs. It
+runs each format at dfTs = ±2.5e-4, ±5e-4, ±6.5e-4, ±8e-4 and ±1e-3, and
+at +6.66e-4, −6.68e-4, −7.15e-4 and −8.45e-4, where shorter runs have
+slipped, with 2^22 symbols per polarization at each offset, at 16 and 128.
+Each run starts from reset with the register defaults, the front end off,
+the equalizer frozen on the centre-spike taps, ``NCO_CTRL.MANUAL`` set with
+``NCO_FREQ`` at zero and ``CTRL.ACQUIRE`` clear, so the whole offset is
+left to carrier recovery. Counting starts at frame lock, with the counters
+cleared. A run passes with SLIPS 0/0, no rotation of the data against the
+transmitters and LOL_COUNT 0, and a run that does not complete fails. The
+table lists for each run the offset, format, ``PARALLEL``, the symbols
+counted, SLIPS X/Y, the rotations seen by the checker, the BER and the
+seconds taken, followed by the slips per 2^22 symbols at each offset.
+``SLIP_DFTS``, ``SLIP_FORMATS`` and ``LONG_PARALLEL`` select part of the
+sweep, for example ``make slip LONG_PARALLEL=16 SLIP_FORMATS=1
+SLIP_DFTS="-6.68e-4 8e-4"``.
+
+``make slip-fest`` runs the ``top_fest_slip_*`` entries of
+``dv/tests/list_long``, 2^22 symbols with the estimator every 100 µs
+(``FEST`` = 0x0064_0012) against an offset that starts at ±1e-3 and drifts
+toward zero by 1e-10 per symbol, so the offset stays inside the range of the
+slip target, at the same SNR as ``make slip``. ``make false-lock`` counts
+false losses of lock and false slips over 2^22 symbols at the AWGN
 SNR of BER 1e-3 (9.8 dB QPSK, 16.5 dB 16QAM), which is a little below the
-model's point. All run outside CI.
+SNR of the slip target. All run outside CI.
 
 Coverage
 --------

@@ -26,6 +26,11 @@ FORMATS = {0: "QPSK", 1: "16QAM"}
 SNR_STEP = 0.4
 MAX_EXTRA_POINTS = 6
 BUILD_FREE_GB = 8
+# Slip target: no slip over 2^22 symbols per polarization at any |dfTs| up to 1e-3, at the SNR
+# of BER 1e-3
+SLIP_SNR = {0: 9.95, 1: 16.88}
+SLIP_OFFSETS = (2.5e-4, -2.5e-4, 5e-4, -5e-4, 6.5e-4, -6.5e-4, 8e-4, -8e-4, 1e-3, -1e-3,
+                6.66e-4, -6.68e-4, -7.15e-4, -8.45e-4)
 # Estimator during the drifting slip run: 1,024 points every 100 us, enabled as the run starts
 FEST_SLIP = 0x0064_0012
 # Offset drift per symbol (0.28 MHz per us at 53.125 GBd). It runs toward zero, so |dfTs| stays
@@ -118,11 +123,15 @@ def build(parallel, build_dir, jobs):
 
 # ---------------------------------------------------------------- runs
 
-def simulate(sim, log, plusargs):
+def simulate(sim, log, plusargs, timeout=0):
     start = time.time()
     with open(log, "w") as out:
-        rc = subprocess.run([str(sim)] + plusargs, stdout=out, stderr=subprocess.STDOUT,
-                            stdin=subprocess.DEVNULL).returncode
+        try:
+            rc = subprocess.run([str(sim)] + plusargs, stdout=out, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL, timeout=timeout or None).returncode
+        except subprocess.TimeoutExpired:
+            out.write(f"\nTEST FAILED: timed out after {timeout:.0f} s\n")
+            rc = -1
     text = Path(log).read_text()
     found = re.search(r"^RESULT (.*)$", text, re.M)
     result = {"rc": rc, "seconds": time.time() - start, "log": str(log)}
@@ -253,24 +262,73 @@ def report_ber(parallel, fmt, points):
 
 
 def slip_run(sim, run_dir, parallel, fmt, snr, dfts, seed, args):
-    name = f"slip_p{parallel}_f{fmt}_dfts{dfts:+.1e}"
+    name = f"slip_p{parallel}_f{fmt}_dfts{dfts:+.3e}"
     plusargs = ["+MODE=slip", f"+FORMAT={fmt}", f"+SNR={snr:.3f}", f"+SEED={seed}",
                 f"+SYMBOLS={args.symbols}", f"+DFTS={dfts}", f"+LW={args.lw}"]
     if args.what == "slip-fest":
-        name = f"slipfest_p{parallel}_f{fmt}_dfts{dfts:+.1e}"
+        name = f"slipfest_p{parallel}_f{fmt}_dfts{dfts:+.3e}"
         drift = -math.copysign(args.drift, dfts)
         plusargs += [f"+DRIFT={drift}", f"+FEST={args.fest:08x}"]
-    return simulate(sim, run_dir / f"{name}.log", plusargs)
+    return simulate(sim, run_dir / f"{name}.log", plusargs, args.timeout)
 
 
-def model_snr_from(results_path, fmt):
-    if not results_path.exists():
-        raise RuntimeError(f"{results_path} missing: run make ber first")
-    data = json.loads(results_path.read_text())
-    for summary in data["formats"]:
-        if summary["format"] == FORMATS[fmt] and summary["model_snr"] is not None:
-            return summary["model_snr"]
-    raise RuntimeError(f"{results_path} holds no model SNR for {FORMATS[fmt]}")
+def slip_table(sim, run_dir, parallel, args, pool):
+    """Runs every offset of every format, prints one row a run and returns the failures."""
+    fest = args.what == "slip-fest"
+    failures = []
+    jobs = []
+    for fmt in args.formats:
+        for i, dfts in enumerate(args.offsets):
+            seed = args.seed + 100 * fmt + i
+            jobs.append((fmt, dfts, seed, pool.submit(slip_run, sim, run_dir, parallel, fmt, SLIP_SNR[fmt],
+                                                      dfts, seed, args)))
+    print(f"\nslips at PARALLEL {parallel}, LW {args.lw:g} Hz, {args.symbols} symbols a run"
+          + (f", estimator FEST 0x{args.fest:08x}, drift {args.drift:g} per symbol" if fest else ""))
+    print(f"{'dfTs':>10} {'format':>6} {'P':>4} {'SNR dB':>6} {'seed':>5} {'counted':>9} {'SLIPS X/Y':>9} "
+          f"{'checker':>7} {'BER':>9} {'s':>6}  result"
+          + (f" {'end dfTs':>9} {'updates':>7} {'worst':>9}" if fest else ""))
+    rows = []
+    for fmt, dfts, seed, job in jobs:
+        r = job.result()
+        head = f"{dfts:10.3e} {FORMATS[fmt]:>6} {parallel:4d} {SLIP_SNR[fmt]:6.2f} {seed:5d}"
+        row = {"dfts": dfts, "format": FORMATS[fmt], "parallel": parallel, "snr": SLIP_SNR[fmt], "seed": seed,
+               "seconds": r["seconds"], "log": r["log"], "completed": "bits" in r, "passed": r["passed"]}
+        rows.append(row)
+        if "bits" not in r:
+            failures.append(f"{FORMATS[fmt]} at {parallel}, dfTs {dfts:.3e}: run did not complete: "
+                            f"{r['failure']}")
+            print(f"{head} {'-':>9} {'-':>9} {'-':>7} {'-':>9} {r['seconds']:6.0f}  INCOMPLETE {r['failure']}",
+                  flush=True)
+            continue
+        for key in ("symbols", "slips_x", "slips_y", "onsets", "bits", "errors", "lol"):
+            row[key] = r[key]
+        ber = r["errors"] / r["bits"] if r["bits"] else float("nan")
+        slips = f"{r['slips_x']}/{r['slips_y']}"
+        verdict = "pass" if r["passed"] else "FAIL"
+        print(f"{head} {r['symbols']:9d} {slips:>9} {r['onsets']:7d} {ber:9.3e} {r['seconds']:6.0f}  {verdict}"
+              + (f" {r['dfts_end']:9.2e} {r['fest_updates']:7d} {r['fest_worst']:9.2e}" if fest else ""),
+              flush=True)
+        if not r["passed"]:
+            failures.append(f"{FORMATS[fmt]} at {parallel}, dfTs {dfts:.3e}: {r['failure']}")
+
+    # Slips per 2^22 symbols per polarization at each offset, beside the target of none
+    print(f"\nslips per 2^22 symbols at PARALLEL {parallel} (target 0), SLIPS X+Y and checker rotations")
+    for fmt in args.formats:
+        cells = []
+        for row in rows:
+            if row["format"] != FORMATS[fmt]:
+                continue
+            if not row["completed"]:
+                cells.append(f"{row['dfts']:+.3e} incomplete")
+                continue
+            scale = (1 << 22) / row["symbols"] if row["symbols"] else float("nan")
+            slips = (row["slips_x"] + row["slips_y"]) * scale
+            cells.append(f"{row['dfts']:+.3e} {slips:.1f}/{row['onsets'] * scale:.1f}")
+        print(f"{FORMATS[fmt]:>6}: " + ", ".join(cells))
+    name = "slipfest" if fest else "slip"
+    (args.build_dir_path / f"{name}_p{parallel}.json").write_text(json.dumps(
+        {"symbols": args.symbols, "lw": args.lw, "runs": rows}, indent=1))
+    return failures
 
 
 def main():
@@ -279,7 +337,12 @@ def main():
     parser.add_argument("--parallel", type=int, nargs="+", default=[16])
     parser.add_argument("--formats", type=int, nargs="+", default=[0, 1])
     parser.add_argument("--symbols", type=int)
-    parser.add_argument("--dfts", type=float)
+    parser.add_argument("--dfts", type=float, default=0.0, help="offset of the BER runs")
+    parser.add_argument("--offsets", type=lambda text: [float(v) for v in text.replace(",", " ").split()],
+                        help="offsets of the slip runs, one argument (--offsets=\"-7e-4 8e-4\"); "
+                        "default the slip target's sweep, or +-1e-3 for slip-fest")
+    parser.add_argument("--timeout", type=float, default=0,
+                        help="wall-clock limit of one slip run in seconds, 0 for none")
     parser.add_argument("--lw", type=float, default=0.5e6)
     parser.add_argument("--drift", type=float, default=DRIFT_SLIP,
                         help="offset change per symbol in slip-fest, toward zero")
@@ -292,10 +355,16 @@ def main():
     args = parser.parse_args()
     if args.symbols is None:
         args.symbols = 1 << 20 if args.what == "ber" else 1 << 22
-    if args.dfts is None:
-        args.dfts = 0.0 if args.what == "ber" else 1e-3
+    if args.offsets is None:
+        args.offsets = (1e-3, -1e-3) if args.what == "slip-fest" else SLIP_OFFSETS
+    bad = [d for d in args.offsets if d == 0 or abs(d) > 1e-3]
+    if args.what != "ber" and not args.offsets:
+        parser.error("no offset to run")
+    if args.what != "ber" and bad:
+        parser.error(f"offsets outside the slip target's range (0, 1e-3] in magnitude: {bad}")
 
     build_dir = ROOT / args.build_dir
+    args.build_dir_path = build_dir
     build_dir.mkdir(parents=True, exist_ok=True)
     failures = []
     start = time.time()
@@ -319,35 +388,7 @@ def main():
                 results = {"symbols": args.symbols, "dfts": args.dfts, "lw": args.lw, "formats": summaries}
                 (build_dir / f"ber_p{parallel}.json").write_text(json.dumps(results, indent=1))
             else:
-                jobs = []
-                for fmt in args.formats:
-                    try:
-                        snr = model_snr_from(build_dir / f"ber_p{parallel}.json", fmt)
-                    except RuntimeError as error:
-                        failures.append(str(error))
-                        print(error)
-                        continue
-                    for i, dfts in enumerate((args.dfts, -args.dfts)):
-                        seed = args.seed + 10 * fmt + i
-                        jobs.append((fmt, snr, dfts, pool.submit(slip_run, sim, run_dir, parallel, fmt, snr,
-                                                                 dfts, seed, args)))
-                fest = args.what == "slip-fest"
-                print(f"\nslips at PARALLEL {parallel}, LW {args.lw:g} Hz"
-                      + (f", estimator FEST 0x{args.fest:08x}, drift {args.drift:g} per symbol" if fest else ""))
-                print(f"{'format':>6} {'SNR dB':>7} {'dfTs':>9} {'symbols':>9} {'BER':>10} {'data':>5} "
-                      f"{'SLIPS':>7} {'s':>5}" + (f" {'end dfTs':>9} {'updates':>7} {'worst':>9}" if fest else ""))
-                for fmt, snr, dfts, job in jobs:
-                    r = job.result()
-                    if "bits" not in r:
-                        failures.append(f"slip run {FORMATS[fmt]} dfTs {dfts:g} failed: {r['failure']}")
-                        print(f"{FORMATS[fmt]:>6} {snr:7.2f} {dfts:9.1e} failed: {r['failure']}")
-                        continue
-                    ber = r["errors"] / r["bits"] if r["bits"] else float("nan")
-                    print(f"{FORMATS[fmt]:>6} {snr:7.2f} {dfts:9.1e} {r['symbols']:9d} {ber:10.3e} "
-                          f"{r['onsets']:5d} {r['slips_x']:3d}/{r['slips_y']:<3d} {r['seconds']:5.0f}"
-                          + (f" {r['dfts_end']:9.2e} {r['fest_updates']:7d} {r['fest_worst']:9.2e}" if fest else ""))
-                    if not r["passed"]:
-                        failures.append(f"slips {FORMATS[fmt]} at {parallel}, dfTs {dfts:g}: {r['failure']}")
+                failures += slip_table(sim, run_dir, parallel, args, pool)
     print(f"\n{args.what}: {time.time() - start:.0f} s")
     for f in failures:
         print(f"FAILED: {f}")

@@ -1456,6 +1456,7 @@ module tb_mrd_top;
   `include "tb_mrd_top_preset.svh"
   `include "tb_mrd_top_modes.svh"
   `include "tb_mrd_top_format.svh"
+  `include "tb_mrd_top_slip.svh"
 
   // Every core test and every group runs in a process of its own. Verilator
   // inlines each task into the process that calls it, and the g++ time of a
@@ -1492,6 +1493,7 @@ module tb_mrd_top;
   `MRD_CORE_TEST("valid_gap", test_valid_gap())
   `MRD_CORE_TEST("bitexact", test_bitexact())
   `MRD_CORE_TEST("sweep", test_sweep())
+  `MRD_CORE_TEST("slip_offsets", test_slip_offsets())
 
   localparam int unsigned GROUPS = 6;
   bit group_go[GROUPS];
