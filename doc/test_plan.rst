@@ -1306,6 +1306,10 @@ earlier build. Each is also a line of the known issues in the README.
        ``top_*_sweep_gaps`` and ``top_*_latency_dfts`` and
        ``top_16qam_latency_fest`` of ``dv/tests/list_long`` are marked known
        at 16, with decisions equal to the model.
+   * - slip target
+     - ``make slip`` at 128 and the entries ``top_qpsk_slip_offsets_p128``
+       and ``top_16qam_slip_offsets_p128`` have not been run on this RTL, so
+       the slip target at 128 is not measured over the offset range.
    * - adaptation
      - Polarization rotation faster than 1e-7 rad per symbol at 128. At 16,
        1.5e-7 is tracked and 2e-7 misses the 16QAM BER bound.
