@@ -288,7 +288,9 @@ both tests are marked known until carrier recovery meets the slip target. In
 QPSK this is −7.15e-4 with seed 101, where output X turns about 0.47 million
 symbols after lock, and in 16QAM −2.5e-4 with seed 102, where output Y turns
 about 1.96 million symbols after lock, as it does in ``make slip``. The same
-entries at 128 are in ``dv/tests/list_long``.
+entries at 128 are in ``dv/tests/list_long``. There the QPSK line slips as
+well (output Y, about 0.2 million symbols after lock), so that entry is
+marked known, while the 16QAM line runs without a slip.
 
 The sequencer tests at the top start from the centre spike with the
 firmware writes of the bring-up and watch the sequence through STATUS, the
@@ -642,8 +644,8 @@ the row says which unit test checks that part.
        ``top_preset_commit_p128``. The settings sweep and the bit-exact runs
        only in the long list: ``top_qpsk_sweep_p128``,
        ``top_16qam_sweep_p128``, ``top_bitexact_qpsk_p128``,
-       ``top_bitexact_16qam_p128``, ``top_qpsk_slip_offsets_p128``,
-       ``top_16qam_slip_offsets_p128`` (all long, the last two known).
+       ``top_bitexact_16qam_p128``, ``top_qpsk_slip_offsets_p128``
+       (known), ``top_16qam_slip_offsets_p128`` (all long).
      - Decisions against the model bit for bit (sweeps, bit-exact runs,
        ``top_preset_commit_p128``). Content at L and bit errors under each
        latency setting. The BER and an unforced slip at dfTs = ±1e-3 and
@@ -1307,9 +1309,9 @@ earlier build. Each is also a line of the known issues in the README.
        ``top_16qam_latency_fest`` of ``dv/tests/list_long`` are marked known
        at 16, with decisions equal to the model.
    * - slip target
-     - ``make slip`` at 128 and the entries ``top_qpsk_slip_offsets_p128``
-       and ``top_16qam_slip_offsets_p128`` have not been run on this RTL, so
-       the slip target at 128 is not measured over the offset range.
+     - ``make slip`` has not been run at 128 on this RTL, so at 128 the slip
+       target is measured only by the nine offsets of
+       ``top_*_slip_offsets_p128``, with 2^19 or 2^21 symbols each.
    * - adaptation
      - Polarization rotation faster than 1e-7 rad per symbol at 128. At 16,
        1.5e-7 is tracked and 2e-7 misses the 16QAM BER bound.
