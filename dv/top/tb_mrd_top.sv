@@ -1459,6 +1459,7 @@ module tb_mrd_top;
   `include "tb_mrd_top_format.svh"
   `include "tb_mrd_top_tap.svh"
   `include "tb_mrd_top_nco.svh"
+  `include "tb_mrd_top_slip.svh"
 
   // Every core test and every group runs in a process of its own. Verilator
   // inlines each task into the process that calls it, and the g++ time of a
@@ -1497,6 +1498,7 @@ module tb_mrd_top;
   `MRD_CORE_TEST("sweep", test_sweep())
   `MRD_CORE_TEST("tap_restart", test_tap_restart())
   `MRD_CORE_TEST("nco_rewrite", test_nco_rewrite())
+  `MRD_CORE_TEST("slip_offsets", test_slip_offsets())
 
   localparam int unsigned GROUPS = 6;
   bit group_go[GROUPS];
