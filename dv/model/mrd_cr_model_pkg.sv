@@ -23,6 +23,11 @@ package mrd_cr_model_pkg;
   localparam longint CR_LIMIT = longint'(1) << (CR_W - 1);
   localparam longint SYM_LIMIT = longint'(1) << (SYM_W - 1);
 
+  // Spread vote and coasting prediction
+  localparam int unsigned MODEL_VOTE_LEN = 1023;
+  localparam int unsigned COAST_GAIN_QPSK = 16;
+  localparam int unsigned COAST_GAIN_16QAM[RING_L_MAX] = '{16, 27, 35, 41};
+
   // Arithmetic helpers
 
   function automatic longint rnd(longint v, int unsigned f);
@@ -276,7 +281,10 @@ package mrd_cr_model_pkg;
     int votes[$];
     int unsigned prev_avg_log2;
 
-    // Normalization of the last output, lead -2 when the average was not full
+    // Last outputs: the tracking spread and the normalization, lead -2 when
+    // the average was not full
+    int track;
+    int vote_sum;
     int lead;
     int scale_k;
     longint cosine;
@@ -294,6 +302,8 @@ package mrd_cr_model_pkg;
       sum_c  = 0;
       sum_s  = 0;
       count  = 0;
+      track   = 0;
+      vote_sum = 0;
       lead    = -2;
       scale_k = 0;
       cosine  = 0;
@@ -301,12 +311,19 @@ package mrd_cr_model_pkg;
       votes.delete();
     endfunction
 
-    // One block in symbol order; returns the block's spread
+    function void push_vote(int vote);
+      if (votes.size() == MODEL_VOTE_LEN) vote_sum -= votes.pop_front();
+      votes.push_back(vote);
+      vote_sum += vote;
+    endfunction
+
+    // One block in symbol order; returns the block's spread and leaves its
+    // tracking spread in track
     function int block(const ref mrd_sym_t symbols[$], input bit valid, input bit freq_new,
                        input mrd_cr_cfg_t cfg);
       int unsigned a = 32'(cfg.avg_log2);
       int head, tail, middle;
-      int magnitude, vote_sum;
+      int magnitude;
       logic [ACOS_ADDR_W-1:0] index;
 
       // Clear
@@ -338,62 +355,98 @@ package mrd_cr_model_pkg;
             $error("mrd_cr_model: spread sum out of 23 bits");
         end
 
-        // Vote
-        if (head >= 0 && middle >= 0) begin
-          cpx_t vh = fourth_power(symbols[head], cfg.format);
+        // Vote, head sample first
+        if (middle >= 0) begin
           cpx_t vm = fourth_power(symbols[middle], cfg.format);
-          if (votes.size() == VOTE_LEN) void'(votes.pop_front());
-          votes.push_back((vm.im * vh.re - vm.re * vh.im >= 0) ? 1 : -1);
+          if (head >= 0) begin
+            cpx_t vh = fourth_power(symbols[head], cfg.format);
+            push_vote((vm.im * vh.re - vm.re * vh.im >= 0) ? 1 : -1);
+          end
+          if (tail >= 0) begin
+            cpx_t vt = fourth_power(symbols[tail], cfg.format);
+            push_vote((vt.im * vm.re - vt.re * vm.im >= 0) ? 1 : -1);
+          end
         end
       end
 
       // Output
-      lead = -2;
+      lead  = -2;
+      track = 0;
       if (count < (1 << a)) return 0;
       cosine = mean_cosine(sum_c, sum_s, lead, scale_k);
       index = ACOS_ADDR_W'((cosine + COS_UNIT) >> 3);
       magnitude = int'(ACOS_TABLE[index]);
+      track = (vote_sum >= 0) ? magnitude : -magnitude;
       if (magnitude < int'(cfg.deadzone)) return 0;
-      vote_sum = 0;
-      foreach (votes[i]) vote_sum += votes[i];
-      return (vote_sum >= 0) ? magnitude : -magnitude;
+      return track;
     endfunction
   endclass
 
   // Unwrap
 
+  function automatic int coast_gain(mrd_cr_cfg_t cfg);
+    if (cfg.format == FMT_QPSK) return int'(COAST_GAIN_QPSK);
+    return int'(COAST_GAIN_16QAM[int'(cfg.ring_l)-1]);
+  endfunction
+
   class mrd_cr_unwrap_state;
+    // History angle, previous tracking spread and quadrant count
+    int history;
+    int track_prev;
+    int quad;
+
+    // Last block: its step, D2 or the prediction a, and the angle and spread
+    // its sections are turned by
+    int step;
+    longint compare;
     int phi;
     int theta;
-    int quad;
-    int step;
 
     function new();
       reset();
     endfunction
 
     function void reset();
-      phi   = 0;
-      theta = 0;
-      quad  = 0;
-      step  = 0;
+      history    = 0;
+      track_prev = 0;
+      quad       = 0;
+      step       = 0;
+      compare    = 0;
+      phi        = 0;
+      theta      = 0;
     endfunction
 
-    // Returns the quadrant step of a block with an estimate, 0 otherwise
-    function int update(bit est_valid, int phi_new, int theta_new);
-      longint d2;
+    // One block in symbol order; returns its quadrant step
+    function int update(bit est_valid, int phi_new, int theta_new, int track_new,
+                        mrd_cr_cfg_t cfg);
       step = 0;
-      if (!est_valid) return 0;
-      d2 = 2 * (longint'(phi) - longint'(phi_new)) + longint'(theta) + longint'(theta_new);
-      if (d2 > QUARTER) step = 1;
-      else if (d2 < -QUARTER) step = -1;
-      quad  = (quad + step) & 3;
-      phi   = phi_new;
+      if (est_valid) begin
+        compare = 2 * (longint'(history) - longint'(phi_new)) + longint'(track_prev) +
+            longint'(track_new);
+        if (compare < -(longint'(1) << 16) || compare >= (longint'(1) << 16))
+          $error("mrd_cr_model: D2 %0d out of 17 bits", compare);
+        if (compare > QUARTER) step = 1;
+        else if (compare < -QUARTER) step = -1;
+        history = phi_new + int'((compare - 2 * QUARTER * step + 2) >>> 2);
+        phi = phi_new;
+      end else begin
+        longint coast = longint'(track_new) +
+            ((longint'(track_new) * coast_gain(cfg) + 512) >>> 10);
+        compare = longint'(history) + coast;
+        if (compare >= longint'(ANGLE_EIGHTH)) step = 1;
+        else if (compare < -longint'(ANGLE_EIGHTH)) step = -1;
+        history = int'(compare - QUARTER * step);
+        phi = history;
+      end
+      if (history < -32768 || history > 32767)
+        $error("mrd_cr_model: history %0d out of 16 bits", history);
+      quad = (quad + step) & 3;
+      track_prev = track_new;
       theta = theta_new;
       return step;
     endfunction
 
-    // Compensate block symbol j with the held angle, spread and quadrant
+    // Compensate block symbol j with the angle, spread and count of its block
     function mrd_cr_sym_t compensate(mrd_sym_t r, int unsigned j, int unsigned sections);
       longint n = longint'(1) << sections;
       longint q = longint'(j) >> (BLOCK_LOG2 - sections);
@@ -440,9 +493,13 @@ package mrd_cr_model_pkg;
     bit est_valid;
     int phi[2];
     int theta[2];
+    int track[2];
     int step[2];
     int quad[2];
+    int history[2];
+    longint compare[2];
     int votes[2];
+    int vote_sum[2];
     int lead[2];
     int scale_k[2];
     longint cosine[2];
@@ -525,7 +582,9 @@ package mrd_cr_model_pkg;
       r.theta[0] = spread[0].block(x, valid, freq_new, cfg);
       r.theta[1] = spread[1].block(y, valid, freq_new, cfg);
       for (int p = 0; p < 2; p++) begin
+        r.track[p] = spread[p].track;
         r.votes[p] = spread[p].votes.size();
+        r.vote_sum[p] = spread[p].vote_sum;
         r.lead[p] = spread[p].lead;
         r.scale_k[p] = spread[p].scale_k;
         r.cosine[p] = spread[p].cosine;
@@ -540,8 +599,10 @@ package mrd_cr_model_pkg;
                              const ref mrd_sym_t y[$], ref mrd_cr_sym_t out_x[$],
                              ref mrd_cr_sym_t out_y[$]);
       for (int p = 0; p < 2; p++) begin
-        r.step[p] = unwrap[p].update(r.est_valid, r.phi[p], r.theta[p]);
+        r.step[p] = unwrap[p].update(r.est_valid, r.phi[p], r.theta[p], r.track[p], r.cfg);
         r.quad[p] = unwrap[p].quad;
+        r.history[p] = unwrap[p].history;
+        r.compare[p] = unwrap[p].compare;
       end
       out_x.delete();
       out_y.delete();

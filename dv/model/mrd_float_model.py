@@ -18,7 +18,10 @@ RING_INNER, RING_MIDDLE, RING_OUTER = 0, 1, 2
 RING_POWER = {RING_INNER: 2.0 * QAM_S**2, RING_OUTER: 18.0 * QAM_S**2}
 QPSK_POWER = 10.0 * QAM_S**2
 ANGLE_UNIT = 2.0 * math.pi / 65536.0
-VOTE_LEN = 127
+VOTE_LEN = 1023
+# Prediction of a block without an estimate, by format and RING_L, in 1/1024
+COAST_GAIN_QPSK = 16
+COAST_GAIN_16QAM = (16, 27, 35, 41)
 WORD_LEN = 16
 SLIP_CONFIRM = 8
 FRAME_MISS_LIMIT = 6
@@ -139,9 +142,10 @@ def edge_symbols(block, cfg):
 
 
 def spread(blocks, valid, clear, cfgs):
-    """Signed spread of every block of one polarization, radians."""
+    """Spread and tracking spread of every block of one polarization, radians."""
     state = SpreadState()
     theta = np.zeros(len(blocks))
+    track = np.zeros(len(blocks))
     last_avg = None
     for b, block in enumerate(blocks):
         cfg = cfgs[b]
@@ -153,47 +157,67 @@ def spread(blocks, valid, clear, cfgs):
             head, tail, mid = edge_symbols(block, cfg)
             qam16 = cfg.format == 1
             vh = None if head is None else fourth_power(head, int(ring_of(np.array(head))), qam16)
-            if vh is not None and tail is not None:
-                sample = vh * np.conj(fourth_power(tail, int(ring_of(np.array(tail))), qam16))
+            vt = None if tail is None else fourth_power(tail, int(ring_of(np.array(tail))), qam16)
+            if vh is not None and vt is not None:
+                sample = vh * np.conj(vt)
                 state.samples.append(sample)
                 state.total += sample
                 if len(state.samples) > length:
                     state.total -= state.samples.popleft()
-            if vh is not None and mid is not None:
+
+            # Head sample, then tail sample
+            if mid is not None:
                 vm = fourth_power(mid, int(ring_of(np.array(mid))), qam16)
-                vote = 1 if (vm * np.conj(vh)).imag >= 0 else -1
-                state.votes.append(vote)
-                state.vote_sum += vote
-                if len(state.votes) > VOTE_LEN:
-                    state.vote_sum -= state.votes.popleft()
+                for vote in (None if vh is None else (vm * np.conj(vh)).imag,
+                             None if vt is None else (vt * np.conj(vm)).imag):
+                    if vote is None:
+                        continue
+                    vote = 1 if vote >= 0 else -1
+                    state.votes.append(vote)
+                    state.vote_sum += vote
+                    if len(state.votes) > VOTE_LEN:
+                        state.vote_sum -= state.votes.popleft()
         if len(state.samples) < length:
             continue
         size = abs(state.total)
         cosine = 1.0 if size == 0.0 else min(1.0, max(-1.0, state.total.real / size))
         magnitude = math.acos(cosine) / 4.0
-        if magnitude < cfg.deadzone:
-            continue
-        theta[b] = magnitude if state.vote_sum >= 0 else -magnitude
-    return theta
+        track[b] = magnitude if state.vote_sum >= 0 else -magnitude
+        if magnitude >= cfg.deadzone:
+            theta[b] = track[b]
+    return theta, track
 
 
-def unwrap(phi, theta, valid, blocks, cfgs):
+def coast_gain(cfg):
+    return COAST_GAIN_QPSK if cfg.format == 0 else COAST_GAIN_16QAM[cfg.ring_l - 1]
+
+
+def unwrap(phi, theta, track, valid, blocks, cfgs):
     """Compensated symbols of one polarization and the quadrant count of every block."""
     out = np.empty_like(blocks)
     quadrants = np.zeros(len(blocks), dtype=int)
-    phi_prev = theta_prev = 0.0
+    quarter = math.pi / 2
+    history = track_prev = 0.0
     k = 0
     for b in range(len(blocks)):
         if valid[b]:
-            d2 = 2.0 * (phi_prev - phi[b]) + theta_prev + theta[b]
-            k = (k + (1 if d2 > math.pi / 2 else -1 if d2 < -math.pi / 2 else 0)) % 4
-            phi_prev, theta_prev = phi[b], theta[b]
+            d2 = 2.0 * (history - phi[b]) + track_prev + track[b]
+            step = 1 if d2 > quarter else -1 if d2 < -quarter else 0
+            history = phi[b] + (d2 - 2.0 * quarter * step) / 4.0
+            angle = phi[b]
+        else:
+            a = history + track[b] * (1.0 + coast_gain(cfgs[b]) / 1024.0)
+            step = 1 if a >= quarter / 2 else -1 if a < -quarter / 2 else 0
+            history = a - quarter * step
+            angle = history
+        k = (k + step) % 4
+        track_prev = track[b]
         quadrants[b] = k
         sections = cfgs[b].sections
         span = BLOCK_LEN // sections
         section = np.arange(BLOCK_LEN) // span
-        alpha = phi_prev + theta_prev * (2 * section + 1 - sections) / (2 * sections)
-        out[b] = blocks[b] * np.exp(-1j * (alpha + k * math.pi / 2))
+        alpha = angle + theta[b] * (2 * section + 1 - sections) / (2 * sections)
+        out[b] = blocks[b] * np.exp(-1j * (alpha + k * quarter))
     return out, quadrants
 
 
@@ -234,8 +258,8 @@ def carrier_recovery(x, y, word_valid, freq_new, cfg_words, parallel):
     quadrants = np.zeros((2, nblocks), dtype=int)
     thetas = np.zeros((2, nblocks))
     for p in range(2):
-        thetas[p] = spread(symbols[p], valid, clear, cfgs)
-        out[p], quadrants[p] = unwrap(phi[p], thetas[p], valid, symbols[p], cfgs)
+        thetas[p], track = spread(symbols[p], valid, clear, cfgs)
+        out[p], quadrants[p] = unwrap(phi[p], thetas[p], track, valid, symbols[p], cfgs)
     formats = np.array([cfg.format for cfg in cfgs])
     return out.reshape(2, -1), np.repeat(formats, BLOCK_LEN), phi, thetas, quadrants
 

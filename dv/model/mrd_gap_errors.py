@@ -10,10 +10,11 @@ import mrd_float_model as model
 import mrd_float_plant as plant
 
 # Where a valid data symbol sits: its block has an estimate and so had the one
-# before it, its block has an estimate after one without, or it has none.
+# before it, its block has an estimate after one without, or it has none and
+# is turned by the predicted angle.
 # Slip takes the symbols of blocks with an estimate that leave carrier recovery
 # and the pilot correction a quarter turn or more off.
-KINDS = ("steady", "after_gap", "held", "slip")
+KINDS = ("steady", "after_gap", "predicted", "slip")
 
 
 # Pilot corrections with the symbol from which each applies
@@ -109,7 +110,7 @@ def main():
     parser.add_argument("--seeds", type=int, default=2)
     args = parser.parse_args()
 
-    print("format invalid dfts bits errors steady after_gap held slip ideal slips losses ber")
+    print("format invalid dfts bits errors steady after_gap predicted slip ideal slips losses ber")
     for dfts in args.dfts:
         for invalid in args.invalid:
             total = {}
