@@ -39,8 +39,8 @@ module tb_mrd_cr;
   // spread must be within TRACK_TOLERANCE rad of the true head-to-tail phase
   // change, and at most TRACK_ZERO of the blocks may fall into the deadzone.
   // The sign may be wrong in up to TRACK_WRONG of the blocks. At dfTs = 5e-4
-  // in QPSK at 9.8 dB a direction sample is wrong about 40% of the time, so
-  // the vote of 127 is wrong in about 1% of blocks, in runs of tens of blocks.
+  // in QPSK at 9.8 dB a direction sample is wrong about 40% of the time, and
+  // the vote can be wrong for a while after its start.
   localparam int TRACK_SEGMENTS = 6;
   localparam real TRACK_DFTS[3] = '{5.0e-4, -5.0e-4, 1.0e-3};
   localparam int TRACK_BLOCKS_QPSK = 960;
@@ -49,6 +49,36 @@ module tb_mrd_cr;
   localparam real TRACK_TOLERANCE = 0.02;
   localparam real TRACK_ZERO = 0.01;
   localparam real TRACK_WRONG = 0.05;
+
+  // Outliers: a QPSK and then a 16QAM segment at the offsets and drift
+  // direction of the slip reports, at an SNR where nothing else goes wrong.
+  // In QPSK the middle symbol of OUTLIER_VOTE_RUN blocks is turned so that
+  // their head direction samples are wrong, and the window of one block in
+  // that run is turned by OUTLIER_VOTE_SHIFT against the drift. Each segment
+  // then has pairs of blocks whose windows are turned by OUTLIER_FIRST and
+  // then by OUTLIER_SECOND the other way. Compensation may be a quadrant off
+  // only in the blocks with a window turned.
+  localparam int OUTLIER_BLOCKS = 420;
+  localparam real OUTLIER_DFTS[2] = '{-7.15e-4, 6.66e-4};
+  localparam real OUTLIER_SNR_DB[2] = '{20.0, 26.0};
+  localparam int OUTLIER_VOTE_FROM = 100;
+  localparam int OUTLIER_VOTE_RUN = 130;
+  localparam int OUTLIER_VOTE_AT = 200;
+  localparam real OUTLIER_MIDDLE_TURN = 0.4;
+  localparam int OUTLIER_VOTE_SHIFT = 2800;
+  localparam int OUTLIER_PAIRS = 3;
+  localparam int OUTLIER_AT[2][OUTLIER_PAIRS] = '{'{260, 320, 380}, '{100, 200, 300}};
+  localparam int OUTLIER_FIRST = 7000;
+  localparam int OUTLIER_SECOND = -2200;
+
+  // Blocks skipped by the true-phase check after a block predicted from a
+  // cleared spread, before the offset is taken again
+  localparam int TRUTH_SETTLE = 3;
+
+  // Largest offset checked against the true phase, that of the slip target,
+  // and the shortest vote whose sign is taken as settled
+  localparam real TRUTH_DFTS = 1.0e-3;
+  localparam int TRUTH_VOTES = 64;
 
   typedef enum int {
     TEST_CHAIN_RANDOM,
@@ -59,7 +89,8 @@ module tb_mrd_cr;
     TEST_SPREAD_BEYOND_PI,
     TEST_SBPS_BOUND,
     TEST_SPREAD_TRACK,
-    TEST_VALID_GAP
+    TEST_VALID_GAP,
+    TEST_OUTLIER_SLIP
   } test_e;
 
   typedef enum int {
@@ -85,6 +116,8 @@ module tb_mrd_cr;
   logic [BPW-1:0] spread_blk;
   logic signed [BPW-1:0][ANGLE_W-1:0] theta_x;
   logic signed [BPW-1:0][ANGLE_W-1:0] theta_y;
+  logic signed [BPW-1:0][ANGLE_W-1:0] track_x;
+  logic signed [BPW-1:0][ANGLE_W-1:0] track_y;
   mrd_side_t side_out;
   mrd_cr_sym_t [PARALLEL-1:0] x_out;
   mrd_cr_sym_t [PARALLEL-1:0] y_out;
@@ -135,7 +168,9 @@ module tb_mrd_cr;
       .i_restart(restart),
       .o_blk    (spread_blk),
       .o_theta_x(theta_x),
-      .o_theta_y(theta_y)
+      .o_theta_y(theta_y),
+      .o_track_x(track_x),
+      .o_track_y(track_y)
   );
 
   mrd_unwrap #(
@@ -154,6 +189,8 @@ module tb_mrd_cr;
       .i_phi_y    (phi_y),
       .i_theta_x  (theta_x),
       .i_theta_y  (theta_y),
+      .i_track_x  (track_x),
+      .i_track_y  (track_y),
       .o_side     (side_out),
       .o_x        (x_out),
       .o_y        (y_out)
@@ -196,6 +233,8 @@ module tb_mrd_cr;
     int segment_index;
     int span[2];
     bit all_valid;
+    bit outlier;
+    mrd_cr_block_result result;
   endclass
 
   class segment_item;
@@ -206,6 +245,7 @@ module tb_mrd_cr;
     real sigma;
     bit freq_new;
     int blocks;
+    int first_block;
   endclass
 
   class block_entry;
@@ -310,6 +350,30 @@ module tb_mrd_cr;
   int gap_held_checks = 0;
   int gap_clear_checks = 0;
   int gap_valid_checks = 0;
+  int gap_predicted_steps = 0;
+  int previous_track[SOURCES][2];
+  int track_checked = 0;
+  int track_only = 0;
+
+  // True-phase check, per source and polarization
+  int truth_offset[SOURCES][2];
+  int truth_settle[SOURCES][2];
+  int truth_checked[SOURCES] = '{0, 0};
+  int truth_predicted[SOURCES] = '{0, 0};
+  int truth_slips[SOURCES] = '{0, 0};
+  int truth_skipped = 0;
+  int truth_rereferenced = 0;
+  real truth_worst[SOURCES] = '{0.0, 0.0};
+  int outlier_blocks = 0;
+  int vote_turned_blocks = 0;
+
+  // RTL turn of each block, from the sum of out * conj(in)
+  class turn_sum;
+    real re[2];
+    real im[2];
+  endclass
+
+  turn_sum turns[int];
 
   // Errors are counted per area, the text before the first colon
   int area_errors[string];
@@ -476,11 +540,27 @@ module tb_mrd_cr;
           track_format[s.index] = s.cfg.format;
         end
       end
-      TEST_VALID_GAP: begin
+      TEST_OUTLIER_SLIP: begin
+        s.cfg = CR_CFG_DEFAULT;
         s.cfg.format = mrd_format_e'(segments_done % 2);
-        s.cfg.avg_log2 = 4'($urandom_range(4));
+        s.cfg.avg_log2 = 4'd4;
+        s.sigma = noise_sigma(OUTLIER_SNR_DB[segments_done%2]);
+        s.slope = 2.0 * PI * OUTLIER_DFTS[segments_done%2];
+        s.blocks = OUTLIER_BLOCKS;
+      end
+      TEST_VALID_GAP: begin
+        s.cfg.format = mrd_format_e'((segments_done / 2) % 2);
         s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
-        s.slope = 2.0 * PI * random_slope(DRIFT, 1.8 * DRIFT);
+
+        // Even segments are checked against the true phase, so they keep a
+        // longer average and an offset inside the slip target
+        if (segments_done % 2 == 0) begin
+          s.cfg.avg_log2 = 4'($urandom_range(6, 5));
+          s.slope = 2.0 * PI * random_slope(0.2 * DRIFT, DRIFT);
+        end else begin
+          s.cfg.avg_log2 = 4'($urandom_range(4));
+          s.slope = 2.0 * PI * random_slope(DRIFT, 1.8 * DRIFT);
+        end
         s.sigma = noise_sigma(20.0);
         s.blocks = 200 + int'($urandom_range(200));
       end
@@ -510,7 +590,8 @@ module tb_mrd_cr;
       end
     endcase
     if (test != TEST_CHAIN_RANDOM && test != TEST_SBPS_BOUND &&
-        test != TEST_DEADZONE_ZERO_RESIDUAL && test != TEST_SPREAD_TRACK)
+        test != TEST_DEADZONE_ZERO_RESIDUAL && test != TEST_SPREAD_TRACK &&
+        test != TEST_OUTLIER_SLIP)
       s.cfg = vary_cfg(s.cfg);
     segments_done++;
     return s;
@@ -555,6 +636,35 @@ module tb_mrd_cr;
     return r2 < longint'(R2_MID_LO) || r2 >= longint'(R2_MID_HI);
   endfunction
 
+  // Window and middle-symbol turns of the outlier test, in radians
+  function automatic void outlier_turns(block_item blk, output real window_turn,
+                                        output real middle_turn);
+    int local_block = blk.number - segment.first_block;
+    int f = int'(segment.cfg.format);
+    real drift = (segment.slope > 0.0) ? 1.0 : -1.0;
+    window_turn = 0.0;
+    middle_turn = 0.0;
+    if (f == 0 && local_block >= OUTLIER_VOTE_FROM &&
+        local_block < OUTLIER_VOTE_FROM + OUTLIER_VOTE_RUN) begin
+      middle_turn = -drift * OUTLIER_MIDDLE_TURN;
+      vote_turned_blocks++;
+    end
+    if (f == 0 && local_block == OUTLIER_VOTE_AT) begin
+      window_turn = drift * real'(OUTLIER_VOTE_SHIFT) / ANGLE_PER_RAD;
+      blk.outlier = 1'b1;
+    end
+    for (int i = 0; i < OUTLIER_PAIRS; i++) begin
+      real sign = (i % 2 == 0) ? 1.0 : -1.0;
+      if (local_block == OUTLIER_AT[f][i]) begin
+        window_turn = sign * real'(OUTLIER_FIRST) / ANGLE_PER_RAD;
+        blk.outlier = 1'b1;
+      end
+      if (local_block == OUTLIER_AT[f][i] + 1)
+        window_turn = sign * real'(OUTLIER_SECOND) / ANGLE_PER_RAD;
+    end
+    if (blk.outlier) outlier_blocks++;
+  endfunction
+
   // One block of both polarizations with the channel of the running segment
   function automatic block_item make_block(int position, mrd_cr_cfg_t cfg);
     block_item blk = new();
@@ -563,6 +673,8 @@ module tb_mrd_cr;
     bit all_middle[2] = '{1'b0, 1'b0};
     real low[2];
     real high[2];
+    real window_turn = 0.0;
+    real middle_turn = 0.0;
 
     blk.number = block_number++;
     blk.position = position;
@@ -574,6 +686,7 @@ module tb_mrd_cr;
     blk.partner_clear = 1'b0;
     blk.segment_index = segment.index;
     blk.all_valid = 1'b1;
+    blk.outlier = 1'b0;
 
     // Independent constant phases for the bound test
     if (test == TEST_SBPS_BOUND) begin
@@ -604,12 +717,17 @@ module tb_mrd_cr;
       end
     end
 
+    if (test == TEST_OUTLIER_SLIP) outlier_turns(blk, window_turn, middle_turn);
+
     for (int j = 0; j < BLOCK_LEN; j++) begin
       for (int p = 0; p < 2; p++) begin
         real angle = phase + ((p == 0) ? 0.0 : offset_y);
+        real extra = 0.0;
         mrd_sym_t r;
+        if (j >= lo && j < lo + window) extra = window_turn;
+        if (j == BLOCK_LEN / 2) extra += middle_turn;
         if (test == TEST_SBPS_BOUND) r = adc_point(blk.tx[p][j], angle);
-        else r = channel.receive(blk.tx[p][j], angle, segment.sigma);
+        else r = channel.receive(blk.tx[p][j], angle + extra, segment.sigma);
         if (p == 0) blk.x.push_back(r);
         else blk.y.push_back(r);
         if (j == 0 || angle < low[p]) low[p] = angle;
@@ -826,6 +944,115 @@ module tb_mrd_cr;
       default: ;
     endcase
     previous_theta[source][p] = theta;
+  endfunction
+
+  // Tracking spread against the spread, from the model or the RTL
+  function automatic void check_track(int source, block_item item, int p, int theta, int track);
+    int magnitude = (track < 0) ? -track : track;
+    int deadzoned = (magnitude < int'(item.cfg.deadzone)) ? 0 : track;
+    if (source == RTL) begin
+      track_checked++;
+      if (theta == 0 && track != 0) track_only++;
+    end
+    if (theta != deadzoned)
+      fail($sformatf(
+           "%s: block %0d pol %0d: spread %0d with tracking spread %0d at deadzone %0d",
+           who_of(
+               source
+           ),
+           item.number,
+           p,
+           theta,
+           track,
+           item.cfg.deadzone
+           ));
+    if (test == TEST_VALID_GAP && !item.all_valid) begin
+      if (item.freq_new && track != 0)
+        fail($sformatf(
+             "%s: invalid block %0d pol %0d with a clear: tracking spread %0d",
+             who_of(
+                 source
+             ),
+             item.number,
+             p,
+             track
+             ));
+      if (!item.freq_new && track != previous_track[source][p])
+        fail($sformatf(
+             "%s: invalid block %0d pol %0d: tracking spread %0d, block before %0d",
+             who_of(
+                 source
+             ),
+             item.number,
+             p,
+             track,
+             previous_track[source][p]
+             ));
+    end
+    previous_track[source][p] = track;
+  endfunction
+
+  // Compensation at the block middle against the true phase. The offset in
+  // quadrants is taken at the first block and must then hold. While the
+  // spread average refills after a clear the tracking spread is zero, and
+  // above about 0.39 rad a block the count may then step. A short vote can
+  // give the prediction the wrong direction. So the offset is taken again a
+  // few blocks after the fill and TRUTH_VOTES direction samples. A block
+  // with a turned window is skipped.
+  function automatic void check_truth(int source, block_item item, int p, real applied);
+    real error = applied - item.middle[p];
+    int quadrant = int'($floor(error / (PI / 2.0) + 0.5));
+    real residual = wrap_pi(error - real'(quadrant) * PI / 2.0);
+    if (test != TEST_OUTLIER_SLIP && test != TEST_VALID_GAP) return;
+    if (item.slope > 2.0 * PI * TRUTH_DFTS || item.slope < -2.0 * PI * TRUTH_DFTS) begin
+      truth_offset[source][p] = -1;
+      return;
+    end
+    quadrant = quadrant & 3;
+    if (item.outlier) begin
+      if (source == RTL) truth_skipped++;
+      return;
+    end
+    if (item.result.lead[p] == -2 || item.result.votes[p] < TRUTH_VOTES) begin
+      if (source == RTL) truth_skipped++;
+      truth_settle[source][p] = TRUTH_SETTLE;
+      truth_offset[source][p] = -1;
+      return;
+    end
+    if (truth_settle[source][p] > 0) begin
+      truth_settle[source][p]--;
+      return;
+    end
+    if (residual < 0.0) residual = -residual;
+    if (residual > truth_worst[source]) truth_worst[source] = residual;
+    truth_checked[source]++;
+    if (!item.result.est_valid) truth_predicted[source]++;
+    if (truth_offset[source][p] < 0) begin
+      if (source == RTL && item.number > 0) truth_rereferenced++;
+      truth_offset[source][p] = quadrant;
+      return;
+    end
+    if (quadrant != truth_offset[source][p]) begin
+      truth_slips[source]++;
+      fail($sformatf(
+           "%s: block %0d pol %0d (valid %0d): compensation %f rad at true phase %f, %0d quadrants where it was %0d",
+           who_of(
+               source
+           ),
+           item.number,
+           p,
+           item.result.est_valid,
+           applied,
+           item.middle[p],
+           quadrant,
+           truth_offset[source][p]
+           ));
+      truth_offset[source][p] = quadrant;
+    end
+  endfunction
+
+  function automatic real model_turn(mrd_cr_block_result r, int p);
+    return real'(r.angle[p] + int'(ANGLE_QUARTER) * r.quad[p]) / ANGLE_PER_RAD;
   endfunction
 
   // Directed checks on a quadrant step
@@ -1046,12 +1273,15 @@ module tb_mrd_cr;
         mrd_cr_block_result r;
         int got_phi[2];
         int got_theta[2];
+        int got_track[2];
         if (!mask[b]) continue;
         r = e.result[b];
         got_phi[0] = int'($signed(phi_x[b]));
         got_phi[1] = int'($signed(phi_y[b]));
         got_theta[0] = int'($signed(theta_x[b]));
         got_theta[1] = int'($signed(theta_y[b]));
+        got_track[0] = int'($signed(track_x[b]));
+        got_track[1] = int'($signed(track_y[b]));
         if (est_valid[b] !== r.est_valid) begin
           fail($sformatf(
                "sbps: block %0d o_est_valid %b, expected %b",
@@ -1096,6 +1326,21 @@ module tb_mrd_cr;
                  r.theta[p]
                  ));
           check_theta(RTL, e.item[b], p, got_theta[p], r.votes[p]);
+          if (got_track[p] != r.track[p])
+            fail($sformatf(
+                 "spread: block %0d position %0d pol %0d (%s, valid %0d, freq_new %0d): track %0d, expected %0d",
+                 e.item[b].number,
+                 b,
+                 p,
+                 cfg_text(
+                     r.cfg
+                 ),
+                 r.est_valid,
+                 e.item[b].freq_new,
+                 got_track[p],
+                 r.track[p]
+                 ));
+          check_track(RTL, e.item[b], p, got_theta[p], got_track[p]);
         end
       end
     end
@@ -1112,13 +1357,9 @@ module tb_mrd_cr;
       int got[2];
       got[0] = int'($signed(step_x[b]));
       got[1] = int'($signed(step_y[b]));
-      // A position with no estimate two cycles ago must not step
-      if (!mask[b]) begin
-        if (got[0] != 0 || got[1] != 0)
-          fail($sformatf(
-               "unwrap: position %0d: step x %0d y %0d with no estimate", b, got[0], got[1]));
-        continue;
-      end
+      // Blocks without an estimate step as well, but only the steps of blocks
+      // with one are compared here. The words cover them all.
+      if (!mask[b]) continue;
       for (int p = 0; p < 2; p++) begin
         steps_checked++;
         if (got[p] != e.result[b].step[p])
@@ -1154,9 +1395,25 @@ module tb_mrd_cr;
              w.quad[1]
              ));
       for (int k = 0; k < int'(PARALLEL); k++) begin
+        block_item item = w.item[k/BLOCK_LEN];
+        int j = (PARALLEL >= BLOCK_LEN) ? k % BLOCK_LEN : w.offset + k;
         got_x.push_back(x_out[k]);
         got_y.push_back(y_out[k]);
         symbols_checked += 2;
+        if (test == TEST_OUTLIER_SLIP || test == TEST_VALID_GAP) begin
+          if (!turns.exists(item.number)) turns[item.number] = new();
+          for (int p = 0; p < 2; p++) begin
+            mrd_cr_sym_t o = (p == 0) ? x_out[k] : y_out[k];
+            mrd_sym_t i = (p == 0) ? item.x[j] : item.y[j];
+            turns[item.number].re[p] += real'(o.re) * real'(i.re) + real'(o.im) * real'(i.im);
+            turns[item.number].im[p] += real'(o.im) * real'(i.re) - real'(o.re) * real'(i.im);
+          end
+          if (j == BLOCK_LEN - 1) begin
+            for (int p = 0; p < 2; p++)
+            check_truth(RTL, item, p, -$atan2(turns[item.number].im[p], turns[item.number].re[p]));
+            turns.delete(item.number);
+          end
+        end
         if (x_out[k] !== w.word.x[k] || y_out[k] !== w.word.y[k]) begin
           mismatches++;
           if (mismatches == 1)
@@ -1238,6 +1495,7 @@ module tb_mrd_cr;
       "sbps_bound": test = TEST_SBPS_BOUND;
       "spread_track": test = TEST_SPREAD_TRACK;
       "valid_gap": test = TEST_VALID_GAP;
+      "outlier_slip": test = TEST_OUTLIER_SLIP;
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $finish;
@@ -1251,6 +1509,7 @@ module tb_mrd_cr;
       TEST_WRAP_NOISE_FREE: blocks_planned = 4000;
       TEST_DEADZONE_ZERO_RESIDUAL: blocks_planned = 6000;
       TEST_SBPS_BOUND: blocks_planned = 40000;
+      TEST_OUTLIER_SLIP: blocks_planned = 2 * OUTLIER_BLOCKS;
       TEST_SPREAD_TRACK:
       blocks_planned = TRACK_SEGMENTS / 2 * (TRACK_BLOCKS_QPSK + TRACK_BLOCKS_16QAM);
       default: blocks_planned = 4000;
@@ -1268,6 +1527,9 @@ module tb_mrd_cr;
     for (int s = 0; s < SOURCES; s++)
     for (int p = 0; p < 2; p++) begin
       previous_theta[s][p] = 0;
+      previous_track[s][p] = 0;
+      truth_offset[s][p] = -1;
+      truth_settle[s][p] = 0;
       since_clear[s][p] = 0;
       step_sum[s][p] = 0;
       zero_measured[s][p] = 0;
@@ -1357,6 +1619,7 @@ module tb_mrd_cr;
         for (int b = 0; b < int'(BPW); b++) begin
           if (segment_left <= 0 && starting == null) begin
             starting = new_segment();
+            starting.first_block = block_number + b;
             start_position = b;
             segment_left = starting.blocks;
           end
@@ -1397,7 +1660,8 @@ module tb_mrd_cr;
           end
           blocks_now[b] = make_block(b, cfg_expected[b]);
           blocks_now[b].freq_new = clear;
-          if (test == TEST_VALID_GAP && $urandom_range(9) == 0) blocks_now[b].freq_new = 1'b1;
+          if (test == TEST_VALID_GAP && segment.index % 2 == 1 && $urandom_range(9) == 0)
+            blocks_now[b].freq_new = 1'b1;
           if (test == TEST_CHAIN_RANDOM && segment.cfg.avg_log2 != 4'(AVG_LOG2_MAX) &&
               $urandom_range(
                   99
@@ -1502,8 +1766,13 @@ module tb_mrd_cr;
             check_step(MODEL, item, p, results[i].step[p]);
           end
         end
-        for (int p = 0; p < 2; p++)
-        check_theta(MODEL, item, p, results[i].theta[p], results[i].votes[p]);
+        item.result = results[i];
+        for (int p = 0; p < 2; p++) begin
+          check_theta(MODEL, item, p, results[i].theta[p], results[i].votes[p]);
+          check_track(MODEL, item, p, results[i].theta[p], results[i].track[p]);
+          check_truth(MODEL, item, p, model_turn(results[i], p));
+          if (!results[i].est_valid && results[i].step[p] != 0) gap_predicted_steps++;
+        end
       end
       foreach (words[i]) begin
         automatic word_entry entry = new();
@@ -1545,6 +1814,24 @@ module tb_mrd_cr;
     $finish;
   end
 
+  function automatic void report_truth();
+    for (int s = 0; s < SOURCES; s++)
+    $display(
+        "tb_mrd_cr: %s: %0d block turns against the true phase (%0d predicted), %0d quadrant changes, worst residual %f rad",
+        who_of(
+            s
+        ),
+        truth_checked[s],
+        truth_predicted[s],
+        truth_slips[s],
+        truth_worst[s]
+    );
+    $display("tb_mrd_cr: %0d blocks skipped, offset taken again %0d times", truth_skipped,
+             truth_rereferenced);
+    if (truth_checked[RTL] == 0 || truth_checked[MODEL] == 0)
+      fail("coverage: no block turn checked against the true phase");
+  endfunction
+
   // Test summaries and coverage
   function automatic void report_test();
     case (test)
@@ -1572,8 +1859,11 @@ module tb_mrd_cr;
         if (WPB > 1 && gaps_mid_block == 0) fail("coverage: no mid-block gap");
         if (steps_up == 0 || steps_down == 0)
           fail("coverage: quadrant steps of both signs not exercised");
+        if (track_only == 0) fail("coverage: no tracking spread inside the deadzone");
         $display("tb_mrd_cr: %0d invalid blocks, %0d mid-block gaps, %0d steps up, %0d down",
                  invalid_blocks, gaps_mid_block, steps_up, steps_down);
+        $display("tb_mrd_cr: %0d tracking spreads compared, %0d inside the deadzone",
+                 track_checked, track_only);
       end
       TEST_WRAP_NOISE_FREE: begin
         $display("tb_mrd_cr: %0d step checks (%0d steps), %0d decisions, %0d decision errors",
@@ -1675,6 +1965,17 @@ module tb_mrd_cr;
         end
         if (gap_held_checks == 0 || gap_clear_checks == 0 || gap_valid_checks == 0)
           fail("coverage: invalid blocks with and without a clear not checked");
+        report_truth();
+        $display("tb_mrd_cr: %0d steps at predicted blocks", gap_predicted_steps);
+        if (gap_predicted_steps == 0) fail("coverage: no step at a predicted block");
+        if (truth_predicted[RTL] == 0) fail("coverage: no predicted block checked against the true phase");
+      end
+      TEST_OUTLIER_SLIP: begin
+        $display("tb_mrd_cr: %0d blocks with a turned window, %0d with a turned middle symbol",
+                 outlier_blocks, vote_turned_blocks);
+        report_truth();
+        if (outlier_blocks != 2 * OUTLIER_PAIRS + 1 || vote_turned_blocks != OUTLIER_VOTE_RUN)
+          fail("coverage: outlier events not all placed");
       end
       TEST_SBPS_BOUND: begin
         for (int s = 0; s < SOURCES; s++)

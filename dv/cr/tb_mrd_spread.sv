@@ -17,6 +17,7 @@ module tb_mrd_spread;
   localparam int COVER_SEGMENTS = 5 + int'(AVG_LOG2_MAX);
   localparam int COVER_OUTPUTS = 20;
   localparam int MAX_COVER_EXTRA = 3000;
+  localparam int REVERSAL_BLOCKS = 700;
 
   // The normalized cosine is within about 0.12% of the exact one
   localparam real COSINE_TOLERANCE = 0.0012 * 4096.0;
@@ -39,6 +40,8 @@ module tb_mrd_spread;
   logic [BPW-1:0] blk_out;
   logic signed [BPW-1:0][15:0] theta_x_out;
   logic signed [BPW-1:0][15:0] theta_y_out;
+  logic signed [BPW-1:0][15:0] track_x_out;
+  logic signed [BPW-1:0][15:0] track_y_out;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -55,7 +58,9 @@ module tb_mrd_spread;
       .i_y      (y_in),
       .o_blk    (blk_out),
       .o_theta_x(theta_x_out),
-      .o_theta_y(theta_y_out)
+      .o_theta_y(theta_y_out),
+      .o_track_x(track_x_out),
+      .o_track_y(track_y_out)
   );
 
   // Watchdog
@@ -91,6 +96,14 @@ module tb_mrd_spread;
   int avg_seen[AVG_LOG2_MAX+1];
   int ring_seen[RING_L_MAX+1];
   int negative_seen = 0;
+  int tracks_checked = 0;
+  int track_only = 0;
+  int tail_only_votes = 0;
+  int head_only_votes = 0;
+  int vote_full = 0;
+  int vote_flips_full = 0;
+  int reversals = 0;
+  int previous_vote_sum[2] = '{0, 0};
   int nonzero_by_avg[AVG_LOG2_MAX+1];
   int filled_by_avg[AVG_LOG2_MAX+1] = '{default: 0};
   int weak_heads = 0;
@@ -167,7 +180,19 @@ module tb_mrd_spread;
     // Long enough to fill the average and then give output for a while
     segment_left = (5 << segment_avg) / ((segment_format == FMT_QPSK) ? 4 : 2) + 30 +
         int'($urandom_range(90));
-    if (keep_slope && segments_done > COVER_SEGMENTS) return 1'b0;
+    if (keep_slope && segments_done > COVER_SEGMENTS + 1) return 1'b0;
+
+    // The slope of the long AVG_LOG2 9 segment reversed without a clear, so
+    // the full vote has to turn over
+    if (segments_done == COVER_SEGMENTS + 1) begin
+      segments_done++;
+      reversals++;
+      segment_avg = 4'(AVG_LOG2_MAX);
+      segment_format = FMT_QPSK;
+      segment_slope = -segment_slope;
+      segment_left = REVERSAL_BLOCKS;
+      return 1'b0;
+    end
 
     // Every kind early on, then at random
     if (segments_done <= 4)
@@ -306,6 +331,25 @@ module tb_mrd_spread;
              r.theta[1]
              ));
       thetas_checked += 2;
+      if (track_x_out[b] !== 16'(r.track[0]) || track_y_out[b] !== 16'(r.track[1]))
+        fail($sformatf(
+             "block %0d position %0d (%s, valid %0d): track x %0d y %0d, expected x %0d y %0d",
+             r.block,
+             b,
+             cfg_text(
+                 r.cfg
+             ),
+             r.est_valid,
+             $signed(
+                 track_x_out[b]
+             ),
+             $signed(
+                 track_y_out[b]
+             ),
+             r.track[0],
+             r.track[1]
+             ));
+      tracks_checked += 2;
       if (r.theta[0] != 0 || r.theta[1] != 0) nonzero_by_avg[r.cfg.avg_log2]++;
       for (int p = 0; p < 2; p++) begin
         if (r.lead[p] >= -1) filled_by_avg[r.cfg.avg_log2]++;
@@ -325,6 +369,28 @@ module tb_mrd_spread;
   // sign on noise-free segments
   function automatic void check_model(block_t blk, mrd_cr_block_result r);
     for (int p = 0; p < 2; p++) begin
+      int magnitude = (r.track[p] < 0) ? -r.track[p] : r.track[p];
+      int deadzoned = (magnitude < int'(r.cfg.deadzone)) ? 0 : r.track[p];
+      if (r.lead[p] == -2 && r.track[p] != 0)
+        fail($sformatf("model: block %0d pol %0d: track %0d before the average is full", r.block,
+                       p, r.track[p]));
+      if (r.theta[p] != deadzoned)
+        fail($sformatf(
+             "model: block %0d pol %0d: spread %0d, track %0d at deadzone %0d",
+             r.block,
+             p,
+             r.theta[p],
+             r.track[p],
+             r.cfg.deadzone
+             ));
+      if (r.theta[p] == 0 && r.track[p] != 0) track_only++;
+      if (r.tail_vote[p] && !r.head_vote[p]) tail_only_votes++;
+      if (r.head_vote[p] && !r.tail_vote[p]) head_only_votes++;
+      if (r.votes[p] == int'(MODEL_VOTE_LEN)) begin
+        vote_full++;
+        if ((r.vote_sum[p] >= 0) != (previous_vote_sum[p] >= 0)) vote_flips_full++;
+      end
+      previous_vote_sum[p] = r.vote_sum[p];
       if (r.lead[p] >= -1) begin
         real sc = real'(r.sum_c[p]);
         real ss = real'(r.sum_s[p]);
@@ -354,13 +420,13 @@ module tb_mrd_spread;
                r.cfg.deadzone
                ));
       end
-      if (blk.kind == SEGMENT_WIDE && r.theta[p] != 0 && r.votes[p] != 0) begin
+      if (blk.kind == SEGMENT_WIDE && r.track[p] != 0 && r.votes[p] != 0) begin
         wide_checked++;
-        if ((r.theta[p] > 0) != (blk.slope > 0.0))
+        if ((r.track[p] > 0) != (blk.slope > 0.0))
           fail($sformatf(
-               "model: block %0d spread %0d has the wrong sign for slope %f",
+               "model: block %0d tracking spread %0d has the wrong sign for slope %f",
                r.block,
-               r.theta[p],
+               r.track[p],
                blk.slope
                ));
       end
@@ -541,9 +607,18 @@ module tb_mrd_spread;
     if (wide_checked == 0) fail("no spread beyond pi checked");
     if (zero_checked == 0) fail("no zero-residual block checked");
     if (negative_seen == 0) fail("no negative spread compared");
+    if (track_only == 0) fail("no tracking spread inside the deadzone");
+    if (tail_only_votes == 0 || head_only_votes == 0)
+      fail("blocks with only a head or only a tail direction sample not exercised");
+    if (vote_flips_full == 0) fail("no change of the vote sign while the vote is full");
 
-    $display("tb_mrd_spread: %0d blocks, %0d spreads (%0d nonzero)", blocks_checked,
-             thetas_checked, nonzero_checked);
+    $display("tb_mrd_spread: %0d blocks, %0d spreads (%0d nonzero), %0d tracking spreads",
+             blocks_checked, thetas_checked, nonzero_checked, tracks_checked);
+    $display(
+        "tb_mrd_spread: %0d tracking spreads inside the deadzone, %0d head-only and %0d tail-only vote blocks",
+        track_only, head_only_votes, tail_only_votes);
+    $display("tb_mrd_spread: %0d blocks with a full vote, %0d sign changes there, %0d reversals",
+             vote_full, vote_flips_full, reversals);
     $display("tb_mrd_spread: %0d frequency clears (%0d on block 1), %0d AVG_LOG2 clears",
              freq_clears, freq_clears_second, avg_clears);
     $display("tb_mrd_spread: %0d blocks without a ring pair, %0d wide and %0d zero-residual checks",

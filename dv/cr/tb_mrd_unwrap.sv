@@ -39,6 +39,8 @@ module tb_mrd_unwrap;
   logic signed [BPW-1:0][15:0] phi_y_in;
   logic signed [BPW-1:0][15:0] theta_x_in;
   logic signed [BPW-1:0][15:0] theta_y_in;
+  logic signed [BPW-1:0][15:0] track_x_in;
+  logic signed [BPW-1:0][15:0] track_y_in;
   mrd_side_t side_out;
   mrd_cr_sym_t [PARALLEL-1:0] x_out;
   mrd_cr_sym_t [PARALLEL-1:0] y_out;
@@ -66,6 +68,8 @@ module tb_mrd_unwrap;
       .i_phi_y    (phi_y_in),
       .i_theta_x  (theta_x_in),
       .i_theta_y  (theta_y_in),
+      .i_track_x  (track_x_in),
+      .i_track_y  (track_y_in),
       .o_side     (side_out),
       .o_x        (x_out),
       .o_y        (y_out)
@@ -124,6 +128,8 @@ module tb_mrd_unwrap;
   int steps_up = 0;
   int steps_down = 0;
   int wraps_checked = 0;
+  int predicted_checked = 0;
+  int predicted_steps = 0;
   int invalid_blocks = 0;
   int restarts_done = 0;
   int resets_done = 0;
@@ -242,12 +248,14 @@ module tb_mrd_unwrap;
         for (int p = 0; p < 2; p++) begin
           r.phi[p]   = blk.truth[p];
           r.theta[p] = spread;
+          r.track[p] = spread;
         end
       end
       SEGMENT_RANDOM: begin
         for (int p = 0; p < 2; p++) begin
           r.phi[p]   = int'($urandom_range(16383)) - 8192;
-          r.theta[p] = int'($urandom_range(16384)) - 8192;
+          r.track[p] = int'($urandom_range(16384)) - 8192;
+          r.theta[p] = ($urandom_range(3) == 0) ? 0 : r.track[p];
         end
       end
       default: ;
@@ -323,21 +331,9 @@ module tb_mrd_unwrap;
         steps_due.delete(now);
       end
       for (int b = 0; b < int'(BPW); b++) begin
-        // A position with no estimate two cycles ago must not step
-        if (!mask[b]) begin
-          if (step_x_out[b] !== 2'sd0 || step_y_out[b] !== 2'sd0)
-            fail($sformatf(
-                 "position %0d: step x %0d y %0d with no estimate",
-                 b,
-                 signed_value(
-                     16'(step_x_out[b]), 2
-                 ),
-                 signed_value(
-                     16'(step_y_out[b]), 2
-                 )
-                 ));
-          continue;
-        end
+        // Blocks without an estimate step as well, but only the steps of
+        // blocks with one are compared here. The words cover them all.
+        if (!mask[b]) continue;
         steps_checked += 2;
         if (signed_value(16'(step_x_out[b]), 2) == -2 || signed_value(16'(step_y_out[b]), 2) == -2)
           fail($sformatf("block %0d: step beyond one quadrant", e.result[b].block));
@@ -364,7 +360,10 @@ module tb_mrd_unwrap;
   int restart_at[2];
   mrd_cr_gaps gaps;
   int previous_block[2];
-  int previous_wraps[2];
+  int drift_run[2] = '{0, 0};
+  bit drift_ref[2] = '{1'b0, 1'b0};
+  int ref_quad[2];
+  int ref_wraps[2];
   bit block_valid = 1'b0;
 
   initial begin
@@ -523,22 +522,42 @@ module tb_mrd_unwrap;
           if (results[i].step[0] < 0 || results[i].step[1] < 0) steps_down++;
         end
 
-        // Noise-free drift: the count moves exactly at the true wraps
+        if (!results[i].est_valid) begin
+          if (results[i].step[0] != 0 || results[i].step[1] != 0) predicted_steps++;
+        end
+
+        // Noise-free drift: from the second block with an estimate on, the
+        // count follows the true wraps exactly at blocks with an estimate and
+        // within one step at predicted blocks
         for (int p = 0; p < 2; p++) begin
-          if (!results[i].est_valid) continue;
-          if ((blocks_now[b].kind == SEGMENT_DRIFT_UP || blocks_now[b].kind == SEGMENT_DRIFT_DOWN) &&
-              !blocks_now[b].freq_new && previous_block[p] == results[i].block - 1) begin
+          bit drift = blocks_now[b].kind == SEGMENT_DRIFT_UP ||
+              blocks_now[b].kind == SEGMENT_DRIFT_DOWN;
+          if (!drift || blocks_now[b].freq_new || previous_block[p] != results[i].block - 1) begin
+            drift_run[p] = 0;
+            drift_ref[p] = 1'b0;
+          end
+          if (drift && drift_ref[p]) begin
+            int counted = (results[i].quad[p] - ref_quad[p]) & 3;
+            int truth = (blocks_now[b].wraps[p] - ref_wraps[p]) & 3;
+            int off = (counted - truth) & 3;
             wraps_checked++;
-            if (results[i].step[p] != blocks_now[b].wraps[p] - previous_wraps[p])
+            if (!results[i].est_valid) predicted_checked++;
+            if (results[i].est_valid ? off != 0 : off == 2)
               fail($sformatf(
-                   "model: block %0d step %0d at %0d true wraps",
+                   "model: block %0d pol %0d (valid %0d): %0d quadrants counted against %0d true wraps",
                    results[i].block,
-                   results[i].step[p],
-                   blocks_now[b].wraps[p] - previous_wraps[p]
+                   p,
+                   results[i].est_valid,
+                   counted,
+                   truth
                    ));
           end
+          if (drift && results[i].est_valid && !drift_ref[p] && ++drift_run[p] >= 2) begin
+            drift_ref[p] = 1'b1;
+            ref_quad[p]  = results[i].quad[p];
+            ref_wraps[p] = blocks_now[b].wraps[p];
+          end
           previous_block[p] = results[i].block;
-          previous_wraps[p] = blocks_now[b].wraps[p];
         end
 
         if (results[i].block == trace_block)
@@ -573,6 +592,8 @@ module tb_mrd_unwrap;
         phi_y_in[b]   = 16'($urandom);
         theta_x_in[b] = 16'($urandom);
         theta_y_in[b] = 16'($urandom);
+        track_x_in[b] = 16'($urandom);
+        track_y_in[b] = 16'($urandom);
       end
       if (estimates.exists(now)) begin
         automatic estimate_entry e = estimates[now];
@@ -581,11 +602,13 @@ module tb_mrd_unwrap;
           if (!e.mask[b]) continue;
           blk_in[b] = 1'b1;
           est_valid_in[b] = e.result[b].est_valid;
+          theta_x_in[b] = 16'(e.result[b].theta[0]);
+          theta_y_in[b] = 16'(e.result[b].theta[1]);
+          track_x_in[b] = 16'(e.result[b].track[0]);
+          track_y_in[b] = 16'(e.result[b].track[1]);
           if (e.result[b].est_valid) begin
-            phi_x_in[b]   = 16'(e.result[b].phi[0]);
-            phi_y_in[b]   = 16'(e.result[b].phi[1]);
-            theta_x_in[b] = 16'(e.result[b].theta[0]);
-            theta_y_in[b] = 16'(e.result[b].theta[1]);
+            phi_x_in[b] = 16'(e.result[b].phi[0]);
+            phi_y_in[b] = 16'(e.result[b].phi[1]);
           end
         end
       end
@@ -611,13 +634,16 @@ module tb_mrd_unwrap;
     if (segments_seen[s] == 0) fail($sformatf("segment kind %0d not exercised", s));
     if (steps_up == 0 || steps_down == 0) fail("quadrant steps of both signs not exercised");
     if (wraps_checked == 0) fail("no drift wrap checked");
+    if (predicted_checked == 0 || predicted_steps == 0)
+      fail("no predicted block checked against the drift or no predicted step");
+
 
     $display("tb_mrd_unwrap: %0d words (%0d symbols)", words_checked, symbols_checked);
     $display(
         "tb_mrd_unwrap: %0d steps (%0d blocks with a step, %0d up, %0d down), %0d drift checks",
         steps_checked, steps_nonzero, steps_up, steps_down, wraps_checked);
-    $display("tb_mrd_unwrap: %0d invalid blocks, %0d restarts, %0d resets", invalid_blocks,
-             restarts_done, resets_done);
+    $display("tb_mrd_unwrap: %0d invalid blocks (%0d with a step, %0d drift checks), %0d restarts, %0d resets",
+             invalid_blocks, predicted_steps, predicted_checked, restarts_done, resets_done);
     if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
     else if (symbols_checked == 0 || steps_checked == 0) $display("TEST FAILED: nothing compared");
     else if (restarts_done == 0 || resets_done == 0) $display("TEST FAILED: no restart or reset");

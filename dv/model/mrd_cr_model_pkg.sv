@@ -285,6 +285,8 @@ package mrd_cr_model_pkg;
     // the average was not full
     int track;
     int vote_sum;
+    bit head_vote;
+    bit tail_vote;
     int lead;
     int scale_k;
     longint cosine;
@@ -329,6 +331,8 @@ package mrd_cr_model_pkg;
       // Clear
       if (freq_new || a != prev_avg_log2) restart();
       prev_avg_log2 = a;
+      head_vote = 1'b0;
+      tail_vote = 1'b0;
 
       if (valid) begin
         spread_picks(symbols, cfg, head, tail, middle);
@@ -361,10 +365,12 @@ package mrd_cr_model_pkg;
           if (head >= 0) begin
             cpx_t vh = fourth_power(symbols[head], cfg.format);
             push_vote((vm.im * vh.re - vm.re * vh.im >= 0) ? 1 : -1);
+            head_vote = 1'b1;
           end
           if (tail >= 0) begin
             cpx_t vt = fourth_power(symbols[tail], cfg.format);
             push_vote((vt.im * vm.re - vt.re * vm.im >= 0) ? 1 : -1);
+            tail_vote = 1'b1;
           end
         end
       end
@@ -498,8 +504,11 @@ package mrd_cr_model_pkg;
     int quad[2];
     int history[2];
     longint compare[2];
+    int angle[2];
     int votes[2];
     int vote_sum[2];
+    bit head_vote[2];
+    bit tail_vote[2];
     int lead[2];
     int scale_k[2];
     longint cosine[2];
@@ -585,6 +594,8 @@ package mrd_cr_model_pkg;
         r.track[p] = spread[p].track;
         r.votes[p] = spread[p].votes.size();
         r.vote_sum[p] = spread[p].vote_sum;
+        r.head_vote[p] = spread[p].head_vote;
+        r.tail_vote[p] = spread[p].tail_vote;
         r.lead[p] = spread[p].lead;
         r.scale_k[p] = spread[p].scale_k;
         r.cosine[p] = spread[p].cosine;
@@ -603,6 +614,7 @@ package mrd_cr_model_pkg;
         r.quad[p] = unwrap[p].quad;
         r.history[p] = unwrap[p].history;
         r.compare[p] = unwrap[p].compare;
+        r.angle[p] = unwrap[p].phi;
       end
       out_x.delete();
       out_y.delete();
