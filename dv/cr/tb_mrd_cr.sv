@@ -85,6 +85,8 @@ module tb_mrd_cr;
   logic [BPW-1:0] spread_blk;
   logic signed [BPW-1:0][ANGLE_W-1:0] theta_x;
   logic signed [BPW-1:0][ANGLE_W-1:0] theta_y;
+  logic signed [BPW-1:0][ANGLE_W-1:0] track_x;
+  logic signed [BPW-1:0][ANGLE_W-1:0] track_y;
   mrd_side_t side_out;
   mrd_cr_sym_t [PARALLEL-1:0] x_out;
   mrd_cr_sym_t [PARALLEL-1:0] y_out;
@@ -135,7 +137,9 @@ module tb_mrd_cr;
       .i_restart(restart),
       .o_blk    (spread_blk),
       .o_theta_x(theta_x),
-      .o_theta_y(theta_y)
+      .o_theta_y(theta_y),
+      .o_track_x(track_x),
+      .o_track_y(track_y)
   );
 
   mrd_unwrap #(
@@ -154,6 +158,8 @@ module tb_mrd_cr;
       .i_phi_y    (phi_y),
       .i_theta_x  (theta_x),
       .i_theta_y  (theta_y),
+      .i_track_x  (track_x),
+      .i_track_y  (track_y),
       .o_side     (side_out),
       .o_x        (x_out),
       .o_y        (y_out)

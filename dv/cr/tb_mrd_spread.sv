@@ -55,7 +55,9 @@ module tb_mrd_spread;
       .i_y      (y_in),
       .o_blk    (blk_out),
       .o_theta_x(theta_x_out),
-      .o_theta_y(theta_y_out)
+      .o_theta_y(theta_y_out),
+      .o_track_x(),
+      .o_track_y()
   );
 
   // Watchdog

@@ -66,6 +66,8 @@ module tb_mrd_unwrap;
       .i_phi_y    (phi_y_in),
       .i_theta_x  (theta_x_in),
       .i_theta_y  (theta_y_in),
+      .i_track_x  (theta_x_in),
+      .i_track_y  (theta_y_in),
       .o_side     (side_out),
       .o_x        (x_out),
       .o_y        (y_out)

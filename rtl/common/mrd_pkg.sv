@@ -115,11 +115,18 @@ package mrd_pkg;
   localparam int unsigned RSQRT_W = 13;
   localparam int unsigned ACOS_ADDR_W = 10;
   localparam int unsigned ACOS_W = 14;
-  localparam int unsigned VOTE_LEN = 127;
+  localparam int unsigned VOTE_LEN = 1023;
   localparam int unsigned RING_L_MAX = 4;
 
   // Unwrap
   localparam int unsigned SECTIONS_MAX = 16;
+
+  // Coast gain in 1/1024 by format and RING_L. RING_L 0 gives no spread
+  // samples and so a zero tracking spread, whatever its entry.
+  localparam int unsigned COAST_GAIN[2][RING_L_MAX+1] = '{
+      '{16, 16, 16, 16, 16},
+      '{16, 16, 27, 35, 41}
+  };
 
   // Line frame
   localparam int unsigned FRAME_BLOCKS = 64;

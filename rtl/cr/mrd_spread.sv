@@ -1,9 +1,10 @@
 // Spread and direction estimator of the carrier recovery
 //
-// Every block gives spread and direction samples per polarization, which
-// update running sums, a fill count and a vote, and the mean (c, s) vector of
-// the window is turned into a signed spread. A register chain pads the result
-// to LAT_SBPS so that it leaves together with the SBPS angle of the same block.
+// Every block gives a spread sample and up to two direction samples per
+// polarization, which update running sums, a fill count and a vote. The mean
+// (c, s) vector of the window is turned into a tracking spread and a deadzoned
+// spread. A register chain pads both to LAT_SBPS so that they leave together
+// with the SBPS angle of the same block.
 module mrd_spread
   import mrd_pkg::*;
 #(
@@ -19,7 +20,9 @@ module mrd_spread
     input  logic                                    i_restart,
     output logic        [     BPW-1:0]              o_blk,
     output logic signed [     BPW-1:0][ANGLE_W-1:0] o_theta_x,
-    output logic signed [     BPW-1:0][ANGLE_W-1:0] o_theta_y
+    output logic signed [     BPW-1:0][ANGLE_W-1:0] o_theta_y,
+    output logic signed [     BPW-1:0][ANGLE_W-1:0] o_track_x,
+    output logic signed [     BPW-1:0][ANGLE_W-1:0] o_track_y
 );
 
   localparam int unsigned CAND = 3 * RING_L_MAX;
@@ -101,8 +104,8 @@ module mrd_spread
 
   // Samples per block and polarization
   logic [POLS-1:0][BPW-1:0] has_spread;
-  logic [POLS-1:0][BPW-1:0] has_dir;
-  logic [POLS-1:0][BPW-1:0] dir_pos;
+  logic [POLS-1:0][BPW-1:0][1:0] has_dir;
+  logic [POLS-1:0][BPW-1:0][1:0] dir_pos;
   mrd_spread_pair_t [POLS-1:0][BPW-1:0] pair;
 
   for (genvar b = 0; b < int'(BPW); b++) begin : g_blk
@@ -122,6 +125,7 @@ module mrd_spread
   end
 
   // Running sums, votes and spread
+  logic signed [ANGLE_W-1:0] track[POLS][BPW];
   logic signed [ANGLE_W-1:0] theta[POLS][BPW];
 
   for (genvar p = 0; p < int'(POLS); p++) begin : g_avg
@@ -159,6 +163,7 @@ module mrd_spread
           .i_full    (full[b]),
           .i_vote_pos(vote_pos[b]),
           .i_deadzone(deadzone_r[AVG_AT][b]),
+          .o_track   (track[p][b]),
           .o_theta   (theta[p][b])
       );
     end
@@ -167,21 +172,29 @@ module mrd_spread
   // Pad to the SBPS latency
   logic signed [BPW-1:0][ANGLE_W-1:0] theta_x_r[LAT_SBPS:THETA_AT+1];
   logic signed [BPW-1:0][ANGLE_W-1:0] theta_y_r[LAT_SBPS:THETA_AT+1];
+  logic signed [BPW-1:0][ANGLE_W-1:0] track_x_r[LAT_SBPS:THETA_AT+1];
+  logic signed [BPW-1:0][ANGLE_W-1:0] track_y_r[LAT_SBPS:THETA_AT+1];
 
   always_ff @(posedge i_clk) begin
     for (int b = 0; b < int'(BPW); b++) begin
       theta_x_r[THETA_AT+1][b] <= theta[0][b];
       theta_y_r[THETA_AT+1][b] <= theta[1][b];
+      track_x_r[THETA_AT+1][b] <= track[0][b];
+      track_y_r[THETA_AT+1][b] <= track[1][b];
     end
     for (int s = THETA_AT + 2; s <= int'(LAT_SBPS); s++) begin
       theta_x_r[s] <= theta_x_r[s-1];
       theta_y_r[s] <= theta_y_r[s-1];
+      track_x_r[s] <= track_x_r[s-1];
+      track_y_r[s] <= track_y_r[s-1];
     end
   end
 
   assign o_blk     = {BPW{tick_r[LAT_SBPS]}};
   assign o_theta_x = theta_x_r[LAT_SBPS];
   assign o_theta_y = theta_y_r[LAT_SBPS];
+  assign o_track_x = track_x_r[LAT_SBPS];
+  assign o_track_y = track_y_r[LAT_SBPS];
 
   // Assertions
   localparam logic signed [ANGLE_W-1:0] THETA_MAX = ANGLE_W'(ANGLE_EIGHTH);
@@ -204,14 +217,23 @@ module mrd_spread
   for (genvar b = 0; b < int'(BPW); b++) begin : g_chk_out
     logic signed [ANGLE_W-1:0] theta_x;
     logic signed [ANGLE_W-1:0] theta_y;
+    logic signed [ANGLE_W-1:0] track_x;
+    logic signed [ANGLE_W-1:0] track_y;
     assign theta_x = o_theta_x[b];
     assign theta_y = o_theta_y[b];
+    assign track_x = o_track_x[b];
+    assign track_y = o_track_y[b];
 
     a_theta_magnitude :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_blk[b] |-> (theta_x <= THETA_MAX) && (theta_x >= -THETA_MAX)
-                   && (theta_y <= THETA_MAX) && (theta_y >= -THETA_MAX))
+      o_blk[b] |-> (track_x <= THETA_MAX) && (track_x >= -THETA_MAX)
+                   && (track_y <= THETA_MAX) && (track_y >= -THETA_MAX))
     else $error("mrd_spread: spread beyond pi/4 in block %0d", b);
+
+    a_theta_from_track :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_blk[b] |-> ((theta_x == '0) || (theta_x == track_x)) && ((theta_y == '0) || (theta_y == track_y)))
+    else $error("mrd_spread: deadzoned spread differs from the tracking spread in block %0d", b);
   end
 
 endmodule

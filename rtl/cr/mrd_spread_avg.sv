@@ -5,7 +5,7 @@
 // update. The blocks of one word are applied in order with a single
 // multi-operand add on each sum, and the state after every block is registered
 // for its output. At two blocks per word the delay line is split into even and
-// odd slots.
+// odd slots. Each block brings up to two direction samples, head then tail.
 module mrd_spread_avg
   import mrd_pkg::*;
 #(
@@ -21,8 +21,8 @@ module mrd_spread_avg
     input  logic             [         BPW-1:0][AVG_W-1:0] i_avg_log2,
     input  logic             [         BPW-1:0]            i_has_spread,
     input  mrd_spread_pair_t [         BPW-1:0]            i_pair,
-    input  logic             [         BPW-1:0]            i_has_dir,
-    input  logic             [         BPW-1:0]            i_dir_pos,
+    input  logic             [         BPW-1:0][      1:0] i_has_dir,
+    input  logic             [         BPW-1:0][      1:0] i_dir_pos,
     output logic signed      [SPREAD_SUM_W-1:0]            o_sum_c     [BPW],
     output logic signed      [SPREAD_SUM_W-1:0]            o_sum_s     [BPW],
     output logic             [         BPW-1:0]            o_full,
@@ -38,6 +38,8 @@ module mrd_spread_avg
   localparam int unsigned ROWS = 1 << ROW_W;
   localparam int unsigned HELD_W = $clog2(VOTE_LEN + 1);
   localparam int unsigned TALLY_W = HELD_W + 1;
+  localparam int unsigned DIRS = 2;
+  localparam int unsigned DELTA_W = $clog2(2 * DIRS * BPW + 1) + 1;
   localparam int unsigned PAIR_W = $bits(mrd_spread_pair_t);
 
   // The latest NEAR samples can still be on their way into the delay line
@@ -46,8 +48,6 @@ module mrd_spread_avg
   localparam int unsigned NEAR_LOG2 = $clog2(NEAR);
 
   localparam logic signed [SUM_W-1:0] SUM_ZERO = '0;
-  localparam logic signed [TALLY_W-1:0] TALLY_UP = 1;
-  localparam logic signed [TALLY_W-1:0] TALLY_DOWN = -1;
 
   function automatic logic [ROW_W-1:0] row_of(input logic [PTR_W-1:0] slot);
     return ROW_W'(slot >> BANK_LOG2);
@@ -65,7 +65,7 @@ module mrd_spread_avg
   logic [PTR_W-1:0] old_slot [BPW];
   logic [  BPW-1:0] add;
   logic [  BPW-1:0] clear;
-  logic [  BPW-1:0] dir;
+  logic [  BPW-1:0][DIRS-1:0] dir;
   logic [  BPW-1:0] far;
   logic [  BPW-1:0] rd;
 
@@ -79,7 +79,7 @@ module mrd_spread_avg
     for (int b = 0; b < int'(BPW); b++) begin
       add[b]      = i_tick && i_has_spread[b];
       clear[b]    = i_tick && i_clear[b];
-      dir[b]      = i_tick && i_has_dir[b];
+      dir[b]      = i_tick ? i_has_dir[b] : '0;
       far[b]      = i_avg_log2[b] > AVG_W'(NEAR_LOG2);
       cleared     = cleared || clear[b];
       slot[b]     = next;
@@ -98,8 +98,8 @@ module mrd_spread_avg
   logic                         a_tick_r;
   logic             [  BPW-1:0] a_add_r;
   logic             [  BPW-1:0] a_clear_r;
-  logic             [  BPW-1:0] a_dir_r;
-  logic             [  BPW-1:0] a_dir_pos_r;
+  logic             [  BPW-1:0][DIRS-1:0] a_dir_r;
+  logic             [  BPW-1:0][DIRS-1:0] a_dir_pos_r;
   logic             [  BPW-1:0] a_far_r;
   logic             [  BPW-1:0] a_two_r;
   mrd_spread_pair_t             a_pair_r     [BPW];
@@ -296,30 +296,36 @@ module mrd_spread_avg
   end
 
   // Vote as a running tally of +1 and -1 entries. The entry that leaves a
-  // full vote is the oldest bit of the history.
+  // full vote is the oldest bit of the history. The entries of one word are
+  // summed in a short delta, so the wide tally takes a single add per block.
   always_comb begin
     logic        [VOTE_LEN-1:0] hist;
     logic        [  HELD_W-1:0] held;
-    logic signed [ TALLY_W-1:0] tally;
+    logic signed [ TALLY_W-1:0] base;
+    logic signed [ DELTA_W-1:0] delta;
     hist  = vote_hist_r;
     held  = vote_held_r;
-    tally = vote_tally_r;
+    base  = vote_tally_r;
+    delta = '0;
     for (int b = 0; b < int'(BPW); b++) begin
       if (a_clear_r[b]) begin
         held  = '0;
-        tally = '0;
+        base  = '0;
+        delta = '0;
       end
-      if (a_dir_r[b]) begin
-        if (held == HELD_W'(VOTE_LEN)) tally = tally - (hist[VOTE_LEN-1] ? TALLY_UP : TALLY_DOWN);
-        else held = held + 1'b1;
-        tally = tally + (a_dir_pos_r[b] ? TALLY_UP : TALLY_DOWN);
-        hist  = {hist[VOTE_LEN-2:0], a_dir_pos_r[b]};
+      for (int d = 0; d < int'(DIRS); d++) begin
+        if (a_dir_r[b][d]) begin
+          if (held == HELD_W'(VOTE_LEN)) delta = delta - (hist[VOTE_LEN-1] ? DELTA_W'(1) : -DELTA_W'(1));
+          else held = held + 1'b1;
+          delta = delta + (a_dir_pos_r[b][d] ? DELTA_W'(1) : -DELTA_W'(1));
+          hist  = {hist[VOTE_LEN-2:0], a_dir_pos_r[b][d]};
+        end
       end
-      vote_sign_after[b] = tally >= 0;
+      vote_sign_after[b] = (base + TALLY_W'(delta)) >= 0;
     end
+    vote_tally_nxt = base + TALLY_W'(delta);
     vote_hist_nxt  = hist;
-    vote_held_nxt  = held;
-    vote_tally_nxt = tally;
+    vote_held_nxt = held;
   end
 
   always_ff @(posedge i_clk) begin

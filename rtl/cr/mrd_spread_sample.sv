@@ -2,8 +2,8 @@
 //
 // We classify the twelve candidates by ring, pick the head, middle and tail
 // symbols and raise the three picks to the normalized fourth power. The
-// head-to-tail change gives the cosine and sine, and the head-to-middle change
-// gives the direction.
+// head-to-tail change gives the cosine and sine, and the head-to-middle and
+// middle-to-tail changes give the two direction samples.
 module mrd_spread_sample
   import mrd_pkg::*;
 #(
@@ -16,8 +16,9 @@ module mrd_spread_sample
     input  mrd_sym_t         [3*RING_L_MAX-1:0] i_cand,
     output logic                                o_has_spread,
     output mrd_spread_pair_t                    o_pair,
-    output logic                                o_has_dir,
-    output logic                                o_dir_pos
+    // Direction samples, head in bit 0 and tail in bit 1
+    output logic             [             1:0] o_has_dir,
+    output logic             [             1:0] o_dir_pos
 );
 
   localparam int unsigned CAND = 3 * RING_L_MAX;
@@ -112,7 +113,7 @@ module mrd_spread_sample
   logic        [GROUPS-1:0]           pick_outer_r;
   mrd_format_e                        pick_format_r;
   logic                               pick_spread_r;
-  logic                               pick_dir_r;
+  logic        [               1:0]   pick_dir_r;
 
   always_ff @(posedge i_clk) begin
     pick_r        <= pick_nxt;
@@ -121,7 +122,8 @@ module mrd_spread_sample
     pick_outer_r  <= pick_outer_nxt;
     pick_format_r <= format_r;
     pick_spread_r <= valid_r && found[HEAD] && found[TAIL];
-    pick_dir_r    <= valid_r && found[HEAD] && found[MIDDLE];
+    pick_dir_r[0] <= valid_r && found[HEAD] && found[MIDDLE];
+    pick_dir_r[1] <= valid_r && found[MIDDLE] && found[TAIL];
   end
 
   // Stages 3 to 7 fourth powers
@@ -141,8 +143,8 @@ module mrd_spread_sample
     );
   end
 
-  logic [POW_LAT-1:0] spread_pipe_r;
-  logic [POW_LAT-1:0] dir_pipe_r;
+  logic [POW_LAT-1:0]      spread_pipe_r;
+  logic [POW_LAT-1:0][1:0] dir_pipe_r;
 
   always_ff @(posedge i_clk) begin
     spread_pipe_r <= {spread_pipe_r[POW_LAT-2:0], pick_spread_r};
@@ -154,18 +156,22 @@ module mrd_spread_sample
   logic signed [PR_W-1:0] cos_im_r;
   logic signed [PR_W-1:0] sin_a_r;
   logic signed [PR_W-1:0] sin_b_r;
-  logic signed [PR_W-1:0] dir_a_r;
-  logic signed [PR_W-1:0] dir_b_r;
+  logic signed [PR_W-1:0] head_a_r;
+  logic signed [PR_W-1:0] head_b_r;
+  logic signed [PR_W-1:0] tail_a_r;
+  logic signed [PR_W-1:0] tail_b_r;
   logic                   prod_spread_r;
-  logic                   prod_dir_r;
+  logic        [     1:0] prod_dir_r;
 
   always_ff @(posedge i_clk) begin
     cos_re_r      <= PR_W'($signed(v_re[HEAD])) * PR_W'($signed(v_re[TAIL]));
     cos_im_r      <= PR_W'($signed(v_im[HEAD])) * PR_W'($signed(v_im[TAIL]));
     sin_a_r       <= PR_W'($signed(v_im[HEAD])) * PR_W'($signed(v_re[TAIL]));
     sin_b_r       <= PR_W'($signed(v_re[HEAD])) * PR_W'($signed(v_im[TAIL]));
-    dir_a_r       <= PR_W'($signed(v_im[MIDDLE])) * PR_W'($signed(v_re[HEAD]));
-    dir_b_r       <= PR_W'($signed(v_re[MIDDLE])) * PR_W'($signed(v_im[HEAD]));
+    head_a_r      <= PR_W'($signed(v_im[MIDDLE])) * PR_W'($signed(v_re[HEAD]));
+    head_b_r      <= PR_W'($signed(v_re[MIDDLE])) * PR_W'($signed(v_im[HEAD]));
+    tail_a_r      <= PR_W'($signed(v_im[TAIL])) * PR_W'($signed(v_re[MIDDLE]));
+    tail_b_r      <= PR_W'($signed(v_re[TAIL])) * PR_W'($signed(v_im[MIDDLE]));
     prod_spread_r <= spread_pipe_r[POW_LAT-1];
     prod_dir_r    <= dir_pipe_r[POW_LAT-1];
   end
@@ -173,13 +179,14 @@ module mrd_spread_sample
   // Stage 9 cosine, sine and direction
   mrd_spread_pair_t pair_r;
   logic             has_spread_r;
-  logic             has_dir_r;
-  logic             dir_pos_r;
+  logic [1:0]       has_dir_r;
+  logic [1:0]       dir_pos_r;
 
   always_ff @(posedge i_clk) begin
     pair_r.c     <= round_clamp(S_W'(cos_re_r) + S_W'(cos_im_r));
     pair_r.s     <= round_clamp(S_W'(sin_a_r) - S_W'(sin_b_r));
-    dir_pos_r    <= dir_a_r >= dir_b_r;
+    dir_pos_r[0] <= head_a_r >= head_b_r;
+    dir_pos_r[1] <= tail_a_r >= tail_b_r;
     has_spread_r <= prod_spread_r;
     has_dir_r    <= prod_dir_r;
   end

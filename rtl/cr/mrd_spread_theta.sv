@@ -1,4 +1,4 @@
-// Signed spread from the two running sums
+// Tracking spread and deadzoned spread from the two running sums
 module mrd_spread_theta
   import mrd_pkg::*;
 #(
@@ -12,6 +12,7 @@ module mrd_spread_theta
     input  logic                           i_full,
     input  logic                           i_vote_pos,
     input  logic        [  DEADZONE_W-1:0] i_deadzone,
+    output logic signed [     ANGLE_W-1:0] o_track,
     output logic signed [     ANGLE_W-1:0] o_theta
 );
 
@@ -63,15 +64,20 @@ module mrd_spread_theta
     s9_deadzone_r <= deadzone_r[NORM_LAT];
   end
 
-  // Stage 10 deadzone and sign
+  // Stage 10 sign and deadzone
+  logic signed [ANGLE_W-1:0] signed_magnitude;
+  logic signed [ANGLE_W-1:0] track_r;
   logic signed [ANGLE_W-1:0] theta_r;
 
+  assign signed_magnitude = s9_vote_r ? ANGLE_W'(magnitude_r) : -ANGLE_W'(magnitude_r);
+
   always_ff @(posedge i_clk) begin
+    track_r <= s9_full_r ? signed_magnitude : '0;
     if (!s9_full_r || (magnitude_r < ACOS_W'(s9_deadzone_r))) theta_r <= '0;
-    else if (s9_vote_r) theta_r <= ANGLE_W'(magnitude_r);
-    else theta_r <= -ANGLE_W'(magnitude_r);
+    else theta_r <= signed_magnitude;
   end
 
+  assign o_track = track_r;
   assign o_theta = theta_r;
 
   // Assertions
@@ -80,12 +86,16 @@ module mrd_spread_theta
   else $error("mrd_spread_theta: cosine and block controls out of step");
 
   a_zero_until_full :
-  assert property (@(posedge i_clk) !s9_full_r |=> (theta_r == '0))
-  else $error("mrd_spread_theta: spread %0d while the window is not full", theta_r);
+  assert property (@(posedge i_clk) !s9_full_r |=> (theta_r == '0) && (track_r == '0))
+  else $error("mrd_spread_theta: spread %0d, %0d while the window is not full", track_r, theta_r);
 
   a_magnitude :
-  assert property (@(posedge i_clk) ##2 ((theta_r <= THETA_MAX) && (theta_r >= -THETA_MAX)))
-  else $error("mrd_spread_theta: spread %0d beyond pi/4", theta_r);
+  assert property (@(posedge i_clk) ##2 ((track_r <= THETA_MAX) && (track_r >= -THETA_MAX)))
+  else $error("mrd_spread_theta: spread %0d beyond pi/4", track_r);
+
+  a_deadzone_only :
+  assert property (@(posedge i_clk) ##2 ((theta_r == '0) || (theta_r == track_r)))
+  else $error("mrd_spread_theta: spread %0d differs from the tracking spread %0d", theta_r, track_r);
 
   // Cover points
   c_deadzone :

@@ -1,8 +1,9 @@
 // Quadrant unwrap and sectioned phase compensation. The symbols of both
-// polarizations wait in a delay line until the SBPS angle and spread of their
-// block arrive. Per polarization a quadrant chain tracks the block-to-block
-// count, every group of four symbols gets its section angle from the table,
-// and the delayed word is rotated back and turned by the count.
+// polarizations wait in a delay line until the SBPS angle and spreads of their
+// block arrive. Per polarization a quadrant chain carries the history angle
+// and the count from block to block and gives the block angle, every group of
+// four symbols gets its section angle from the table, and the delayed word is
+// rotated back and turned by the count.
 module mrd_unwrap
   import mrd_pkg::*;
 #(
@@ -23,6 +24,8 @@ module mrd_unwrap
     input  logic signed [     BPW-1:0][ANGLE_W-1:0] i_phi_y,
     input  logic signed [     BPW-1:0][ANGLE_W-1:0] i_theta_x,
     input  logic signed [     BPW-1:0][ANGLE_W-1:0] i_theta_y,
+    input  logic signed [     BPW-1:0][ANGLE_W-1:0] i_track_x,
+    input  logic signed [     BPW-1:0][ANGLE_W-1:0] i_track_y,
     // lat_cr(PARALLEL) cycles after the input word
     output mrd_side_t                               o_side,
     output mrd_cr_sym_t [PARALLEL-1:0]              o_x,
@@ -38,6 +41,14 @@ module mrd_unwrap
   localparam int unsigned GROUP_LEN = BLOCK_LEN / SECTIONS_MAX;
   localparam int unsigned GROUPS = PARALLEL / GROUP_LEN;
   localparam logic [1:0] WORD_MASK = 2'(WPB - 1);
+
+  function automatic int unsigned gain_width();
+    int unsigned top = 0;
+    foreach (COAST_GAIN[f, r]) if (COAST_GAIN[f][r] > top) top = COAST_GAIN[f][r];
+    return $clog2(top + 1);
+  endfunction
+
+  localparam int unsigned GAIN_W = gain_width();
 
   if (ANGLE_STAGES + ROTATE_STAGES != LAT_UNWRAP) begin : g_lat_check
     $error("mrd_unwrap: angle and rotation stages do not add up to LAT_UNWRAP");
@@ -58,7 +69,8 @@ module mrd_unwrap
   assign word_angle = (word_in_r - 2'(SECTIONS_LAT)) & WORD_MASK;
 
   // Delay line
-  logic      [     BPW-1:0][2:0] sections;
+  logic      [     BPW-1:0][       2:0] sections;
+  logic      [     BPW-1:0][GAIN_W-1:0] gain;
   mrd_side_t                     side_rot;
   mrd_sym_t  [PARALLEL-1:0]      x_rot;
   mrd_sym_t  [PARALLEL-1:0]      y_rot;
@@ -66,7 +78,8 @@ module mrd_unwrap
   mrd_unwrap_delay #(
       .PARALLEL    (PARALLEL),
       .DATA_LAT    (DATA_LAT),
-      .SECTIONS_LAT(SECTIONS_LAT)
+      .SECTIONS_LAT(SECTIONS_LAT),
+      .GAIN_W      (GAIN_W)
   ) u_delay (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -75,6 +88,7 @@ module mrd_unwrap
       .i_x       (i_x),
       .i_y       (i_y),
       .o_sections(sections),
+      .o_gain    (gain),
       .o_side    (side_rot),
       .o_x       (x_rot),
       .o_y       (y_rot)
@@ -104,7 +118,8 @@ module mrd_unwrap
   logic        [BPW-1:0][        1:0] quad_y;
 
   mrd_unwrap_chain #(
-      .PARALLEL(PARALLEL)
+      .PARALLEL(PARALLEL),
+      .GAIN_W  (GAIN_W)
   ) u_chain_x (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -113,13 +128,16 @@ module mrd_unwrap
       .i_est_valid(i_est_valid),
       .i_phi      (i_phi_x),
       .i_theta    (i_theta_x),
-      .o_phi      (phi_x),
+      .i_track    (i_track_x),
+      .i_gain     (gain),
       .o_theta    (theta_x),
+      .o_phi      (phi_x),
       .o_quad     (quad_x)
   );
 
   mrd_unwrap_chain #(
-      .PARALLEL(PARALLEL)
+      .PARALLEL(PARALLEL),
+      .GAIN_W  (GAIN_W)
   ) u_chain_y (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -128,8 +146,10 @@ module mrd_unwrap
       .i_est_valid(i_est_valid),
       .i_phi      (i_phi_y),
       .i_theta    (i_theta_y),
-      .o_phi      (phi_y),
+      .i_track    (i_track_y),
+      .i_gain     (gain),
       .o_theta    (theta_y),
+      .o_phi      (phi_y),
       .o_quad     (quad_y)
   );
 
@@ -145,8 +165,8 @@ module mrd_unwrap
       .i_clk     (i_clk),
       .i_word    (word_angle),
       .i_sections(sections),
-      .i_phi     (phi_x),
       .i_theta   (theta_x),
+      .i_phi     (phi_x),
       .o_cos     (cos_x),
       .o_sin     (sin_x)
   );
@@ -157,8 +177,8 @@ module mrd_unwrap
       .i_clk     (i_clk),
       .i_word    (word_angle),
       .i_sections(sections),
-      .i_phi     (phi_y),
       .i_theta   (theta_y),
+      .i_phi     (phi_y),
       .o_cos     (cos_y),
       .o_sin     (sin_y)
   );

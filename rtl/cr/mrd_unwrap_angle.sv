@@ -1,7 +1,9 @@
 // Section angles of one polarization. Every group of four symbols in the word
 // gets the angle of its section, the block angle plus its share of the spread,
 // and looks up the cosine and sine of that angle. Sections are never shorter
-// than a group, so one lookup per group covers every SECTIONS setting.
+// than a group, so one lookup per group covers every SECTIONS setting. The
+// spread arrives with the estimates and the block angle two cycles later, so
+// the section offsets are ready when the angle comes.
 module mrd_unwrap_angle
   import mrd_pkg::*;
 #(
@@ -14,9 +16,10 @@ module mrd_unwrap_angle
     // Word of the block at this stage (0 at 64 and 128)
     input  logic        [       1:0]              i_word,
     input  logic        [   BPW-1:0][        2:0] i_sections,
-    input  logic signed [   BPW-1:0][ANGLE_W-1:0] i_phi,
     input  logic signed [   BPW-1:0][ANGLE_W-1:0] i_theta,
-    // Two cycles later
+    // Two cycles after the spread
+    input  logic signed [   BPW-1:0][ANGLE_W-1:0] i_phi,
+    // Three cycles after the spread
     output logic signed [GROUPS-1:0][ TRIG_W-1:0] o_cos,
     output logic signed [GROUPS-1:0][ TRIG_W-1:0] o_sin
 );
@@ -25,16 +28,16 @@ module mrd_unwrap_angle
   localparam int unsigned BLOCK_GROUPS = ((PARALLEL < BLOCK_LEN) ? PARALLEL : BLOCK_LEN) / GROUP_LEN;
   localparam int unsigned POS_W = SECTIONS_LOG2_MAX;
   localparam int unsigned TILT_W = SECTIONS_LOG2_MAX + 2;
-  localparam int unsigned INDEX_LSB = ANGLE_W - TRIG_ADDR_W + 1;
-  localparam int unsigned SUM_W = INDEX_LSB + SECTIONS_LOG2_MAX + TRIG_ADDR_W;
-  localparam int unsigned INDEX_ROUND = 2 ** (ANGLE_W - TRIG_ADDR_W) + 1;
+  localparam int unsigned PROD_W = ANGLE_W + TILT_W;
+  localparam int unsigned INDEX_LSB = ANGLE_W - TRIG_ADDR_W;
+  localparam logic signed [PROD_W-1:0] OFFSET_ROUND = PROD_W'(2 ** INDEX_LSB + 1);
 
   // With N = 2^s sections, section q of the block is turned by
   //   off = (theta*(2q + 1 - N) + N) >>> (s + 1)
-  // and the table index is (phi + off + 32) >> 6. Both roundings nest, so we
-  // scale phi and the index half-step by 2N and take one add:
-  //   idx = (theta*(2q + 1 - N) + ((2*phi + 65) << s)) >> (s + 7)
-  // Only the low ten bits of the index matter, so the sum wraps at SUM_W.
+  // and the table index is (phi + off + 32) >> 6. The half index step nests
+  // into the offset, off + 32 = (theta*(2q + 1 - N) + (65 << s)) >>> (s + 1),
+  // so the angle takes one add. Only the low ten bits of the index matter, so
+  // the offset and the sum wrap at ANGLE_W.
 
   function automatic logic [2:0] section_log2(logic [2:0] code);
     return (code > 3'(SECTIONS_LOG2_MAX)) ? 3'(SECTIONS_LOG2_MAX) : code;
@@ -47,51 +50,54 @@ module mrd_unwrap_angle
     return $signed({1'b0, section, 1'b1}) - $signed(TILT_W'(1) << s);
   endfunction
 
-  // Tilt product and scaled angle
-  logic        [   BPW-1:0][      2:0] shift;
-  logic signed [   BPW-1:0][SUM_W-1:0] base_nxt;
-  logic signed [GROUPS-1:0][SUM_W-1:0] prod_nxt;
+  // Tilt product
+  logic        [   BPW-1:0][       2:0] shift;
+  logic signed [GROUPS-1:0][PROD_W-1:0] prod_nxt;
 
   always_comb begin
     for (int b = 0; b < BPW; b++) begin
-      logic signed [SUM_W-1:0] phi_scaled;
       shift[b] = section_log2(i_sections[b]);
-      phi_scaled = SUM_W'($signed({i_phi[b], 1'b0})) + SUM_W'(INDEX_ROUND);
-      base_nxt[b] = phi_scaled <<< shift[b];
     end
     for (int g = 0; g < GROUPS; g++) begin
       logic [POS_W-1:0] pos;
       logic signed [TILT_W-1:0] weight;
       pos = POS_W'(int'(i_word) * BLOCK_GROUPS + g % BLOCK_GROUPS);
       weight = tilt(pos, shift[g/BLOCK_GROUPS]);
-      prod_nxt[g] = $signed(i_theta[g/BLOCK_GROUPS]) * weight;
+      prod_nxt[g] = PROD_W'($signed(i_theta[g/BLOCK_GROUPS])) * PROD_W'(weight);
     end
   end
 
-  logic        [   BPW-1:0][      2:0] shift_r;
-  logic signed [   BPW-1:0][SUM_W-1:0] base_r;
-  logic signed [GROUPS-1:0][SUM_W-1:0] prod_r;
+  logic        [   BPW-1:0][       2:0] shift_r;
+  logic signed [GROUPS-1:0][PROD_W-1:0] prod_r;
 
   always_ff @(posedge i_clk) begin
     shift_r <= shift;
-    base_r  <= base_nxt;
     prod_r  <= prod_nxt;
   end
 
-  // Table index
-  logic [GROUPS-1:0][TRIG_ADDR_W-1:0] index_nxt;
-  logic [GROUPS-1:0][TRIG_ADDR_W-1:0] index_r;
+  // Section offset with the half index step
+  logic signed [GROUPS-1:0][ANGLE_W-1:0] offset_nxt;
+  logic signed [GROUPS-1:0][ANGLE_W-1:0] offset_r;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      logic [SUM_W-1:0] sum;
-      sum = prod_r[g] + base_r[g/BLOCK_GROUPS];
-      index_nxt[g] = TRIG_ADDR_W'(sum >> (INDEX_LSB + 32'(shift_r[g/BLOCK_GROUPS])));
+      logic [2:0] s;
+      s = shift_r[g/BLOCK_GROUPS];
+      offset_nxt[g] = ANGLE_W'((prod_r[g] + (OFFSET_ROUND <<< s)) >>> (s + 3'd1));
     end
   end
 
   always_ff @(posedge i_clk) begin
-    index_r <= index_nxt;
+    offset_r <= offset_nxt;
+  end
+
+  // Table index
+  logic [GROUPS-1:0][TRIG_ADDR_W-1:0] index;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      index[g] = TRIG_ADDR_W'(ANGLE_W'(i_phi[g/BLOCK_GROUPS] + offset_r[g]) >> INDEX_LSB);
+    end
   end
 
   // Table lookup
@@ -101,7 +107,7 @@ module mrd_unwrap_angle
   for (genvar g = 0; g < GROUPS; g++) begin : g_lookup
     mrd_trig_lookup u_lookup (
         .i_clk  (i_clk),
-        .i_index(index_r[g]),
+        .i_index(index[g]),
         .o_cos  (cos_r[g]),
         .o_sin  (sin_r[g])
     );

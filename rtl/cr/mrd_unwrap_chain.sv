@@ -1,12 +1,15 @@
-// Quadrant chain of one polarization. Each block compares the lead of the
-// previous estimate with the lag of its own, steps the quadrant count by at
-// most one and becomes the new history. At 128 block 1 takes block 0 as its
-// history, which is only a select in front of the subtract, and the count of
-// both blocks is a two-bit add two stages later.
+// Quadrant chain of one polarization. Every block updates the history angle,
+// the previous tracking spread and the quadrant count in symbol order: a block
+// with an estimate by the lead/lag rule against the history, one without by
+// the history advanced by its own spread. We add up everything that does not
+// depend on the history when the estimates arrive, so the next cycle holds
+// only the history chain, one add, a threshold and a top-bit adjust per block.
+// The count of the blocks is a two-bit add one stage later.
 module mrd_unwrap_chain
   import mrd_pkg::*;
 #(
     parameter int unsigned PARALLEL = 128,
+    parameter int unsigned GAIN_W = 6,
     localparam int unsigned BPW = blocks_per_word(PARALLEL)
 ) (
     input  logic                               i_clk,
@@ -17,67 +20,85 @@ module mrd_unwrap_chain
     input  logic        [BPW-1:0]              i_est_valid,
     input  logic signed [BPW-1:0][ANGLE_W-1:0] i_phi,
     input  logic signed [BPW-1:0][ANGLE_W-1:0] i_theta,
-    // Angle and spread of the block at the angle stage, combinational
-    output logic signed [BPW-1:0][ANGLE_W-1:0] o_phi,
+    input  logic signed [BPW-1:0][ANGLE_W-1:0] i_track,
+    input  logic        [BPW-1:0][ GAIN_W-1:0] i_gain,
+    // Spread of the block at the angle stage, combinational
     output logic signed [BPW-1:0][ANGLE_W-1:0] o_theta,
+    // Angle per block, two cycles after the estimates, held for the block
+    output logic signed [BPW-1:0][ANGLE_W-1:0] o_phi,
     // Count per block, three cycles after the estimates, held for the block
     output logic        [BPW-1:0][        1:0] o_quad
 );
 
-  localparam int unsigned DIFF_W = ANGLE_W + 1;
-  localparam int unsigned D2_W = ANGLE_W + 3;
-  localparam logic signed [D2_W-1:0] STEP_LIMIT = D2_W'(ANGLE_QUARTER);
+  localparam int unsigned WIDE_W = ANGLE_W + 3;
+  localparam int unsigned GAIN_FRAC = 10;
+  localparam int unsigned FACTOR_W = GAIN_FRAC + 2;
+  localparam int unsigned PRODUCT_W = ANGLE_W + FACTOR_W;
+  localparam int unsigned COAST_W = ANGLE_W + 1;
+  localparam int unsigned AHEAD_W = COAST_W + 1;
+  localparam logic signed [WIDE_W-1:0] STEP_LIMIT = WIDE_W'(ANGLE_QUARTER);
+  localparam logic signed [AHEAD_W-1:0] COAST_LIMIT = AHEAD_W'(ANGLE_EIGHTH);
+  localparam logic signed [PRODUCT_W-1:0] GAIN_HALF = PRODUCT_W'(1 << (GAIN_FRAC - 1));
 
-  // Arrival: history select per block
-  logic signed [ANGLE_W-1:0] hist_phi_r;
-  logic signed [ANGLE_W-1:0] hist_theta_r;
-  logic signed [BPW-1:0][ANGLE_W-1:0] blk_phi_r;
-  logic signed [BPW-1:0][ANGLE_W-1:0] blk_theta_r;
-  logic signed [BPW:0][ANGLE_W-1:0] prev_phi;
-  logic signed [BPW:0][ANGLE_W-1:0] prev_theta;
-  logic [BPW-1:0] est;
-  logic signed [BPW-1:0][DIFF_W-1:0] phi_diff_nxt;
-  logic signed [BPW-1:0][DIFF_W-1:0] theta_sum_nxt;
+  if (GAIN_W > GAIN_FRAC) begin : g_gain_check
+    $error("mrd_unwrap_chain: coast gain of %0d bits does not fit below one", GAIN_W);
+  end
 
-  // prev_*[b] is the history seen by block b, prev_*[BPW] the one left behind
-  assign prev_phi[0]   = i_restart ? '0 : hist_phi_r;
-  assign prev_theta[0] = i_restart ? '0 : hist_theta_r;
+  // Arrival: previous tracking spread of each block and the history-free terms
+  //   lead  = thp + tht - 2*phi      so that D2 = 2*phih + lead
+  //   ahead = thp + tht + 2*phi + 2  so that the new phih = (2*phih + ahead - 32768*step) >>> 2
+  //   coast = tht + ((tht*gain + 512) >>> 10) = (tht*(1024 + gain) + 512) >>> 10
+  logic signed [        ANGLE_W-1:0] track_prev_r;
+  logic signed [  BPW:0][ANGLE_W-1:0] prev_track;
+  logic        [BPW-1:0]              est;
+  logic signed [BPW-1:0][ WIDE_W-1:0] lead_nxt;
+  logic signed [BPW-1:0][ WIDE_W-1:0] ahead_nxt;
+  logic signed [BPW-1:0][COAST_W-1:0] coast_nxt;
+  logic signed [BPW-1:0][ANGLE_W-1:0] theta_r;
+
+  assign prev_track[0] = i_restart ? '0 : track_prev_r;
 
   for (genvar b = 0; b < BPW; b++) begin : g_arrive
+    logic signed [   WIDE_W-1:0] spread_sum;
+    logic signed [   WIDE_W-1:0] twice_phi;
+    logic signed [PRODUCT_W-1:0] product;
+
     assign est[b] = i_blk[b] && i_est_valid[b];
-    assign prev_phi[b+1] = est[b] ? i_phi[b] : prev_phi[b];
-    assign prev_theta[b+1] = est[b] ? i_theta[b] : prev_theta[b];
-    assign phi_diff_nxt[b] = DIFF_W'($signed(prev_phi[b])) - DIFF_W'($signed(i_phi[b]));
-    assign theta_sum_nxt[b] = DIFF_W'($signed(prev_theta[b])) + DIFF_W'($signed(i_theta[b]));
-    assign o_phi[b] = i_blk[b] ? prev_phi[b+1] : blk_phi_r[b];
-    assign o_theta[b] = i_blk[b] ? prev_theta[b+1] : blk_theta_r[b];
+    assign prev_track[b+1] = i_blk[b] ? i_track[b] : prev_track[b];
+    assign spread_sum = WIDE_W'($signed(prev_track[b])) + WIDE_W'($signed(i_track[b]));
+    assign twice_phi = WIDE_W'($signed({i_phi[b], 1'b0}));
+    assign lead_nxt[b] = spread_sum - twice_phi;
+    assign ahead_nxt[b] = spread_sum + twice_phi + WIDE_W'(2);
+    assign product = PRODUCT_W'($signed(i_track[b])) *
+        PRODUCT_W'($signed({2'b01, (GAIN_FRAC - GAIN_W)'(0), i_gain[b]}));
+    assign coast_nxt[b] = COAST_W'((product + GAIN_HALF) >>> GAIN_FRAC);
+    assign o_theta[b] = i_blk[b] ? i_theta[b] : theta_r[b];
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hist_phi_r <= '0;
-      hist_theta_r <= '0;
-      blk_phi_r <= '0;
-      blk_theta_r <= '0;
+      track_prev_r <= '0;
+      theta_r <= '0;
     end else begin
-      hist_phi_r <= prev_phi[BPW];
-      hist_theta_r <= prev_theta[BPW];
-      blk_phi_r <= o_phi;
-      blk_theta_r <= o_theta;
+      track_prev_r <= prev_track[BPW];
+      theta_r <= o_theta;
     end
   end
 
-  // Lead/lag difference
-  logic signed [BPW-1:0][DIFF_W-1:0] phi_diff_r;
-  logic signed [BPW-1:0][DIFF_W-1:0] theta_sum_r;
-  logic [BPW-1:0] est_e1_r;
-  logic [BPW-1:0] blk_e1_r;
-  logic restart_e1_r;
-  logic signed [BPW-1:0][1:0] step_nxt;
+  // History chain
+  logic signed [BPW-1:0][ WIDE_W-1:0] lead_r;
+  logic signed [BPW-1:0][ WIDE_W-1:0] ahead_r;
+  logic signed [BPW-1:0][COAST_W-1:0] coast_r;
+  logic signed [BPW-1:0][ANGLE_W-1:0] phi_e1_r;
+  logic        [BPW-1:0]              est_e1_r;
+  logic        [BPW-1:0]              blk_e1_r;
+  logic                               restart_e1_r;
 
   always_ff @(posedge i_clk) begin
-    phi_diff_r  <= phi_diff_nxt;
-    theta_sum_r <= theta_sum_nxt;
+    lead_r   <= lead_nxt;
+    ahead_r  <= ahead_nxt;
+    coast_r  <= coast_nxt;
+    phi_e1_r <= i_phi;
   end
 
   always_ff @(posedge i_clk) begin
@@ -92,29 +113,67 @@ module mrd_unwrap_chain
     end
   end
 
-  always_comb begin
-    for (int b = 0; b < BPW; b++) begin
-      logic signed [D2_W-1:0] d2;
-      d2 = D2_W'($signed({phi_diff_r[b], 1'b0})) + D2_W'($signed(theta_sum_r[b]));
-      if (!est_e1_r[b]) begin
-        step_nxt[b] = 2'sd0;
-      end else if (d2 > STEP_LIMIT) begin
-        step_nxt[b] = 2'sd1;
-      end else if (d2 < -STEP_LIMIT) begin
-        step_nxt[b] = -2'sd1;
-      end else begin
-        step_nxt[b] = 2'sd0;
-      end
+  logic signed [        ANGLE_W-1:0] hist_r;
+  logic signed [  BPW:0][ANGLE_W-1:0] hist;
+  logic signed [BPW-1:0][        1:0] step_nxt;
+  logic signed [BPW-1:0][ANGLE_W-1:0] phi_nxt;
+  logic signed [BPW-1:0][ANGLE_W-1:0] phi_r;
+
+  assign hist[0] = restart_e1_r ? '0 : hist_r;
+
+  for (genvar b = 0; b < BPW; b++) begin : g_chain
+    logic signed [ WIDE_W-1:0] twice_hist;
+    logic signed [ WIDE_W-1:0] d2;
+    logic signed [ WIDE_W-1:0] ahead;
+    logic signed [AHEAD_W-1:0] coast;
+    logic signed [        1:0] est_step;
+    logic signed [        1:0] coast_step;
+    logic signed [ANGLE_W-1:0] est_hist;
+    logic signed [ANGLE_W-1:0] coast_hist;
+
+    assign twice_hist = WIDE_W'($signed({hist[b], 1'b0}));
+    assign d2 = twice_hist + lead_r[b];
+    assign ahead = twice_hist + ahead_r[b];
+    assign coast = AHEAD_W'($signed(hist[b])) + AHEAD_W'($signed(coast_r[b]));
+
+    always_comb begin
+      if (d2 > STEP_LIMIT) est_step = 2'sd1;
+      else if (d2 < -STEP_LIMIT) est_step = -2'sd1;
+      else est_step = 2'sd0;
+
+      if (coast >= COAST_LIMIT) coast_step = 2'sd1;
+      else if (coast < -COAST_LIMIT) coast_step = -2'sd1;
+      else coast_step = 2'sd0;
+    end
+
+    // Quarter turns only touch the top bits
+    assign est_hist = ANGLE_W'(ahead >>> 2) - (ANGLE_W'(est_step) <<< (ANGLE_W - 3));
+    assign coast_hist = ANGLE_W'(coast) - (ANGLE_W'(coast_step) <<< (ANGLE_W - 2));
+
+    assign step_nxt[b] = est_e1_r[b] ? est_step : blk_e1_r[b] ? coast_step : 2'sd0;
+    assign hist[b+1] = est_e1_r[b] ? est_hist : blk_e1_r[b] ? coast_hist : hist[b];
+    assign phi_nxt[b] = est_e1_r[b] ? phi_e1_r[b] : blk_e1_r[b] ? coast_hist : phi_r[b];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_r <= '0;
+      phi_r  <= '0;
+    end else begin
+      hist_r <= hist[BPW];
+      phi_r  <= phi_nxt;
     end
   end
 
+  assign o_phi = phi_r;
+
   // Quadrant count
   logic signed [BPW-1:0][1:0] step_r;
-  logic [BPW-1:0] blk_e2_r;
-  logic restart_e2_r;
-  logic [1:0] hist_quad_r;
-  logic [BPW:0][1:0] run_quad;
-  logic [BPW-1:0][1:0] quad_r;
+  logic        [BPW-1:0]      blk_e2_r;
+  logic                       restart_e2_r;
+  logic        [      1:0]    hist_quad_r;
+  logic        [  BPW:0][1:0] run_quad;
+  logic        [BPW-1:0][1:0] quad_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -128,9 +187,8 @@ module mrd_unwrap_chain
     end
   end
 
-  // The restart reaches the count two cycles after the angle history, which
-  // is exactly when the steps of the blocks that saw the cleared history
-  // arrive here.
+  // The restart reaches the count one cycle after the history, which is
+  // exactly when the steps of the blocks that saw the cleared history arrive.
   assign run_quad[0] = restart_e2_r ? '0 : hist_quad_r;
 
   for (genvar b = 0; b < BPW; b++) begin : g_count
@@ -153,6 +211,54 @@ module mrd_unwrap_chain
 
   // Assertions
 `ifndef SYNTHESIS
+  // Inputs of each block beside the history chain, for the wide shadow below
+  logic signed [BPW-1:0][ANGLE_W-1:0] sva_prev_track_r;
+  logic signed [BPW-1:0][ANGLE_W-1:0] sva_track_r;
+  logic        [BPW-1:0][ GAIN_W-1:0] sva_gain_r;
+
+  logic        [BPW-1:0]              est_e2_sva_r;
+
+  always_ff @(posedge i_clk) begin
+    sva_prev_track_r <= prev_track[BPW-1:0];
+    sva_track_r <= i_track;
+    sva_gain_r <= i_gain;
+    est_e2_sva_r <= est_e1_r;
+  end
+
+  // Unwrap rule with wide arithmetic, from the history that each block sees
+  logic signed [BPW-1:0][        1:0] sva_step;
+  logic signed [BPW-1:0][ANGLE_W-1:0] sva_hist;
+
+  always_comb begin
+    for (int b = 0; b < BPW; b++) begin
+      int history, phi, prev_spread, spread, d2, coast, ahead, step;
+      d2 = 0;
+      coast = 0;
+      ahead = 0;
+      step = 0;
+      sva_hist[b] = '0;
+      history = int'($signed(hist[b]));
+      phi = int'($signed(phi_e1_r[b]));
+      prev_spread = int'($signed(sva_prev_track_r[b]));
+      spread = int'($signed(sva_track_r[b]));
+      if (est_e1_r[b]) begin
+        d2 = 2 * (history - phi) + prev_spread + spread;
+        if (d2 > ANGLE_QUARTER) step = 1;
+        else if (d2 < -ANGLE_QUARTER) step = -1;
+        else step = 0;
+        sva_hist[b] = ANGLE_W'(phi + ((d2 - 2 * ANGLE_QUARTER * step + 2) >>> 2));
+      end else begin
+        coast = spread + ((spread * int'(sva_gain_r[b]) + 512) >>> 10);
+        ahead = history + coast;
+        if (ahead >= ANGLE_EIGHTH) step = 1;
+        else if (ahead < -ANGLE_EIGHTH) step = -1;
+        else step = 0;
+        sva_hist[b] = ANGLE_W'(ahead - ANGLE_QUARTER * step);
+      end
+      sva_step[b] = 2'(step);
+    end
+  end
+
   for (genvar b = 0; b < BPW; b++) begin : g_sva
     a_step_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r[b] != 2'b10)
@@ -162,9 +268,25 @@ module mrd_unwrap_chain
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (run_quad[b+1] - run_quad[b]) != 2'd2)
     else $error("mrd_unwrap_chain: count of block %0d moved by more than one", b);
 
+    a_step_rule :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        est_e1_r[b] |-> (step_nxt[b] == sva_step[b]) && (hist[b+1] == sva_hist[b]))
+    else $error("mrd_unwrap_chain: block %0d breaks the lead/lag rule", b);
+
     a_step_needs_estimate :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !est[b] |-> ##2 step_r[b] == 2'sd0)
-    else $error("mrd_unwrap_chain: block %0d stepped without an estimate", b);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        blk_e1_r[b] && !est_e1_r[b] |-> (step_nxt[b] == sva_step[b]) && (hist[b+1] == sva_hist[b]))
+    else $error("mrd_unwrap_chain: block %0d without an estimate breaks the coast rule", b);
+
+    a_step_needs_block :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !blk_e1_r[b] |-> (step_nxt[b] == 2'sd0) && (hist[b+1] == hist[b]))
+    else $error("mrd_unwrap_chain: state moved in block slot %0d without a block", b);
+
+    a_angle_select :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        blk_e1_r[b] |=> (phi_r[b] == (est_e2_sva_r[b] ? $past(phi_e1_r[b]) : $past(hist[b+1]))))
+    else $error("mrd_unwrap_chain: angle of block %0d is neither its estimate nor its history", b);
   end
 
   a_quad_hold :
@@ -172,40 +294,13 @@ module mrd_unwrap_chain
       !restart_e2_r && (blk_e2_r == '0) |-> (run_quad[BPW] == hist_quad_r))
   else $error("mrd_unwrap_chain: count moved between blocks");
 
-  // Lead/lag rule with wide arithmetic, as the step of each block should be
-  logic signed [BPW-1:0][1:0] sva_step;
-
-  always_comb begin
-    for (int b = 0; b < BPW; b++) begin
-      int d2;
-      d2 = 2 * (int'($signed(prev_phi[b])) - int'($signed(i_phi[b]))) +
-          int'($signed(prev_theta[b])) + int'($signed(i_theta[b]));
-      if (!est[b]) sva_step[b] = 2'sd0;
-      else if (d2 > ANGLE_QUARTER) sva_step[b] = 2'sd1;
-      else if (d2 < -ANGLE_QUARTER) sva_step[b] = -2'sd1;
-      else sva_step[b] = 2'sd0;
-    end
-  end
-
   // Count of each block against the count before it, as seen on o_quad
-  // verilog_format: off
   for (genvar b = 0; b < BPW; b++) begin : g_sva_block
-    a_step_rule :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        est[b] |-> ##2 (step_r[b] == $past(sva_step[b], 2)))
-    else $error("mrd_unwrap_chain: step of block %0d breaks the lead/lag rule", b);
-
     a_quad_block_step :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         blk_e2_r[b] |=> ((quad_r[b] - $past(run_quad[b])) != 2'd2))
     else $error("mrd_unwrap_chain: o_quad of block %0d moved by more than one", b);
-
-    a_quad_invalid_hold :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        blk_e2_r[b] && !$past(est_e1_r[b]) |=> (quad_r[b] == $past(run_quad[b])))
-    else $error("mrd_unwrap_chain: o_quad of block %0d moved without an estimate", b);
   end
-  // verilog_format: on
 
   if (BPW > 1) begin : g_sva_pair
     a_quad_pair_step :
@@ -221,6 +316,10 @@ module mrd_unwrap_chain
 
   c_step_down :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) step_r[0] == -2'sd1);
+
+  c_coast_step :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      blk_e1_r[0] && !est_e1_r[0] && (step_nxt[0] != 2'sd0));
 
   if (BPW > 1) begin : g_cover_pair
     c_two_steps :

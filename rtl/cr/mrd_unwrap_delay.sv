@@ -1,8 +1,8 @@
 // Delay line of the unwrap unit. Every input word is written, with its
 // sideband, into one row of a circular buffer and read back just before its
-// rotation stage. The section setting of each word's block is kept in a
-// narrow buffer beside it that shares the write pointer and is read earlier,
-// when the block's estimates arrive.
+// rotation stage. The section setting and coast gain of each word's block are
+// kept in a narrow buffer beside it that shares the write pointer and is read
+// earlier, when the block's estimates arrive.
 module mrd_unwrap_delay
   import mrd_pkg::*;
 #(
@@ -10,6 +10,7 @@ module mrd_unwrap_delay
     // Cycles from input to o_x/o_y/o_side and from input to o_sections
     parameter int unsigned DATA_LAT = 33,
     parameter int unsigned SECTIONS_LAT = 30,
+    parameter int unsigned GAIN_W = 6,
     localparam int unsigned BPW = blocks_per_word(PARALLEL)
 ) (
     input  logic                            i_clk,
@@ -18,7 +19,8 @@ module mrd_unwrap_delay
     input  mrd_cr_cfg_t [     BPW-1:0]      i_blk_cfg,
     input  mrd_sym_t    [PARALLEL-1:0]      i_x,
     input  mrd_sym_t    [PARALLEL-1:0]      i_y,
-    output logic        [     BPW-1:0][2:0] o_sections,
+    output logic        [     BPW-1:0][       2:0] o_sections,
+    output logic        [     BPW-1:0][GAIN_W-1:0] o_gain,
     output mrd_side_t                       o_side,
     output mrd_sym_t    [PARALLEL-1:0]      o_x,
     output mrd_sym_t    [PARALLEL-1:0]      o_y
@@ -29,7 +31,6 @@ module mrd_unwrap_delay
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned DATA_AHEAD = 1;
   localparam int unsigned SECTIONS_AHEAD = DEPTH - (SECTIONS_LAT - 1);
-  localparam int unsigned SECTIONS_W = 3 * BPW;
 
   typedef struct packed {
     mrd_side_t side;
@@ -116,38 +117,57 @@ module mrd_unwrap_delay
   assign o_x = x_r;
   assign o_y = y_r;
 
-  // Section settings of the block of every word
+  // Block settings of every word
+  typedef struct packed {
+    logic [GAIN_W-1:0] gain;
+    logic [2:0]        sections;
+  } settings_t;
+
+  function automatic settings_t settings_of(mrd_format_e format, logic [2:0] ring_l,
+                                           logic [2:0] sections);
+    logic [2:0] ring;
+    ring = (ring_l > 3'(RING_L_MAX)) ? 3'(RING_L_MAX) : ring_l;
+    return '{gain: GAIN_W'(COAST_GAIN[format][ring]), sections: sections};
+  endfunction
+
   // At 16 and 32 the settings are only meaningful on the first word of a
   // block, so we hold them for the block's later words.
-  logic [BPW-1:0][2:0] hold_r;
-  logic [BPW-1:0][2:0] sections_in;
+  settings_t [BPW-1:0] hold_r;
+  settings_t [BPW-1:0] settings_in;
+  settings_t [BPW-1:0] settings_out;
 
   always_comb begin
     for (int b = 0; b < BPW; b++) begin
-      sections_in[b] = i_side.first ? i_blk_cfg[b].sections : hold_r[b];
+      settings_in[b] = i_side.first ?
+          settings_of(i_blk_cfg[b].format, i_blk_cfg[b].ring_l, i_blk_cfg[b].sections) : hold_r[b];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_r <= {BPW{CR_CFG_DEFAULT.sections}};
+      hold_r <= {BPW{settings_of(CR_CFG_DEFAULT.format, CR_CFG_DEFAULT.ring_l, CR_CFG_DEFAULT.sections)}};
     end else begin
-      hold_r <= sections_in;
+      hold_r <= settings_in;
     end
   end
 
   mrd_ram_1r1w #(
-      .WIDTH(SECTIONS_W),
+      .WIDTH($bits(settings_t) * BPW),
       .DEPTH(DEPTH)
-  ) u_sections_ram (
+  ) u_settings_ram (
       .i_clk  (i_clk),
       .i_we   (1'b1),
       .i_waddr(waddr_r),
-      .i_wdata(sections_in),
+      .i_wdata(settings_in),
       .i_re   (1'b1),
       .i_raddr(sections_raddr_r),
-      .o_rdata(o_sections)
+      .o_rdata(settings_out)
   );
+
+  for (genvar b = 0; b < BPW; b++) begin : g_settings
+    assign o_sections[b] = settings_out[b].sections;
+    assign o_gain[b] = settings_out[b].gain;
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -175,8 +195,8 @@ module mrd_unwrap_delay
 
   a_sections_delay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rst_n [* SECTIONS_LAT] |=> (o_sections == $past(sections_in, SECTIONS_LAT)))
-  else $error("mrd_unwrap_delay: o_sections is not the block setting delayed by SECTIONS_LAT");
+      i_rst_n [* SECTIONS_LAT] |=> (settings_out == $past(settings_in, SECTIONS_LAT)))
+  else $error("mrd_unwrap_delay: block settings are not delayed by SECTIONS_LAT");
   // verilog_format: on
   /* verilator lint_on TICKCOUNT */
 `endif

@@ -281,6 +281,8 @@ module mrd_top
   logic [BPW-1:0] spread_blk;
   logic signed [BPW-1:0][ANGLE_W-1:0] theta_x;
   logic signed [BPW-1:0][ANGLE_W-1:0] theta_y;
+  logic signed [BPW-1:0][ANGLE_W-1:0] track_x;
+  logic signed [BPW-1:0][ANGLE_W-1:0] track_y;
   mrd_side_t cr_out_side;
   mrd_cr_sym_t [PARALLEL-1:0] cr_out_x;
   mrd_cr_sym_t [PARALLEL-1:0] cr_out_y;
@@ -324,7 +326,9 @@ module mrd_top
       .i_restart(cr_restart),
       .o_blk    (spread_blk),
       .o_theta_x(theta_x),
-      .o_theta_y(theta_y)
+      .o_theta_y(theta_y),
+      .o_track_x(track_x),
+      .o_track_y(track_y)
   );
 
   mrd_unwrap #(
@@ -343,6 +347,8 @@ module mrd_top
       .i_phi_y    (phi_y),
       .i_theta_x  (theta_x),
       .i_theta_y  (theta_y),
+      .i_track_x  (track_x),
+      .i_track_y  (track_y),
       .o_side     (cr_out_side),
       .o_x        (cr_out_x),
       .o_y        (cr_out_y)

@@ -1,8 +1,9 @@
 // Layout slice of mrd_unwrap: the quadrant chain and section angles of one
-// polarization. The unit's slowest path runs from the estimate ports through the
-// chain's block select into the tilt product of mrd_unwrap_angle, and both ends
-// stay ports and flops here. Restart, word and sections come from registers in
-// the unit, so they are registered here too.
+// polarization. The estimate ports feed the chain's history-free sums and the
+// tilt product, the history chain closes on itself and feeds the block angle
+// into the table index, and both ends stay ports and flops here. Restart,
+// word, sections and gain come from registers in the unit, so they are
+// registered here too.
 module mrd_unwrap_slice
   import mrd_pkg::*;
 #(
@@ -17,6 +18,8 @@ module mrd_unwrap_slice
     input  logic        [   BPW-1:0]              i_est_valid,
     input  logic signed [   BPW-1:0][ANGLE_W-1:0] i_phi,
     input  logic signed [   BPW-1:0][ANGLE_W-1:0] i_theta,
+    input  logic signed [   BPW-1:0][ANGLE_W-1:0] i_track,
+    input  logic        [   BPW-1:0][        5:0] i_gain,
     input  logic        [       1:0]              i_word,
     input  logic        [   BPW-1:0][        2:0] i_sections,
     output logic        [   BPW-1:0][        1:0] o_quad,
@@ -27,6 +30,7 @@ module mrd_unwrap_slice
   logic                               restart_r;
   logic        [    1:0]              word_r;
   logic        [BPW-1:0][        2:0] sections_r;
+  logic        [BPW-1:0][        5:0] gain_r;
   logic signed [BPW-1:0][ANGLE_W-1:0] phi;
   logic signed [BPW-1:0][ANGLE_W-1:0] theta;
 
@@ -38,10 +42,12 @@ module mrd_unwrap_slice
     end
     word_r     <= i_word;
     sections_r <= i_sections;
+    gain_r     <= i_gain;
   end
 
   mrd_unwrap_chain #(
-      .PARALLEL(PARALLEL)
+      .PARALLEL(PARALLEL),
+      .GAIN_W  (6)
   ) u_chain (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -50,8 +56,10 @@ module mrd_unwrap_slice
       .i_est_valid(i_est_valid),
       .i_phi      (i_phi),
       .i_theta    (i_theta),
-      .o_phi      (phi),
+      .i_track    (i_track),
+      .i_gain     (gain_r),
       .o_theta    (theta),
+      .o_phi      (phi),
       .o_quad     (o_quad)
   );
 
@@ -61,8 +69,8 @@ module mrd_unwrap_slice
       .i_clk     (i_clk),
       .i_word    (word_r),
       .i_sections(sections_r),
-      .i_phi     (phi),
       .i_theta   (theta),
+      .i_phi     (phi),
       .o_cos     (o_cos),
       .o_sin     (o_sin)
   );
