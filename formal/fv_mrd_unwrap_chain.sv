@@ -1,10 +1,11 @@
-// Formal harness of mrd_unwrap_chain: the count of every block against the
-// unwrap rule, and at most one step per block along the chain
+// Formal harness of mrd_unwrap_chain: history, angle and count of every block
+// against the unwrap rule, and at most one step per block along the chain
 module fv_mrd_unwrap_chain
   import mrd_pkg::*;
 #(
     parameter int unsigned PARALLEL = 128,
-    localparam int unsigned BPW = blocks_per_word(PARALLEL)
+    localparam int unsigned BPW = blocks_per_word(PARALLEL),
+    localparam int unsigned GAIN_W = 6
 ) (
     input logic                               i_clk,
     input logic                               i_rst_n,
@@ -12,16 +13,24 @@ module fv_mrd_unwrap_chain
     input logic        [BPW-1:0]              i_blk,
     input logic        [BPW-1:0]              i_est_valid,
     input logic signed [BPW-1:0][ANGLE_W-1:0] i_phi,
-    input logic signed [BPW-1:0][ANGLE_W-1:0] i_theta
+    input logic signed [BPW-1:0][ANGLE_W-1:0] i_theta,
+    input logic signed [BPW-1:0][ANGLE_W-1:0] i_track,
+    input logic        [BPW-1:0][ GAIN_W-1:0] i_gain
 );
 
-  logic signed [BPW-1:0][ANGLE_W-1:0] phi;
+  // Wide enough for every term of the rule
+  localparam int unsigned REF_W = 24;
+
+  typedef logic signed [REF_W-1:0] wide_t;
+
   logic signed [BPW-1:0][ANGLE_W-1:0] theta;
+  logic signed [BPW-1:0][ANGLE_W-1:0] phi;
   logic signed [BPW-1:0][        1:0] step;
   logic        [BPW-1:0][        1:0] quad;
 
   mrd_unwrap_chain #(
-      .PARALLEL(PARALLEL)
+      .PARALLEL(PARALLEL),
+      .GAIN_W  (GAIN_W)
   ) u_dut (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -30,93 +39,125 @@ module fv_mrd_unwrap_chain
       .i_est_valid(i_est_valid),
       .i_phi      (i_phi),
       .i_theta    (i_theta),
-      .o_phi      (phi),
+      .i_track    (i_track),
+      .i_gain     (i_gain),
       .o_theta    (theta),
+      .o_phi      (phi),
       .o_quad     (quad)
   );
 
   // The chain keeps its steps inside
   assign step = u_dut.step_r;
 
-  // Start in reset
+  // Start in reset, SBPS angles and spreads in their ranges
   logic started_r = 1'b0;
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
   always_comb begin
     if (!started_r) assume (!i_rst_n);
+    for (int b = 0; b < BPW; b++) begin
+      assume ($signed(i_phi[b]) >= -ANGLE_EIGHTH && $signed(i_phi[b]) < ANGLE_EIGHTH);
+      assume ($signed(i_track[b]) >= -ANGLE_EIGHTH && $signed(i_track[b]) <= ANGLE_EIGHTH);
+      assume ($signed(i_theta[b]) >= -ANGLE_EIGHTH && $signed(i_theta[b]) <= ANGLE_EIGHTH);
+    end
   end
 
   // Reference of the unwrap rule, one block after the other in symbol order
-  logic signed [ANGLE_W-1:0] ref_phi_r;
-  logic signed [ANGLE_W-1:0] ref_theta_r;
+  logic signed [ANGLE_W-1:0] ref_hist_r;
+  logic signed [ANGLE_W-1:0] ref_track_r;
   logic [1:0] ref_quad_r;
-  logic signed [BPW:0][ANGLE_W-1:0] ref_phi;
-  logic signed [BPW:0][ANGLE_W-1:0] ref_theta;
+  logic signed [BPW:0][ANGLE_W-1:0] ref_hist;
+  logic signed [BPW:0][ANGLE_W-1:0] ref_track;
   logic [BPW:0][1:0] ref_quad;
   logic signed [BPW-1:0][1:0] ref_step;
+  logic signed [BPW-1:0][ANGLE_W-1:0] ref_angle;
   logic [BPW-1:0] est;
 
   always_comb begin
-    ref_phi[0]   = i_restart ? '0 : ref_phi_r;
-    ref_theta[0] = i_restart ? '0 : ref_theta_r;
+    ref_hist[0]  = i_restart ? '0 : ref_hist_r;
+    ref_track[0] = i_restart ? '0 : ref_track_r;
     ref_quad[0]  = i_restart ? '0 : ref_quad_r;
     for (int b = 0; b < BPW; b++) begin
-      int d2;
-      est[b] = i_blk[b] && i_est_valid[b];
+      wide_t history, angle, prev_spread, spread, gain, d2, coast, ahead, next;
       // Packed elements are unsigned, so each angle is signed here
-      d2 = 2 * (int'($signed(ref_phi[b])) - int'($signed(i_phi[b])))
-          + int'($signed(ref_theta[b])) + int'($signed(i_theta[b]));
-      if (!est[b]) ref_step[b] = 2'sd0;
-      else if (d2 > ANGLE_QUARTER) ref_step[b] = 2'sd1;
-      else if (d2 < -ANGLE_QUARTER) ref_step[b] = -2'sd1;
-      else ref_step[b] = 2'sd0;
+      history = REF_W'($signed(ref_hist[b]));
+      angle = REF_W'($signed(i_phi[b]));
+      prev_spread = REF_W'($signed(ref_track[b]));
+      spread = REF_W'($signed(i_track[b]));
+      gain = REF_W'(i_gain[b]);
+      est[b] = i_blk[b] && i_est_valid[b];
+      d2 = 2 * (history - angle) + prev_spread + spread;
+      coast = spread + ((spread * gain + 512) >>> 10);
+      ahead = history + coast;
+      if (est[b]) begin
+        if (d2 > ANGLE_QUARTER) ref_step[b] = 2'sd1;
+        else if (d2 < -ANGLE_QUARTER) ref_step[b] = -2'sd1;
+        else ref_step[b] = 2'sd0;
+        next = angle + ((d2 - 2 * ANGLE_QUARTER * REF_W'($signed(ref_step[b])) + 2) >>> 2);
+        ref_angle[b] = i_phi[b];
+      end else if (i_blk[b]) begin
+        if (ahead >= ANGLE_EIGHTH) ref_step[b] = 2'sd1;
+        else if (ahead < -ANGLE_EIGHTH) ref_step[b] = -2'sd1;
+        else ref_step[b] = 2'sd0;
+        next = ahead - ANGLE_QUARTER * REF_W'($signed(ref_step[b]));
+        ref_angle[b] = ANGLE_W'(next);
+      end else begin
+        ref_step[b] = 2'sd0;
+        next = history;
+        ref_angle[b] = '0;
+      end
+      ref_hist[b+1]  = ANGLE_W'(next);
+      ref_track[b+1] = i_blk[b] ? i_track[b] : ref_track[b];
       ref_quad[b+1]  = ref_quad[b] + ref_step[b];
-      ref_phi[b+1]   = est[b] ? i_phi[b] : ref_phi[b];
-      ref_theta[b+1] = est[b] ? i_theta[b] : ref_theta[b];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ref_phi_r   <= '0;
-      ref_theta_r <= '0;
+      ref_hist_r  <= '0;
+      ref_track_r <= '0;
       ref_quad_r  <= '0;
     end else begin
-      ref_phi_r   <= ref_phi[BPW];
-      ref_theta_r <= ref_theta[BPW];
+      ref_hist_r  <= ref_hist[BPW];
+      ref_track_r <= ref_track[BPW];
       ref_quad_r  <= ref_quad[BPW];
     end
   end
 
-  // Reference steps two cycles on, counts three cycles on
+  // Reference steps and angles two cycles on, counts three cycles on
   logic signed [1:0][BPW-1:0][1:0] ref_step_r;
+  logic signed [1:0][BPW-1:0][ANGLE_W-1:0] ref_angle_r;
   logic [2:0][BPW-1:0][1:0] ref_quad_d_r;
   logic [2:0][BPW-1:0] blk_r;
-  logic [2:0][BPW-1:0] est_r;
   logic [2:0] restart_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ref_step_r <= '0;
       blk_r <= '0;
-      est_r <= '0;
       restart_r <= '0;
     end else begin
       ref_step_r <= {ref_step_r[0], ref_step};
       blk_r <= {blk_r[1:0], i_blk};
-      est_r <= {est_r[1:0], est};
       restart_r <= {restart_r[1:0], i_restart};
     end
+    ref_angle_r  <= {ref_angle_r[0], ref_angle};
     ref_quad_d_r <= {ref_quad_d_r[1:0], ref_quad[BPW:1]};
   end
 
-  // Reference count one, two and three cycles back
+  // Reference history and count one and two cycles back
+  logic signed [ANGLE_W-1:0] ref_hist_back_r;
   logic [2:0][1:0] ref_quad_back_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ref_quad_back_r <= '0;
-    else ref_quad_back_r <= {ref_quad_back_r[1:0], ref_quad_r};
+    if (!i_rst_n) begin
+      ref_hist_back_r <= '0;
+      ref_quad_back_r <= '0;
+    end else begin
+      ref_hist_back_r <= ref_hist_r;
+      ref_quad_back_r <= {ref_quad_back_r[1:0], ref_quad_r};
+    end
   end
 
   // Count before each block, taken from the outputs of the blocks before it
@@ -140,10 +181,13 @@ module fv_mrd_unwrap_chain
 
   always_ff @(posedge i_clk) past_valid_r <= started_r;
 
-  // Held state of the chain, which lets the induction close in a few steps
+  // Held state of the chain, which lets the induction close in a few steps.
+  // The history stays within a quarter turn, as the rule promises.
   always_ff @(posedge i_clk) begin
     if (past_valid_r && i_rst_n) begin
-      f_hist_angle : assert (u_dut.hist_phi_r == ref_phi_r && u_dut.hist_theta_r == ref_theta_r);
+      f_hist_range : assert ($signed(ref_hist_r) >= -ANGLE_QUARTER && $signed(ref_hist_r) <= ANGLE_QUARTER);
+      f_hist_angle : assert (u_dut.hist_r == ref_hist_back_r);
+      f_hist_track : assert (u_dut.track_prev_r == ref_track_r);
       f_hist_quad : assert (u_dut.hist_quad_r == ref_quad_back_r[1]);
       f_last_quad : assert (last_quad_r == ref_quad_back_r[2]);
     end
@@ -153,11 +197,10 @@ module fv_mrd_unwrap_chain
     always_ff @(posedge i_clk) begin
       if (past_valid_r && i_rst_n) begin
         f_quad_one_step : assert (!blk_r[2][b] || (quad[b] - prev_quad[b]) != 2'd2);
-        f_quad_hold : assert (!blk_r[2][b] || est_r[2][b] || quad[b] == prev_quad[b]);
         f_quad_rule : assert (!blk_r[2][b] || quad[b] == ref_quad_d_r[2][b]);
         f_step_rule : assert (step[b] == ref_step_r[1][b]);
-        f_angle_rule :
-        assert (!i_blk[b] || (phi[b] == ref_phi[b+1] && theta[b] == ref_theta[b+1]));
+        f_angle_rule : assert (!blk_r[1][b] || phi[b] == ref_angle_r[1][b]);
+        f_tilt : assert (!i_blk[b] || theta[b] == i_theta[b]);
       end
     end
   end

@@ -1,4 +1,4 @@
-# Quadrant chain against the unwrap rule, at most one step per block, unbounded (k-induction)
+# History chain, block angles and quadrant count against the unwrap rule, at most one step per block, unbounded (k-induction)
 [tasks]
 p128
 p16

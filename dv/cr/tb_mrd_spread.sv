@@ -39,6 +39,8 @@ module tb_mrd_spread;
   logic [BPW-1:0] blk_out;
   logic signed [BPW-1:0][15:0] theta_x_out;
   logic signed [BPW-1:0][15:0] theta_y_out;
+  logic signed [BPW-1:0][15:0] track_x_out;
+  logic signed [BPW-1:0][15:0] track_y_out;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -56,8 +58,8 @@ module tb_mrd_spread;
       .o_blk    (blk_out),
       .o_theta_x(theta_x_out),
       .o_theta_y(theta_y_out),
-      .o_track_x(),
-      .o_track_y()
+      .o_track_x(track_x_out),
+      .o_track_y(track_y_out)
   );
 
   // Watchdog

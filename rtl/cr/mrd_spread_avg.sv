@@ -59,15 +59,15 @@ module mrd_spread_avg
   endfunction
 
   // Stage A slots and read requests
-  logic [PTR_W-1:0] wptr_r;
-  logic [PTR_W-1:0] wptr_nxt;
-  logic [PTR_W-1:0] slot     [BPW];
-  logic [PTR_W-1:0] old_slot [BPW];
-  logic [  BPW-1:0] add;
-  logic [  BPW-1:0] clear;
+  logic [PTR_W-1:0]           wptr_r;
+  logic [PTR_W-1:0]           wptr_nxt;
+  logic [PTR_W-1:0]           slot     [BPW];
+  logic [PTR_W-1:0]           old_slot [BPW];
+  logic [  BPW-1:0]           add;
+  logic [  BPW-1:0]           clear;
   logic [  BPW-1:0][DIRS-1:0] dir;
-  logic [  BPW-1:0] far;
-  logic [  BPW-1:0] rd;
+  logic [  BPW-1:0]           far;
+  logic [  BPW-1:0]           rd;
 
   // After a clear in the word the count stays below any far window, so no
   // read is issued. This also keeps the two reads of a word in distinct banks.
@@ -95,17 +95,17 @@ module mrd_spread_avg
     else wptr_r <= wptr_nxt;
   end
 
-  logic                         a_tick_r;
-  logic             [  BPW-1:0] a_add_r;
-  logic             [  BPW-1:0] a_clear_r;
+  logic                                   a_tick_r;
+  logic             [  BPW-1:0]           a_add_r;
+  logic             [  BPW-1:0]           a_clear_r;
   logic             [  BPW-1:0][DIRS-1:0] a_dir_r;
   logic             [  BPW-1:0][DIRS-1:0] a_dir_pos_r;
-  logic             [  BPW-1:0] a_far_r;
-  logic             [  BPW-1:0] a_two_r;
-  mrd_spread_pair_t             a_pair_r     [BPW];
-  logic             [PTR_W-1:0] a_slot_r     [BPW];
-  logic             [CNT_W-1:0] a_length_r   [BPW];
-  logic             [CNT_W-1:0] a_length_m1_r[BPW];
+  logic             [  BPW-1:0]           a_far_r;
+  logic             [  BPW-1:0]           a_two_r;
+  mrd_spread_pair_t                       a_pair_r     [BPW];
+  logic             [PTR_W-1:0]           a_slot_r     [BPW];
+  logic             [CNT_W-1:0]           a_length_r   [BPW];
+  logic             [CNT_W-1:0]           a_length_m1_r[BPW];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -315,7 +315,8 @@ module mrd_spread_avg
       end
       for (int d = 0; d < int'(DIRS); d++) begin
         if (a_dir_r[b][d]) begin
-          if (held == HELD_W'(VOTE_LEN)) delta = delta - (hist[VOTE_LEN-1] ? DELTA_W'(1) : -DELTA_W'(1));
+          if (held == HELD_W'(VOTE_LEN))
+            delta = delta - (hist[VOTE_LEN-1] ? DELTA_W'(1) : -DELTA_W'(1));
           else held = held + 1'b1;
           delta = delta + (a_dir_pos_r[b][d] ? DELTA_W'(1) : -DELTA_W'(1));
           hist  = {hist[VOTE_LEN-2:0], a_dir_pos_r[b][d]};
@@ -325,7 +326,7 @@ module mrd_spread_avg
     end
     vote_tally_nxt = base + TALLY_W'(delta);
     vote_hist_nxt  = hist;
-    vote_held_nxt = held;
+    vote_held_nxt  = held;
   end
 
   always_ff @(posedge i_clk) begin

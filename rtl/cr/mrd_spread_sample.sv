@@ -113,7 +113,7 @@ module mrd_spread_sample
   logic        [GROUPS-1:0]           pick_outer_r;
   mrd_format_e                        pick_format_r;
   logic                               pick_spread_r;
-  logic        [               1:0]   pick_dir_r;
+  logic        [       1:0]           pick_dir_r;
 
   always_ff @(posedge i_clk) begin
     pick_r        <= pick_nxt;
@@ -177,10 +177,10 @@ module mrd_spread_sample
   end
 
   // Stage 9 cosine, sine and direction
-  mrd_spread_pair_t pair_r;
-  logic             has_spread_r;
-  logic [1:0]       has_dir_r;
-  logic [1:0]       dir_pos_r;
+  mrd_spread_pair_t       pair_r;
+  logic                   has_spread_r;
+  logic             [1:0] has_dir_r;
+  logic             [1:0] dir_pos_r;
 
   always_ff @(posedge i_clk) begin
     pair_r.c     <= round_clamp(S_W'(cos_re_r) + S_W'(cos_im_r));

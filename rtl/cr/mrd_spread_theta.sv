@@ -95,7 +95,8 @@ module mrd_spread_theta
 
   a_deadzone_only :
   assert property (@(posedge i_clk) ##2 ((theta_r == '0) || (theta_r == track_r)))
-  else $error("mrd_spread_theta: spread %0d differs from the tracking spread %0d", theta_r, track_r);
+  else
+    $error("mrd_spread_theta: spread %0d differs from the tracking spread %0d", theta_r, track_r);
 
   // Cover points
   c_deadzone :

@@ -71,9 +71,9 @@ module mrd_unwrap
   // Delay line
   logic      [     BPW-1:0][       2:0] sections;
   logic      [     BPW-1:0][GAIN_W-1:0] gain;
-  mrd_side_t                     side_rot;
-  mrd_sym_t  [PARALLEL-1:0]      x_rot;
-  mrd_sym_t  [PARALLEL-1:0]      y_rot;
+  mrd_side_t                            side_rot;
+  mrd_sym_t  [PARALLEL-1:0]             x_rot;
+  mrd_sym_t  [PARALLEL-1:0]             y_rot;
 
   mrd_unwrap_delay #(
       .PARALLEL    (PARALLEL),

@@ -48,19 +48,20 @@ module mrd_unwrap_chain
   //   lead  = thp + tht - 2*phi      so that D2 = 2*phih + lead
   //   ahead = thp + tht + 2*phi + 2  so that the new phih = (2*phih + ahead - 32768*step) >>> 2
   //   coast = tht + ((tht*gain + 512) >>> 10) = (tht*(1024 + gain) + 512) >>> 10
-  logic signed [        ANGLE_W-1:0] track_prev_r;
-  logic signed [  BPW:0][ANGLE_W-1:0] prev_track;
-  logic        [BPW-1:0]              est;
-  logic signed [BPW-1:0][ WIDE_W-1:0] lead_nxt;
-  logic signed [BPW-1:0][ WIDE_W-1:0] ahead_nxt;
-  logic signed [BPW-1:0][COAST_W-1:0] coast_nxt;
-  logic signed [BPW-1:0][ANGLE_W-1:0] theta_r;
+  logic signed [ANGLE_W-1:0]              track_prev_r;
+  logic signed [      BPW:0][ANGLE_W-1:0] prev_track;
+  logic        [    BPW-1:0]              est;
+  logic signed [    BPW-1:0][ WIDE_W-1:0] lead_nxt;
+  logic signed [    BPW-1:0][ WIDE_W-1:0] ahead_nxt;
+  logic signed [    BPW-1:0][COAST_W-1:0] coast_nxt;
+  logic signed [    BPW-1:0][ANGLE_W-1:0] theta_r;
 
   assign prev_track[0] = i_restart ? '0 : track_prev_r;
 
   for (genvar b = 0; b < BPW; b++) begin : g_arrive
     logic signed [   WIDE_W-1:0] spread_sum;
     logic signed [   WIDE_W-1:0] twice_phi;
+    logic        [ FACTOR_W-1:0] factor;
     logic signed [PRODUCT_W-1:0] product;
 
     assign est[b] = i_blk[b] && i_est_valid[b];
@@ -69,8 +70,8 @@ module mrd_unwrap_chain
     assign twice_phi = WIDE_W'($signed({i_phi[b], 1'b0}));
     assign lead_nxt[b] = spread_sum - twice_phi;
     assign ahead_nxt[b] = spread_sum + twice_phi + WIDE_W'(2);
-    assign product = PRODUCT_W'($signed(i_track[b])) *
-        PRODUCT_W'($signed({2'b01, (GAIN_FRAC - GAIN_W)'(0), i_gain[b]}));
+    assign factor = {2'b01, (GAIN_FRAC - GAIN_W)'(0), i_gain[b]};
+    assign product = PRODUCT_W'($signed(i_track[b])) * PRODUCT_W'($signed(factor));
     assign coast_nxt[b] = COAST_W'((product + GAIN_HALF) >>> GAIN_FRAC);
     assign o_theta[b] = i_blk[b] ? i_theta[b] : theta_r[b];
   end
@@ -113,11 +114,11 @@ module mrd_unwrap_chain
     end
   end
 
-  logic signed [        ANGLE_W-1:0] hist_r;
-  logic signed [  BPW:0][ANGLE_W-1:0] hist;
-  logic signed [BPW-1:0][        1:0] step_nxt;
-  logic signed [BPW-1:0][ANGLE_W-1:0] phi_nxt;
-  logic signed [BPW-1:0][ANGLE_W-1:0] phi_r;
+  logic signed [ANGLE_W-1:0]              hist_r;
+  logic signed [      BPW:0][ANGLE_W-1:0] hist;
+  logic signed [    BPW-1:0][        1:0] step_nxt;
+  logic signed [    BPW-1:0][ANGLE_W-1:0] phi_nxt;
+  logic signed [    BPW-1:0][ANGLE_W-1:0] phi_r;
 
   assign hist[0] = restart_e1_r ? '0 : hist_r;
 
@@ -171,7 +172,7 @@ module mrd_unwrap_chain
   logic signed [BPW-1:0][1:0] step_r;
   logic        [BPW-1:0]      blk_e2_r;
   logic                       restart_e2_r;
-  logic        [      1:0]    hist_quad_r;
+  logic        [    1:0]      hist_quad_r;
   logic        [  BPW:0][1:0] run_quad;
   logic        [BPW-1:0][1:0] quad_r;
 
@@ -285,7 +286,11 @@ module mrd_unwrap_chain
 
     a_angle_select :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        blk_e1_r[b] |=> (phi_r[b] == (est_e2_sva_r[b] ? $past(phi_e1_r[b]) : $past(hist[b+1]))))
+        blk_e1_r[b] |=> (phi_r[b] == (est_e2_sva_r[b] ? $past(
+        phi_e1_r[b]
+    ) : $past(
+        hist[b+1]
+    ))))
     else $error("mrd_unwrap_chain: angle of block %0d is neither its estimate nor its history", b);
   end
 
@@ -297,8 +302,9 @@ module mrd_unwrap_chain
   // Count of each block against the count before it, as seen on o_quad
   for (genvar b = 0; b < BPW; b++) begin : g_sva_block
     a_quad_block_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        blk_e2_r[b] |=> ((quad_r[b] - $past(run_quad[b])) != 2'd2))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) blk_e2_r[b] |=> ((quad_r[b] - $past(
+        run_quad[b]
+    )) != 2'd2))
     else $error("mrd_unwrap_chain: o_quad of block %0d moved by more than one", b);
   end
 

@@ -13,17 +13,17 @@ module mrd_unwrap_delay
     parameter int unsigned GAIN_W = 6,
     localparam int unsigned BPW = blocks_per_word(PARALLEL)
 ) (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  mrd_side_t                       i_side,
-    input  mrd_cr_cfg_t [     BPW-1:0]      i_blk_cfg,
-    input  mrd_sym_t    [PARALLEL-1:0]      i_x,
-    input  mrd_sym_t    [PARALLEL-1:0]      i_y,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  mrd_side_t                              i_side,
+    input  mrd_cr_cfg_t [     BPW-1:0]             i_blk_cfg,
+    input  mrd_sym_t    [PARALLEL-1:0]             i_x,
+    input  mrd_sym_t    [PARALLEL-1:0]             i_y,
     output logic        [     BPW-1:0][       2:0] o_sections,
     output logic        [     BPW-1:0][GAIN_W-1:0] o_gain,
-    output mrd_side_t                       o_side,
-    output mrd_sym_t    [PARALLEL-1:0]      o_x,
-    output mrd_sym_t    [PARALLEL-1:0]      o_y
+    output mrd_side_t                              o_side,
+    output mrd_sym_t    [PARALLEL-1:0]             o_x,
+    output mrd_sym_t    [PARALLEL-1:0]             o_y
 );
 
   // One RAM read cycle and one output register
@@ -124,7 +124,7 @@ module mrd_unwrap_delay
   } settings_t;
 
   function automatic settings_t settings_of(mrd_format_e format, logic [2:0] ring_l,
-                                           logic [2:0] sections);
+                                            logic [2:0] sections);
     logic [2:0] ring;
     ring = (ring_l > 3'(RING_L_MAX)) ? 3'(RING_L_MAX) : ring_l;
     return '{gain: GAIN_W'(COAST_GAIN[format][ring]), sections: sections};
@@ -145,7 +145,8 @@ module mrd_unwrap_delay
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_r <= {BPW{settings_of(CR_CFG_DEFAULT.format, CR_CFG_DEFAULT.ring_l, CR_CFG_DEFAULT.sections)}};
+      hold_r <=
+          {BPW{settings_of(CR_CFG_DEFAULT.format, CR_CFG_DEFAULT.ring_l, CR_CFG_DEFAULT.sections)}};
     end else begin
       hold_r <= settings_in;
     end
