@@ -341,6 +341,40 @@ radian per block from the mean head-to-tail distance and the table. A run of
 invalid words right after the spread sums were cleared (a new frequency or a
 restart) is predicted with a zero spread until the average has filled again.
 
+The floating-point model follows the same rule. With random invalid words
+after the first 2^17 symbols, no noise and the register defaults, it gives
+no bit error, no slip and no loss of frame at any point of the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format, PARALLEL
+     - dfTs
+     - Invalid words
+     - Bits compared
+     - Errors, slips, losses
+   * - QPSK, 16
+     - 1e-4, 2e-4, 5e-4, 1e-3
+     - 0 to 20%
+     - 5.58e7
+     - 0
+   * - 16QAM, 16
+     - 1e-4, 2e-4, 5e-4, 1e-3
+     - 0 to 20%
+     - 1.12e8
+     - 0
+   * - QPSK, 128
+     - 2e-4, 5e-4, 1e-3
+     - 5%, 10%
+     - 8.6e6
+     - 0
+
+The figures come from::
+
+  python3 dv/model/mrd_gap_errors.py --format 0
+  python3 dv/model/mrd_gap_errors.py --format 1
+  python3 dv/model/mrd_gap_errors.py --format 0 --parallel 128 --dfts 2e-4 5e-4 1e-3 --invalid 0.05 0.1 --seeds 1
+
 Configuration per block
 -----------------------
 

@@ -314,6 +314,7 @@ module tb_mrd_cr;
   int since_clear[SOURCES][2];
   int step_sum[SOURCES][2];
   int first_wraps[2];
+  int wrap_base[SOURCES][2];
   bit first_seen = 1'b0;
 
   // Directed-check counts
@@ -1003,7 +1004,7 @@ module tb_mrd_cr;
     real error = applied - item.middle[p];
     int quadrant = int'($floor(error / (PI / 2.0) + 0.5));
     real residual = wrap_pi(error - real'(quadrant) * PI / 2.0);
-    if (test != TEST_OUTLIER_SLIP && test != TEST_VALID_GAP) return;
+    if (test != TEST_OUTLIER_SLIP && test != TEST_VALID_GAP && test != TEST_WRAP_NOISE_FREE) return;
     if (item.slope > 2.0 * PI * TRUTH_DFTS || item.slope < -2.0 * PI * TRUTH_DFTS) begin
       truth_offset[source][p] = -1;
       return;
@@ -1066,6 +1067,13 @@ module tb_mrd_cr;
       if (step < 0) steps_down++;
     end
     if (test != TEST_WRAP_NOISE_FREE) return;
+
+    // Steps while the spread refills are left to the true-phase check
+    if (item.result.lead[p] == -2 || item.result.votes[p] < TRUTH_VOTES) begin
+      step_sum[source][p] = 0;
+      wrap_base[source][p] = wraps_of(item.middle[p]);
+      return;
+    end
     step_sum[source][p] += step;
     if (source == RTL) begin
       wrap_checks++;
@@ -1085,7 +1093,7 @@ module tb_mrd_cr;
       fail($sformatf(
            "%s: block %0d pol %0d: step %0d against the phase drift", who, item.number, p, step));
     begin
-      int truth = wraps_of(item.middle[p]) - first_wraps[p];
+      int truth = wraps_of(item.middle[p]) - wrap_base[source][p];
       int difference = step_sum[source][p] - truth;
       if (difference < -1 || difference > 1)
         fail($sformatf(
@@ -1153,6 +1161,7 @@ module tb_mrd_cr;
     return -longint'(QAM_OUTER);
   endfunction
 
+  // Decisions are turned back by the quadrant offset of the true-phase check
   function automatic void check_decisions(int source, word_entry e, mrd_cr_sym_t x[$],
                                           mrd_cr_sym_t y[$]);
     if (test != TEST_WRAP_NOISE_FREE) return;
@@ -1163,6 +1172,12 @@ module tb_mrd_cr;
         mrd_cr_sym_t s = (p == 0) ? x[k] : y[k];
         longint re = decide(longint'(s.re), item.cfg.format);
         longint im = decide(longint'(s.im), item.cfg.format);
+        if (truth_offset[source][p] < 0) continue;
+        for (int turn = 0; turn < truth_offset[source][p]; turn++) begin
+          longint t = re;
+          re = -im;
+          im = t;
+        end
         if (source == RTL) decisions_checked++;
         if (re != item.tx[p][j].re || im != item.tx[p][j].im) begin
           if (source == RTL) decision_errors++;
@@ -1201,10 +1216,18 @@ module tb_mrd_cr;
     end
   endfunction
 
-  function automatic bit same_votes(int a[$], int b[$]);
-    if (a.size() != b.size()) return 1'b0;
-    foreach (a[i]) if (a[i] != b[i]) return 1'b0;
-    return 1'b1;
+  // The newer vote is the older one with at most most_added entries
+  // appended and the oldest dropped beyond MODEL_VOTE_LEN
+  function automatic bit votes_appended(int older[$], int newer[$], int most_added);
+    for (int added = 0; added <= most_added; added++) begin
+      int kept = older.size() + added - int'(MODEL_VOTE_LEN);
+      int dropped = (kept > 0) ? kept : 0;
+      bit same = newer.size() == older.size() + added - dropped;
+      for (int i = 0; same && i < older.size() - dropped; i++)
+      if (newer[i] != older[i+dropped]) same = 1'b0;
+      if (same) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic void check_spread_state(block_item items[BPW]);
@@ -1230,9 +1253,12 @@ module tb_mrd_cr;
              count_before[p],
              model.spread[p].count
              ));
-      if (no_vote && !same_votes(model.spread[p].votes, votes_before[p]))
+      if (no_vote && !votes_appended(votes_before[p], model.spread[p].votes, int'(BPW)))
         fail($sformatf(
-             "model: block %0d pol %0d without a head changed the vote", items[0].number, p));
+             "model: block %0d pol %0d without a head took more than its tail sample into the vote",
+             items[0].number,
+             p
+             ));
     end
   endfunction
 
@@ -1400,7 +1426,7 @@ module tb_mrd_cr;
         got_x.push_back(x_out[k]);
         got_y.push_back(y_out[k]);
         symbols_checked += 2;
-        if (test == TEST_OUTLIER_SLIP || test == TEST_VALID_GAP) begin
+        if (test == TEST_OUTLIER_SLIP || test == TEST_VALID_GAP || test == TEST_WRAP_NOISE_FREE) begin
           if (!turns.exists(item.number)) turns[item.number] = new();
           for (int p = 0; p < 2; p++) begin
             mrd_cr_sym_t o = (p == 0) ? x_out[k] : y_out[k];
@@ -1742,6 +1768,7 @@ module tb_mrd_cr;
         entry.mask[b] = 1'b1;
         entry.result[b] = results[i];
         entry.item[b] = item;
+        item.result = results[i];
         item.measure = filled_before && !item.freq_new;
         if (!results[i].est_valid) invalid_blocks++;
         if (results[i].est_valid != item.all_valid)
@@ -1753,7 +1780,10 @@ module tb_mrd_cr;
                ));
         if (!first_seen) begin
           first_seen = 1'b1;
-          for (int p = 0; p < 2; p++) first_wraps[p] = wraps_of(item.middle[p]);
+          for (int p = 0; p < 2; p++) begin
+            first_wraps[p] = wraps_of(item.middle[p]);
+            for (int s = 0; s < SOURCES; s++) wrap_base[s][p] = first_wraps[p];
+          end
         end
         if (results[i].est_valid) begin
           if (!steps_due.exists(due + STEP_DELAY)) steps_due[due+STEP_DELAY] = new();
@@ -1766,7 +1796,6 @@ module tb_mrd_cr;
             check_step(MODEL, item, p, results[i].step[p]);
           end
         end
-        item.result = results[i];
         for (int p = 0; p < 2; p++) begin
           check_theta(MODEL, item, p, results[i].theta[p], results[i].votes[p]);
           check_track(MODEL, item, p, results[i].theta[p], results[i].track[p]);
@@ -1868,6 +1897,7 @@ module tb_mrd_cr;
       TEST_WRAP_NOISE_FREE: begin
         $display("tb_mrd_cr: %0d step checks (%0d steps), %0d decisions, %0d decision errors",
                  wrap_checks, wrap_steps, decisions_checked, decision_errors);
+        report_truth();
         if (wrap_checks == 0 || wrap_steps == 0 || decisions_checked == 0)
           fail("coverage: no wrap or decision checked");
         if (steps_up == 0 || steps_down == 0)

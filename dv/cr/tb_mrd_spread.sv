@@ -17,7 +17,8 @@ module tb_mrd_spread;
   localparam int COVER_SEGMENTS = 5 + int'(AVG_LOG2_MAX);
   localparam int COVER_OUTPUTS = 20;
   localparam int MAX_COVER_EXTRA = 3000;
-  localparam int REVERSAL_BLOCKS = 700;
+  localparam int REVERSAL_AT = 560;
+  localparam int REVERSAL_BLOCKS = 400;
 
   // The normalized cosine is within about 0.12% of the exact one
   localparam real COSINE_TOLERANCE = 0.0012 * 4096.0;
@@ -149,6 +150,7 @@ module tb_mrd_spread;
   segment_e segment_kind;
   int segment_left = -1;
   int segment_need = 0;
+  int segment_blocks = 0;
   int segments_done = 0;
   real segment_slope;
   real segment_sigma;
@@ -180,19 +182,12 @@ module tb_mrd_spread;
     // Long enough to fill the average and then give output for a while
     segment_left = (5 << segment_avg) / ((segment_format == FMT_QPSK) ? 4 : 2) + 30 +
         int'($urandom_range(90));
-    if (keep_slope && segments_done > COVER_SEGMENTS + 1) return 1'b0;
+    if (keep_slope && segments_done > COVER_SEGMENTS) return 1'b0;
 
-    // The slope of the long AVG_LOG2 9 segment reversed without a clear, so
-    // the full vote has to turn over
-    if (segments_done == COVER_SEGMENTS + 1) begin
-      segments_done++;
-      reversals++;
-      segment_avg = 4'(AVG_LOG2_MAX);
-      segment_format = FMT_QPSK;
-      segment_slope = -segment_slope;
-      segment_left = REVERSAL_BLOCKS;
-      return 1'b0;
-    end
+    // The first segment reverses its slope without a clear once the vote is
+    // full, so the full vote has to turn over
+    segment_blocks = 0;
+    if (segments_done == 0) segment_left += REVERSAL_BLOCKS;
 
     // Every kind early on, then at random
     if (segments_done <= 4)
@@ -240,6 +235,11 @@ module tb_mrd_spread;
     if (segment_left <= 0 && (segment_need <= 0 || segment_left < -MAX_COVER_EXTRA))
       new_frequency = new_segment();
     segment_left--;
+    segment_blocks++;
+    if (segments_done == 1 && segment_blocks == REVERSAL_AT) begin
+      segment_slope = -segment_slope;
+      reversals++;
+    end
 
     blk.kind = segment_kind;
     blk.slope = segment_slope;

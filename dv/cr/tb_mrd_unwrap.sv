@@ -530,16 +530,16 @@ module tb_mrd_unwrap;
         // count follows the true wraps exactly at blocks with an estimate and
         // within one step at predicted blocks
         for (int p = 0; p < 2; p++) begin
-          bit drift = blocks_now[b].kind == SEGMENT_DRIFT_UP ||
+          automatic bit drift = blocks_now[b].kind == SEGMENT_DRIFT_UP ||
               blocks_now[b].kind == SEGMENT_DRIFT_DOWN;
           if (!drift || blocks_now[b].freq_new || previous_block[p] != results[i].block - 1) begin
             drift_run[p] = 0;
             drift_ref[p] = 1'b0;
           end
           if (drift && drift_ref[p]) begin
-            int counted = (results[i].quad[p] - ref_quad[p]) & 3;
-            int truth = (blocks_now[b].wraps[p] - ref_wraps[p]) & 3;
-            int off = (counted - truth) & 3;
+            automatic int counted = (results[i].quad[p] - ref_quad[p]) & 3;
+            automatic int truth = (blocks_now[b].wraps[p] - ref_wraps[p]) & 3;
+            automatic int off = (counted - truth) & 3;
             wraps_checked++;
             if (!results[i].est_valid) predicted_checked++;
             if (results[i].est_valid ? off != 0 : off == 2)

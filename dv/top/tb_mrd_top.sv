@@ -252,6 +252,7 @@ module tb_mrd_top;
     valid = traffic && gap_hold == 0;
     if (gap_hold > 0) gap_hold--;
     if (valid && valid_probability < 1.0) valid = pattern_rng.uniform() < valid_probability;
+    valid = gaps_valid(valid);
 
     if (plant != null) begin
       for (int k = 0; k < PARALLEL; k++) begin
@@ -263,6 +264,7 @@ module tb_mrd_top;
         fec.record_tag(cycle, k, tag_x, tag_y);
       end
       fec.record_word(cycle, valid, !rst_n);
+      gaps_scramble(valid);
     end
     adc_valid = valid;
     ->tick;
@@ -1456,6 +1458,7 @@ module tb_mrd_top;
   `include "tb_mrd_top_preset.svh"
   `include "tb_mrd_top_modes.svh"
   `include "tb_mrd_top_format.svh"
+  `include "tb_mrd_top_gaps.svh"
 
   // Every core test and every group runs in a process of its own. Verilator
   // inlines each task into the process that calls it, and the g++ time of a
@@ -1493,7 +1496,7 @@ module tb_mrd_top;
   `MRD_CORE_TEST("bitexact", test_bitexact())
   `MRD_CORE_TEST("sweep", test_sweep())
 
-  localparam int unsigned GROUPS = 6;
+  localparam int unsigned GROUPS = 7;
   bit group_go[GROUPS];
   bit group_done[GROUPS];
   bit group_handled[GROUPS];
@@ -1532,6 +1535,12 @@ module tb_mrd_top;
     wait (group_go[5]);
     run_modes_test(test_name, group_handled[5]);
     group_done[5] = 1'b1;
+  end
+
+  initial begin
+    wait (group_go[6]);
+    run_gaps_test(test_name, group_handled[6]);
+    group_done[6] = 1'b1;
   end
 
   initial begin
@@ -1600,6 +1609,7 @@ module tb_mrd_top;
     setup_fest_test(test_name);
     setup_preset_test(test_name);
     setup_modes_test(test_name);
+    setup_gaps_test(test_name);
     pattern_rng   = new(seed + 99);
     scoreboard_on = 1'b0;
 `ifdef MRD_TOP_SCOREBOARD
@@ -1628,6 +1638,8 @@ module tb_mrd_top;
       ) + preset_test_cycles(
           test_name
       ) + modes_test_cycles(
+          test_name
+      ) + gaps_test_cycles(
           test_name
       );
 
