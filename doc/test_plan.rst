@@ -120,18 +120,27 @@ Unit tests
        format and joint mode, the noise-free bound, mid-block gaps, reset.
    * - ``tb_mrd_spread``
      - ``cr_spread_*``
-     - Every block spread bit-exact, AVG_LOG2 changes and their clear, RING_L,
-       the new-frequency clear, no ring pair, spread beyond π, restart.
+     - Every block spread and tracking spread bit-exact, AVG_LOG2 changes
+       and their clear, RING_L, the new-frequency clear, no ring pair, blocks
+       with only a head or only a tail direction sample, a slope reversed
+       under a full vote, spread beyond π, restart.
    * - ``tb_mrd_unwrap``
      - ``cr_unwrap_*``
-     - Every compensated symbol and quadrant step bit-exact, noise-free wraps
-       at ±1e-3, SECTIONS, held state over invalid blocks, restart.
+     - Every compensated symbol and the quadrant steps of blocks with an
+       estimate bit-exact, noise-free wraps at ±1e-3 also across predicted
+       blocks, SECTIONS, random angles and tracking spreads, restart.
    * - ``tb_mrd_cr``
      - ``cr_chain_*`` and the other ``cr_*`` cases
      - The carrier-recovery units connected as at the top, bit-exact, with
        the noise-free wrap, deadzone, bound and corner-case checks, a real
        spread tracked with its sign at ±5e-4 and 1e-3, and valid gaps at
-       every word position.
+       every word position (also at 128). The gap, wrap and outlier tests
+       also check the turn of every block against the true phase, which
+       must keep its quadrant offset once the spread average and 64
+       direction samples are in. ``cr_outlier_slip_*`` turns the SBPS
+       windows of single blocks by up to 0.68 rad and the middle symbols of
+       130 blocks at -7.15e-4 and +6.66e-4, and allows a quadrant error only
+       in the turned blocks.
    * - ``tb_mrd_fest``
      - ``fest_*``
      - The fourth powers rebuilt bit for bit, every spectrum bin against the
@@ -212,7 +221,9 @@ setting, forced slips at every pilot position, a format change under traffic,
 polarization swap and offset reporting, each reset alone in traffic with an
 access in the first cycle after it, APB errors and byte strobes, a valid
 gap while locked (with the lock waits in cycles as the sequencer counts
-them), and a settings sweep that commits random SBPS, SPREAD and
+them), invalid words at a residual offset while framed (``top_gap_offset_*``,
+random, bursts of 7, one in 29 and two in 64, random samples on the invalid
+words, no decision error allowed), and a settings sweep that commits random SBPS, SPREAD and
 MODE values under traffic until every value of every field has been used.
 The plant's transmitter runs on its own clock, and its ADC samples the
 band-limited line at the phase that ``o_pi_code`` steers. Further groups run
