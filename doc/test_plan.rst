@@ -1274,7 +1274,8 @@ earlier build. Each is also a line of the known issues in the README.
        ``tb_mrd_ctl`` only, with the maxima taken from its register table.
    * - carrier recovery
      - With invalid words and a residual frequency offset, blocks without an
-       estimate are decided with a held angle and can slip
+       estimate right after a settings change that clears the spread are
+       predicted with a zero spread and a short vote, and can err and slip
        (:doc:`carrier_recovery`, Blocks without an estimate). The gap runs
        ``top_*_sweep_gaps`` and ``top_*_latency_dfts`` and
        ``top_16qam_latency_fest`` of ``dv/tests/list_long`` are marked known
