@@ -237,7 +237,8 @@ decision latency while estimates land (``top_fest_*``).
 traffic in both formats, residual offsets of ±1e-3 in QPSK and 5e-4 in
 16QAM, latency, forced slips, format change, swap and offset, resets, random
 initial state, the estimator's interval test, the loop tests below,
-``top_preset_commit_p128`` and ``top_seq_format_spread_p128``.
+``top_preset_commit_p128``, ``top_seq_format_spread_p128`` and the
+invalid words at -6e-4, +7e-4 and -1e-3 (``top_gap_offset_*_p128``).
 ``dv/tests/list_long`` holds the traffic tests at 32 and 64, every other
 top-level test at 128 but ``top_adapt_swap_qpsk``, ``top_qpsk_fest_5e-3``
 and ``top_qpsk_fest_drift`` (the bring-ups and the estimator's word-split,
