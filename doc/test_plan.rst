@@ -120,18 +120,27 @@ Unit tests
        format and joint mode, the noise-free bound, mid-block gaps, reset.
    * - ``tb_mrd_spread``
      - ``cr_spread_*``
-     - Every block spread bit-exact, AVG_LOG2 changes and their clear, RING_L,
-       the new-frequency clear, no ring pair, spread beyond π, restart.
+     - Every block spread and tracking spread bit-exact, AVG_LOG2 changes
+       and their clear, RING_L, the new-frequency clear, no ring pair, blocks
+       with only a head or only a tail direction sample, a slope reversed
+       under a full vote, spread beyond π, restart.
    * - ``tb_mrd_unwrap``
      - ``cr_unwrap_*``
-     - Every compensated symbol and quadrant step bit-exact, noise-free wraps
-       at ±1e-3, SECTIONS, held state over invalid blocks, restart.
+     - Every compensated symbol and the quadrant steps of blocks with an
+       estimate bit-exact, noise-free wraps at ±1e-3 also across predicted
+       blocks, SECTIONS, random angles and tracking spreads, restart.
    * - ``tb_mrd_cr``
      - ``cr_chain_*`` and the other ``cr_*`` cases
      - The carrier-recovery units connected as at the top, bit-exact, with
        the noise-free wrap, deadzone, bound and corner-case checks, a real
        spread tracked with its sign at ±5e-4 and 1e-3, and valid gaps at
-       every word position.
+       every word position (also at 128). The gap, wrap and outlier tests
+       also check the turn of every block against the true phase, which
+       must keep its quadrant offset once the spread average and 64
+       direction samples are in. ``cr_outlier_slip_*`` turns the SBPS
+       windows of single blocks by up to 0.68 rad and the middle symbols of
+       130 blocks at -7.15e-4 and +6.66e-4, and allows a quadrant error only
+       in the turned blocks.
    * - ``tb_mrd_fest``
      - ``fest_*``
      - The fourth powers rebuilt bit for bit, every spectrum bin against the
@@ -212,7 +221,9 @@ setting, forced slips at every pilot position, a format change under traffic,
 polarization swap and offset reporting, each reset alone in traffic with an
 access in the first cycle after it, APB errors and byte strobes, a valid
 gap while locked (with the lock waits in cycles as the sequencer counts
-them), and a settings sweep that commits random SBPS, SPREAD and
+them), invalid words at a residual offset while framed (``top_gap_offset_*``,
+random, bursts of 7, one in 29 and two in 64, random samples on the invalid
+words, no decision error allowed), and a settings sweep that commits random SBPS, SPREAD and
 MODE values under traffic until every value of every field has been used.
 The plant's transmitter runs on its own clock, and its ADC samples the
 band-limited line at the phase that ``o_pi_code`` steers. Further groups run
@@ -226,7 +237,8 @@ decision latency while estimates land (``top_fest_*``).
 traffic in both formats, residual offsets of ±1e-3 in QPSK and 5e-4 in
 16QAM, latency, forced slips, format change, swap and offset, resets, random
 initial state, the estimator's interval test, the loop tests below,
-``top_preset_commit_p128`` and ``top_seq_format_spread_p128``.
+``top_preset_commit_p128``, ``top_seq_format_spread_p128`` and the
+invalid words at -6e-4, +7e-4 and -1e-3 (``top_gap_offset_*_p128``).
 ``dv/tests/list_long`` holds the traffic tests at 32 and 64, every other
 top-level test at 128 but ``top_adapt_swap_qpsk``, ``top_qpsk_fest_5e-3``
 and ``top_qpsk_fest_drift`` (the bring-ups and the estimator's word-split,
@@ -1303,7 +1315,8 @@ earlier build. Each is also a line of the known issues in the README.
        ``tb_mrd_ctl`` only, with the maxima taken from its register table.
    * - carrier recovery
      - With invalid words and a residual frequency offset, blocks without an
-       estimate are decided with a held angle and can slip
+       estimate right after a settings change that clears the spread are
+       predicted with a zero spread and a short vote, and can err and slip
        (:doc:`carrier_recovery`, Blocks without an estimate). The gap runs
        ``top_*_sweep_gaps`` and ``top_*_latency_dfts`` and
        ``top_16qam_latency_fest`` of ``dv/tests/list_long`` are marked known

@@ -253,6 +253,7 @@ module tb_mrd_top;
     valid = traffic && gap_hold == 0;
     if (gap_hold > 0) gap_hold--;
     if (valid && valid_probability < 1.0) valid = pattern_rng.uniform() < valid_probability;
+    valid = gaps_valid(valid);
 
     if (plant != null) begin
       for (int k = 0; k < PARALLEL; k++) begin
@@ -264,6 +265,7 @@ module tb_mrd_top;
         fec.record_tag(cycle, k, tag_x, tag_y);
       end
       fec.record_word(cycle, valid, !rst_n);
+      gaps_scramble(valid);
     end
     adc_valid = valid;
     ->tick;
@@ -1460,6 +1462,7 @@ module tb_mrd_top;
   `include "tb_mrd_top_tap.svh"
   `include "tb_mrd_top_nco.svh"
   `include "tb_mrd_top_slip.svh"
+  `include "tb_mrd_top_gaps.svh"
 
   // Every core test and every group runs in a process of its own. Verilator
   // inlines each task into the process that calls it, and the g++ time of a
@@ -1500,7 +1503,7 @@ module tb_mrd_top;
   `MRD_CORE_TEST("nco_rewrite", test_nco_rewrite())
   `MRD_CORE_TEST("slip_offsets", test_slip_offsets())
 
-  localparam int unsigned GROUPS = 6;
+  localparam int unsigned GROUPS = 7;
   bit group_go[GROUPS];
   bit group_done[GROUPS];
   bit group_handled[GROUPS];
@@ -1539,6 +1542,12 @@ module tb_mrd_top;
     wait (group_go[5]);
     run_modes_test(test_name, group_handled[5]);
     group_done[5] = 1'b1;
+  end
+
+  initial begin
+    wait (group_go[6]);
+    run_gaps_test(test_name, group_handled[6]);
+    group_done[6] = 1'b1;
   end
 
   initial begin
@@ -1608,6 +1617,7 @@ module tb_mrd_top;
     setup_preset_test(test_name);
     setup_modes_test(test_name);
     setup_nco_test(test_name);
+    setup_gaps_test(test_name);
     pattern_rng   = new(seed + 99);
     scoreboard_on = 1'b0;
 `ifdef MRD_TOP_SCOREBOARD
@@ -1638,6 +1648,8 @@ module tb_mrd_top;
       ) + modes_test_cycles(
           test_name
       ) + nco_test_cycles(
+          test_name
+      ) + gaps_test_cycles(
           test_name
       );
 
