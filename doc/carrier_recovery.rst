@@ -224,7 +224,10 @@ order:
    instead, as ``rnd(p0*2608, 12)`` with ``p0`` below. The sign comes from the vote, which is positive when the
    held entries sum to zero or more, and gives :math:`\theta_t`. The spread
    :math:`\hat\theta` is :math:`\theta_t`, or zero when the magnitude is below
-   ``SPREAD.DEADZONE``.
+   ``SPREAD.DEADZONE``. While the vote is empty :math:`\theta_t` is zero as
+   well, because an empty vote has no sign to give it (this happens in 16QAM
+   when the first spread samples come from blocks without a qualifying
+   middle symbol).
 
 The cosine of the mean vector is taken without a divide. Let ``a = |SC|``,
 ``b = |SS|`` and ``m = max(a, b)``. When ``m`` is zero, ``q = 4095``.
@@ -313,7 +316,8 @@ predicted from the history::
 The tracking spread is the phase change from the head to the tail of a block,
 and the step from one block's middle to the next is 64 symbols, so ``c``
 scales it by 64 over the mean head-to-tail distance. ``COAST_GAIN`` is 16 in
-QPSK and, in 16QAM, 16, 27, 35 or 41 for ``RING_L`` 1 to 4, because the head
+QPSK and, in 16QAM, 16, 27, 35 or 41 for ``RING_L`` 1 to 4, taken from the
+block's own ``FORMAT`` and ``RING_L``, because the head
 and tail are the first and last qualifying symbols among ``RING_L`` at each
 edge (mean distances 63, 62.33, 61.86 and 61.53 symbols).
 
