@@ -224,10 +224,11 @@ order:
    instead, as ``rnd(p0*2608, 12)`` with ``p0`` below. The sign comes from the vote, which is positive when the
    held entries sum to zero or more, and gives :math:`\theta_t`. The spread
    :math:`\hat\theta` is :math:`\theta_t`, or zero when the magnitude is below
-   ``SPREAD.DEADZONE``. While the vote is empty :math:`\theta_t` is zero as
-   well, because an empty vote has no sign to give it (this happens in 16QAM
-   when the first spread samples come from blocks without a qualifying
-   middle symbol).
+   ``SPREAD.DEADZONE``. While the vote is empty, :math:`\hat\theta` takes
+   the positive sign as above but :math:`\theta_t` is zero, because the
+   unwrapper must not follow a guessed sign (this happens in 16QAM when the
+   first spread samples come from blocks without a qualifying middle
+   symbol).
 
 The cosine of the mean vector is taken without a divide. Let ``a = |SC|``,
 ``b = |SS|`` and ``m = max(a, b)``. When ``m`` is zero, ``q = 4095``.
