@@ -33,8 +33,9 @@ block through `include/mrd_regs.h`.
   peak, floor, programmable interval) driving the NCO.
 - Serialized blind phase search (four to seven stages, window 8 to 32,
   per-polarization or joint cost), spread and direction estimation with a
-  normalized complex average, lead/lag unwrapping and sectioned
-  compensation.
+  normalized complex average and a vote of head and tail samples, lead/lag
+  unwrapping against a smoothed history, predicted angles for blocks
+  without an estimate, and sectioned compensation.
 - Pilot-aided frame alignment, quadrant and slip correction, Gray demapping,
   format change announced in-band.
 - Timing loop with a decision-free detector and Mueller-Muller, driving the
@@ -105,7 +106,7 @@ make coverage   # make test, then line, branch and cover-point coverage of rtl/
 make ci         # everything CI runs
 make test-long  # dv/tests/list_long: the top level at 32, 64 and 128, long sweeps
 make ber        # SNR gap to the floating-point model at BER 1e-3
-make slip       # cycle slips over 2^22 symbols at dfTs = +-1e-3
+make slip       # cycle slips over 2^22 symbols at 14 offsets in (0, 1e-3], both signs
 make slip-fest  # slips over 2^22 symbols with the estimator every 100 us
 make false-lock # false losses of lock and false slips over 2^22 symbols at BER 1e-3
 make synth      # hierarchical synthesis and slow-corner timing at 128, large units as slices
