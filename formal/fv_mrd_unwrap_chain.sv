@@ -131,8 +131,10 @@ module fv_mrd_unwrap_chain
   logic [2:0][BPW-1:0][1:0] ref_quad_d_r;
   logic [2:0][BPW-1:0] blk_r;
   logic [2:0] restart_r;
+  logic signed [BPW-1:0][ANGLE_W-1:0] theta_in_r;
 
   always_ff @(posedge i_clk) begin
+    theta_in_r <= i_theta;
     if (!i_rst_n) begin
       ref_step_r <= '0;
       blk_r <= '0;
@@ -200,7 +202,7 @@ module fv_mrd_unwrap_chain
         f_quad_rule : assert (!blk_r[2][b] || quad[b] == ref_quad_d_r[2][b]);
         f_step_rule : assert (step[b] == ref_step_r[1][b]);
         f_angle_rule : assert (!blk_r[1][b] || phi[b] == ref_angle_r[1][b]);
-        f_tilt : assert (!i_blk[b] || theta[b] == i_theta[b]);
+        f_tilt : assert (!blk_r[0][b] || theta[b] == theta_in_r[b]);
       end
     end
   end

@@ -1,6 +1,6 @@
 // Formal harness of the mrd_unwrap delay line: one word, picked by the
 // solver, leaves exactly at the latency of the carrier-recovery page with its
-// sideband, data and block sections, and nothing valid leaves before the first
+// sideband, data and block settings, and nothing valid leaves before the first
 // word after reset
 module fv_mrd_unwrap_delay
   import mrd_pkg::*;
@@ -21,7 +21,9 @@ module fv_mrd_unwrap_delay
     input logic signed [     BPW-1:0][ANGLE_W-1:0] i_phi_x,
     input logic signed [     BPW-1:0][ANGLE_W-1:0] i_phi_y,
     input logic signed [     BPW-1:0][ANGLE_W-1:0] i_theta_x,
-    input logic signed [     BPW-1:0][ANGLE_W-1:0] i_theta_y
+    input logic signed [     BPW-1:0][ANGLE_W-1:0] i_theta_y,
+    input logic signed [     BPW-1:0][ANGLE_W-1:0] i_track_x,
+    input logic signed [     BPW-1:0][ANGLE_W-1:0] i_track_y
 );
 
   // Latency from doc/carrier_recovery.rst (Timing). The rotation takes the
@@ -34,6 +36,15 @@ module fv_mrd_unwrap_delay
   localparam int unsigned DEPTH = DATA_LAT - 1;
   localparam int unsigned ROW_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(LAT + 2);
+  localparam int unsigned GAIN_W = 6;
+  localparam int unsigned SETTINGS_W = GAIN_W + 3;
+
+  // Coast gain and section code of a block, as the delay line packs them
+  function automatic logic [SETTINGS_W-1:0] settings_of(mrd_cr_cfg_t cfg);
+    int unsigned ring;
+    ring = (cfg.ring_l > 3'(RING_L_MAX)) ? RING_L_MAX : 32'(cfg.ring_l);
+    return {GAIN_W'(COAST_GAIN[cfg.format][ring]), cfg.sections};
+  endfunction
 
   // The first and last symbol of a word stand for the data. The others ride
   // in the same rows under the same pointers and are cut from the proof to
@@ -72,6 +83,8 @@ module fv_mrd_unwrap_delay
       .i_phi_y    (i_phi_y),
       .i_theta_x  (i_theta_x),
       .i_theta_y  (i_theta_y),
+      .i_track_x  (i_track_x),
+      .i_track_y  (i_track_y),
       .o_side     (side),
       .o_x        (),
       .o_y        ()
@@ -96,16 +109,16 @@ module fv_mrd_unwrap_delay
     end
   end
 
-  // Cycles since reset, row written in this cycle, and the section setting
-  // of the block of this word
+  // Cycles since reset, row written in this cycle, and the settings of the
+  // block of this word
   logic [COUNT_W-1:0] since_r;
   logic [ROW_W-1:0] row_r;
-  logic [BPW-1:0][2:0] sections_in;
-  logic [BPW-1:0][2:0] hold_r;
+  logic [BPW-1:0][SETTINGS_W-1:0] sections_in;
+  logic [BPW-1:0][SETTINGS_W-1:0] hold_r;
 
   always_comb begin
     for (int b = 0; b < BPW; b++) begin
-      sections_in[b] = i_side.first ? i_blk_cfg[b].sections : hold_r[b];
+      sections_in[b] = i_side.first ? settings_of(i_blk_cfg[b]) : hold_r[b];
     end
   end
 
@@ -113,7 +126,7 @@ module fv_mrd_unwrap_delay
     if (!i_rst_n) begin
       since_r <= '0;
       row_r   <= '0;
-      hold_r  <= {BPW{CR_CFG_DEFAULT.sections}};
+      hold_r  <= {BPW{settings_of(CR_CFG_DEFAULT)}};
     end else begin
       if (32'(since_r) < LAT) since_r <= since_r + 1'b1;
       row_r  <= (32'(row_r) == DEPTH - 1) ? '0 : row_r + 1'b1;
@@ -126,7 +139,7 @@ module fv_mrd_unwrap_delay
   logic [COUNT_W-1:0] age_r;
   logic               picked_r;
   watched_t           tag_r;
-  logic [BPW-1:0][2:0] tag_sections_r;
+  logic [BPW-1:0][SETTINGS_W-1:0] tag_sections_r;
   logic [ROW_W-1:0]   tag_row_r;
 
   always_ff @(posedge i_clk) begin
@@ -168,7 +181,7 @@ module fv_mrd_unwrap_delay
       f_data :
       assert (!in_flight || 32'(age_r) != DATA_LAT ||
           (u_dut.x_rot[0] == tag_r.x_first && u_dut.y_rot[PARALLEL-1] == tag_r.y_last));
-      f_sections : assert (!in_flight || 32'(age_r) != SECTIONS_LAT || u_dut.sections == tag_sections_r);
+      f_sections : assert (!in_flight || 32'(age_r) != SECTIONS_LAT || u_dut.u_delay.settings_out == tag_sections_r);
       f_quiet : assert (32'(since_r) >= LAT || !side.valid);
 
       // Pointers and fill level
@@ -209,13 +222,13 @@ module fv_mrd_unwrap_delay
   localparam int unsigned TILES = ($bits(row_t) + 63) / 64;
 
   logic [DEPTH-1:0][TILES*64-1:0] data_rows;
-  logic [DEPTH-1:0][BPW-1:0][2:0] sections_rows;
+  logic [DEPTH-1:0][BPW-1:0][SETTINGS_W-1:0] sections_rows;
 
   for (genvar r = 0; r < DEPTH; r++) begin : g_row
     for (genvar w = 0; w < TILES; w++) begin : g_tile
       assign data_rows[r][64*w+:64] = u_dut.u_delay.u_data_ram.g_macro.g_d[0].g_w[w].g_m.u_m.mem[r];
     end
-    assign sections_rows[r] = u_dut.u_delay.u_sections_ram.g_flops.mem[r];
+    assign sections_rows[r] = u_dut.u_delay.u_settings_ram.g_flops.mem[r];
 
     always_comb begin
       if (started_r && i_rst_n && in_flight && tag_row_r == ROW_W'(r)) begin

@@ -2,8 +2,9 @@
 // gets the angle of its section, the block angle plus its share of the spread,
 // and looks up the cosine and sine of that angle. Sections are never shorter
 // than a group, so one lookup per group covers every SECTIONS setting. The
-// spread arrives with the estimates and the block angle two cycles later, so
-// the section offsets are ready when the angle comes.
+// spread arrives a cycle after the section setting and the block angle a
+// cycle after the spread, so the section offsets are ready when the angle
+// comes.
 module mrd_unwrap_angle
   import mrd_pkg::*;
 #(
@@ -16,10 +17,11 @@ module mrd_unwrap_angle
     // Word of the block at this stage (0 at 64 and 128)
     input  logic        [       1:0]              i_word,
     input  logic        [   BPW-1:0][        2:0] i_sections,
+    // One cycle later
     input  logic signed [   BPW-1:0][ANGLE_W-1:0] i_theta,
-    // Two cycles after the spread
+    // Two cycles later
     input  logic signed [   BPW-1:0][ANGLE_W-1:0] i_phi,
-    // Three cycles after the spread
+    // Three cycles later
     output logic signed [GROUPS-1:0][ TRIG_W-1:0] o_cos,
     output logic signed [GROUPS-1:0][ TRIG_W-1:0] o_sin
 );
@@ -50,9 +52,9 @@ module mrd_unwrap_angle
     return $signed({1'b0, section, 1'b1}) - $signed(TILT_W'(1) << s);
   endfunction
 
-  // Tilt product
+  // Tilt weights
   logic        [   BPW-1:0][       2:0] shift;
-  logic signed [GROUPS-1:0][PROD_W-1:0] prod_nxt;
+  logic signed [GROUPS-1:0][TILT_W-1:0] weight;
 
   always_comb begin
     for (int b = 0; b < BPW; b++) begin
@@ -60,30 +62,32 @@ module mrd_unwrap_angle
     end
     for (int g = 0; g < GROUPS; g++) begin
       logic [POS_W-1:0] pos;
-      logic signed [TILT_W-1:0] weight;
       pos = POS_W'(int'(i_word) * BLOCK_GROUPS + g % BLOCK_GROUPS);
-      weight = tilt(pos, shift[g/BLOCK_GROUPS]);
-      prod_nxt[g] = PROD_W'($signed(i_theta[g/BLOCK_GROUPS])) * PROD_W'(weight);
+      weight[g] = tilt(pos, shift[g/BLOCK_GROUPS]);
     end
   end
 
   logic        [   BPW-1:0][       2:0] shift_r;
-  logic signed [GROUPS-1:0][PROD_W-1:0] prod_r;
+  logic signed [GROUPS-1:0][TILT_W-1:0] weight_r;
 
   always_ff @(posedge i_clk) begin
-    shift_r <= shift;
-    prod_r  <= prod_nxt;
+    shift_r  <= shift;
+    weight_r <= weight;
   end
 
-  // Section offset with the half index step
+  // Section offset with the half index step, the rounding term added in the
+  // product's own adder
   logic signed [GROUPS-1:0][ANGLE_W-1:0] offset_nxt;
   logic signed [GROUPS-1:0][ANGLE_W-1:0] offset_r;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      logic [2:0] s;
+      logic        [       2:0] s;
+      logic signed [PROD_W-1:0] tilted;
       s = shift_r[g/BLOCK_GROUPS];
-      offset_nxt[g] = ANGLE_W'((prod_r[g] + (OFFSET_ROUND <<< s)) >>> (s + 3'd1));
+      tilted = PROD_W'($signed(i_theta[g/BLOCK_GROUPS])) * PROD_W'($signed(weight_r[g])) +
+          (OFFSET_ROUND <<< s);
+      offset_nxt[g] = ANGLE_W'(tilted >>> (s + 3'd1));
     end
   end
 

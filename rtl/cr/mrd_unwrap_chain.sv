@@ -22,7 +22,7 @@ module mrd_unwrap_chain
     input  logic signed [BPW-1:0][ANGLE_W-1:0] i_theta,
     input  logic signed [BPW-1:0][ANGLE_W-1:0] i_track,
     input  logic        [BPW-1:0][ GAIN_W-1:0] i_gain,
-    // Spread of the block at the angle stage, combinational
+    // Spread per block, one cycle after the estimates, held for the block
     output logic signed [BPW-1:0][ANGLE_W-1:0] o_theta,
     // Angle per block, two cycles after the estimates, held for the block
     output logic signed [BPW-1:0][ANGLE_W-1:0] o_phi,
@@ -73,7 +73,6 @@ module mrd_unwrap_chain
     assign factor = {2'b01, (GAIN_FRAC - GAIN_W)'(0), i_gain[b]};
     assign product = PRODUCT_W'($signed(i_track[b])) * PRODUCT_W'($signed(factor));
     assign coast_nxt[b] = COAST_W'((product + GAIN_HALF) >>> GAIN_FRAC);
-    assign o_theta[b] = i_blk[b] ? i_theta[b] : theta_r[b];
   end
 
   always_ff @(posedge i_clk) begin
@@ -82,7 +81,9 @@ module mrd_unwrap_chain
       theta_r <= '0;
     end else begin
       track_prev_r <= prev_track[BPW];
-      theta_r <= o_theta;
+      for (int b = 0; b < BPW; b++) begin
+        if (i_blk[b]) theta_r[b] <= i_theta[b];
+      end
     end
   end
 
@@ -166,7 +167,8 @@ module mrd_unwrap_chain
     end
   end
 
-  assign o_phi = phi_r;
+  assign o_theta = theta_r;
+  assign o_phi   = phi_r;
 
   // Quadrant count
   logic signed [BPW-1:0][1:0] step_r;
