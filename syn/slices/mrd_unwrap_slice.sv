@@ -1,9 +1,8 @@
 // Layout slice of mrd_unwrap: the quadrant chain and section angles of one
-// polarization. The estimate ports feed the chain's history-free sums and the
-// tilt product, the history chain closes on itself and feeds the block angle
-// into the table index, and both ends stay ports and flops here. Restart,
-// word, sections and gain come from registers in the unit, so they are
-// registered here too.
+// polarization. The estimate ports feed the chain's history-free sums, the
+// history chain closes on itself and feeds the block angle into the table
+// index, and both ends stay ports and flops here. Restart, word, sections and
+// gain come from registers in the unit, so they are registered here too.
 module mrd_unwrap_slice
   import mrd_pkg::*;
 #(
