@@ -72,6 +72,7 @@ module fv_mrd_unwrap_chain
   logic [BPW:0][1:0] ref_quad;
   logic signed [BPW-1:0][1:0] ref_step;
   logic signed [BPW-1:0][ANGLE_W-1:0] ref_angle;
+  wide_t [BPW-1:0] ref_coast;
   logic [BPW-1:0] est;
 
   always_comb begin
@@ -89,6 +90,7 @@ module fv_mrd_unwrap_chain
       est[b] = i_blk[b] && i_est_valid[b];
       d2 = 2 * (history - angle) + prev_spread + spread;
       coast = spread + ((spread * gain + 512) >>> 10);
+      ref_coast[b] = coast;
       ahead = history + coast;
       if (est[b]) begin
         if (d2 > ANGLE_QUARTER) ref_step[b] = 2'sd1;
@@ -132,9 +134,11 @@ module fv_mrd_unwrap_chain
   logic [2:0][BPW-1:0] blk_r;
   logic [2:0] restart_r;
   logic signed [BPW-1:0][ANGLE_W-1:0] theta_in_r;
+  wide_t [BPW-1:0] ref_coast_r;
 
   always_ff @(posedge i_clk) begin
     theta_in_r <= i_theta;
+    ref_coast_r <= ref_coast;
     if (!i_rst_n) begin
       ref_step_r <= '0;
       blk_r <= '0;
@@ -198,6 +202,8 @@ module fv_mrd_unwrap_chain
   for (genvar b = 0; b < BPW; b++) begin : g_check
     always_ff @(posedge i_clk) begin
       if (past_valid_r && i_rst_n) begin
+        // The coast term on its own, so that the chain checks need no product
+        f_coast_term : assert ($signed(u_dut.coast_r[b]) == $signed(ref_coast_r[b]));
         f_quad_one_step : assert (!blk_r[2][b] || (quad[b] - prev_quad[b]) != 2'd2);
         f_quad_rule : assert (!blk_r[2][b] || quad[b] == ref_quad_d_r[2][b]);
         f_step_rule : assert (step[b] == ref_step_r[1][b]);

@@ -5,7 +5,7 @@ p16
 
 [options]
 mode prove
-depth 6
+depth 5
 
 [engines]
 smtbmc yices
