@@ -96,7 +96,8 @@ module fv_mrd_unwrap_chain
         if (d2 > ANGLE_QUARTER) ref_step[b] = 2'sd1;
         else if (d2 < -ANGLE_QUARTER) ref_step[b] = -2'sd1;
         else ref_step[b] = 2'sd0;
-        next = angle + ((d2 - 2 * ANGLE_QUARTER * REF_W'($signed(ref_step[b])) + 2) >>> 2);
+        if (spread == 0) next = angle;
+        else next = angle + ((d2 - 2 * ANGLE_QUARTER * REF_W'($signed(ref_step[b])) + 2) >>> 2);
         ref_angle[b] = i_phi[b];
       end else if (i_blk[b]) begin
         if (ahead >= ANGLE_EIGHTH) ref_step[b] = 2'sd1;
@@ -137,7 +138,7 @@ module fv_mrd_unwrap_chain
   wide_t [BPW-1:0] ref_coast_r;
 
   always_ff @(posedge i_clk) begin
-    theta_in_r <= i_theta;
+    theta_in_r  <= i_theta;
     ref_coast_r <= ref_coast;
     if (!i_rst_n) begin
       ref_step_r <= '0;
@@ -191,7 +192,8 @@ module fv_mrd_unwrap_chain
   // The history stays within a quarter turn, as the rule promises.
   always_ff @(posedge i_clk) begin
     if (past_valid_r && i_rst_n) begin
-      f_hist_range : assert ($signed(ref_hist_r) >= -ANGLE_QUARTER && $signed(ref_hist_r) <= ANGLE_QUARTER);
+      f_hist_range :
+      assert ($signed(ref_hist_r) >= -ANGLE_QUARTER && $signed(ref_hist_r) <= ANGLE_QUARTER);
       f_hist_angle : assert (u_dut.hist_r == ref_hist_back_r);
       f_hist_track : assert (u_dut.track_prev_r == ref_track_r);
       f_hist_quad : assert (u_dut.hist_quad_r == ref_quad_back_r[1]);

@@ -115,6 +115,8 @@ package mrd_pkg;
   localparam int unsigned RSQRT_W = 13;
   localparam int unsigned ACOS_ADDR_W = 10;
   localparam int unsigned ACOS_W = 14;
+  localparam int unsigned SPREAD_SINE_GAIN = 2608;
+  localparam int signed SPREAD_SINE_FROM = 4032;
   localparam int unsigned VOTE_LEN = 1023;
   localparam int unsigned RING_L_MAX = 4;
 

@@ -133,6 +133,7 @@ module mrd_spread
     logic signed [SPREAD_SUM_W-1:0] sum_s[BPW];
     logic [BPW-1:0] full;
     logic [BPW-1:0] vote_pos;
+    logic [BPW-1:0] vote_empty;
 
     mrd_spread_avg #(
         .PARALLEL(PARALLEL)
@@ -150,21 +151,23 @@ module mrd_spread
         .o_sum_c     (sum_c),
         .o_sum_s     (sum_s),
         .o_full      (full),
-        .o_vote_pos  (vote_pos)
+        .o_vote_pos  (vote_pos),
+        .o_vote_empty(vote_empty)
     );
 
     for (genvar b = 0; b < int'(BPW); b++) begin : g_theta
       mrd_spread_theta u_theta (
-          .i_clk     (i_clk),
-          .i_rst_n   (i_rst_n),
-          .i_tick    (tick_r[AVG_AT]),
-          .i_sum_c   (sum_c[b]),
-          .i_sum_s   (sum_s[b]),
-          .i_full    (full[b]),
-          .i_vote_pos(vote_pos[b]),
-          .i_deadzone(deadzone_r[AVG_AT][b]),
-          .o_track   (track[p][b]),
-          .o_theta   (theta[p][b])
+          .i_clk       (i_clk),
+          .i_rst_n     (i_rst_n),
+          .i_tick      (tick_r[AVG_AT]),
+          .i_sum_c     (sum_c[b]),
+          .i_sum_s     (sum_s[b]),
+          .i_full      (full[b]),
+          .i_vote_pos  (vote_pos[b]),
+          .i_vote_empty(vote_empty[b]),
+          .i_deadzone  (deadzone_r[AVG_AT][b]),
+          .o_track     (track[p][b]),
+          .o_theta     (theta[p][b])
       );
     end
   end
@@ -230,9 +233,11 @@ module mrd_spread
                    && (track_y <= THETA_MAX) && (track_y >= -THETA_MAX))
     else $error("mrd_spread: spread beyond pi/4 in block %0d", b);
 
+    // An empty vote leaves the tracking spread at zero and the spread positive
     a_theta_from_track :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_blk[b] |-> ((theta_x == '0) || (theta_x == track_x)) && ((theta_y == '0) || (theta_y == track_y)))
+      o_blk[b] |-> ((theta_x == '0) || (theta_x == track_x) || ((track_x == '0) && (theta_x > 0)))
+                   && ((theta_y == '0) || (theta_y == track_y) || ((track_y == '0) && (theta_y > 0))))
     else $error("mrd_spread: deadzoned spread differs from the tracking spread in block %0d", b);
   end
 

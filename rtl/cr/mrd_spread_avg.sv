@@ -26,7 +26,8 @@ module mrd_spread_avg
     output logic signed      [SPREAD_SUM_W-1:0]            o_sum_c     [BPW],
     output logic signed      [SPREAD_SUM_W-1:0]            o_sum_s     [BPW],
     output logic             [         BPW-1:0]            o_full,
-    output logic             [         BPW-1:0]            o_vote_pos
+    output logic             [         BPW-1:0]            o_vote_pos,
+    output logic             [         BPW-1:0]            o_vote_empty
 );
 
   localparam int unsigned PTR_W = AVG_LOG2_MAX;
@@ -218,19 +219,20 @@ module mrd_spread_avg
   logic             [VOTE_LEN-1:0] vote_hist_r;
   logic             [  HELD_W-1:0] vote_held_r;
   logic signed      [ TALLY_W-1:0] vote_tally_r;
-  mrd_spread_pair_t                recent_r        [NEAR];
+  mrd_spread_pair_t                recent_r         [NEAR];
 
-  mrd_spread_pair_t                old             [ BPW];
+  mrd_spread_pair_t                old              [ BPW];
   logic             [     BPW-1:0] sub;
   logic             [     BPW-1:0] full_after;
-  logic             [   CNT_W-1:0] count_after     [ BPW];
-  logic signed      [   SUM_W-1:0] sum_c_after     [ BPW];
-  logic signed      [   SUM_W-1:0] sum_s_after     [ BPW];
+  logic             [   CNT_W-1:0] count_after      [ BPW];
+  logic signed      [   SUM_W-1:0] sum_c_after      [ BPW];
+  logic signed      [   SUM_W-1:0] sum_s_after      [ BPW];
   logic             [VOTE_LEN-1:0] vote_hist_nxt;
   logic             [  HELD_W-1:0] vote_held_nxt;
   logic signed      [ TALLY_W-1:0] vote_tally_nxt;
   logic             [     BPW-1:0] vote_sign_after;
-  mrd_spread_pair_t                recent_nxt      [NEAR];
+  logic             [     BPW-1:0] vote_empty_after;
+  mrd_spread_pair_t                recent_nxt       [NEAR];
 
   // Leaving pair, from the flops for short windows
   always_comb begin
@@ -322,7 +324,8 @@ module mrd_spread_avg
           hist  = {hist[VOTE_LEN-2:0], a_dir_pos_r[b][d]};
         end
       end
-      vote_sign_after[b] = (base + TALLY_W'(delta)) >= 0;
+      vote_sign_after[b]  = (base + TALLY_W'(delta)) >= 0;
+      vote_empty_after[b] = held == '0;
     end
     vote_tally_nxt = base + TALLY_W'(delta);
     vote_hist_nxt  = hist;
@@ -351,10 +354,11 @@ module mrd_spread_avg
   end
 
   // Per-block results
-  logic signed [SUM_W-1:0] sum_c_out_r[BPW];
-  logic signed [SUM_W-1:0] sum_s_out_r[BPW];
+  logic signed [SUM_W-1:0] sum_c_out_r [BPW];
+  logic signed [SUM_W-1:0] sum_s_out_r [BPW];
   logic        [  BPW-1:0] full_out_r;
   logic        [  BPW-1:0] vote_out_r;
+  logic        [  BPW-1:0] empty_out_r;
 
   always_ff @(posedge i_clk) begin
     if (a_tick_r) begin
@@ -362,13 +366,15 @@ module mrd_spread_avg
       sum_s_out_r <= sum_s_after;
       full_out_r  <= full_after;
       vote_out_r  <= vote_sign_after;
+      empty_out_r <= vote_empty_after;
     end
   end
 
-  assign o_sum_c    = sum_c_out_r;
-  assign o_sum_s    = sum_s_out_r;
-  assign o_full     = full_out_r;
-  assign o_vote_pos = vote_out_r;
+  assign o_sum_c      = sum_c_out_r;
+  assign o_sum_s      = sum_s_out_r;
+  assign o_full       = full_out_r;
+  assign o_vote_pos   = vote_out_r;
+  assign o_vote_empty = empty_out_r;
 
   // Assertions
   for (genvar b = 0; b < int'(BPW); b++) begin : g_chk
@@ -421,6 +427,11 @@ module mrd_spread_avg
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(vote_tally_r) == vote_entries)
   else
     $error("mrd_spread_avg: vote tally %0d, held entries sum to %0d", vote_tally_r, vote_entries);
+
+  a_empty_vote_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_tick_r |-> ((vote_empty_after & ~vote_sign_after) == '0))
+  else $error("mrd_spread_avg: empty vote with a negative sign");
 
   a_clear_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

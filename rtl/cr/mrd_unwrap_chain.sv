@@ -1,7 +1,9 @@
 // Quadrant chain of one polarization. Every block updates the history angle,
 // the previous tracking spread and the quadrant count in symbol order: a block
 // with an estimate by the lead/lag rule against the history, one without by
-// the history advanced by its own spread. We add up everything that does not
+// the history advanced by its own spread. While the tracking spread is zero a
+// block with an estimate takes its own angle as the history, which is a
+// select beside the adder. We add up everything that does not
 // depend on the history when the estimates arrive, so the next cycle holds
 // only the history chain, one add, a threshold and a top-bit adjust per block.
 // The count of the blocks is a two-bit add one stage later.
@@ -51,6 +53,7 @@ module mrd_unwrap_chain
   logic signed [ANGLE_W-1:0]              track_prev_r;
   logic signed [      BPW:0][ANGLE_W-1:0] prev_track;
   logic        [    BPW-1:0]              est;
+  logic        [    BPW-1:0]              own;
   logic signed [    BPW-1:0][ WIDE_W-1:0] lead_nxt;
   logic signed [    BPW-1:0][ WIDE_W-1:0] ahead_nxt;
   logic signed [    BPW-1:0][COAST_W-1:0] coast_nxt;
@@ -65,6 +68,7 @@ module mrd_unwrap_chain
     logic signed [PRODUCT_W-1:0] product;
 
     assign est[b] = i_blk[b] && i_est_valid[b];
+    assign own[b] = est[b] && (i_track[b] == '0);
     assign prev_track[b+1] = i_blk[b] ? i_track[b] : prev_track[b];
     assign spread_sum = WIDE_W'($signed(prev_track[b])) + WIDE_W'($signed(i_track[b]));
     assign twice_phi = WIDE_W'($signed({i_phi[b], 1'b0}));
@@ -93,6 +97,7 @@ module mrd_unwrap_chain
   logic signed [BPW-1:0][COAST_W-1:0] coast_r;
   logic signed [BPW-1:0][ANGLE_W-1:0] phi_e1_r;
   logic        [BPW-1:0]              est_e1_r;
+  logic        [BPW-1:0]              own_e1_r;
   logic        [BPW-1:0]              blk_e1_r;
   logic                               restart_e1_r;
 
@@ -106,10 +111,12 @@ module mrd_unwrap_chain
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       est_e1_r <= '0;
+      own_e1_r <= '0;
       blk_e1_r <= '0;
       restart_e1_r <= 1'b0;
     end else begin
       est_e1_r <= est;
+      own_e1_r <= own;
       blk_e1_r <= i_blk;
       restart_e1_r <= i_restart;
     end
@@ -153,7 +160,8 @@ module mrd_unwrap_chain
     assign coast_hist = ANGLE_W'(coast) - (ANGLE_W'(coast_step) <<< (ANGLE_W - 2));
 
     assign step_nxt[b] = est_e1_r[b] ? est_step : blk_e1_r[b] ? coast_step : 2'sd0;
-    assign hist[b+1] = est_e1_r[b] ? est_hist : blk_e1_r[b] ? coast_hist : hist[b];
+    assign hist[b+1] = own_e1_r[b] ? phi_e1_r[b] :
+        est_e1_r[b] ? est_hist : blk_e1_r[b] ? coast_hist : hist[b];
     assign phi_nxt[b] = est_e1_r[b] ? phi_e1_r[b] : blk_e1_r[b] ? coast_hist : phi_r[b];
   end
 
@@ -249,7 +257,8 @@ module mrd_unwrap_chain
         if (d2 > ANGLE_QUARTER) step = 1;
         else if (d2 < -ANGLE_QUARTER) step = -1;
         else step = 0;
-        sva_hist[b] = ANGLE_W'(phi + ((d2 - 2 * ANGLE_QUARTER * step + 2) >>> 2));
+        if (spread == 0) sva_hist[b] = ANGLE_W'(phi);
+        else sva_hist[b] = ANGLE_W'(phi + ((d2 - 2 * ANGLE_QUARTER * step + 2) >>> 2));
       end else begin
         coast = spread + ((spread * int'(sva_gain_r[b]) + 512) >>> 10);
         ahead = history + coast;
@@ -324,6 +333,9 @@ module mrd_unwrap_chain
 
   c_step_down :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) step_r[0] == -2'sd1);
+
+  c_own_angle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) own_e1_r[0] && (step_nxt[0] != 2'sd0));
 
   c_coast_step :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
