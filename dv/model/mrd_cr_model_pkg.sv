@@ -28,6 +28,10 @@ package mrd_cr_model_pkg;
   localparam int unsigned COAST_GAIN_QPSK = 16;
   localparam int unsigned COAST_GAIN_16QAM[RING_L_MAX] = '{16, 27, 35, 41};
 
+  // Spread magnitude from the sine near zero
+  localparam longint SINE_FROM_COSINE = 4032;
+  localparam longint SINE_GAIN = 2608;
+
   // Arithmetic helpers
 
   function automatic longint rnd(longint v, int unsigned f);
@@ -242,9 +246,11 @@ package mrd_cr_model_pkg;
   endfunction
 
   // Cosine of the angle of (sc, ss), scaled to 4096, in [-4095, 4095]. The
-  // leading-one position n of max(|sc|, |ss|) comes back in lead (-1 when
-  // zero) and the extra shift of the square in k.
-  function automatic longint mean_cosine(longint sc, longint ss, output int lead, output int k);
+  // magnitude of its sine comes back in sine, the leading-one position n of
+  // max(|sc|, |ss|) in lead (-1 when zero) and the extra shift of the square
+  // in k.
+  function automatic longint mean_cosine(longint sc, longint ss, output longint sine,
+                                         output int lead, output int k);
     longint a = abs_value(sc);
     longint b = abs_value(ss);
     longint m = (a > b) ? a : b;
@@ -252,6 +258,7 @@ package mrd_cr_model_pkg;
     int n;
     lead = -1;
     k = 0;
+    sine = 0;
     if (m == 0) return COS_UNIT - 1;
     n = leading_one(m);
     lead = n;
@@ -270,6 +277,8 @@ package mrd_cr_model_pkg;
     r  = rsqrt_entry(int'(f >> RSQRT_SHIFT) - int'(RSQRT_BASE));
     q0 = rnd(a1 * r, 12 + k);
     if (q0 > COS_UNIT - 1) q0 = COS_UNIT - 1;
+    sine = rnd(b1 * r, 12 + k);
+    if (sine > COS_UNIT - 1) sine = COS_UNIT - 1;
     return (sc >= 0) ? q0 : -q0;
   endfunction
 
@@ -290,6 +299,8 @@ package mrd_cr_model_pkg;
     int lead;
     int scale_k;
     longint cosine;
+    longint sine;
+    bit from_sine;
 
     function new();
       reset();
@@ -309,6 +320,8 @@ package mrd_cr_model_pkg;
       lead    = -2;
       scale_k = 0;
       cosine  = 0;
+      sine    = 0;
+      from_sine = 0;
       samples.delete();
       votes.delete();
     endfunction
@@ -378,13 +391,21 @@ package mrd_cr_model_pkg;
       // Output
       lead  = -2;
       track = 0;
+      from_sine = 0;
       if (count < (1 << a)) return 0;
-      cosine = mean_cosine(sum_c, sum_s, lead, scale_k);
-      index = ACOS_ADDR_W'((cosine + COS_UNIT) >> 3);
-      magnitude = int'(ACOS_TABLE[index]);
-      track = (vote_sum >= 0) ? magnitude : -magnitude;
+      cosine = mean_cosine(sum_c, sum_s, sine, lead, scale_k);
+      from_sine = (cosine >= SINE_FROM_COSINE);
+      if (from_sine) begin
+        magnitude = int'(rnd(sine * SINE_GAIN, 12));
+      end else begin
+        index = ACOS_ADDR_W'((cosine + COS_UNIT) >> 3);
+        magnitude = int'(ACOS_TABLE[index]);
+      end
+
+      // Empty vote: no tracking spread, positive spread
+      if (votes.size() != 0) track = (vote_sum >= 0) ? magnitude : -magnitude;
       if (magnitude < int'(cfg.deadzone)) return 0;
-      return track;
+      return (vote_sum >= 0) ? magnitude : -magnitude;
     endfunction
   endclass
 
@@ -433,7 +454,8 @@ package mrd_cr_model_pkg;
           $error("mrd_cr_model: D2 %0d out of 17 bits", compare);
         if (compare > QUARTER) step = 1;
         else if (compare < -QUARTER) step = -1;
-        history = phi_new + int'((compare - 2 * QUARTER * step + 2) >>> 2);
+        if (track_new != 0) history = phi_new + int'((compare - 2 * QUARTER * step + 2) >>> 2);
+        else history = phi_new;
         phi = phi_new;
       end else begin
         longint coast = longint'(track_new) +
@@ -512,6 +534,8 @@ package mrd_cr_model_pkg;
     int lead[2];
     int scale_k[2];
     longint cosine[2];
+    longint sine[2];
+    bit from_sine[2];
     longint sum_c[2];
     longint sum_s[2];
     mrd_cr_cfg_t cfg;
@@ -599,6 +623,8 @@ package mrd_cr_model_pkg;
         r.lead[p] = spread[p].lead;
         r.scale_k[p] = spread[p].scale_k;
         r.cosine[p] = spread[p].cosine;
+        r.sine[p] = spread[p].sine;
+        r.from_sine[p] = spread[p].from_sine;
         r.sum_c[p] = spread[p].sum_c;
         r.sum_s[p] = spread[p].sum_s;
       end

@@ -182,9 +182,12 @@ def spread(blocks, valid, clear, cfgs):
         size = abs(state.total)
         cosine = 1.0 if size == 0.0 else min(1.0, max(-1.0, state.total.real / size))
         magnitude = math.acos(cosine) / 4.0
-        track[b] = magnitude if state.vote_sum >= 0 else -magnitude
+        signed = magnitude if state.vote_sum >= 0 else -magnitude
+        # An empty vote has no sign for the unwrapper to follow
+        if state.votes:
+            track[b] = signed
         if magnitude >= cfg.deadzone:
-            theta[b] = track[b]
+            theta[b] = signed
     return theta, track
 
 
@@ -203,7 +206,7 @@ def unwrap(phi, theta, track, valid, blocks, cfgs):
         if valid[b]:
             d2 = 2.0 * (history - phi[b]) + track_prev + track[b]
             step = 1 if d2 > quarter else -1 if d2 < -quarter else 0
-            history = phi[b] + (d2 - 2.0 * quarter * step) / 4.0
+            history = phi[b] + (d2 - 2.0 * quarter * step) / 4.0 if track[b] != 0.0 else phi[b]
             angle = phi[b]
         else:
             a = history + track[b] * (1.0 + coast_gain(cfgs[b]) / 1024.0)
