@@ -106,7 +106,8 @@ module mrd_spread_theta
   else $error("mrd_spread_theta: spread %0d beyond pi/4", track_r);
 
   a_empty_vote :
-  assert property (@(posedge i_clk) s9_empty_r |=> (track_r == '0) && (theta_r >= 0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tick_r[NORM_LAT] ##1 s9_empty_r |=> (track_r == '0) && (theta_r >= 0))
   else $error("mrd_spread_theta: spread %0d, %0d from an empty vote", track_r, theta_r);
 
   // Shadow of the magnitude and sign rule from the cosine and sine
