@@ -13,8 +13,9 @@ module tb_mrd_spread;
   localparam int WATCHDOG_CYCLES = CYCLES + 2000;
   localparam int MAX_REPORTS = 10;
 
-  // Segments 5 to COVER_SEGMENTS step AVG_LOG2 through 0 to 9
-  localparam int COVER_SEGMENTS = 5 + int'(AVG_LOG2_MAX);
+  // Segments SWEEP_FIRST to COVER_SEGMENTS step AVG_LOG2 through 0 to 9
+  localparam int SWEEP_FIRST = 8;
+  localparam int COVER_SEGMENTS = SWEEP_FIRST + int'(AVG_LOG2_MAX);
   localparam int COVER_OUTPUTS = 20;
   localparam int MAX_COVER_EXTRA = 3000;
   localparam int REVERSAL_AT = 560;
@@ -23,11 +24,26 @@ module tb_mrd_spread;
   // The normalized cosine is within about 0.12% of the exact one
   localparam real COSINE_TOLERANCE = 0.0012 * 4096.0;
 
+  // Below 0.175 rad of fourth-power angle the magnitude comes from the sine,
+  // within 3 units of the arcsine plus the normalization error of the sine
+  localparam real SINE_REGION = 0.175;
+  localparam real SINE_TOLERANCE = 3.0 + COSINE_TOLERANCE * 2608.0 / 4096.0 + 0.5;
+
+  // Directed segments before the AVG_LOG2 sweep and the least each must give
+  localparam int EXACT_SEGMENT = 5;
+  localparam int SMALL_SEGMENT = 6;
+  localparam int EMPTY_SEGMENT = 7;
+  localparam int EXACT_MIN = 40;
+  localparam int SINE_MIN = 40;
+  localparam int EMPTY_MIN = 10;
+
   typedef enum int {
     SEGMENT_NORMAL,
     SEGMENT_NOISY,
     SEGMENT_WIDE,
-    SEGMENT_ZERO
+    SEGMENT_ZERO,
+    SEGMENT_EXACT,
+    SEGMENT_SMALL
   } segment_e;
 
   // Clock and DUT
@@ -116,6 +132,13 @@ module tb_mrd_spread;
   int norm_k[2] = '{default: 0};
   int cosine_checked = 0;
   real cosine_worst = 0.0;
+  int exact_checked = 0;
+  int sine_checked = 0;
+  int sine_nonzero = 0;
+  int sine_theta = 0;
+  real sine_worst = 0.0;
+  int empty_filled = 0;
+  int empty_theta = 0;
   int trace_block = -1;
 
   function automatic void fail(string msg);
@@ -156,6 +179,8 @@ module tb_mrd_spread;
   real segment_sigma;
   mrd_format_e segment_format;
   logic [3:0] segment_avg;
+  int no_middle_left = 0;
+  bit snap_phase = 1'b0;
   real phase[2];
 
   // Returns 1 when the phase slope changes, which the NCO flags as a new frequency
@@ -167,14 +192,14 @@ module tb_mrd_spread;
     if (a_pick < 6) segment_avg = 4'd0;
     else if (a_pick < 8) segment_avg = 4'(AVG_LOG2_MAX);
     else segment_avg = 4'($urandom_range(AVG_LOG2_MAX - 1, 1));
-    if (segments_done <= 4) segment_avg = 4'($urandom_range(3));
+    if (segments_done < SWEEP_FIRST) segment_avg = 4'($urandom_range(3));
     if (segments_done == 0) segment_avg = 4'(AVG_LOG2_MAX);
     if (segments_done == 3) segment_avg = 4'd0;
 
     // Then every AVG_LOG2 in turn, each held until it has given nonzero spreads
     segment_need = 0;
-    if (segments_done > 4 && segments_done <= COVER_SEGMENTS) begin
-      segment_avg  = 4'(segments_done - 5);
+    if (segments_done >= SWEEP_FIRST && segments_done <= COVER_SEGMENTS) begin
+      segment_avg  = 4'(segments_done - SWEEP_FIRST);
       segment_need = COVER_OUTPUTS;
     end
     if (segment_avg == 4'(AVG_LOG2_MAX)) segment_format = FMT_QPSK;
@@ -191,11 +216,24 @@ module tb_mrd_spread;
 
     // Every kind early on, then at random
     if (segments_done <= 4)
-      pick = (segments_done == 1) ? 80 : (segments_done == 2) ? 95 : (segments_done == 4) ? 60 : 0;
+      pick = (segments_done == 1) ? 70 : (segments_done == 2) ? 80 : (segments_done == 4) ? 50 : 0;
+    else if (segments_done == EXACT_SEGMENT) pick = 85;
+    else if (segments_done == SMALL_SEGMENT) pick = 95;
     else if (segments_done <= COVER_SEGMENTS) pick = 0;
+    segment_kind = (pick < 45) ? SEGMENT_NORMAL : (pick < 60) ? SEGMENT_NOISY :
+        (pick < 75) ? SEGMENT_WIDE : (pick < 83) ? SEGMENT_ZERO :
+        (pick < 91) ? SEGMENT_EXACT : SEGMENT_SMALL;
+
+    // 16QAM blocks without a qualifying middle symbol fill the average before
+    // any direction sample, so the vote is still empty at the first output
+    no_middle_left = 0;
+    if (segments_done == EMPTY_SEGMENT || (segments_done > COVER_SEGMENTS &&
+                                           segment_format == FMT_16QAM && $urandom_range(3) == 0)) begin
+      segment_format = FMT_16QAM;
+      if (segment_avg > 4'd2) segment_avg = 4'($urandom_range(2));
+      no_middle_left = (1 << segment_avg) + 8;
+    end
     segments_done++;
-    segment_kind = (pick < 45) ? SEGMENT_NORMAL : (pick < 65) ? SEGMENT_NOISY :
-        (pick < 85) ? SEGMENT_WIDE : SEGMENT_ZERO;
     case (segment_kind)
       SEGMENT_NORMAL: begin
         segment_slope = (0.0015 + 0.0035 * channel.uniform()) *
@@ -210,6 +248,19 @@ module tb_mrd_spread;
         segment_slope = 0.0125 + 0.009 * channel.uniform();
         if ($urandom_range(1) != 0) segment_slope = -segment_slope;
         segment_sigma = 0.0;
+      end
+
+      // Fourth-power spread up to 0.16 rad, inside the sine region
+      SEGMENT_SMALL: begin
+        segment_slope = 6.4e-4 * (2.0 * channel.uniform() - 1.0);
+        segment_sigma = ($urandom_range(1) != 0) ? 0.0 : 6.0 * channel.uniform();
+      end
+
+      // Exact constellation points, so every fourth power is real
+      SEGMENT_EXACT: begin
+        segment_slope = 0.0;
+        segment_sigma = 0.0;
+        snap_phase = 1'b1;
       end
       default: begin
         segment_slope = 0.0;
@@ -236,6 +287,10 @@ module tb_mrd_spread;
       new_frequency = new_segment();
     segment_left--;
     segment_blocks++;
+    if (snap_phase) begin
+      for (int p = 0; p < 2; p++) phase[p] = PI / 2.0 * real'($urandom_range(3));
+      snap_phase = 1'b0;
+    end
     if (segments_done == 1 && segment_blocks == REVERSAL_AT) begin
       segment_slope = -segment_slope;
       reversals++;
@@ -243,7 +298,8 @@ module tb_mrd_spread;
 
     blk.kind = segment_kind;
     blk.slope = segment_slope;
-    blk.cfg.format = ($urandom_range(9) == 0) ? mrd_format_e'(~segment_format) : segment_format;
+    blk.cfg.format = (no_middle_left == 0 && $urandom_range(9) == 0) ?
+        mrd_format_e'(~segment_format) : segment_format;
     blk.cfg.joint_pol = 1'($urandom_range(1));
     blk.cfg.stages = 3'($urandom_range(SBPS_STAGES_MAX, SBPS_STAGES_MIN));
     blk.cfg.window = 2'($urandom_range(2));
@@ -261,6 +317,10 @@ module tb_mrd_spread;
     no_pair = (blk.cfg.format == FMT_16QAM && $urandom_range(99) < 8) ?
         int'($urandom_range(1)) + 1 : 0;
     if (no_pair != 0) no_pair_blocks++;
+    if (no_middle_left > 0) begin
+      no_middle_left--;
+      if (blk.cfg.format == FMT_16QAM && no_pair == 0) no_pair = 3;
+    end
 
     // A weak or zero head makes a short spread sample, which at small
     // AVG_LOG2 needs the left shift of the normalization or gives m = 0.
@@ -279,6 +339,8 @@ module tb_mrd_spread;
         mrd_sym_t r;
         if (no_pair == 1 && j < RING_L_MAX) s = any_middle_point();
         if (no_pair == 2 && j >= BLOCK_LEN - RING_L_MAX) s = any_middle_point();
+        if (no_pair == 3 && j >= BLOCK_LEN / 2 && j < BLOCK_LEN / 2 + RING_L_MAX)
+          s = any_middle_point();
         r = channel.receive(s, phase[p], segment_sigma);
         if (j == 0 && head_kind == 1) begin
           r.re = SYM_W'($urandom_range(40) - 20);
@@ -371,6 +433,23 @@ module tb_mrd_spread;
     for (int p = 0; p < 2; p++) begin
       int magnitude = (r.track[p] < 0) ? -r.track[p] : r.track[p];
       int deadzoned = (magnitude < int'(r.cfg.deadzone)) ? 0 : r.track[p];
+
+      // An empty vote gives a zero tracking spread and a positive spread
+      if (r.votes[p] == 0 && r.lead[p] != -2) begin
+        magnitude = r.theta[p];
+        deadzoned = r.theta[p];
+        empty_filled++;
+        if (r.theta[p] > 0) empty_theta++;
+        if (r.track[p] != 0 || r.theta[p] < 0 ||
+            (r.theta[p] > 0 && r.theta[p] < int'(r.cfg.deadzone)))
+          fail($sformatf(
+               "model: block %0d pol %0d: spread %0d, track %0d with an empty vote",
+               r.block,
+               p,
+               r.theta[p],
+               r.track[p]
+               ));
+      end
       if (r.lead[p] == -2 && r.track[p] != 0)
         fail($sformatf("model: block %0d pol %0d: track %0d before the average is full", r.block,
                        p, r.track[p]));
@@ -408,6 +487,42 @@ module tb_mrd_spread;
                r.sum_c[p],
                r.sum_s[p],
                exact
+               ));
+
+        // Magnitude near zero against the exact angle of the mean vector
+        begin
+          real angle = (r.lead[p] == -1) ? 0.0 : $atan2((ss < 0.0) ? -ss : ss, sc);
+          if (angle < SINE_REGION) begin
+            real expected = angle / 4.0 * ANGLE_PER_RAD;
+            real got = (r.votes[p] == 0) ? real'(r.theta[p]) : real'(magnitude);
+            real miss = (got > expected) ? got - expected : expected - got;
+            if (r.votes[p] == 0 && r.theta[p] == 0) miss = 0.0;
+            sine_checked++;
+            if (expected >= 1.0) sine_nonzero++;
+            if (r.theta[p] != 0) sine_theta++;
+            if (miss > sine_worst) sine_worst = miss;
+            if (miss > SINE_TOLERANCE)
+              fail($sformatf(
+                   "model: block %0d pol %0d: magnitude %0d of sums (%0d, %0d), exact %f",
+                   r.block,
+                   p,
+                   magnitude,
+                   r.sum_c[p],
+                   r.sum_s[p],
+                   expected
+                   ));
+          end
+        end
+      end
+      if (blk.kind == SEGMENT_EXACT && r.lead[p] != -2) begin
+        exact_checked++;
+        if (r.track[p] != 0 || r.theta[p] != 0)
+          fail($sformatf(
+               "model: block %0d pol %0d: spread %0d, track %0d on exact points at zero residual",
+               r.block,
+               p,
+               r.theta[p],
+               r.track[p]
                ));
       end
       if (blk.kind == SEGMENT_ZERO && r.est_valid) begin
@@ -611,6 +726,14 @@ module tb_mrd_spread;
     if (tail_only_votes == 0 || head_only_votes == 0)
       fail("blocks with only a head or only a tail direction sample not exercised");
     if (vote_flips_full == 0) fail("no change of the vote sign while the vote is full");
+    if (exact_checked < EXACT_MIN)
+      fail($sformatf("only %0d filled spreads on exact points at zero residual", exact_checked));
+    if (sine_nonzero < SINE_MIN || sine_theta == 0)
+      fail($sformatf("only %0d nonzero magnitudes from the sine, %0d outside the deadzone",
+                     sine_nonzero, sine_theta));
+    if (empty_filled < EMPTY_MIN || empty_theta == 0)
+      fail($sformatf("only %0d filled spreads with an empty vote, %0d of them nonzero",
+                     empty_filled, empty_theta));
 
     $display("tb_mrd_spread: %0d blocks, %0d spreads (%0d nonzero), %0d tracking spreads",
              blocks_checked, thetas_checked, nonzero_checked, tracks_checked);
@@ -629,6 +752,12 @@ module tb_mrd_spread;
         weak_heads, zero_heads, norm_zero, norm_left, norm_none, norm_right, norm_k[0], norm_k[1]);
     $display("tb_mrd_spread: %0d model cosines checked, worst error %f of 4096", cosine_checked,
              cosine_worst);
+    $display(
+        "tb_mrd_spread: %0d magnitudes in the sine region (%0d nonzero, %0d outside the deadzone), worst error %f",
+        sine_checked, sine_nonzero, sine_theta, sine_worst);
+    $display(
+        "tb_mrd_spread: %0d filled spreads on exact points, %0d with an empty vote (%0d nonzero)",
+        exact_checked, empty_filled, empty_theta);
     for (int a = 0; a <= int'(AVG_LOG2_MAX); a++)
     $display(
         "tb_mrd_spread: AVG_LOG2 %0d: %0d blocks, %0d filled spreads, %0d blocks nonzero",

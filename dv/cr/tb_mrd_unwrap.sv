@@ -18,11 +18,17 @@ module tb_mrd_unwrap;
   // Frequency offsets of the drift segments, cycles per symbol
   localparam real DRIFT = 1.0e-3;
 
+  // Least blocks with an estimate and a zero tracking spread, in all and
+  // checked against the drift
+  localparam int OWN_ANGLE_MIN = 200;
+  localparam int FILL_CHECKED_MIN = 50;
+
   typedef enum int {
     SEGMENT_MODEL,
     SEGMENT_DRIFT_UP,
     SEGMENT_DRIFT_DOWN,
-    SEGMENT_RANDOM
+    SEGMENT_RANDOM,
+    SEGMENT_DRIFT_FILL
   } segment_e;
 
   // Clock and DUT
@@ -134,7 +140,9 @@ module tb_mrd_unwrap;
   int restarts_done = 0;
   int resets_done = 0;
   int sections_seen[5];
-  int segments_seen[4];
+  int segments_seen[5];
+  int own_angle = 0;
+  int fill_checked = 0;
   int trace_block = -1;
 
   function automatic int signed_value(logic [15:0] value, int width);
@@ -170,11 +178,12 @@ module tb_mrd_unwrap;
 
   function automatic bit new_segment();
     int pick = int'($urandom_range(99));
-    if (segments_done < 4)
-      pick = (segments_done == 0) ? 40 : (segments_done == 1) ? 60 : (segments_done == 2) ? 0 : 90;
+    if (segments_done < 6)
+      pick = (segments_done == 0) ? 40 : (segments_done == 1) ? 55 :
+          (segments_done == 2) ? 0 : (segments_done == 3) ? 90 : 70;
     segments_done++;
-    segment_kind = (pick < 35) ? SEGMENT_MODEL : (pick < 55) ? SEGMENT_DRIFT_UP :
-        (pick < 75) ? SEGMENT_DRIFT_DOWN : SEGMENT_RANDOM;
+    segment_kind = (pick < 35) ? SEGMENT_MODEL : (pick < 50) ? SEGMENT_DRIFT_UP :
+        (pick < 65) ? SEGMENT_DRIFT_DOWN : (pick < 80) ? SEGMENT_DRIFT_FILL : SEGMENT_RANDOM;
     segments_seen[segment_kind]++;
     segment_left = 20 + int'($urandom_range(60));
     case (segment_kind)
@@ -184,6 +193,12 @@ module tb_mrd_unwrap;
       end
       SEGMENT_DRIFT_DOWN: begin
         segment_slope = -2.0 * PI * DRIFT;
+        segment_sigma = 0.0;
+      end
+
+      // Drift while the spread average fills, so without a tracking spread
+      SEGMENT_DRIFT_FILL: begin
+        segment_slope = 2.0 * PI * DRIFT * ((segments_seen[SEGMENT_DRIFT_FILL] % 2 == 1) ? 1.0 : -1.0);
         segment_sigma = 0.0;
       end
       default: begin
@@ -251,11 +266,24 @@ module tb_mrd_unwrap;
           r.track[p] = spread;
         end
       end
+      SEGMENT_DRIFT_FILL: begin
+        for (int p = 0; p < 2; p++) begin
+          r.phi[p]   = blk.truth[p];
+          r.theta[p] = 0;
+          r.track[p] = 0;
+        end
+      end
+
+      // A zero tracking spread with any spread, as from an empty vote
       SEGMENT_RANDOM: begin
         for (int p = 0; p < 2; p++) begin
           r.phi[p]   = int'($urandom_range(16383)) - 8192;
           r.track[p] = int'($urandom_range(16384)) - 8192;
           r.theta[p] = ($urandom_range(3) == 0) ? 0 : r.track[p];
+          if ($urandom_range(3) == 0) begin
+            r.track[p] = 0;
+            r.theta[p] = int'($urandom_range(8192));
+          end
         end
       end
       default: ;
@@ -526,13 +554,32 @@ module tb_mrd_unwrap;
           if (results[i].step[0] != 0 || results[i].step[1] != 0) predicted_steps++;
         end
 
+        // A block with an estimate and no tracking spread keeps its own angle
+        for (int p = 0; p < 2; p++) begin
+          if (results[i].est_valid && results[i].track[p] == 0) begin
+            own_angle++;
+            if (results[i].history[p] != results[i].phi[p])
+              fail($sformatf(
+                   "model: block %0d pol %0d: history %0d with a zero tracking spread, angle %0d",
+                   results[i].block,
+                   p,
+                   results[i].history[p],
+                   results[i].phi[p]
+                   ));
+          end
+        end
+
         // Noise-free drift: from the second block with an estimate on, the
         // count follows the true wraps exactly at blocks with an estimate and
-        // within one step at predicted blocks
+        // within one step at predicted blocks. Without a tracking spread a
+        // predicted block may step wrongly, so a fill segment starts over
+        // after each.
         for (int p = 0; p < 2; p++) begin
+          automatic bit fill = blocks_now[b].kind == SEGMENT_DRIFT_FILL;
           automatic bit drift = blocks_now[b].kind == SEGMENT_DRIFT_UP ||
-              blocks_now[b].kind == SEGMENT_DRIFT_DOWN;
-          if (!drift || blocks_now[b].freq_new || previous_block[p] != results[i].block - 1) begin
+              blocks_now[b].kind == SEGMENT_DRIFT_DOWN || fill;
+          if (!drift || blocks_now[b].freq_new || previous_block[p] != results[i].block - 1 ||
+              (fill && !results[i].est_valid)) begin
             drift_run[p] = 0;
             drift_ref[p] = 1'b0;
           end
@@ -542,6 +589,7 @@ module tb_mrd_unwrap;
             automatic int off = (counted - truth) & 3;
             wraps_checked++;
             if (!results[i].est_valid) predicted_checked++;
+            if (fill) fill_checked++;
             if (results[i].est_valid ? off != 0 : off == 2)
               fail($sformatf(
                    "model: block %0d pol %0d (valid %0d): %0d quadrants counted against %0d true wraps",
@@ -630,8 +678,14 @@ module tb_mrd_unwrap;
     // Coverage
     for (int s = 0; s < 5; s++)
     if (sections_seen[s] == 0) fail($sformatf("SECTIONS %0d not exercised", s));
-    for (int s = 0; s < 4; s++)
+    for (int s = 0; s < 5; s++)
     if (segments_seen[s] == 0) fail($sformatf("segment kind %0d not exercised", s));
+    if (own_angle < OWN_ANGLE_MIN || fill_checked < FILL_CHECKED_MIN)
+      fail($sformatf(
+           "only %0d blocks with an estimate and no tracking spread, %0d of them checked against the drift",
+           own_angle,
+           fill_checked
+           ));
     if (steps_up == 0 || steps_down == 0) fail("quadrant steps of both signs not exercised");
     if (wraps_checked == 0) fail("no drift wrap checked");
     if (predicted_checked == 0 || predicted_steps == 0)
@@ -644,6 +698,9 @@ module tb_mrd_unwrap;
         steps_checked, steps_nonzero, steps_up, steps_down, wraps_checked);
     $display("tb_mrd_unwrap: %0d invalid blocks (%0d with a step, %0d drift checks), %0d restarts, %0d resets",
              invalid_blocks, predicted_steps, predicted_checked, restarts_done, resets_done);
+    $display(
+        "tb_mrd_unwrap: %0d blocks with an estimate and no tracking spread, %0d drift checks without one",
+        own_angle, fill_checked);
     if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
     else if (symbols_checked == 0 || steps_checked == 0) $display("TEST FAILED: nothing compared");
     else if (restarts_done == 0 || resets_done == 0) $display("TEST FAILED: no restart or reset");
