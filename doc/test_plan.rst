@@ -123,12 +123,19 @@ Unit tests
      - Every block spread and tracking spread bit-exact, AVG_LOG2 changes
        and their clear, RING_L, the new-frequency clear, no ring pair, blocks
        with only a head or only a tail direction sample, a slope reversed
-       under a full vote, spread beyond π, restart.
+       under a full vote, spread beyond π, restart. Exact points at zero
+       residual must give a zero spread, spreads inside the sine region must
+       lie within 6.6 units of the exact mean angle, and a 16QAM fill before
+       any direction sample must give a zero tracking spread and a positive
+       spread.
    * - ``tb_mrd_unwrap``
      - ``cr_unwrap_*``
      - Every compensated symbol and the quadrant steps of blocks with an
        estimate bit-exact, noise-free wraps at ±1e-3 also across predicted
-       blocks, SECTIONS, random angles and tracking spreads, restart.
+       blocks, SECTIONS, random angles and tracking spreads (a quarter of
+       the random ones zero), restart. Noise-free drift at ±1e-3 without a
+       tracking spread, as while the average fills, must also count the
+       true wraps.
    * - ``tb_mrd_cr``
      - ``cr_chain_*`` and the other ``cr_*`` cases
      - The carrier-recovery units connected as at the top, bit-exact, with
@@ -140,7 +147,9 @@ Unit tests
        direction samples are in. ``cr_outlier_slip_*`` turns the SBPS
        windows of single blocks by up to 0.68 rad and the middle symbols of
        130 blocks at -7.15e-4 and +6.66e-4, and allows a quadrant error only
-       in the turned blocks.
+       in the turned blocks. ``cr_spread_small_*`` runs exact points at zero
+       residual, spreads inside the sine region and 16QAM fills before any
+       direction sample, and requires at least 100, 50 and 10 of them.
    * - ``tb_mrd_fest``
      - ``fest_*``
      - The fourth powers rebuilt bit for bit, every spectrum bin against the

@@ -80,6 +80,20 @@ module tb_mrd_cr;
   localparam real TRUTH_DFTS = 1.0e-3;
   localparam int TRUTH_VOTES = 64;
 
+  // Small spreads: exact points at zero residual, spreads inside the sine
+  // region (0.175 rad of fourth-power angle) and a 16QAM fill before any
+  // direction sample
+  localparam int SMALL_EXACT = 0;
+  localparam int SMALL_SINE = 1;
+  localparam int SMALL_EMPTY = 2;
+  localparam real SINE_REGION = 0.175;
+  localparam real SINE_TOLERANCE = 3.0 + 0.0012 * 2608.0 + 0.5;
+  localparam int NO_MIDDLE_EXTRA = 8;
+  localparam int SMALL_EXACT_MIN = 100;
+  localparam int SMALL_SINE_MIN = 50;
+  localparam int SMALL_EMPTY_MIN = 10;
+  localparam int SMALL_OWN_MIN = 20;
+
   typedef enum int {
     TEST_CHAIN_RANDOM,
     TEST_WRAP_NOISE_FREE,
@@ -90,7 +104,8 @@ module tb_mrd_cr;
     TEST_SBPS_BOUND,
     TEST_SPREAD_TRACK,
     TEST_VALID_GAP,
-    TEST_OUTLIER_SLIP
+    TEST_OUTLIER_SLIP,
+    TEST_SPREAD_SMALL
   } test_e;
 
   typedef enum int {
@@ -234,6 +249,7 @@ module tb_mrd_cr;
     int span[2];
     bit all_valid;
     bit outlier;
+    int small_kind;
     mrd_cr_block_result result;
   endclass
 
@@ -246,6 +262,7 @@ module tb_mrd_cr;
     bit freq_new;
     int blocks;
     int first_block;
+    int small_kind;
   endclass
 
   class block_entry;
@@ -367,6 +384,16 @@ module tb_mrd_cr;
   real truth_worst[SOURCES] = '{0.0, 0.0};
   int outlier_blocks = 0;
   int vote_turned_blocks = 0;
+
+  // Small-spread counts
+  int small_exact = 0;
+  int small_sine = 0;
+  int small_sine_theta = 0;
+  real small_sine_worst = 0.0;
+  int small_empty = 0;
+  int small_empty_positive = 0;
+  int small_empty_against = 0;
+  int small_own = 0;
 
   // RTL turn of each block, from the sum of out * conj(in)
   class turn_sum;
@@ -492,6 +519,7 @@ module tb_mrd_cr;
     s.sigma = 0.0;
     s.blocks = 40;
     s.index = segments_done;
+    s.small_kind = -1;
     case (test)
       TEST_CHAIN_RANDOM: begin
         if (segments_done == 0) begin
@@ -585,6 +613,22 @@ module tb_mrd_cr;
         s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
         s.slope = random_slope(0.0125, 0.0225);
         s.blocks = 30 + int'($urandom_range(30));
+      end
+      TEST_SPREAD_SMALL: begin
+        s.small_kind = segments_done % 3;
+        s.cfg.format = mrd_format_e'((segments_done / 3) % 2);
+        s.cfg.avg_log2 = 4'($urandom_range(4));
+        s.cfg.deadzone = 13'($urandom_range(400));
+        case (s.small_kind)
+          SMALL_EXACT: s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
+          SMALL_SINE: s.slope = random_slope(1.0e-4, 6.4e-4);
+          default: begin
+            s.cfg.format = FMT_16QAM;
+            s.cfg.avg_log2 = 4'($urandom_range(2));
+            s.slope = 2.0 * PI * random_slope(0.5 * DRIFT, DRIFT);
+          end
+        endcase
+        s.blocks = (2 << s.cfg.avg_log2) + 40 + int'($urandom_range(40));
       end
       default: begin
         s.blocks = 1000000;
@@ -688,6 +732,12 @@ module tb_mrd_cr;
     blk.segment_index = segment.index;
     blk.all_valid = 1'b1;
     blk.outlier = 1'b0;
+    blk.small_kind = segment.small_kind;
+
+    // Exact constellation points from the first block of the segment on
+    if (test == TEST_SPREAD_SMALL && segment.small_kind == SMALL_EXACT &&
+        blk.number == segment.first_block)
+      phase = PI / 2.0 * real'($urandom_range(3));
 
     // Independent constant phases for the bound test
     if (test == TEST_SBPS_BOUND) begin
@@ -714,6 +764,13 @@ module tb_mrd_cr;
         if (blk.pair == PAIR_NO_HEAD && j < RING_L_MAX)
           blk.tx[p][j] = middle_point(int'($urandom_range(1)));
         if (blk.pair == PAIR_NO_TAIL && j >= BLOCK_LEN - RING_L_MAX)
+          blk.tx[p][j] = middle_point(int'($urandom_range(1)));
+
+        // No qualifying middle symbol while the average fills
+        if (test == TEST_SPREAD_SMALL && segment.small_kind == SMALL_EMPTY &&
+            cfg.format == FMT_16QAM &&
+            blk.number - segment.first_block < (1 << cfg.avg_log2) + NO_MIDDLE_EXTRA &&
+            j >= BLOCK_LEN / 2 && j < BLOCK_LEN / 2 + RING_L_MAX)
           blk.tx[p][j] = middle_point(int'($urandom_range(1)));
       end
     end
@@ -948,9 +1005,26 @@ module tb_mrd_cr;
   endfunction
 
   // Tracking spread against the spread, from the model or the RTL
-  function automatic void check_track(int source, block_item item, int p, int theta, int track);
+  function automatic void check_track(int source, block_item item, int p, int theta, int track,
+                                     int votes);
     int magnitude = (track < 0) ? -track : track;
     int deadzoned = (magnitude < int'(item.cfg.deadzone)) ? 0 : track;
+
+    // An empty vote gives no tracking spread and a positive spread
+    if (votes == 0) begin
+      deadzoned = theta;
+      if (track != 0 || theta < 0 || (theta > 0 && theta < int'(item.cfg.deadzone)))
+        fail($sformatf(
+             "%s: block %0d pol %0d: spread %0d, tracking spread %0d with an empty vote",
+             who_of(
+                 source
+             ),
+             item.number,
+             p,
+             theta,
+             track
+             ));
+    end
     if (source == RTL) begin
       track_checked++;
       if (theta == 0 && track != 0) track_only++;
@@ -991,6 +1065,75 @@ module tb_mrd_cr;
              ));
     end
     previous_track[source][p] = track;
+  endfunction
+
+  // Small spreads against the exact angle of the model's sums, and the
+  // history of a block with an estimate and no tracking spread
+  function automatic void check_small(int source, block_item item, int p, int theta, int track);
+    mrd_cr_block_result r = item.result;
+    int magnitude = (track < 0) ? -track : track;
+    if (test != TEST_SPREAD_SMALL || r.lead[p] == -2) return;
+    if (source == MODEL && r.est_valid && track == 0) begin
+      small_own++;
+      if (r.history[p] != r.phi[p])
+        fail($sformatf(
+             "model: block %0d pol %0d: history %0d with a zero tracking spread, angle %0d",
+             item.number,
+             p,
+             r.history[p],
+             r.phi[p]
+             ));
+    end
+    case (item.small_kind)
+      SMALL_EXACT: begin
+        if (source == RTL) small_exact++;
+        if (track != 0 || theta != 0)
+          fail($sformatf(
+               "%s: block %0d pol %0d: spread %0d, tracking spread %0d on exact points at zero residual",
+               who_of(
+                   source
+               ),
+               item.number,
+               p,
+               theta,
+               track
+               ));
+      end
+      SMALL_SINE: begin
+        real sc = real'(r.sum_c[p]);
+        real ss = real'(r.sum_s[p]);
+        real angle = (r.lead[p] == -1) ? 0.0 : $atan2((ss < 0.0) ? -ss : ss, sc);
+        real expected = angle / 4.0 * ANGLE_PER_RAD;
+        real miss = (real'(magnitude) > expected) ? real'(magnitude) - expected :
+            expected - real'(magnitude);
+        if (r.votes[p] == 0 || angle >= SINE_REGION) return;
+        if (source == RTL) begin
+          if (expected >= 1.0) small_sine++;
+          if (theta != 0) small_sine_theta++;
+          if (miss > small_sine_worst) small_sine_worst = miss;
+        end
+        if (miss > SINE_TOLERANCE)
+          fail($sformatf(
+               "%s: block %0d pol %0d: tracking spread %0d, exact %f from the sums (%0d, %0d)",
+               who_of(
+                   source
+               ),
+               item.number,
+               p,
+               track,
+               expected,
+               r.sum_c[p],
+               r.sum_s[p]
+               ));
+      end
+      SMALL_EMPTY: begin
+        if (r.votes[p] != 0 || source != RTL) return;
+        small_empty++;
+        if (theta > 0) small_empty_positive++;
+        if (theta > 0 && item.slope < 0.0) small_empty_against++;
+      end
+      default: ;
+    endcase
   endfunction
 
   // Compensation at the block middle against the true phase. The offset in
@@ -1366,7 +1509,8 @@ module tb_mrd_cr;
                  got_track[p],
                  r.track[p]
                  ));
-          check_track(RTL, e.item[b], p, got_theta[p], got_track[p]);
+          check_track(RTL, e.item[b], p, got_theta[p], got_track[p], r.votes[p]);
+          check_small(RTL, e.item[b], p, got_theta[p], got_track[p]);
         end
       end
     end
@@ -1522,6 +1666,7 @@ module tb_mrd_cr;
       "spread_track": test = TEST_SPREAD_TRACK;
       "valid_gap": test = TEST_VALID_GAP;
       "outlier_slip": test = TEST_OUTLIER_SLIP;
+      "spread_small": test = TEST_SPREAD_SMALL;
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $finish;
@@ -1548,7 +1693,8 @@ module tb_mrd_cr;
     random_gaps = new(1, 4);
     model = new(PARALLEL);
     phase = (channel.uniform() - 0.5) * 0.8 - DRIFT * 2.0 * PI * 31.5;
-    offset_y = (test == TEST_WRAP_NOISE_FREE) ? 0.0 : 0.4 * (channel.uniform() - 0.5);
+    offset_y = (test == TEST_WRAP_NOISE_FREE || test == TEST_SPREAD_SMALL) ?
+        0.0 : 0.4 * (channel.uniform() - 0.5);
     plan_events();
     for (int s = 0; s < SOURCES; s++)
     for (int p = 0; p < 2; p++) begin
@@ -1798,7 +1944,9 @@ module tb_mrd_cr;
         end
         for (int p = 0; p < 2; p++) begin
           check_theta(MODEL, item, p, results[i].theta[p], results[i].votes[p]);
-          check_track(MODEL, item, p, results[i].theta[p], results[i].track[p]);
+          check_track(MODEL, item, p, results[i].theta[p], results[i].track[p],
+                      results[i].votes[p]);
+          check_small(MODEL, item, p, results[i].theta[p], results[i].track[p]);
           check_truth(MODEL, item, p, model_turn(results[i], p));
           if (!results[i].est_valid && results[i].step[p] != 0) gap_predicted_steps++;
         end
@@ -2030,6 +2178,18 @@ module tb_mrd_cr;
         if (stages_seen[s] == 0) fail($sformatf("coverage: STAGES %0d not exercised", s));
         for (int w = 0; w < 3; w++)
         if (window_seen[w] == 0) fail($sformatf("coverage: WINDOW %0d not exercised", w));
+      end
+      TEST_SPREAD_SMALL: begin
+        $display(
+            "tb_mrd_cr: %0d spreads on exact points, %0d in the sine region (%0d outside the deadzone, worst error %f)",
+            small_exact, small_sine, small_sine_theta, small_sine_worst);
+        $display(
+            "tb_mrd_cr: %0d filled spreads with an empty vote (%0d positive, %0d against the drift), %0d own-angle histories",
+            small_empty, small_empty_positive, small_empty_against, small_own);
+        if (small_exact < SMALL_EXACT_MIN || small_sine < SMALL_SINE_MIN || small_sine_theta == 0 ||
+            small_empty < SMALL_EMPTY_MIN || small_empty_positive == 0 ||
+            small_empty_against == 0 || small_own < SMALL_OWN_MIN)
+          fail("coverage: small-spread cases not all reached");
       end
       default: ;
     endcase
