@@ -578,7 +578,7 @@ module tb_mrd_cr;
         s.blocks = OUTLIER_BLOCKS;
       end
       TEST_VALID_GAP: begin
-        s.cfg.format = mrd_format_e'((segments_done / 2) % 2);
+        s.cfg.format   = mrd_format_e'((segments_done / 2) % 2);
         s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
 
         // Even segments are checked against the true phase, so they keep a
@@ -590,7 +590,7 @@ module tb_mrd_cr;
           s.cfg.avg_log2 = 4'($urandom_range(4));
           s.slope = 2.0 * PI * random_slope(DRIFT, 1.8 * DRIFT);
         end
-        s.sigma = noise_sigma(20.0);
+        s.sigma  = noise_sigma(20.0);
         s.blocks = 200 + int'($urandom_range(200));
       end
       TEST_FREQ_BETWEEN_BLOCKS: begin
@@ -615,13 +615,13 @@ module tb_mrd_cr;
         s.blocks = 30 + int'($urandom_range(30));
       end
       TEST_SPREAD_SMALL: begin
-        s.small_kind = segments_done % 3;
-        s.cfg.format = mrd_format_e'((segments_done / 3) % 2);
+        s.small_kind   = segments_done % 3;
+        s.cfg.format   = mrd_format_e'((segments_done / 3) % 2);
         s.cfg.avg_log2 = 4'($urandom_range(4));
         s.cfg.deadzone = 13'($urandom_range(400));
         case (s.small_kind)
           SMALL_EXACT: s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
-          SMALL_SINE: s.slope = random_slope(1.0e-4, 6.4e-4);
+          SMALL_SINE:  s.slope = random_slope(1.0e-4, 6.4e-4);
           default: begin
             s.cfg.format = FMT_16QAM;
             s.cfg.avg_log2 = 4'($urandom_range(2));
@@ -684,8 +684,8 @@ module tb_mrd_cr;
   // Window and middle-symbol turns of the outlier test, in radians
   function automatic void outlier_turns(block_item blk, output real window_turn,
                                         output real middle_turn);
-    int local_block = blk.number - segment.first_block;
-    int f = int'(segment.cfg.format);
+    int  local_block = blk.number - segment.first_block;
+    int  f = int'(segment.cfg.format);
     real drift = (segment.slope > 0.0) ? 1.0 : -1.0;
     window_turn = 0.0;
     middle_turn = 0.0;
@@ -1006,7 +1006,7 @@ module tb_mrd_cr;
 
   // Tracking spread against the spread, from the model or the RTL
   function automatic void check_track(int source, block_item item, int p, int theta, int track,
-                                     int votes);
+                                      int votes);
     int magnitude = (track < 0) ? -track : track;
     int deadzoned = (magnitude < int'(item.cfg.deadzone)) ? 0 : track;
 
@@ -1145,7 +1145,7 @@ module tb_mrd_cr;
   // with a turned window is skipped.
   function automatic void check_truth(int source, block_item item, int p, real applied);
     real error = applied - item.middle[p];
-    int quadrant = int'($floor(error / (PI / 2.0) + 0.5));
+    int  quadrant = int'($floor(error / (PI / 2.0) + 0.5));
     real residual = wrap_pi(error - real'(quadrant) * PI / 2.0);
     if (test != TEST_OUTLIER_SLIP && test != TEST_VALID_GAP && test != TEST_WRAP_NOISE_FREE) return;
     if (item.slope > 2.0 * PI * TRUTH_DFTS || item.slope < -2.0 * PI * TRUTH_DFTS) begin
@@ -1213,7 +1213,7 @@ module tb_mrd_cr;
 
     // Steps while the spread refills are left to the true-phase check
     if (item.result.lead[p] == -2 || item.result.votes[p] < TRUTH_VOTES) begin
-      step_sum[source][p] = 0;
+      step_sum[source][p]  = 0;
       wrap_base[source][p] = wraps_of(item.middle[p]);
       return;
     end
@@ -2146,7 +2146,8 @@ module tb_mrd_cr;
         report_truth();
         $display("tb_mrd_cr: %0d steps at predicted blocks", gap_predicted_steps);
         if (gap_predicted_steps == 0) fail("coverage: no step at a predicted block");
-        if (truth_predicted[RTL] == 0) fail("coverage: no predicted block checked against the true phase");
+        if (truth_predicted[RTL] == 0)
+          fail("coverage: no predicted block checked against the true phase");
       end
       TEST_OUTLIER_SLIP: begin
         $display("tb_mrd_cr: %0d blocks with a turned window, %0d with a turned middle symbol",

@@ -228,7 +228,9 @@ module tb_mrd_spread;
     // any direction sample, so the vote is still empty at the first output
     no_middle_left = 0;
     if (segments_done == EMPTY_SEGMENT || (segments_done > COVER_SEGMENTS &&
-                                           segment_format == FMT_16QAM && $urandom_range(3) == 0)) begin
+                                           segment_format == FMT_16QAM && $urandom_range(
+            3
+        ) == 0)) begin
       segment_format = FMT_16QAM;
       if (segment_avg > 4'd2) segment_avg = 4'($urandom_range(2));
       no_middle_left = (1 << segment_avg) + 8;
@@ -451,8 +453,10 @@ module tb_mrd_spread;
                ));
       end
       if (r.lead[p] == -2 && r.track[p] != 0)
-        fail($sformatf("model: block %0d pol %0d: track %0d before the average is full", r.block,
-                       p, r.track[p]));
+        fail(
+            $sformatf(
+            "model: block %0d pol %0d: track %0d before the average is full", r.block, p, r.track[p]
+            ));
       if (r.theta[p] != deadzoned)
         fail($sformatf(
              "model: block %0d pol %0d: spread %0d, track %0d at deadzone %0d",
@@ -729,11 +733,17 @@ module tb_mrd_spread;
     if (exact_checked < EXACT_MIN)
       fail($sformatf("only %0d filled spreads on exact points at zero residual", exact_checked));
     if (sine_nonzero < SINE_MIN || sine_theta == 0)
-      fail($sformatf("only %0d nonzero magnitudes from the sine, %0d outside the deadzone",
-                     sine_nonzero, sine_theta));
+      fail($sformatf(
+           "only %0d nonzero magnitudes from the sine, %0d outside the deadzone",
+           sine_nonzero,
+           sine_theta
+           ));
     if (empty_filled < EMPTY_MIN || empty_theta == 0)
-      fail($sformatf("only %0d filled spreads with an empty vote, %0d of them nonzero",
-                     empty_filled, empty_theta));
+      fail($sformatf(
+           "only %0d filled spreads with an empty vote, %0d of them nonzero",
+           empty_filled,
+           empty_theta
+           ));
 
     $display("tb_mrd_spread: %0d blocks, %0d spreads (%0d nonzero), %0d tracking spreads",
              blocks_checked, thetas_checked, nonzero_checked, tracks_checked);

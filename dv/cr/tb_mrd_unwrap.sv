@@ -576,7 +576,9 @@ module tb_mrd_unwrap;
         // after each.
         for (int p = 0; p < 2; p++) begin
           automatic bit fill = blocks_now[b].kind == SEGMENT_DRIFT_FILL;
-          automatic bit drift = blocks_now[b].kind == SEGMENT_DRIFT_UP ||
+          automatic
+          bit
+          drift = blocks_now[b].kind == SEGMENT_DRIFT_UP ||
               blocks_now[b].kind == SEGMENT_DRIFT_DOWN || fill;
           if (!drift || blocks_now[b].freq_new || previous_block[p] != results[i].block - 1 ||
               (fill && !results[i].est_valid)) begin
@@ -696,8 +698,9 @@ module tb_mrd_unwrap;
     $display(
         "tb_mrd_unwrap: %0d steps (%0d blocks with a step, %0d up, %0d down), %0d drift checks",
         steps_checked, steps_nonzero, steps_up, steps_down, wraps_checked);
-    $display("tb_mrd_unwrap: %0d invalid blocks (%0d with a step, %0d drift checks), %0d restarts, %0d resets",
-             invalid_blocks, predicted_steps, predicted_checked, restarts_done, resets_done);
+    $display(
+        "tb_mrd_unwrap: %0d invalid blocks (%0d with a step, %0d drift checks), %0d restarts, %0d resets",
+        invalid_blocks, predicted_steps, predicted_checked, restarts_done, resets_done);
     $display(
         "tb_mrd_unwrap: %0d blocks with an estimate and no tracking spread, %0d drift checks without one",
         own_angle, fill_checked);

@@ -389,7 +389,7 @@ package mrd_cr_model_pkg;
       end
 
       // Output
-      lead  = -2;
+      lead = -2;
       track = 0;
       from_sine = 0;
       if (count < (1 << a)) return 0;
@@ -444,8 +444,7 @@ package mrd_cr_model_pkg;
     endfunction
 
     // One block in symbol order; returns its quadrant step
-    function int update(bit est_valid, int phi_new, int theta_new, int track_new,
-                        mrd_cr_cfg_t cfg);
+    function int update(bit est_valid, int phi_new, int theta_new, int track_new, mrd_cr_cfg_t cfg);
       step = 0;
       if (est_valid) begin
         compare = 2 * (longint'(history) - longint'(phi_new)) + longint'(track_prev) +
@@ -458,8 +457,9 @@ package mrd_cr_model_pkg;
         else history = phi_new;
         phi = phi_new;
       end else begin
-        longint coast = longint'(track_new) +
-            ((longint'(track_new) * coast_gain(cfg) + 512) >>> 10);
+        longint coast = longint'(track_new) + ((longint'(track_new) * coast_gain(
+            cfg
+        ) + 512) >>> 10);
         compare = longint'(history) + coast;
         if (compare >= longint'(ANGLE_EIGHTH)) step = 1;
         else if (compare < -longint'(ANGLE_EIGHTH)) step = -1;

@@ -68,7 +68,7 @@ task automatic test_gap_offset();
   longint spread_full;
   string names[5];
 
-  names = '{"none", "random", "bursts of 7", "one in 29", "two in 64"};
+  names   = '{"none", "random", "bursts of 7", "one in 29", "two in 64"};
   acquire = 1'b0;
   configure(format);
   traffic = 1'b1;
@@ -97,7 +97,8 @@ task automatic test_gap_offset();
            gaps_invalid_words, gaps_phase_words[GAPS_RANDOM], gaps_phase_words[GAPS_BURST],
            gaps_phase_words[GAPS_ONE_IN_29], gaps_phase_words[GAPS_TWO_IN_64]);
   for (int phase = GAPS_RANDOM; phase <= GAPS_TWO_IN_64; phase++)
-  if (gaps_phase_words[phase] == 0) fail($sformatf("no invalid word with pattern %s", names[phase]));
+    if (gaps_phase_words[phase] == 0)
+      fail($sformatf("no invalid word with pattern %s", names[phase]));
   check_checker(1'b1);
   if (fec.bit_errors != 0)
     fail($sformatf("%0d bit errors in valid words around gaps", fec.bit_errors));
