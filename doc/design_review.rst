@@ -586,8 +586,11 @@ only the specification, and gave rows X4 to X8.
        about 70 blocks left the count a quarter turn off.
      - high
      - Below 0.18 rad of fourth-power angle the magnitude comes from the
-       normalized sine, which is exact to a few angle units.
-     - See the known issues for the state of this change.
+       normalized sine, which is exact to a few angle units. An empty vote
+       gives no tracking spread.
+     - ``cr_spread_small_p16``, ``cr_spread_small_p128`` (exact points at
+       zero residual, spreads in the sine region, 16QAM fills with an empty
+       vote), ``cr_spread_*``.
    * - X5
      - While the average fills the tracking spread is zero, and the halfway
        history lags the whole residual, so ``D2`` settled at four times the
@@ -596,7 +599,10 @@ only the specification, and gave rows X4 to X8.
      - high
      - While the tracking spread is zero the history is the block's own
        angle.
-     - See the known issues for the state of this change.
+     - ``cr_unwrap_*`` (noise-free drift at ±1e-3 with a zero tracking
+       spread), ``top_qpsk_slip_offsets`` and ``top_16qam_slip_offsets``
+       (each offset from reset, so every point crosses a fill after lock),
+       and the proof ``mrd_unwrap_chain``.
    * - X6
      - A gap while the average fills is predicted without drift, so at
        5e-4 a run of two blocks without an estimate after a restart left the
