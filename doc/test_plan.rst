@@ -304,14 +304,13 @@ as the list entry gives (``+OFFSETS=dfts:seed,...``, or ``SEED`` plus the
 position), so an offset runs exactly as a test of that seed alone would. A
 slip in SLIPS or against the transmitters, a loss of lock, or a BER below
 the AWGN figure at that SNR (the noise would be missing) fails the test.
-Each test's first offset is a line on which the present design slips, and
-both tests are marked known until carrier recovery meets the slip target. In
-QPSK this is −7.15e-4 with seed 101, where output X turns about 0.47 million
-symbols after lock, and in 16QAM −2.5e-4 with seed 102, where output Y turns
-about 1.96 million symbols after lock, as it does in ``make slip``. The same
-entries at 128 are in ``dv/tests/list_long``. There the QPSK line slips as
-well (output Y, about 0.2 million symbols after lock), so that entry is
-marked known, while the 16QAM line runs without a slip.
+Each test's first offset is a line on which the carrier recovery with a
+vote of 127 head samples and the block's own angle as the unwrap history
+slipped: in QPSK −7.15e-4 with seed 101 (output X turned about 0.47 million
+symbols after lock), and in 16QAM −2.5e-4 with seed 102 (output Y turned
+about 1.96 million symbols after lock), as in ``make slip``. Each point
+starts from reset, so it also crosses the fill of the spread average after
+lock. The same entries at 128 are in ``dv/tests/list_long``.
 
 The sequencer tests at the top start from the centre spike with the
 firmware writes of the bring-up and watch the sequence through STATUS, the
@@ -657,7 +656,7 @@ the row says which unit test checks that part.
        ``top_qpsk_dfts_1e-3``, ``top_qpsk_dfts_m1e-3``,
        ``top_16qam_dfts_1e-3``, ``top_qpsk_latency``,
        ``top_16qam_latency``, ``top_qpsk_slip_offsets``,
-       ``top_16qam_slip_offsets`` (known).
+       ``top_16qam_slip_offsets``.
      - ``top_qpsk_latency_p128`` and ``top_16qam_latency_p128`` (four to
        seven stages, all three windows, joint cost and four section
        settings, noise-free), ``top_qpsk_dfts_1e-3_p128``,
@@ -665,8 +664,8 @@ the row says which unit test checks that part.
        ``top_preset_commit_p128``. The settings sweep and the bit-exact runs
        only in the long list: ``top_qpsk_sweep_p128``,
        ``top_16qam_sweep_p128``, ``top_bitexact_qpsk_p128``,
-       ``top_bitexact_16qam_p128``, ``top_qpsk_slip_offsets_p128``
-       (known), ``top_16qam_slip_offsets_p128`` (all long).
+       ``top_bitexact_16qam_p128``, ``top_qpsk_slip_offsets_p128``,
+       ``top_16qam_slip_offsets_p128`` (all long).
      - Decisions against the model bit for bit (sweeps, bit-exact runs,
        ``top_preset_commit_p128``). Content at L and bit errors under each
        latency setting. The BER and an unforced slip at dfTs = ±1e-3 and
