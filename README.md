@@ -51,13 +51,14 @@ to end at every `PARALLEL`: top-level tests at 16 and 128 in CI, and at 32,
 64 and the rest of 128 in `make test-long`. The bring-up sequence of the
 requirements (a few register writes, `CTRL.ACQUIRE`, a poll of
 `STATUS.LOCK`) reaches lock from the centre-spike taps with every plant
-impairment on, in both formats, at 16 and at 128. Every unit or its layout
-slices pass place and route at 16 at both corners (layout table below).
-Release 1.0 is not declared. With invalid words and a residual frequency
-offset, blocks without an estimate are decided with a held angle, which
-corrupts decisions without a flag while `CTRL.ACQUIRE` is clear, and
-several top-level runs at 128 outside CI have no result on this RTL (known
-issues).
+impairment on, in both formats, at 16 and at 128.
+Release 1.0 is not declared. Sign-off is not complete: the port budgets now
+add up to the period, and under them `make synth` at 128 has not yet been
+run on every unit, mrd_ctl and mrd_cr_cfg were the last known misses, and
+the layouts at 16 of most units were made under the earlier constraints
+(Results). A gap of invalid words while the spread average refills, with a
+residual offset, can still leave the quadrant count a quarter turn off
+(known issues).
 `doc/test_plan.rst` says which checks run where and what is not tested.
 
 ## Build and test
@@ -259,28 +260,25 @@ feature or a known weakness, with its reason.
   models written with non-blocking assignments, because Verilator 5.052
   writes the state of the ASAP7 flop primitive with a blocking assignment.
   `syn/netlist.py` replaces the primitive in its copy of the cell models.
-- With invalid ADC words and a residual frequency offset, decisions are
-  corrupted without a flag while `CTRL.ACQUIRE` is clear (with it set, a
-  gap while locked restarts acquisition, `doc/interface.rst`, Errors). A
-  block gets no estimate unless every word that holds it is valid, and it
-  is compensated with the angle held from the last block with one, which
-  falls 2π·64·dfTs behind per block. At 16 and 32 the valid words of such a
-  block are decided with that angle, and after about 1/(512·dfTs) blocks
-  without an estimate the quadrant count can end a quarter turn off until
-  eight pilots correct it, at every `PARALLEL`. The floating-point model at
-  16 without noise gives 2.1e-3 (16QAM) and 7.2e-4 (QPSK) at dfTs 2e-4 with
-  10% invalid words and loses the frame at 1e-3 with 5%
-  (`doc/carrier_recovery.rst`, Blocks without an estimate). At the top
-  level at 16, with decisions equal to the bit-exact model,
-  `top_qpsk_sweep_gaps` gives 545 bit errors and one slip,
-  `top_qpsk_latency_dfts` 16,406 bit errors and 18 slips,
-  `top_16qam_latency_dfts` 1,514 and one slip, and `top_16qam_latency_fest`
-  61 (all in `dv/tests/list_long`, known, with `top_16qam_sweep_gaps`). A
-  carry of the held angle by the mean step per block removed the QPSK
-  errors but slipped ten times in `top_fest_latency`, where a new estimate
-  steps the residual offset while 10% of the words are invalid, and was
-  taken out again. A fix must follow a step of the offset, for example by
-  clearing the mean on a new frequency as the spread unit does.
+- A gap of invalid words while the spread average refills, with a
+  residual frequency offset, can leave the quadrant count a quarter turn
+  off until eight pilots correct it (data corruption with `CTRL.ACQUIRE`
+  clear). The tracking spread is zero until `2^AVG_LOG2` samples are held
+  after a clear, so blocks without an estimate are then predicted without
+  drift, and a run of `g` of them steps the count wrongly once `(g + 1)`
+  blocks of residual advance exceed π/4 (`g >= 2` at dfTs = 5e-4,
+  `doc/carrier_recovery.rst`, Blocks without an estimate). After a new
+  frequency estimate the residual is small, so the case needs a restart or
+  an `AVG_LOG2` commit with a residual offset and a gap inside the fill. The
+  five long gap runs that change settings under gaps hit it and stay known
+  (`top_qpsk_sweep_gaps`, `top_16qam_sweep_gaps`, `top_qpsk_latency_dfts`,
+  `top_16qam_latency_dfts`, `top_16qam_latency_fest`), with decisions equal
+  to the bit-exact model.
+- The prediction of a block without an estimate assumes random data at the
+  block edges (`COAST_GAIN`). In 16QAM with the pilot within `RING_L`
+  symbols of a block edge it gains about 0.004 rad per block at
+  dfTs = 1e-3, so a run of about 60 blocks without an estimate gives wrong
+  decisions. The gap tests use shorter runs.
 - The estimator's interpolation side can be wrong within a few hundredths
   of a bin of a bin centre, where the error stays small (worst 0.26 bin at
   16QAM 17 dB over 120 estimates at 16). At N = 256 it discards about a
@@ -319,11 +317,6 @@ feature or a known weakness, with its reason.
   frame-start marks, STATUS and LOL_COUNT, while its checker logs 5,248 bit
   errors in 20,664 bits, which the test expects because the row shift moves
   Y against the line.
-- `tb_mrd_unwrap` and `tb_mrd_cr` check that a position without an
-  estimate due has a zero step, which is weaker than the comparison of the
-  step-valid mask they made before that output was removed. The assertion
-  `a_step_needs_estimate` of mrd_unwrap_chain checks the same rule in every
-  run.
 - `read_slang` drops an `always_comb` that indexes with a size cast of
   nested loop variables (such as `t[5'(r*8+j)]`) and leaves its outputs
   undriven, and it ignores `(* anyconst *)`. Both were found while writing
@@ -334,8 +327,6 @@ feature or a known weakness, with its reason.
   `mrd_sbps_cost`, and a search of every unit through slang's syntax tree
   found the construct nowhere else. `make netlist-read` runs each unit's
   test on the RTL as slang reads it, and all eleven pass.
-- The direction vote is wrong in about 1% of blocks at dfTs = 5e-4 in QPSK
-  at 9.8 dB, in runs of tens of blocks. Its length was chosen for 1e-3.
 - 16QAM with WINDOW = 8 can settle on a false SBPS minimum and slip (1/256
   of blocks have no inner or outer ring symbol). The sweep checks those
   steps against the model only.
@@ -362,3 +353,8 @@ feature or a known weakness, with its reason.
   the launch, so a second commit can meet the old marker only for presets
   at offsets 0 to 30. From offset 31 on, a lost count would show only in
   `STATUS.COMMIT_BUSY`.
+
+- At 16 and 32, a manual write of a new NCO frequency followed, before it
+  takes effect, by a write of the old one still flags the block where the
+  first would have started, so the spread average is emptied although the
+  frequency does not change. At 64 and 128 each write gets its own block.
