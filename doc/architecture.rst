@@ -238,8 +238,10 @@ Some boundaries carry a path that does not fit in half of the period on
 each side. The launch decode of mrd_ctl is combinational from its frame
 inputs to ``o_commit``, ``o_commit_slot`` and ``o_cr_cfg`` (see Commit in
 :doc:`interface`), mrd_cr_cfg at the top level selects the settings of each
-block by the marker that mrd_nco delivers, and the frequency setting of
-mrd_nco feeds its ramp product. The other end of each such boundary is held
+block by the marker that mrd_nco delivers, the frequency setting of
+mrd_nco feeds its ramp product, and a partial write to the tap window merges
+the tap read data of mrd_eqad into ``o_tap_wdata`` of mrd_ctl in the cycle
+in which the data arrives. The other end of each such boundary is held
 to a register instead. A port listed as registered in
 ``syn/constraint.sdc`` must reach, or come from, a register within 20% of
 the period, and its partner on the other side gets the other 80%. For
@@ -247,9 +249,20 @@ example, ``o_adc_sof`` of mrd_pilot must leave its register within 482 ps,
 so ``i_adc_sof`` of mrd_ctl arrives at 482 ps, and ``o_commit`` must be in
 place 482 ps before the edge, because mrd_fe takes it straight into its
 first sideband register. In the same way ``o_nco_cfg`` comes from a
-configuration register of mrd_ctl. Each pair still adds up to the period
+configuration register of mrd_ctl, and ``o_tap_rdata`` from the read
+register of the tap window. Each pair still adds up to the period
 and each end is checked in the timing of its own unit, so a path that
 crosses two units meets the clock when both units meet their constraints.
+
+The APB port of mrd_ctl is a port of the top level. The completer answers
+in the access cycle, combinationally from the bus, so the SoC has to drive
+the bus from registers and capture ``PREADY``, ``PRDATA`` and ``PSLVERR`` in
+registers (Ports in :doc:`interface`). The SDC treats the SoC's registers as
+the other end of a registered boundary: every APB input arrives at 20% of
+the period, and every APB output must be in place 20% of the period before
+the edge. The rest of the tap window between mrd_ctl and mrd_eqad keeps
+the half-period budgets, because mrd_eqad needs more than 20% of the period
+to decode a write from ``i_tap_req`` into its tap registers.
 
 mrd_pilot takes the format of a marker from a register of ``i_format``
 loaded in the cycle before. No commit is launched while a marker is in
@@ -263,9 +276,7 @@ synthesized and timed as units of their own. mrd_cr_cfg passes ``i_cfg`` to
 the blocks in the marker cycle, so the launch decode of mrd_ctl runs through
 it into the carrier-recovery units, and its path from ``i_cfg`` to
 ``o_blk_cfg`` misses. The block grid flag of the top level (a two-bit
-register and its compare) is timed by no run. The APB completer of mrd_ctl
-answers, and requests the tap window of mrd_eqad, combinationally from the
-APB inputs, which keep the half-period budgets, so these paths miss.
+register and its compare) is timed by no run.
 
 The port delays refer to a virtual clock (``io_clock``). In a layout,
 ``syn/cts_io_latency.tcl`` runs right after clock tree synthesis and gives

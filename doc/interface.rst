@@ -107,6 +107,18 @@ look-ahead and look-back across a gap see zeros. The one exception is a skew
 code other than zero, where the Q lanes of the invalid word carry the skew
 filter's tails of the neighbouring words in up to three samples at each end.
 
+The APB completer answers in the access cycle, and it decodes ``o_pready``,
+``o_pslverr`` and ``o_prdata`` combinationally from ``i_psel``,
+``i_penable`` and ``i_paddr``. The SoC must therefore drive ``i_psel``,
+``i_penable``, ``i_paddr``, ``i_pwrite``, ``i_pwdata`` and ``i_pstrb``
+straight from registers on ``i_clk``, and capture ``o_pready``,
+``o_pslverr`` and ``o_prdata`` straight into registers on ``i_clk``. An
+input must be settled at the port 482 ps after the clock edge, and an output
+is settled at the port 482 ps before the next edge, which is 20% of the
+2,409 ps period of the shipped build on each side. The SoC's clock-to-output
+delay, wiring and setup time must fit in those 482 ps, and the block uses the
+other 80% of the period.
+
 Latency
 -------
 

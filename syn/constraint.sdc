@@ -31,13 +31,18 @@ set_output_delay -min 0 -clock $io_clk_name $out_ports
 # sides that does not fit in halves: the launch decode of mrd_ctl from its
 # frame inputs to o_commit, o_commit_slot and o_cr_cfg (the marker rides on
 # the word at the ADC input in the launch cycle), the block select of
-# mrd_cr_cfg by the marker of mrd_nco, and the frequency setting into the
-# ramp product of mrd_nco.
+# mrd_cr_cfg by the marker of mrd_nco, the frequency setting into the ramp
+# product of mrd_nco, and the tap read data of mrd_eqad that the partial tap
+# write of mrd_ctl merges into o_tap_wdata in its completion cycle.
 # The other end of each such boundary is held to a register instead.  A port
 # listed as registered must reach, or come from, a register within 0.2 of the
 # period, and its partner gets the other 0.8, so each pair still adds up to
 # the period and each end is timed in its own unit.  Bits 7 to 0 of
 # mrd_side_t are commit and commit_slot.
+# The APB port of mrd_ctl is a top-level port, and its completer answers
+# combinationally from the bus.  The SoC must therefore drive the bus from
+# registers and capture PREADY, PRDATA and PSLVERR in registers, each within
+# 0.2 of the period (doc/interface.rst, Ports).
 set side_in_marker {}
 set side_out_marker {}
 for {set bit 0} {$bit < 8} {incr bit} {
@@ -53,15 +58,17 @@ dict set registered_in mrd_fe $side_in_marker
 set registered_out {
   mrd_pilot {o_adc_sof o_adc_sof_slot* o_adc_sof_announced o_announce o_frame_lock}
   mrd_ctl   {o_nco_cfg*}
+  mrd_eqad  {o_tap_rdata*}
 }
 dict set registered_out mrd_nco $side_out_marker
 set from_registered {
-  mrd_ctl    {i_adc_sof i_adc_sof_slot* i_adc_sof_announced i_announce i_frame_lock}
+  mrd_ctl    {i_adc_sof i_adc_sof_slot* i_adc_sof_announced i_announce i_frame_lock
+              i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_tap_rdata*}
   mrd_cr_cfg {i_commit i_commit_slot*}
   mrd_nco    {i_cfg*}
 }
 set to_registered {
-  mrd_ctl {o_commit o_commit_slot* o_cr_cfg*}
+  mrd_ctl {o_commit o_commit_slot* o_cr_cfg* o_prdata* o_pready o_pslverr}
 }
 set design $::env(DESIGN_NAME)
 foreach {table command delay} [list \
