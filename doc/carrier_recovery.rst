@@ -224,7 +224,11 @@ order:
    instead, as ``rnd(p0*2608, 12)`` with ``p0`` below. The sign comes from the vote, which is positive when the
    held entries sum to zero or more, and gives :math:`\theta_t`. The spread
    :math:`\hat\theta` is :math:`\theta_t`, or zero when the magnitude is below
-   ``SPREAD.DEADZONE``.
+   ``SPREAD.DEADZONE``. While the vote is empty, :math:`\hat\theta` takes
+   the positive sign as above but :math:`\theta_t` is zero, because the
+   unwrapper must not follow a guessed sign (this happens in 16QAM when the
+   first spread samples come from blocks without a qualifying middle
+   symbol).
 
 The cosine of the mean vector is taken without a divide. Let ``a = |SC|``,
 ``b = |SS|`` and ``m = max(a, b)``. When ``m`` is zero, ``q = 4095``.
@@ -313,7 +317,8 @@ predicted from the history::
 The tracking spread is the phase change from the head to the tail of a block,
 and the step from one block's middle to the next is 64 symbols, so ``c``
 scales it by 64 over the mean head-to-tail distance. ``COAST_GAIN`` is 16 in
-QPSK and, in 16QAM, 16, 27, 35 or 41 for ``RING_L`` 1 to 4, because the head
+QPSK and, in 16QAM, 16, 27, 35 or 41 for ``RING_L`` 1 to 4, taken from the
+block's own ``FORMAT`` and ``RING_L``, because the head
 and tail are the first and last qualifying symbols among ``RING_L`` at each
 edge (mean distances 63, 62.33, 61.86 and 61.53 symbols).
 
@@ -366,6 +371,40 @@ count wrongly once that exceeds :math:`\pi/4` (``g >= 2`` at dfTs = 5e-4,
 ``g >= 1`` at 1e-3). After a new frequency estimate the residual is small,
 so this concerns a restart with a residual offset (``ACTION.RESTART`` or a
 commit of ``AVG_LOG2``) followed by a gap before the average has filled.
+
+The floating-point model follows the same rule. With random invalid words
+after the first 2^17 symbols, no noise and the register defaults, it gives
+no bit error, no slip and no loss of frame at any point of the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format, PARALLEL
+     - dfTs
+     - Invalid words
+     - Bits compared
+     - Errors, slips, losses
+   * - QPSK, 16
+     - 1e-4, 2e-4, 5e-4, 1e-3
+     - 0 to 20%
+     - 5.58e7
+     - 0
+   * - 16QAM, 16
+     - 1e-4, 2e-4, 5e-4, 1e-3
+     - 0 to 20%
+     - 1.12e8
+     - 0
+   * - QPSK, 128
+     - 2e-4, 5e-4, 1e-3
+     - 5%, 10%
+     - 8.6e6
+     - 0
+
+The figures come from::
+
+  python3 dv/model/mrd_gap_errors.py --format 0
+  python3 dv/model/mrd_gap_errors.py --format 1
+  python3 dv/model/mrd_gap_errors.py --format 0 --parallel 128 --dfts 2e-4 5e-4 1e-3 --invalid 0.05 0.1 --seeds 1
 
 Configuration per block
 -----------------------

@@ -120,18 +120,27 @@ Unit tests
        format and joint mode, the noise-free bound, mid-block gaps, reset.
    * - ``tb_mrd_spread``
      - ``cr_spread_*``
-     - Every block spread bit-exact, AVG_LOG2 changes and their clear, RING_L,
-       the new-frequency clear, no ring pair, spread beyond π, restart.
+     - Every block spread and tracking spread bit-exact, AVG_LOG2 changes
+       and their clear, RING_L, the new-frequency clear, no ring pair, blocks
+       with only a head or only a tail direction sample, a slope reversed
+       under a full vote, spread beyond π, restart.
    * - ``tb_mrd_unwrap``
      - ``cr_unwrap_*``
-     - Every compensated symbol and quadrant step bit-exact, noise-free wraps
-       at ±1e-3, SECTIONS, held state over invalid blocks, restart.
+     - Every compensated symbol and the quadrant steps of blocks with an
+       estimate bit-exact, noise-free wraps at ±1e-3 also across predicted
+       blocks, SECTIONS, random angles and tracking spreads, restart.
    * - ``tb_mrd_cr``
      - ``cr_chain_*`` and the other ``cr_*`` cases
      - The carrier-recovery units connected as at the top, bit-exact, with
        the noise-free wrap, deadzone, bound and corner-case checks, a real
        spread tracked with its sign at ±5e-4 and 1e-3, and valid gaps at
-       every word position.
+       every word position (also at 128). The gap, wrap and outlier tests
+       also check the turn of every block against the true phase, which
+       must keep its quadrant offset once the spread average and 64
+       direction samples are in. ``cr_outlier_slip_*`` turns the SBPS
+       windows of single blocks by up to 0.68 rad and the middle symbols of
+       130 blocks at -7.15e-4 and +6.66e-4, and allows a quadrant error only
+       in the turned blocks.
    * - ``tb_mrd_fest``
      - ``fest_*``
      - The fourth powers rebuilt bit for bit, every spectrum bin against the
@@ -212,7 +221,9 @@ setting, forced slips at every pilot position, a format change under traffic,
 polarization swap and offset reporting, each reset alone in traffic with an
 access in the first cycle after it, APB errors and byte strobes, a valid
 gap while locked (with the lock waits in cycles as the sequencer counts
-them), and a settings sweep that commits random SBPS, SPREAD and
+them), invalid words at a residual offset while framed (``top_gap_offset_*``,
+random, bursts of 7, one in 29 and two in 64, random samples on the invalid
+words, no decision error allowed), and a settings sweep that commits random SBPS, SPREAD and
 MODE values under traffic until every value of every field has been used.
 The plant's transmitter runs on its own clock, and its ADC samples the
 band-limited line at the phase that ``o_pi_code`` steers. Further groups run
@@ -226,7 +237,8 @@ decision latency while estimates land (``top_fest_*``).
 traffic in both formats, residual offsets of ±1e-3 in QPSK and 5e-4 in
 16QAM, latency, forced slips, format change, swap and offset, resets, random
 initial state, the estimator's interval test, the loop tests below,
-``top_preset_commit_p128`` and ``top_seq_format_spread_p128``.
+``top_preset_commit_p128``, ``top_seq_format_spread_p128`` and the
+invalid words at -6e-4, +7e-4 and -1e-3 (``top_gap_offset_*_p128``).
 ``dv/tests/list_long`` holds the traffic tests at 32 and 64, every other
 top-level test at 128 but ``top_adapt_swap_qpsk``, ``top_qpsk_fest_5e-3``
 and ``top_qpsk_fest_drift`` (the bring-ups and the estimator's word-split,
@@ -274,6 +286,23 @@ cycles at 512 points is 84 frames at 128).
    * - ``top_fest_slip_*``
      - 2^22 symbols with an estimate every 100 µs against a drifting offset,
        with no slip (``dv/tests/list_long``).
+
+``top_qpsk_slip_offsets`` and ``top_16qam_slip_offsets`` run the setup of
+``make slip`` (Long runs below) in CI at four or five offsets of both signs
+in (0, 1e-3], with 2^19 symbols per polarization at each offset in QPSK and
+2^21 in 16QAM. Every offset starts from both resets with a new plant, seeded
+as the list entry gives (``+OFFSETS=dfts:seed,...``, or ``SEED`` plus the
+position), so an offset runs exactly as a test of that seed alone would. A
+slip in SLIPS or against the transmitters, a loss of lock, or a BER below
+the AWGN figure at that SNR (the noise would be missing) fails the test.
+Each test's first offset is a line on which the present design slips, and
+both tests are marked known until carrier recovery meets the slip target. In
+QPSK this is −7.15e-4 with seed 101, where output X turns about 0.47 million
+symbols after lock, and in 16QAM −2.5e-4 with seed 102, where output Y turns
+about 1.96 million symbols after lock, as it does in ``make slip``. The same
+entries at 128 are in ``dv/tests/list_long``. There the QPSK line slips as
+well (output Y, about 0.2 million symbols after lock), so that entry is
+marked known, while the 16QAM line runs without a slip.
 
 The sequencer tests at the top start from the centre spike with the
 firmware writes of the bring-up and watch the sequence through STATUS, the
@@ -618,7 +647,8 @@ the row says which unit test checks that part.
        ``top_bitexact_qpsk``, ``top_bitexact_16qam``,
        ``top_qpsk_dfts_1e-3``, ``top_qpsk_dfts_m1e-3``,
        ``top_16qam_dfts_1e-3``, ``top_qpsk_latency``,
-       ``top_16qam_latency``.
+       ``top_16qam_latency``, ``top_qpsk_slip_offsets``,
+       ``top_16qam_slip_offsets`` (known).
      - ``top_qpsk_latency_p128`` and ``top_16qam_latency_p128`` (four to
        seven stages, all three windows, joint cost and four section
        settings, noise-free), ``top_qpsk_dfts_1e-3_p128``,
@@ -626,11 +656,14 @@ the row says which unit test checks that part.
        ``top_preset_commit_p128``. The settings sweep and the bit-exact runs
        only in the long list: ``top_qpsk_sweep_p128``,
        ``top_16qam_sweep_p128``, ``top_bitexact_qpsk_p128``,
-       ``top_bitexact_16qam_p128`` (all long).
+       ``top_bitexact_16qam_p128``, ``top_qpsk_slip_offsets_p128``
+       (known), ``top_16qam_slip_offsets_p128`` (all long).
      - Decisions against the model bit for bit (sweeps, bit-exact runs,
        ``top_preset_commit_p128``). Content at L and bit errors under each
        latency setting. The BER and an unforced slip at dfTs = ±1e-3 and
-       5e-4.
+       5e-4. A slip in SLIPS or against the transmitters, or a loss of
+       lock, at any offset of ``top_*_slip_offsets`` at the SNR of the slip
+       target.
    * - Pilots: frame alignment, quadrant and slip correction, Gray
        demapping, in-band format change
      - Alignment: ``top_qpsk_clean``, ``top_16qam_clean`` and every
@@ -707,18 +740,37 @@ of a floating-point model of carrier recovery and the pilot logic
 per point, and prints the gap. The model's pilot logic follows
 :doc:`pilot`, including SEARCH and the return of both outputs to SEARCH on a
 loss of frame, and ``python3 dv/model/mrd_float_model.py --check`` checks it
-on a synthetic line. ``make slip`` counts cycle slips over 2^22
-symbols per polarization at dfTs = ±1e-3 and 0.5 MHz linewidth at the SNR
-where the model reaches BER 1e-3, which it takes from the results of
-``make ber`` at the same ``PARALLEL``. ``make slip-fest`` runs the
-``top_fest_slip_*`` entries of ``dv/tests/list_long``, 2^22 symbols with
-the estimator every 100 µs (``FEST`` = 0x0064_0012) against an offset that
-starts at ±1e-3 and drifts toward zero by 1e-10 per symbol, so the offset
-stays inside the range of the slip target. Their SNR is the model's point
-from ``make ber`` at 16 (9.95 dB QPSK, 16.88 dB 16QAM). ``make false-lock``
-counts false losses of lock and false slips over 2^22 symbols at the AWGN
+on a synthetic line.
+
+The slip target is no cycle slip over 2^22 symbols per polarization at any
+residual offset up to |dfTs| = 1e-3 with 0.5 MHz total linewidth. It holds
+at the SNR of BER 1e-3, which ``make ber`` puts at 9.95 dB for QPSK and
+16.88 dB for 16QAM, and every slip run uses these two figures.
+``make slip`` sweeps the offset over the whole range at both signs. It
+runs each format at dfTs = ±2.5e-4, ±5e-4, ±6.5e-4, ±8e-4 and ±1e-3, and
+at +6.66e-4, −6.68e-4, −7.15e-4 and −8.45e-4, where shorter runs have
+slipped, with 2^22 symbols per polarization at each offset, at 16 and 128.
+Each run starts from reset with the register defaults, the front end off,
+the equalizer frozen on the centre-spike taps, ``NCO_CTRL.MANUAL`` set with
+``NCO_FREQ`` at zero and ``CTRL.ACQUIRE`` clear, so the whole offset is
+left to carrier recovery. Counting starts at frame lock, with the counters
+cleared. A run passes with SLIPS 0/0, no rotation of the data against the
+transmitters and LOL_COUNT 0, and a run that does not complete fails. The
+table lists for each run the offset, format, ``PARALLEL``, the symbols
+counted, SLIPS X/Y, the rotations seen by the checker, the BER and the
+seconds taken, followed by the slips per 2^22 symbols at each offset.
+``SLIP_DFTS``, ``SLIP_FORMATS`` and ``LONG_PARALLEL`` select part of the
+sweep, for example ``make slip LONG_PARALLEL=16 SLIP_FORMATS=1
+SLIP_DFTS="-6.68e-4 8e-4"``.
+
+``make slip-fest`` runs the ``top_fest_slip_*`` entries of
+``dv/tests/list_long``, 2^22 symbols with the estimator every 100 µs
+(``FEST`` = 0x0064_0012) against an offset that starts at ±1e-3 and drifts
+toward zero by 1e-10 per symbol, so the offset stays inside the range of the
+slip target, at the same SNR as ``make slip``. ``make false-lock`` counts
+false losses of lock and false slips over 2^22 symbols at the AWGN
 SNR of BER 1e-3 (9.8 dB QPSK, 16.5 dB 16QAM), which is a little below the
-model's point. All run outside CI.
+SNR of the slip target. All run outside CI.
 
 Coverage
 --------
@@ -1263,11 +1315,16 @@ earlier build. Each is also a line of the known issues in the README.
        ``tb_mrd_ctl`` only, with the maxima taken from its register table.
    * - carrier recovery
      - With invalid words and a residual frequency offset, blocks without an
-       estimate are decided with a held angle and can slip
+       estimate right after a settings change that clears the spread are
+       predicted with a zero spread and a short vote, and can err and slip
        (:doc:`carrier_recovery`, Blocks without an estimate). The gap runs
        ``top_*_sweep_gaps`` and ``top_*_latency_dfts`` and
        ``top_16qam_latency_fest`` of ``dv/tests/list_long`` are marked known
        at 16, with decisions equal to the model.
+   * - slip target
+     - ``make slip`` has not been run at 128 on this RTL, so at 128 the slip
+       target is measured only by the nine offsets of
+       ``top_*_slip_offsets_p128``, with 2^19 or 2^21 symbols each.
    * - adaptation
      - Polarization rotation faster than 1e-7 rad per symbol at 128. At 16,
        1.5e-7 is tracked and 2e-7 misses the 16QAM BER bound.
