@@ -265,18 +265,21 @@ the half-period budgets, because mrd_eqad needs more than 20% of the period
 to decode a write from ``i_tap_req`` into its tap registers.
 
 mrd_pilot takes the format of a marker from a register of ``i_format``
-loaded in the cycle before. No commit is launched while a marker is in
-flight, so that register holds the marker's format, and the launch decode
-of mrd_ctl ends in registers of mrd_pilot instead of running into its
-slicers. A testbench of mrd_pilot must therefore change ``i_format`` at
-least one cycle before the marker, as mrd_ctl does.
+loaded in the cycle before, and mrd_cr_cfg takes the settings of a marker
+from a register of ``i_cfg`` in the same way. No commit is launched while a
+marker is in flight, so these registers hold the marker's settings, and the
+launch decode of mrd_ctl ends in registers of mrd_pilot and mrd_cr_cfg
+instead of running into the slicers and the carrier-recovery units. At the
+top level the marker reaches both units many cycles after its launch (see
+Resets in :doc:`interface`), so the registers change nothing at the ports
+of mrd_top. A testbench of either unit must change ``i_format`` or
+``i_cfg`` at least one cycle before the marker, as mrd_ctl does, and an
+assertion of mrd_cr_cfg checks that ``i_cfg`` in the marker cycle equals
+its register.
 
 mrd_eqad_phase and mrd_cr_cfg sit between units at the top level and are
-synthesized and timed as units of their own. mrd_cr_cfg passes ``i_cfg`` to
-the blocks in the marker cycle, so the launch decode of mrd_ctl runs through
-it into the carrier-recovery units, and its path from ``i_cfg`` to
-``o_blk_cfg`` misses. The block grid flag of the top level (a two-bit
-register and its compare) is timed by no run.
+synthesized and timed as units of their own. The block grid flag of the top
+level (a two-bit register and its compare) is timed by no run.
 
 The port delays refer to a virtual clock (``io_clock``). In a layout,
 ``syn/cts_io_latency.tcl`` runs right after clock tree synthesis and gives

@@ -550,7 +550,7 @@ module tb_mrd_cr;
         s.blocks = OUTLIER_BLOCKS;
       end
       TEST_VALID_GAP: begin
-        s.cfg.format = mrd_format_e'((segments_done / 2) % 2);
+        s.cfg.format   = mrd_format_e'((segments_done / 2) % 2);
         s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
 
         // Even segments are checked against the true phase, so they keep a
@@ -562,7 +562,7 @@ module tb_mrd_cr;
           s.cfg.avg_log2 = 4'($urandom_range(4));
           s.slope = 2.0 * PI * random_slope(DRIFT, 1.8 * DRIFT);
         end
-        s.sigma = noise_sigma(20.0);
+        s.sigma  = noise_sigma(20.0);
         s.blocks = 200 + int'($urandom_range(200));
       end
       TEST_FREQ_BETWEEN_BLOCKS: begin
@@ -640,8 +640,8 @@ module tb_mrd_cr;
   // Window and middle-symbol turns of the outlier test, in radians
   function automatic void outlier_turns(block_item blk, output real window_turn,
                                         output real middle_turn);
-    int local_block = blk.number - segment.first_block;
-    int f = int'(segment.cfg.format);
+    int  local_block = blk.number - segment.first_block;
+    int  f = int'(segment.cfg.format);
     real drift = (segment.slope > 0.0) ? 1.0 : -1.0;
     window_turn = 0.0;
     middle_turn = 0.0;
@@ -1002,7 +1002,7 @@ module tb_mrd_cr;
   // with a turned window is skipped.
   function automatic void check_truth(int source, block_item item, int p, real applied);
     real error = applied - item.middle[p];
-    int quadrant = int'($floor(error / (PI / 2.0) + 0.5));
+    int  quadrant = int'($floor(error / (PI / 2.0) + 0.5));
     real residual = wrap_pi(error - real'(quadrant) * PI / 2.0);
     if (test != TEST_OUTLIER_SLIP && test != TEST_VALID_GAP && test != TEST_WRAP_NOISE_FREE) return;
     if (item.slope > 2.0 * PI * TRUTH_DFTS || item.slope < -2.0 * PI * TRUTH_DFTS) begin
@@ -1070,7 +1070,7 @@ module tb_mrd_cr;
 
     // Steps while the spread refills are left to the true-phase check
     if (item.result.lead[p] == -2 || item.result.votes[p] < TRUTH_VOTES) begin
-      step_sum[source][p] = 0;
+      step_sum[source][p]  = 0;
       wrap_base[source][p] = wraps_of(item.middle[p]);
       return;
     end
@@ -1501,6 +1501,47 @@ module tb_mrd_cr;
     return 1'b1;
   endfunction
 
+  // mrd_cr_cfg takes a marker's settings from i_cfg of the cycle before, so we
+  // plan each commit a cycle ahead and drive its settings then. A commit right
+  // after another, or after a reset at a slot other than 0, is held off,
+  // because i_cfg would then have to show two settings in one cycle.
+  segment_item planned_starting;
+  int planned_position;
+  bit planned_commit;
+  logic [6:0] planned_slot;
+  mrd_cr_cfg_t planned_cfg;
+
+  function automatic void plan_commit(bit first, bit after_commit, bit after_reset);
+    planned_starting = null;
+    planned_position = -1;
+    planned_commit = 1'b0;
+    planned_slot = '0;
+    planned_cfg = cfg_committed;
+    if (first) begin
+      for (int b = 0; b < int'(BPW); b++) begin
+        if (segment_left <= 0 && planned_starting == null && !after_commit &&
+            !(after_reset && b > 0)) begin
+          planned_starting = new_segment();
+          planned_position = b;
+          segment_left = planned_starting.blocks;
+        end
+        segment_left--;
+      end
+    end
+    if (planned_starting != null) begin
+      planned_commit = 1'b1;
+      planned_cfg = planned_starting.cfg;
+      planned_slot = (planned_position == 0) ? 7'd0 :
+          7'((planned_position - 1) * int'(BLOCK_LEN) + 1 + int'($urandom_range(BLOCK_LEN - 1)));
+    end else if (segment != null && !after_commit && !after_reset) begin
+      planned_commit = random_commit(first, planned_slot, planned_cfg);
+    end
+  endfunction
+
+  function automatic bit reset_due(int cycle);
+    return reset_at.size() > 0 && cycle >= reset_at[0];
+  endfunction
+
   initial begin
     automatic int epoch = 0;
     automatic int epoch_start = 0;
@@ -1580,6 +1621,8 @@ module tb_mrd_cr;
     repeat (2) @(posedge clk);
     #1;
     preset_n = 1'b1;
+    plan_commit(1'b1, 1'b0, 1'b1);
+    cfg_in = planned_commit ? planned_cfg : cfg_committed;
     repeat (2) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -1625,6 +1668,9 @@ module tb_mrd_cr;
         cfg_current = cfg_committed;
         epoch = 0;
         epoch_start = now + 1;
+        if (reset_left == 0 && !reset_due(c + 1) && c + 1 < cycles) plan_commit(1'b1, 1'b0, 1'b1);
+        else plan_commit(1'b0, 1'b1, 1'b1);
+        cfg_in = planned_commit ? planned_cfg : cfg_committed;
         @(posedge clk);
         #1;
         now++;
@@ -1640,26 +1686,16 @@ module tb_mrd_cr;
         model.restart_unwrap();
       end
 
-      // Segment starts and commits
-      if (first) begin
-        for (int b = 0; b < int'(BPW); b++) begin
-          if (segment_left <= 0 && starting == null) begin
-            starting = new_segment();
-            starting.first_block = block_number + b;
-            start_position = b;
-            segment_left = starting.blocks;
-          end
-          segment_left--;
-        end
-      end
-      if (starting != null) begin
-        commit = 1'b1;
-        commit_cfg = starting.cfg;
-        slot = (start_position == 0) ? 7'd0 :
-            7'((start_position - 1) * int'(BLOCK_LEN) + 1 + int'($urandom_range(BLOCK_LEN - 1)));
-      end else if (segment != null) begin
-        commit = random_commit(first, slot, commit_cfg);
-      end
+      // Segment starts and commits, planned in the cycle before
+      starting = planned_starting;
+      start_position = planned_position;
+      if (starting != null) starting.first_block = block_number + start_position;
+      commit = planned_commit;
+      slot   = planned_slot;
+      if (commit) commit_cfg = planned_cfg;
+      if (!reset_due(c + 1) && c + 1 < cycles)
+        plan_commit((epoch + 1) % int'(WPB) == 0, commit, 1'b0);
+      else plan_commit(1'b0, 1'b1, 1'b1);
       for (int b = 0; b < int'(BPW); b++)
       cfg_expected[b] = (commit && b * int'(BLOCK_LEN) >= int'(slot)) ? commit_cfg : cfg_current;
       if (commit) begin
@@ -1746,7 +1782,7 @@ module tb_mrd_cr;
       rst_n   = 1'b1;
       restart = pulse;
       side_in = side;
-      cfg_in  = cfg_committed;
+      cfg_in  = planned_commit ? planned_cfg : cfg_committed;
       for (int k = 0; k < int'(PARALLEL); k++) begin
         x_in[k] = word_x[k];
         y_in[k] = word_y[k];
@@ -1998,7 +2034,8 @@ module tb_mrd_cr;
         report_truth();
         $display("tb_mrd_cr: %0d steps at predicted blocks", gap_predicted_steps);
         if (gap_predicted_steps == 0) fail("coverage: no step at a predicted block");
-        if (truth_predicted[RTL] == 0) fail("coverage: no predicted block checked against the true phase");
+        if (truth_predicted[RTL] == 0)
+          fail("coverage: no predicted block checked against the true phase");
       end
       TEST_OUTLIER_SLIP: begin
         $display("tb_mrd_cr: %0d blocks with a turned window, %0d with a turned middle symbol",
