@@ -1645,6 +1645,47 @@ module tb_mrd_cr;
     return 1'b1;
   endfunction
 
+  // mrd_cr_cfg takes a marker's settings from i_cfg of the cycle before, so we
+  // plan each commit a cycle ahead and drive its settings then. A commit right
+  // after another, or after a reset at a slot other than 0, is held off,
+  // because i_cfg would then have to show two settings in one cycle.
+  segment_item planned_starting;
+  int planned_position;
+  bit planned_commit;
+  logic [6:0] planned_slot;
+  mrd_cr_cfg_t planned_cfg;
+
+  function automatic void plan_commit(bit first, bit after_commit, bit after_reset);
+    planned_starting = null;
+    planned_position = -1;
+    planned_commit = 1'b0;
+    planned_slot = '0;
+    planned_cfg = cfg_committed;
+    if (first) begin
+      for (int b = 0; b < int'(BPW); b++) begin
+        if (segment_left <= 0 && planned_starting == null && !after_commit &&
+            !(after_reset && b > 0)) begin
+          planned_starting = new_segment();
+          planned_position = b;
+          segment_left = planned_starting.blocks;
+        end
+        segment_left--;
+      end
+    end
+    if (planned_starting != null) begin
+      planned_commit = 1'b1;
+      planned_cfg = planned_starting.cfg;
+      planned_slot = (planned_position == 0) ? 7'd0 :
+          7'((planned_position - 1) * int'(BLOCK_LEN) + 1 + int'($urandom_range(BLOCK_LEN - 1)));
+    end else if (segment != null && !after_commit && !after_reset) begin
+      planned_commit = random_commit(first, planned_slot, planned_cfg);
+    end
+  endfunction
+
+  function automatic bit reset_due(int cycle);
+    return reset_at.size() > 0 && cycle >= reset_at[0];
+  endfunction
+
   initial begin
     automatic int epoch = 0;
     automatic int epoch_start = 0;
@@ -1726,6 +1767,8 @@ module tb_mrd_cr;
     repeat (2) @(posedge clk);
     #1;
     preset_n = 1'b1;
+    plan_commit(1'b1, 1'b0, 1'b1);
+    cfg_in = planned_commit ? planned_cfg : cfg_committed;
     repeat (2) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -1771,6 +1814,9 @@ module tb_mrd_cr;
         cfg_current = cfg_committed;
         epoch = 0;
         epoch_start = now + 1;
+        if (reset_left == 0 && !reset_due(c + 1) && c + 1 < cycles) plan_commit(1'b1, 1'b0, 1'b1);
+        else plan_commit(1'b0, 1'b1, 1'b1);
+        cfg_in = planned_commit ? planned_cfg : cfg_committed;
         @(posedge clk);
         #1;
         now++;
@@ -1786,26 +1832,16 @@ module tb_mrd_cr;
         model.restart_unwrap();
       end
 
-      // Segment starts and commits
-      if (first) begin
-        for (int b = 0; b < int'(BPW); b++) begin
-          if (segment_left <= 0 && starting == null) begin
-            starting = new_segment();
-            starting.first_block = block_number + b;
-            start_position = b;
-            segment_left = starting.blocks;
-          end
-          segment_left--;
-        end
-      end
-      if (starting != null) begin
-        commit = 1'b1;
-        commit_cfg = starting.cfg;
-        slot = (start_position == 0) ? 7'd0 :
-            7'((start_position - 1) * int'(BLOCK_LEN) + 1 + int'($urandom_range(BLOCK_LEN - 1)));
-      end else if (segment != null) begin
-        commit = random_commit(first, slot, commit_cfg);
-      end
+      // Segment starts and commits, planned in the cycle before
+      starting = planned_starting;
+      start_position = planned_position;
+      if (starting != null) starting.first_block = block_number + start_position;
+      commit = planned_commit;
+      slot   = planned_slot;
+      if (commit) commit_cfg = planned_cfg;
+      if (!reset_due(c + 1) && c + 1 < cycles)
+        plan_commit((epoch + 1) % int'(WPB) == 0, commit, 1'b0);
+      else plan_commit(1'b0, 1'b1, 1'b1);
       for (int b = 0; b < int'(BPW); b++)
       cfg_expected[b] = (commit && b * int'(BLOCK_LEN) >= int'(slot)) ? commit_cfg : cfg_current;
       if (commit) begin
@@ -1892,7 +1928,7 @@ module tb_mrd_cr;
       rst_n   = 1'b1;
       restart = pulse;
       side_in = side;
-      cfg_in  = cfg_committed;
+      cfg_in  = planned_commit ? planned_cfg : cfg_committed;
       for (int k = 0; k < int'(PARALLEL); k++) begin
         x_in[k] = word_x[k];
         y_in[k] = word_y[k];
