@@ -199,10 +199,12 @@ The flow repairs against one latency that spans both corners
 flow's final report with it, then signs off each corner with the latency of
 its own routed tree (`syn/pnr_sta.tcl`). Slack in ps, with the number of
 violating endpoints in parentheses. Every layout below has no router DRC
-violation and every net routed. Each was run in this tree's flow
-(`mrd_fest_slice` and the first part of `mrd_pilot_slice` before the buffer
-limit below was raised), on this RTL or on an earlier tree that differs from
-it only in comments and register names.
+violation and every net routed. The three rows marked "half-period
+budgets" were laid out on this RTL with the present `syn/constraint.sdc`.
+The others were laid out under the earlier constraints, which gave every
+port 40% of the period and a minimum delay of 5%, so they are not signed
+off under the present ones, and mrd_ctl, mrd_nco, mrd_spread and mrd_unwrap
+have changed since (mrd_pilot only in the format register of its glue).
 
 | Unit | Laid out | Cells | Area (µm²) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---:|---:|---:|---:|---:|---:|---:|
@@ -212,25 +214,26 @@ it only in comments and register names.
 | mrd_nco | `mrd_nco_rot`, one rotation slot of 16 | 9,015 | 1,092 | 40% | +363.5 (0) | +913.9 (0) | +66.8 (0) | +19.6 (0) |
 | mrd_eqad | `mrd_eqad_step`, `POSITIONS` 4, the tap step at the four positions of 16 | 33,962 | 3,920 | 44% | +591.1 (0) | +1,043.3 (0) | +87.1 (0) | +17.3 (0) |
 | mrd_fest | `mrd_fest_slice`, the power and peak stage and the X butterfly | 40,170 | 5,133 | 42% | +129.8 (0) | +1,220.0 (0) | +69.7 (0) | +16.8 (0) |
-| mrd_sbps | `mrd_sbps_rotate_slice`, `STAGE` 2, `LANES` 12, the stage-2 test rotations of 12 lanes with their cost sums and the stage compare | 34,489 | 4,423 | 42% | +567.7 (0) | +1,277.0 (0) | +86.7 (0) | +14.7 (0) |
+| mrd_sbps | `mrd_sbps_rotate_slice`, `STAGE` 2, `LANES` 12, the stage-2 test rotations of 12 lanes with their cost sums and the stage compare (half-period budgets) | 36,682 | 4,580 | 43% | +556.1 (0) | +917.5 (0) | +87.7 (0) | +15.4 (0) |
 | mrd_pilot | `mrd_pilot_slice`, `PARALLEL` 16, the format select and slicers of the glue with their inputs registered | 11,447 | 1,508 | 51% | +1,030.2 (0) | +1,224.6 (0) | +80.6 (0) | +14.6 (0) |
 | mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization | 8,946 | 1,195 | 45% | +587.0 (0) | +999.7 (0) | +80.8 (0) | +17.4 (0) |
 | mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 8,481 | 1,025 | 40% | +122.2 (0) | +793.6 (0) | +89.5 (0) | +16.9 (0) |
 | mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage (`mrd_spread_pow4` with its inputs registered) | 9,417 | 1,164 | 41% | +893.1 (0) | +1,325.2 (0) | +75.6 (0) | +14.7 (0) |
 | mrd_ted | whole, `PARALLEL` 16 | 52,033 | 6,747 | 42% | +99.4 (0) | +787.5 (0) | +71.4 (0) | +14.7 (0) |
-| mrd_eq | `mrd_eq_slice`, one complex filter of one output slot | 41,478 | 5,383 | 42% | +904.6 (0) | +1,256.2 (0) | +92.6 (0) | +17.7 (0) |
-| mrd_sbps | `mrd_sbps_slice`, the decisions and cost sums of one stage slot of one engine | 36,435 | 4,946 | 47% | +707.2 (0) | +1,254.2 (0) | +82.3 (0) | +14.5 (0) |
+| mrd_eq | `mrd_eq_slice`, one complex filter of one output slot (half-period budgets) | 44,289 | 5,588 | 43% | +587.0 (0) | +891.9 (0) | +89.3 (0) | +15.7 (0) |
+| mrd_sbps | `mrd_sbps_slice`, the decisions and cost sums of one stage slot of one engine (half-period budgets) | 42,476 | 5,386 | 51% | +543.4 (0) | +867.1 (0) | +79.2 (0) | +0.3 (0) |
 
 The flow's own final report, which takes one port latency spanning both
 corners, is more pessimistic than the sign-off above. It shows hold misses at
 the fast corner for `mrd_eqad_step` (−4.6 ps), `mrd_fest_slice` (−16.3 ps),
-`mrd_eq_slice` (−12.7 ps), `mrd_sbps_slice` (−11.5 ps) and
-`mrd_sbps_rotate_slice` (−1.4 ps), and for mrd_ted also a setup miss of
+`mrd_eq_slice` (−18.1 ps), `mrd_sbps_slice` (−8.9 ps) and
+`mrd_sbps_rotate_slice` (−5.7 ps), and for mrd_ted also a setup miss of
 −5.9 ps and a hold miss of −16.7 ps, because CTS estimated a slower tree
 (latency up to 358.6 ps at the slow corner against 253.3 ps routed). The
 hold repair after CTS may use buffers up to 30% of the instances, because
 `mrd_pilot_slice` needed 22% (every registered input is padded for hold).
-mrd_ted, 52,033 cells, routed in 36 minutes with a peak of 16.2 GB.
+mrd_ted, 52,033 cells, routed in 36 minutes with a peak of 16.2 GB, and
+`mrd_eq_slice` in 69 minutes with a peak of 12.5 GB on a shared machine.
 
 ## Known issues
 
