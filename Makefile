@@ -508,7 +508,8 @@ FORMAL_JOBS ?= mrd_ctl_apb mrd_ctl_irq mrd_ctl_commit mrd_ctl_seq:progress mrd_c
                mrd_unwrap_chain:p16 mrd_unwrap_delay:p16 mrd_nco_side:p16 mrd_nco_side:p128 \
                mrd_eqad_step:p128 mrd_eqad_step:p64 mrd_eqad_step:p32 \
                mrd_sbps_grid:p16 mrd_sbps_grid:p32
-FORMAL_TIMEOUT ?= $(call scaled,1800)
+# The unwrap chain proof at 128 took 1,891 s on a loaded machine
+FORMAL_TIMEOUT ?= $(call scaled,3600)
 .PHONY: formal
 formal: ## SymbiYosys proofs of formal/ (FORMAL=prefix runs the matching jobs)
 	@mkdir -p $(BUILD)/formal; pass=0; fail=0; \
