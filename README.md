@@ -127,7 +127,7 @@ first, and `make netlist-read` needs no synthesis.
 |---|---|---|---|
 | Latency L at 16, 32, 64, 128 | 61, 59, 58, 58 cycles, constant in every tested setting and sweep step | at most 64 | `make test TEST=top_qpsk_latency_p128`, `make test-long` |
 | BER gap to the floating-point model at BER 1e-3, 2^20 symbols a point | QPSK 0.00 dB, 16QAM 0.00 dB at 16 and 128 (RTL at BER 1e-3: QPSK 9.95 dB, 16QAM 16.88 dB at 16 and 16.89 dB at 128) | 0.2 dB | `make ber` |
-| Cycle slips over 2^22 symbols per polarization, dfTs = ±1e-3, 0.5 MHz, SNR of BER 1e-3 | none in either format at 16 and 128 (about 4.13 million symbols per run counted after lock) | none | `make slip` |
+| Cycle slips over 2^22 symbols per polarization at \|dfTs\| up to 1e-3, 0.5 MHz, SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none at 16 at any of 14 offsets (±2.5e-4, ±5e-4, ±6.5e-4, ±8e-4, ±1e-3, +6.66e-4, −6.68e-4, −7.15e-4, −8.45e-4) in either format (SLIPS 0/0 and no rotation in the checker, about 4.13 million symbols per run counted after lock, BER 1.03e-3 to 1.07e-3 in QPSK and 1.06e-3 to 1.30e-3 in 16QAM); not run at 128 on this RTL | none | `make slip LONG_PARALLEL=16` |
 | Spread at zero residual, AVG_LOG2 = 9, QPSK 9.8 dB and 16QAM 16.5 dB | every spread below the 0.1 rad deadzone at 16, 64 and 128 | deadzone engages | `make test TEST=cr_deadzone_zero_residual_p128` |
 | Forced slips at every pilot position | data restored, no extra slip, at 16 and 128 | within two frames | `make test TEST=slip_sweep_p128` |
 | SBPS noise-free error, about 40,000 blocks per size | within the bound plus the input rounding angle | π/(4·2^M) | `make test TEST=cr_sbps_bound_p16` |
@@ -139,7 +139,7 @@ first, and `make netlist-read` needs no synthesis.
 | Y rows turned before joint cost against the outputs' phase in TRACK | QPSK 0.536 rad apart, rows turned −0.549, −0.009 rad apart in JOINT; 16QAM 0.570, −0.573, 0.002 | within 0.1 rad | `make test TEST=top_adapt_joint_qpsk`, `top_adapt_joint_16qam`, at 128 `make test-long FILTER=top_adapt_joint` |
 | Bring-up sequence of the requirements, every impairment on | QPSK at 16: EVM 2,635 and 2,687 (bound 3,649), BER 8.6e-5 (bound 4.8e-4); 16QAM at 16: EVM 621 and 614 (bound 732), BER 1.6e-4 (bound 3.5e-4); QPSK at 128: EVM 2,628 and 2,645, BER 8.6e-5; 16QAM at 128: EVM 609 and 602, BER 1.1e-4; SLIPS and LOL_COUNT 0 | lock, monitors as the plant | `make test TEST=top_bringup_qpsk`, `top_bringup_16qam`, `make test-long TEST=top_bringup_16qam_p128`, `top_bringup_qpsk_p128` |
 | Frequency acquisition over ±0.124 turn per symbol, 1,024 points, at 16 | worst 0.003 bin (QPSK) and 0.135 bin (16QAM) noise-free, 0.015 (QPSK 10 dB), 0.024 (16QAM 19 dB) | 0.05 bin QPSK, 1 bin otherwise | `make test-long FILTER=top_fest_acquire` |
-| Slips with the estimator at INTERVAL_US = 100, 2^22 symbols per polarization, dfTs ±1e-3 drifting toward zero, 0.5 MHz, model SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none in either format at 16 and at 128 (SLIPS 0/0 and no rotation in the checker over about 8.25 million compared symbols a run; BER 1.00e-3 to 1.05e-3 at 16 and 1.05e-3 to 1.15e-3 at 128; seven estimates a run at 16, one at 128) | none | `make slip-fest` |
+| Slips with the estimator at INTERVAL_US = 100, 2^22 symbols per polarization, dfTs ±1e-3 drifting toward zero, 0.5 MHz, SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none in either format at 16 and at 128 on the carrier recovery before the vote of head and tail samples and the unwrap history (not run on this RTL; SLIPS 0/0 and no rotation in the checker over about 8.25 million compared symbols a run; BER 1.00e-3 to 1.05e-3 at 16 and 1.05e-3 to 1.15e-3 at 128; seven estimates a run at 16, one at 128) | none | `make slip-fest` |
 | False losses of lock and slips, 2^22 symbols, dfTs = 1e-3 | none at 16 and 128 (QPSK 9.8 dB, BER 1.5e-3; 16QAM 16.5 dB, BER 2.5e-3 at 16 and 2.3e-3 at 128) | none | `make false-lock`, `make false-lock PARALLEL=128` |
 | Sequencer tests at 128 (`dv/tests/list_long`) | every `top_seq_*_p128` and `top_valid_gap_p128` passed on the tree before the announce hold of mrd_ctl, which acts only after an announce word (13 runs); the joint-polarization fallback (taps slowed in JOINT to their speed in cycles at 16) returns to TRACK 3,504 cycles after the Y phase starts to move, and the loss on the pilot-error rate comes at the 17th error | pass | `make test-long FILTER=top_seq`, `TEST=top_valid_gap_p128` |
 | Front-end loops, tap leakage and freeze, each timing detector alone, estimate interval, commit cycle, at the top level at 16 and 128 | pass: DC within 0.18 LSB of the lane mean, ORTHO and GAIN within 0.035 and 4.3% of the plant, skew BER 4.5e-4 corrected against 3.2e-3 uncorrected; 37 and 38 leak steps in 4,004 cycles; code rate within 0.3% of 10 ppm with either detector; estimates 10,376 cycles apart at 25 µs; commits in the boundary cycle | as the plant and the spec | `make test FILTER=top_fe_`, `TEST=top_eq_leak`, `FILTER=top_ted_`, `FILTER=top_fest_period`, `FILTER=top_commit_boundary` |
@@ -151,6 +151,10 @@ first, and `make netlist-read` needs no synthesis.
 | Unit test on the RTL as slang reads it for synthesis, at 16 | all eleven units pass with 0 errors (the same tests and cycles as the netlist runs), mrd_ctl on this RTL and the others on earlier trees whose logic is the same | passes | `make netlist-read UNIT=<unit>` |
 | A preset at every offset of a commit marker's trip, then a commit at the next boundary | every decision equal to the model, the second commit launched in the cycle the spec gives, with the marker at symbols 24, 0 and 63 of a block at 16 and at slots 56 and 127 at 128 (offsets 0 to 30 at 128 can meet the boundary inside the trip) | as the spec | `make test TEST=top_preset_commit`, `top_preset_commit_first`, `top_preset_commit_last`, `top_preset_commit_p128`, `top_preset_commit_s127_p128` |
 | A format written after its announce word, with another shadow write just before the start of frame F + 2 | both commit in one launch at the announced start of F + 3, every decision equal to the model, at 16 and 128 (at 128 the RTL before the fix launched the other write at F + 2 and left the format pending) | as the spec | `make test TEST=top_format_late`, `top_format_late_p128`, `ctl_format_late_p128`, `ctl_announce_hold_p128` |
+| Gaps of invalid words with a residual offset, no noise (random 5 to 25%, bursts of 7, one word in 29, two in 64, random samples on invalid words) | no wrong decision of a valid word, decisions equal to the bit-exact model, at 16 (QPSK +5e-4, 16QAM −6e-4) and 128 (QPSK −6e-4 and −1e-3, 16QAM +7e-4) | none | `make test TEST=top_gap_offset_qpsk`, `top_gap_offset_16qam`, `top_gap_offset_qpsk_p128`, `top_gap_offset_16qam_p128`, `top_gap_offset_1e3_p128` |
+| Slips at the offsets where the earlier carrier recovery slipped, each point from reset | none: QPSK 2^19 symbols at −7.15e-4, 2.5e-4, −5e-4, 8e-4, −1e-3; 16QAM 2^21 at −2.5e-4, 6.5e-4, −8e-4, 1e-3 | none | `make test TEST=top_qpsk_slip_offsets`, `top_16qam_slip_offsets` |
+| Tap-window accesses around an acquisition restart | every write completing in or after the restart cycle lands, a read returns the tap of the cycle before its completion, at 16 and 128 | as the spec | `make test TEST=ctl_tap_order_p16`, `ctl_tap_order_p128`, `top_tap_restart`, `top_tap_restart_p128` |
+| Manual NCO writes that leave the frequency unchanged, AVG_LOG2 2 to 4, residual 6e-4 | no flag, RESID_FREQ within the range of the residual in every read, at 16 and 128 | as the spec | `make test TEST=top_nco_rewrite`, `top_nco_rewrite_p128` |
 | Radius-directed steps and the Mueller-Muller detector at the top level | main taps started at 1.078 in MODE 2 follow the mean path of the RDE rule at 1.110 of its pace (1.067 at 128) and end within 0.004 of its fixed point, EVM falls from 338 to 80 (predicted drop 264); with the xy row giving an asymmetry of ∓400 in mode 3 the loop locks at −0.195 and +0.197 symbol against the Mueller-Muller prediction of ∓0.192, where the decision-free detector (peak 59) cannot balance it | as the model | `make test TEST=top_eq_rde`, `top_eq_rde_p128`, `top_ted_mm_asym`, `make test-long TEST=top_ted_mm_asym_p128` |
 
 Synthesis at 128 before placement, slow corner, 2.409 ns
