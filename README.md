@@ -158,37 +158,34 @@ first, and `make netlist-read` needs no synthesis.
 | Radius-directed steps and the Mueller-Muller detector at the top level | main taps started at 1.078 in MODE 2 follow the mean path of the RDE rule at 1.110 of its pace (1.067 at 128) and end within 0.004 of its fixed point, EVM falls from 338 to 80 (predicted drop 264); with the xy row giving an asymmetry of ∓400 in mode 3 the loop locks at −0.195 and +0.197 symbol against the Mueller-Muller prediction of ∓0.192, where the decision-free detector (peak 59) cannot balance it | as the model | `make test TEST=top_eq_rde`, `top_eq_rde_p128`, `top_ted_mm_asym`, `make test-long TEST=top_ted_mm_asym_p128` |
 
 Synthesis at 128 before placement, slow corner, 2.409 ns
-(`make synth UNIT=<unit>`, then `make synth-summary`). Every unit and every
-slice meets timing. mrd_fe, mrd_eq and mrd_sbps are synthesized as glue plus
+(`make synth UNIT=<unit>`, then `make synth-summary`, which fails on a
+negative slack). mrd_fe, mrd_eq and mrd_sbps are synthesized as glue plus
 repeated slices (`SYN_SLICES_<unit>` in the Makefile), and the summary
-counts each slice as often as the design instantiates it: mrd_fe is its
-glue and one `mrd_fe_skew` and one `mrd_fe_iq` run, each counted twice,
-mrd_eq its glue and 256 `mrd_eq_mac` slots, and mrd_sbps its glue, two
-`mrd_sbps_chain` chains (each the X and Y engines of one block position) and one `mrd_sbps_rotate` run per STAGE, counted
-twice. The +15 ps of mrd_sbps is the stage-2 rotation timed from its ports
-with the 40% input budget, although a register of the chain drives them.
-Paths across a cut are timed only against that budget. mrd_ctl was
-synthesized on this RTL, after its last change. The other
-units were synthesized on earlier trees, which differ from this one only in
-comments and in the names of a few registers of mrd_fe_dc, mrd_sbps_chain
-and the RAM wrappers (proved equal with Yosys and ABC). Runs took 0.3 to 36 minutes, on a shared machine, with a
-peak of 3.6 GB (the timing of mrd_unwrap).
+counts each slice as often as the design instantiates it. The port budgets
+of `syn/constraint.sdc` changed from 40% of the period on every port to
+halves that add up to the period, with registered boundaries where one side
+is a register (`doc/architecture.rst`, Synthesis and layout). The column
+"Budgets" says under which constraints each figure was measured. Figures
+under the old budgets are not a sign-off under the present ones, because a
+port path loses 241 ps. Reset paths are untimed at 128. Runs took up to 36
+minutes on a shared machine.
 
-| Unit | Cells | Area (µm²) | Worst setup slack (ps) |
-|---|---:|---:|---:|
-| mrd_fe (glue, 2 skew and 2 IQ slices) | 2,518,669 | 316,060 | +311 |
-| mrd_eq (glue and 256 slices) | 20,576,000 | 2,564,471 | +103 |
-| mrd_eq_mac slice | 80,301 | 9,991 | +103 |
-| mrd_eqad | 993,742 | 119,134 | +653 |
-| mrd_nco | 1,228,873 | 146,949 | +226 |
-| mrd_fest (RAM macros not counted) | 315,696 | 56,018 | +307 |
-| mrd_sbps (glue, 2 chains, 14 rotations) | 2,436,162 | 327,881 | +15 |
-| mrd_sbps_chain slice, with its rotations | 1,124,398 | 152,592 | +15 (chain glue alone +818) |
-| mrd_spread | 256,066 | 33,471 | +854 |
-| mrd_unwrap | 1,211,590 | 160,007 | +101 |
-| mrd_pilot | 595,997 | 72,123 | +484 |
-| mrd_ted | 51,239 | 6,544 | +561 |
-| mrd_ctl | 7,536 | 952 | +207 |
+| Unit | Cells | Area (µm²) | Worst setup slack (ps) | Budgets, RTL |
+|---|---:|---:|---:|---|
+| mrd_ctl | 7,536 | 952 | −269 (`i_paddr` to `o_tap_req`), before the APB port became a registered boundary | present, this RTL |
+| mrd_cr_cfg | 430 | 47 | −853 (`i_cfg` to `o_blk_cfg`), before `i_cfg` was registered | present, earlier RTL |
+| mrd_eqad_phase | 22,434 | 2,980 | +497 | present |
+| mrd_pilot | 596,368 | 72,118 | +111 | present, this RTL |
+| mrd_nco | 1,228,873 | 146,949 | +334 | present, before the manual-write compare |
+| mrd_eqad | 993,742 | 119,134 | +363 | present |
+| mrd_fe glue (slices not run) | | | +339 | present |
+| mrd_spread | 294,492 | 38,281 | +866 | present, this RTL |
+| mrd_unwrap | 1,238,720 | 162,930 | +60 | present, this RTL |
+| mrd_fe (glue, 2 skew and 2 IQ slices) | 2,518,669 | 316,060 | +311 | old |
+| mrd_eq (glue and 256 slices) | 20,576,000 | 2,564,471 | +103 | old |
+| mrd_fest (RAM macros not counted) | 315,696 | 56,018 | +307 | old |
+| mrd_sbps (glue, 2 chains, 14 rotations) | 2,436,162 | 327,881 | +15 (stage-2 rotation from its ports) | old |
+| mrd_ted | 51,239 | 6,544 | +561 | old |
 
 Place and route at 16, 415 MHz, ASAP7, one unit or slice at a time,
 flat (`make pnr-slices PNR_UNITS=<unit>`, then
@@ -364,4 +361,15 @@ feature or a known weakness, with its reason.
 - At 16 and 32, a manual write of a new NCO frequency followed, before it
   takes effect, by a write of the old one still flags the block where the
   first would have started, so the spread average is emptied although the
-  frequency does not change. At 64 and 128 each write gets its own block.
+  frequency does not change. At 64 and 128 each write gets its own block.- Sign-off under the present port budgets is incomplete. `make synth` at
+  128 has not been run under them on mrd_fe's slices, mrd_eq, mrd_fest,
+  mrd_sbps and mrd_ted, nor again on mrd_ctl and mrd_cr_cfg after their
+  fixes, and the layouts at 16 other than the three marked in the table
+  were made under the earlier 40% budgets. The APB port of the block relies
+  on the SoC driving the bus from registers and capturing PREADY, PRDATA
+  and PSLVERR in registers (`doc/interface.rst`, Ports).
+- The unwrap chain proof at 128 (`mrd_unwrap_chain:p128`) takes about half
+  an hour of one CPU (1,891 s on a loaded machine), so the formal step has a
+  limit of an hour per job. It adds about 1,700 CPU s to `.ci/run`, which
+  has not been run on two CPUs since, and may exceed what two cores give in
+  90 minutes.
