@@ -239,7 +239,8 @@ each side. The launch decode of mrd_ctl is combinational from its frame
 inputs to ``o_commit``, ``o_commit_slot`` and ``o_cr_cfg`` (see Commit in
 :doc:`interface`), mrd_cr_cfg at the top level selects the settings of each
 block by the marker that mrd_nco delivers, the frequency setting of
-mrd_nco feeds its ramp product, and a partial write to the tap window merges
+mrd_nco feeds its ramp product, the derotated symbols of mrd_nco feed the
+gather stage of mrd_sbps, and a partial write to the tap window merges
 the tap read data of mrd_eqad into ``o_tap_wdata`` of mrd_ctl in the cycle
 in which the data arrives. The other end of each such boundary is held
 to a register instead. A port listed as registered in
@@ -249,8 +250,9 @@ example, ``o_adc_sof`` of mrd_pilot must leave its register within 482 ps,
 so ``i_adc_sof`` of mrd_ctl arrives at 482 ps, and ``o_commit`` must be in
 place 482 ps before the edge, because mrd_fe takes it straight into its
 first sideband register. In the same way ``o_nco_cfg`` comes from a
-configuration register of mrd_ctl, and ``o_tap_rdata`` from the read
-register of the tap window. Each pair still adds up to the period
+configuration register of mrd_ctl, ``o_x`` and ``o_y`` of mrd_nco from
+its clamp registers, and ``o_tap_rdata`` of mrd_eqad from the read register
+of the tap window. Each pair still adds up to the period
 and each end is checked in the timing of its own unit, so a path that
 crosses two units meets the clock when both units meet their constraints.
 
@@ -331,7 +333,18 @@ unit at 128 needed 6.9 GB. mrd_eq leaves out its output slots
 turn leaves out the stage rotations, run once per STAGE. ``syn/dedup.py``
 lists each left-out instance with its parameters, and the summary counts each
 slice as often as the design instantiates it. A path that crosses a cut is
-timed only against the IO budget on each side. The worst path of a unit is
+timed only against the port budgets on each side. A slice input that the
+unit drives straight from a register of its own is no unit boundary, so
+``syn/constraint.sdc`` lists it as coming from a register, and the slice
+gets the 80% of the period that it has in the unit. These are the sample
+windows and taps of ``mrd_eq_mac``, the samples of ``mrd_fe_skew`` and
+``mrd_fe_iq`` and the valid flag of the latter, the block flags, settings
+and gathered windows of ``mrd_sbps_chain``, and the window of each stage
+rotation, which comes from a register of the chain. The glue run leaves its
+nets at a left-out slice untimed, so the wiring from such a register to the
+slice, and its buffering, is checked by no run before placement. The tap
+registers of mrd_eq, for example, fan out to every slot of the word, which
+a one-slot run does not show. The worst path of a unit is
 taken over both path groups, because a path from an input port to an output
 port is timed on ``io_clock`` and can be worse than every path of
 ``core_clock`` (the worst path of mrd_ctl runs from ``i_announce`` to
@@ -502,18 +515,15 @@ and slack of each layout.
        which the second slice holds with its inputs registered (+1,724.2
        ps between registers).
 
-A slice port takes the unit IO budget, half of the period, also where the
-unit drives it from a register, so a glue and its slice are budgeted as two
-units would be. A slice port driven by a register of the unit is not a unit
-boundary, and there the budget only costs the slice time. The glue run
-leaves its nets at a left-out slice untimed, so glue logic in front of a
-slice port is checked by no run. A module timed that way can miss where the unit
-has slack (``mrd_fest_peak`` alone misses by 388 ps at 128), so the slices
-that are not modules of the design (``syn/slices``) register such inputs, and
-the paths start from flops as they do in the unit. They are read for layout
+A layout slice takes the constraints of a unit, and ``syn/constraint.sdc``
+lists none of its ports as registered. A module timed that way can miss
+where the unit has slack (``mrd_fest_peak`` alone misses by 629 ps at 128),
+so the slices that are not modules of the design (``syn/slices``) register
+the inputs that the unit drives from registers, and the paths start from
+flops as they do in the unit. They are read for layout
 only and are not in ``rtl/mrd.f``. ``mrd_fe_skew_slot`` is laid out as it
-is, so its sample ports take the budget although the unit drives them from
-registers (+413 ps before placement). In ``mrd_eq_slice`` the second filter of
+is, so its sample ports take half of the period although the unit drives
+them from registers (+413 ps before placement). In ``mrd_eq_slice`` the second filter of
 the slot gets zero taps and samples, and ``mrd_fest_slice`` leaves out the Y
 butterfly and takes its outputs from input registers. ``mrd_sbps_rotate_slice``
 gives the lanes it leaves out a zero window and an empty cost set, which

@@ -32,8 +32,9 @@ set_output_delay -min 0 -clock $io_clk_name $out_ports
 # frame inputs to o_commit, o_commit_slot and o_cr_cfg (the marker rides on
 # the word at the ADC input in the launch cycle), the block select of
 # mrd_cr_cfg by the marker of mrd_nco, the frequency setting into the ramp
-# product of mrd_nco, and the tap read data of mrd_eqad that the partial tap
-# write of mrd_ctl merges into o_tap_wdata in its completion cycle.
+# product of mrd_nco, the derotated symbols of mrd_nco into the gather stage
+# of mrd_sbps, and the tap read data of mrd_eqad that the partial tap write of
+# mrd_ctl merges into o_tap_wdata in its completion cycle.
 # The other end of each such boundary is held to a register instead.  A port
 # listed as registered must reach, or come from, a register within 0.2 of the
 # period, and its partner gets the other 0.8, so each pair still adds up to
@@ -43,6 +44,12 @@ set_output_delay -min 0 -clock $io_clk_name $out_ports
 # combinationally from the bus.  The SoC must therefore drive the bus from
 # registers and capture PREADY, PRDATA and PSLVERR in registers, each within
 # 0.2 of the period (doc/interface.rst, Ports).
+# The slices of make synth are timed from their own ports.  Where the unit
+# drives a slice input straight from a register of its own, that port is no
+# unit boundary and is listed as coming from a register: the sample windows
+# and taps of mrd_eq_mac, the samples of mrd_fe_skew and mrd_fe_iq, the block
+# flags, settings and gathered windows of mrd_sbps_chain, and the window of
+# each stage rotation, which comes from a register of the chain.
 set side_in_marker {}
 set side_out_marker {}
 for {set bit 0} {$bit < 8} {incr bit} {
@@ -60,12 +67,18 @@ set registered_out {
   mrd_ctl   {o_nco_cfg*}
   mrd_eqad  {o_tap_rdata*}
 }
-dict set registered_out mrd_nco $side_out_marker
+dict set registered_out mrd_nco [concat $side_out_marker {o_x* o_y*}]
 set from_registered {
   mrd_ctl    {i_adc_sof i_adc_sof_slot* i_adc_sof_announced i_announce i_frame_lock
               i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_tap_rdata*}
   mrd_cr_cfg {i_commit i_commit_slot*}
   mrd_nco    {i_cfg*}
+  mrd_sbps   {i_x* i_y*}
+  mrd_eq_mac {i_win_a* i_win_b* i_taps_a* i_taps_b*}
+  mrd_fe_skew {i_i* i_q*}
+  mrd_fe_iq  {i_i* i_q* i_out_valid}
+  mrd_sbps_chain {i_blk i_est i_format* i_joint i_stages* i_z* i_win* i_coarse*}
+  mrd_sbps_rotate {i_z*}
 }
 set to_registered {
   mrd_ctl {o_commit o_commit_slot* o_cr_cfg* o_prdata* o_pready o_pslverr}
