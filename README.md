@@ -53,8 +53,7 @@ requirements (a few register writes, `CTRL.ACQUIRE`, a poll of
 `STATUS.LOCK`) reaches lock from the centre-spike taps with every plant
 impairment on, in both formats, at 16 and at 128.
 Release 1.0 is not declared. Sign-off is not complete: the port budgets now
-add up to the period, and under them `make synth` at 128 has not yet been
-run on every unit, mrd_ctl and mrd_cr_cfg were the last known misses, and
+add up to the period, every unit meets them in `make synth` at 128, but
 the layouts at 16 of most units were made under the earlier constraints
 (Results). A gap of invalid words while the spread average refills, with a
 residual offset, can still leave the quadrant count a quarter turn off
@@ -164,28 +163,29 @@ repeated slices (`SYN_SLICES_<unit>` in the Makefile), and the summary
 counts each slice as often as the design instantiates it. The port budgets
 of `syn/constraint.sdc` changed from 40% of the period on every port to
 halves that add up to the period, with registered boundaries where one side
-is a register (`doc/architecture.rst`, Synthesis and layout). The column
-"Budgets" says under which constraints each figure was measured. Figures
-under the old budgets are not a sign-off under the present ones, because a
-port path loses 241 ps. Reset paths are untimed at 128. Runs took up to 36
-minutes on a shared machine.
+is a register (`doc/architecture.rst`, Synthesis and layout). Every unit
+and slice below was timed under the present constraints and meets. Most
+ran on this RTL; mrd_fest, mrd_ted, mrd_ctl, mrd_cr_cfg, mrd_pilot,
+mrd_eqad_phase and the sbps glue, chain and stage-1 rotation ran on a tree
+that differs from it only in carrier-recovery files they do not contain.
+Reset paths are untimed at 128. Runs took 1 to 25 minutes on a shared
+machine, with a peak of 3.5 GB (OpenSTA on mrd_nco).
 
-| Unit | Cells | Area (µm²) | Worst setup slack (ps) | Budgets, RTL |
-|---|---:|---:|---:|---|
-| mrd_ctl | 7,536 | 952 | −269 (`i_paddr` to `o_tap_req`), before the APB port became a registered boundary | present, this RTL |
-| mrd_cr_cfg | 430 | 47 | −853 (`i_cfg` to `o_blk_cfg`), before `i_cfg` was registered | present, earlier RTL |
-| mrd_eqad_phase | 22,434 | 2,980 | +497 | present |
-| mrd_pilot | 596,368 | 72,118 | +111 | present, this RTL |
-| mrd_nco | 1,228,873 | 146,949 | +334 | present, before the manual-write compare |
-| mrd_eqad | 993,742 | 119,134 | +363 | present |
-| mrd_fe glue (slices not run) | | | +339 | present |
-| mrd_spread | 294,492 | 38,281 | +866 | present, this RTL |
-| mrd_unwrap | 1,238,720 | 162,930 | +60 | present, this RTL |
-| mrd_fe (glue, 2 skew and 2 IQ slices) | 2,518,669 | 316,060 | +311 | old |
-| mrd_eq (glue and 256 slices) | 20,576,000 | 2,564,471 | +103 | old |
-| mrd_fest (RAM macros not counted) | 315,696 | 56,018 | +307 | old |
-| mrd_sbps (glue, 2 chains, 14 rotations) | 2,436,162 | 327,881 | +15 (stage-2 rotation from its ports) | old |
-| mrd_ted | 51,239 | 6,544 | +561 | old |
+| Unit | Cells | Area (µm²) | Worst setup slack (ps) |
+|---|---:|---:|---:|
+| mrd_fe (glue, 2 skew and 2 IQ slices) | 2,522,937 | 316,403 | +311 |
+| mrd_eq (glue and 256 `mrd_eq_mac` slices) | 20,576,000 | 2,564,471 | +584 |
+| mrd_eqad | 993,742 | 119,134 | +331 |
+| mrd_eqad_phase | 22,434 | 2,980 | +497 |
+| mrd_nco | 1,236,818 | 149,358 | +334 |
+| mrd_fest (RAM macros not counted) | 315,696 | 56,018 | +307 |
+| mrd_cr_cfg | 493 | 61 | +358 |
+| mrd_sbps (glue, 2 chains, 14 rotations) | 2,436,162 | 327,881 | +496 |
+| mrd_spread | 294,492 | 38,281 | +866 |
+| mrd_unwrap | 1,238,720 | 162,930 | +60 |
+| mrd_pilot | 596,368 | 72,118 | +111 |
+| mrd_ted | 51,239 | 6,544 | +320 |
+| mrd_ctl | 7,613 | 959 | +326 |
 
 Place and route at 16, 415 MHz, ASAP7, one unit or slice at a time,
 flat (`make pnr-slices PNR_UNITS=<unit>`, then
@@ -361,11 +361,9 @@ feature or a known weakness, with its reason.
 - At 16 and 32, a manual write of a new NCO frequency followed, before it
   takes effect, by a write of the old one still flags the block where the
   first would have started, so the spread average is emptied although the
-  frequency does not change. At 64 and 128 each write gets its own block.- Sign-off under the present port budgets is incomplete. `make synth` at
-  128 has not been run under them on mrd_fe's slices, mrd_eq, mrd_fest,
-  mrd_sbps and mrd_ted, nor again on mrd_ctl and mrd_cr_cfg after their
-  fixes, and the layouts at 16 other than the three marked in the table
-  were made under the earlier 40% budgets. The APB port of the block relies
+  frequency does not change. At 64 and 128 each write gets its own block.- Sign-off under the present port budgets is incomplete. The layouts at 16
+  other than the three marked in the table were made under the earlier 40%
+  budgets. The APB port of the block relies
   on the SoC driving the bus from registers and capturing PREADY, PRDATA
   and PSLVERR in registers (`doc/interface.rst`, Ports).
 - The unwrap chain proof at 128 (`mrd_unwrap_chain:p128`) takes about half
