@@ -677,3 +677,18 @@ Sign-off review
      - low
      - The property takes ``i_rst_n`` of the sampled cycle.
      - ``fest_reset_pulse_p16``, ``fest_reset_pulse_p128``.
+   * - G4
+     - Every port took 40% of the period, so a path with logic on both
+       sides of a boundary could use 1.2 periods (the launch decode of
+       mrd_ctl into the slicers of mrd_pilot), and the hold budgets let an
+       output change before the edge that the neighbour assumed after it.
+       ``make synth`` and ``make pnr-summary`` passed with negative slack.
+     - high
+     - Port budgets of half the period, registered boundaries where one
+       side is a register (0.2 and 0.8), zero minimum delays on both sides,
+       the marker's settings registered in mrd_pilot and mrd_cr_cfg, the APB
+       port a registered boundary on the SoC side, and summaries that fail
+       on any violation.
+     - ``make synth`` (every unit meets at 128), ``make pnr-summary`` (three
+       slices laid out under the new constraints), ``pilot_*``, ``cr_*`` and
+       the top-level commit and preset tests.
