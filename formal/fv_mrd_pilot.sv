@@ -62,9 +62,16 @@ module fv_mrd_pilot
 
   always_ff @(posedge i_clk) started_r <= 1'b1;
 
+  // The format of a marker is on i_format from the cycle before, as mrd_ctl
+  // holds it, and a preset leaves QPSK there
+  mrd_format_e format_before_r = FMT_QPSK;
+
+  always_ff @(posedge i_clk) format_before_r <= i_preset_n ? i_format : FMT_QPSK;
+
   always_comb begin
     if (!started_r) assume (!i_rst_n && !i_preset_n);
     if (i_side.commit) assume (i_side.commit_slot < 7'(PARALLEL));
+    if (started_r && i_side.commit) assume (i_format == format_before_r);
   end
 
   // Reference format, taken in reset and at every commit marker
