@@ -73,14 +73,19 @@ coverage from those runs. The compiler cache is kept in
 `/var/cache/mrd-ccache`, outside the clone. Wall-clock limits are set for
 8 CPUs and grow by 8/nproc on fewer, because CI runs its steps side by side.
 
-On all 8 CPUs, with nothing else running, a clean-clone `.ci/run` of
-commit 9458008 with an empty HOME and the compiler cache of the runs before
-it (2,340 hits, 257 misses) took 1,011 s wall and 7,153 CPU s: 359 passed,
-0 failed (`make test` 225 tests with 5,041 CPU s, coverage 4 checks, 28
-formal jobs, 102 mutant kills and 9 proved equal, with mutants 1,329 CPU s,
-elab 302, lint 251, formal 221). Coverage of that run: 99% of lines (2,369
-of 2,388), 97% of branches (1,005 of 1,034) and 12 of 12 cover points.
-Later commits change only documents.
+On all 8 CPUs, beside a layout and synthesis runs, a clean-clone
+`.ci/run` of commit c41942a with an empty HOME and a partly warm compiler
+cache (1,629 hits, 1,014 misses) took 2,983 s wall and 9,660 CPU s: 377
+passed, 2 failed (`make test` 245 tests with 5,273 CPU s, coverage 4 checks,
+26 of 28 formal jobs with 2,046 CPU s, 102 mutant kills and 9 proved equal
+with 1,866 CPU s, elab 272, lint 195). The two failures were the proofs
+`mrd_pilot_dec:cut` and `:full`, whose harness did not yet hold `i_format`
+from the cycle before a marker as mrd_pilot now requires. The next commit
+adds that assumption, and `make formal FORMAL=mrd_pilot_dec` then passes all
+three jobs. The whole `.ci/run` was not repeated after it. Coverage of that
+run: 99% of lines (2,458 of 2,483), 97% of branches (1,069 of 1,102) and 15
+of 15 cover points. The formal step took 2,978 s wall, most of it the proof
+`mrd_unwrap_chain:p128`.
 
 On two CPUs (`taskset -c 6,7` on the 8-core machine, while layouts ran on
 the other six), a clean-clone `.ci/run` of the earlier commit 7968820 with
