@@ -373,6 +373,7 @@ feature or a known weakness, with its reason.
   and PSLVERR in registers (`doc/interface.rst`, Ports).
 - The unwrap chain proof at 128 (`mrd_unwrap_chain:p128`) takes about half
   an hour of one CPU (1,891 s on a loaded machine), so the formal step has a
-  limit of an hour per job. It adds about 1,700 CPU s to `.ci/run`, which
-  has not been run on two CPUs since, and may exceed what two cores give in
-  90 minutes.
+  limit of an hour per job. `.ci/run` took 9,660 CPU s on 8 CPUs, within
+  the 10,800 CPU s of two cores in 90 minutes, but it has not been run on
+  two CPUs since the proof grew, and there its wall time would be close to
+  the 120-minute limit.
