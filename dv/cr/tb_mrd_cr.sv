@@ -434,6 +434,22 @@ module tb_mrd_cr;
     );
   endfunction
 
+  // Block, position and settings of a spread mismatch
+  function automatic string spread_where(block_item item, int position, int pol,
+                                         mrd_cr_block_result r);
+    return $sformatf(
+        "spread: block %0d position %0d pol %0d (%s, valid %0d, freq_new %0d)",
+        item.number,
+        position,
+        pol,
+        cfg_text(
+            r.cfg
+        ),
+        r.est_valid,
+        item.freq_new
+    );
+  endfunction
+
   function automatic int avg_class(logic [3:0] avg_log2);
     if (avg_log2 == 4'd0) return 0;
     if (avg_log2 == 4'(AVG_LOG2_MAX)) return 2;
@@ -1482,30 +1498,20 @@ module tb_mrd_cr;
           thetas_checked++;
           if (got_theta[p] != r.theta[p])
             fail($sformatf(
-                 "spread: block %0d position %0d pol %0d (%s, valid %0d, freq_new %0d): theta %0d, expected %0d",
-                 e.item[b].number,
-                 b,
-                 p,
-                 cfg_text(
-                     r.cfg
+                 "%s: theta %0d, expected %0d",
+                 spread_where(
+                     e.item[b], b, p, r
                  ),
-                 r.est_valid,
-                 e.item[b].freq_new,
                  got_theta[p],
                  r.theta[p]
                  ));
           check_theta(RTL, e.item[b], p, got_theta[p], r.votes[p]);
           if (got_track[p] != r.track[p])
             fail($sformatf(
-                 "spread: block %0d position %0d pol %0d (%s, valid %0d, freq_new %0d): track %0d, expected %0d",
-                 e.item[b].number,
-                 b,
-                 p,
-                 cfg_text(
-                     r.cfg
+                 "%s: track %0d, expected %0d",
+                 spread_where(
+                     e.item[b], b, p, r
                  ),
-                 r.est_valid,
-                 e.item[b].freq_new,
                  got_track[p],
                  r.track[p]
                  ));
