@@ -304,10 +304,29 @@ then the block's own angle, as in the paper, and ``D2`` stays within twice
 the residual per block up to 1e-3. The history stays within ±16384, so
 16 bits signed hold it and 17 bits signed hold ``D2``.
 
+Each polarization also keeps an advance :math:`\delta` (16 bits signed), the
+angle of the last block :math:`\varphi_l` and a pair flag, all zero after
+reset. The advance is the mean step of the SBPS angle from one block to the
+next, taken from pairs of consecutive blocks that both have an estimate.
+Every block updates them in symbol order, before the rules above and
+below:
+
+1. When the block carries the NCO's new-frequency flag, :math:`\delta` and
+   the pair flag are cleared.
+2. A block with an estimate: when the pair flag is set, the step ``a`` is the
+   low 14 bits of :math:`\hat\varphi - \varphi_l` read as a signed number
+   (the step wrapped into ``[-8192, 8192)``), and
+   ``δ = δ + ((a - δ + 2) >>> 2)``. Then :math:`\varphi_l = \hat\varphi`
+   and the pair flag is set.
+3. A block without an estimate clears the pair flag.
+
+The advance stays within ``[-8192, 8191]``.
+
 A block without an estimate (an invalid block) has its middle phase
 predicted from the history::
 
-  c    = θt + ((θt * COAST_GAIN + 512) >>> 10)
+  c    = θt + ((θt * COAST_GAIN + 512) >>> 10)     when θt is not zero
+  c    = δ                                        when θt is zero
   a    = φh + c
   step = +1 when a >= 8192, -1 when a < -8192, else 0
   k    = (k + step) mod 4
@@ -316,7 +335,8 @@ predicted from the history::
 
 The tracking spread is the phase change from the head to the tail of a block,
 and the step from one block's middle to the next is 64 symbols, so ``c``
-scales it by 64 over the mean head-to-tail distance. ``COAST_GAIN`` is 16 in
+scales it by 64 over the mean head-to-tail distance. The advance is already
+a step from middle to middle. ``COAST_GAIN`` is 16 in
 QPSK and, in 16QAM, 16, 27, 35 or 41 for ``RING_L`` 1 to 4, taken from the
 block's own ``FORMAT`` and ``RING_L``, because the head
 and tail are the first and last qualifying symbols among ``RING_L`` at each
@@ -364,13 +384,22 @@ prediction gains about 0.004 rad per block at dfTs = 1e-3.
 
 Right after the spread sums are cleared (a new frequency, a restart, reset or
 a change of ``AVG_LOG2``) the tracking spread is zero until the average has
-filled again (``2^AVG_LOG2`` samples), so a block without an estimate is
-predicted without drift. A run of ``g`` such blocks in that time moves the
-next comparison by ``(g + 1)`` blocks of residual advance, which steps the
-count wrongly once that exceeds :math:`\pi/4` (``g >= 2`` at dfTs = 5e-4,
-``g >= 1`` at 1e-3). After a new frequency estimate the residual is small,
-so this concerns a restart with a residual offset (``ACTION.RESTART`` or a
-commit of ``AVG_LOG2``) followed by a gap before the average has filled.
+filled again (``2^AVG_LOG2`` samples), and a block without an estimate is
+then predicted with the advance. A prediction without drift would move the
+next comparison by ``(g + 1)`` blocks of residual advance after a run of
+``g`` blocks without an estimate, and step the count wrongly once that
+exceeds :math:`\pi/4` (``g >= 2`` at dfTs = 5e-4, ``g >= 1`` at 1e-3). The
+advance is taken from the SBPS angles alone, so it does not wait for the
+spread average. A change of ``AVG_LOG2`` leaves it as it is, because the
+frequency in force does not change. A new frequency and a restart clear it,
+and it then follows the new residual from the first pair of consecutive
+blocks with estimates, a quarter of the way per pair. Until that first pair
+the prediction has no drift, so a run of blocks without an estimate right
+after a restart or a new frequency, before two consecutive blocks with
+estimates, can still step the count wrongly at a large residual. The
+advance is not used once the tracking spread is available, because one
+step between two SBPS angles is much noisier than a spread averaged over
+``2^AVG_LOG2`` samples.
 
 The floating-point model follows the same rule. With random invalid words
 after the first 2^17 symbols, no noise and the register defaults, it gives
@@ -421,7 +450,7 @@ Restart
 A restart (``ACTION.RESTART`` or the sequencer) is a one-cycle pulse. A pulse
 in cycle ``t`` acts on every block whose last word is at the carrier-recovery
 input in cycle ``t`` or later. Those blocks see the spread sums, counts and
-votes and the unwrap history and quadrant counts as after reset. Blocks whose
+votes and the unwrap history, advance and quadrant counts as after reset. Blocks whose
 last word entered before cycle ``t`` finish under the old state. Each unit
 delays the pulse to the pipeline stage where its state is updated, so the rule
 holds although the state sits deep in the pipeline.
