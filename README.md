@@ -366,7 +366,8 @@ feature or a known weakness, with its reason.
 - At 16 and 32, a manual write of a new NCO frequency followed, before it
   takes effect, by a write of the old one still flags the block where the
   first would have started, so the spread average is emptied although the
-  frequency does not change. At 64 and 128 each write gets its own block.- Sign-off under the present port budgets is incomplete. The layouts at 16
+  frequency does not change. At 64 and 128 each write gets its own block.
+- Sign-off under the present port budgets is incomplete. The layouts at 16
   other than the three marked in the table were made under the earlier 40%
   budgets. The APB port of the block relies
   on the SoC driving the bus from registers and capturing PREADY, PRDATA
