@@ -304,23 +304,33 @@ then the block's own angle, as in the paper, and ``D2`` stays within twice
 the residual per block up to 1e-3. The history stays within ±16384, so
 16 bits signed hold it and 17 bits signed hold ``D2``.
 
-Each polarization also keeps an advance :math:`\delta` (16 bits signed), the
-angle of the last block :math:`\varphi_l` and a pair flag, all zero after
-reset. The advance is the mean step of the SBPS angle from one block to the
-next, taken from pairs of consecutive blocks that both have an estimate.
-Every block updates them in symbol order, before the rules above and
-below:
+Each polarization also keeps an advance :math:`\delta` (14 bits signed), the
+angle :math:`\varphi_l` of the last block with an estimate, a pair flag and a
+pair count ``n`` (0 to 4), all zero after reset. The advance is the mean step
+of the SBPS angle from one block to the next, taken from pairs of
+consecutive blocks that both have an estimate. Every block updates them in
+symbol order, after a restart has acted on the history and count and before
+the prediction below:
 
-1. When the block carries the NCO's new-frequency flag, :math:`\delta` and
-   the pair flag are cleared.
+1. When the block carries the NCO's new-frequency flag, :math:`\delta`, the
+   pair flag and ``n`` are cleared.
 2. A block with an estimate: when the pair flag is set, the step ``a`` is the
    low 14 bits of :math:`\hat\varphi - \varphi_l` read as a signed number
-   (the step wrapped into ``[-8192, 8192)``), and
-   ``δ = δ + ((a - δ + 2) >>> 2)``. Then :math:`\varphi_l = \hat\varphi`
-   and the pair flag is set.
+   (the step wrapped into ``[-8192, 8192)``), the shift ``s`` is 0, 1, 2, 2
+   or 3 for ``n`` = 0, 1, 2, 3 or 4, and::
+
+     δ = δ + ((a - δ + ((1 << s) >> 1)) >>> s)
+     n = min(n + 1, 4)
+
+   Then :math:`\varphi_l = \hat\varphi` and the pair flag is set.
 3. A block without an estimate clears the pair flag.
 
-The advance stays within ``[-8192, 8191]``.
+So the first pair after a clear sets the advance to its step, and the
+weight falls to 1/8 from the fifth pair on. The advance stays within
+``[-8192, 8191]``. A restart leaves the advance, :math:`\varphi_l`, the pair
+flag and ``n`` as they are, because it does not change the frequency in
+force by itself. With ``NCO_CTRL.MANUAL`` clear a restart puts the zero
+frequency in force, and its new-frequency flag clears them.
 
 A block without an estimate (an invalid block) has its middle phase
 predicted from the history::
@@ -385,21 +395,29 @@ prediction gains about 0.004 rad per block at dfTs = 1e-3.
 Right after the spread sums are cleared (a new frequency, a restart, reset or
 a change of ``AVG_LOG2``) the tracking spread is zero until the average has
 filled again (``2^AVG_LOG2`` samples), and a block without an estimate is
-then predicted with the advance. A prediction without drift would move the
-next comparison by ``(g + 1)`` blocks of residual advance after a run of
-``g`` blocks without an estimate, and step the count wrongly once that
-exceeds :math:`\pi/4` (``g >= 2`` at dfTs = 5e-4, ``g >= 1`` at 1e-3). The
-advance is taken from the SBPS angles alone, so it does not wait for the
-spread average. A change of ``AVG_LOG2`` leaves it as it is, because the
-frequency in force does not change. A new frequency and a restart clear it,
+then predicted with the advance. The tracking spread is also zero after the
+fill while the vote is empty, or when a small spread rounds to zero, and
+such a block is predicted with the advance as well. A prediction without
+drift would move the next comparison by ``(g + 1)`` blocks of residual
+advance after a run of ``g`` blocks without an estimate, and step the count
+wrongly once that exceeds :math:`\pi/4` (without noise ``g >= 3`` at
+dfTs = 5e-4 and ``g >= 1`` at 1e-3). The advance is taken from the SBPS
+angles alone, so it does not wait for the spread average. A change of
+``AVG_LOG2`` and a restart leave it as it is. A new frequency clears it,
 and it then follows the new residual from the first pair of consecutive
-blocks with estimates, a quarter of the way per pair. Until that first pair
-the prediction has no drift, so a run of blocks without an estimate right
-after a restart or a new frequency, before two consecutive blocks with
-estimates, can still step the count wrongly at a large residual. The
-advance is not used once the tracking spread is available, because one
-step between two SBPS angles is much noisier than a spread averaged over
-``2^AVG_LOG2`` samples.
+blocks with estimates. Until that first pair the prediction has no drift,
+so a run of blocks without an estimate right after a new frequency can
+still step the count wrongly at a large residual. After a new estimate the
+residual is small, but with a manual NCO frequency it need not be.
+
+The advance carries the noise of the SBPS angles, which the prediction adds
+up over a run. At a residual near zero a long run of blocks without an
+estimate while the tracking spread is zero can therefore step the count
+wrongly where a prediction without drift would not, and the risk grows with
+the length of the run. The same holds for a 16QAM estimate far off its
+neighbours (one 0.6 rad off moves the advance by at most a quarter of that
+once ``n`` has reached 2). Once the tracking spread is available it takes over,
+so the prediction after the fill follows the ``COAST_GAIN`` rule above.
 
 The floating-point model follows the same rule. With random invalid words
 after the first 2^17 symbols, no noise and the register defaults, it gives
@@ -450,8 +468,9 @@ Restart
 A restart (``ACTION.RESTART`` or the sequencer) is a one-cycle pulse. A pulse
 in cycle ``t`` acts on every block whose last word is at the carrier-recovery
 input in cycle ``t`` or later. Those blocks see the spread sums, counts and
-votes and the unwrap history, advance and quadrant counts as after reset. Blocks whose
-last word entered before cycle ``t`` finish under the old state. Each unit
+votes and the unwrap history and quadrant counts as after reset, while the
+unwrapper's advance is kept (Unwrap). Blocks whose last word entered before
+cycle ``t`` finish under the old state. Each unit
 delays the pulse to the pipeline stage where its state is updated, so the rule
 holds although the state sits deep in the pipeline.
 
