@@ -65,6 +65,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # the slack by a few ps (mrd_ctl at 16 missed by 0.25 ps at FF without a margin)
 export HOLD_SLACK_MARGIN ?= 20
 
+# Buffers the hold repair after CTS may add, in percent of the instances.
+# mrd_pilot_slice is mostly registered inputs, and with zero hold budgets at
+# its ports it needs about 60% against the latency that spans both corners.
+MRD_HOLD_BUFFER_PERCENT_mrd_pilot_slice = 70
+export MRD_HOLD_BUFFER_PERCENT = $(or $(MRD_HOLD_BUFFER_PERCENT_$(MRD_UNIT)),30)
+
 # The port delays refer to a virtual clock that takes the latency of our own
 # tree after CTS, so the flow's repair after CTS runs in that step instead
 export SKIP_CTS_REPAIR_TIMING = 1

@@ -25,8 +25,10 @@ set_clock_latency -min $latency_min [get_clocks io_clock]
 set_clock_latency -max $latency_max [get_clocks io_clock]
 
 # The default buffer limit of 20% of the instances is too low for a slice whose
-# inputs are registered, because every input register is buffered for hold too
-repair_timing_helper -max_buffer_percent 30
+# inputs are registered, because every input register is buffered for hold too.
+# The latency above spans both corners, so at the slow corner an input path is
+# padded for the skew from the fast tree to the slow one as well.
+repair_timing_helper -max_buffer_percent $::env(MRD_HOLD_BUFFER_PERCENT)
 set result [catch { detailed_placement } msg]
 if { $result != 0 } {
   save_progress 4_1_error
