@@ -62,8 +62,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Hold is repaired at both corners on estimated parasitics, and routing moves
-# the slack by a few ps (mrd_ctl at 16 missed by 0.25 ps at FF without a margin)
-export HOLD_SLACK_MARGIN ?= 20
+# the slack by a few ps (mrd_ctl at 16 missed by 0.25 ps at FF without a margin,
+# mrd_fest_slice by 2.5 ps with 20 ps)
+MRD_HOLD_MARGIN_mrd_fest_slice = 40
+export HOLD_SLACK_MARGIN ?= $(or $(MRD_HOLD_MARGIN_$(MRD_UNIT)),20)
 
 # Buffers the hold repair after CTS may add, in percent of the instances.
 # mrd_pilot_slice is mostly registered inputs, and with zero hold budgets at
