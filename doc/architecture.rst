@@ -355,9 +355,12 @@ each input and output.
 
 The synchronous resets ``i_rst_n`` and ``i_preset_n`` fan out to every
 control and configuration register and are not buffered before placement,
-so ``syn/sta.tcl`` sets a false path from them and ``make synth`` does not
-time them. Only the layouts at ``PARALLEL`` = 16 time reset paths, with the
-buffer tree that placement builds. At 128 the reset paths are untimed.
+so ``syn/sta.tcl`` sets a false path from them to the register inputs. A
+reset that reaches an output port is timed in ``make synth``, and in
+mrd_ctl only ``o_pready``, ``o_pslverr`` and ``o_prdata`` have such a path,
+to the SoC's registers. Only the layouts at ``PARALLEL`` = 16 time the reset
+paths into registers, with the buffer tree that placement builds. At 128
+those paths are untimed.
 
 ``make synth-summary`` fails on negative setup slack of any run, which
 includes the ports of a slice. Hold is not checked before placement.

@@ -321,7 +321,10 @@ inclusive. The preset acts as follows.
   commit are raised as usual.
 
 The reset is kept out of the launch so that its buffer tree has no path to
-``o_commit`` and ``o_cr_cfg``.
+``o_commit`` and ``o_cr_cfg``. Neither reset reaches the tap requests
+``o_tap_req`` and ``o_tap_we`` of mrd_ctl either, so a tap write can be
+requested in a cycle of ``i_rst_n`` or in the first cycle of a preset, and
+mrd_eqad drops it. The transfer then ends with ``PSLVERR`` or starts over.
 
 ``i_rst_n`` clears the datapath valid pipeline, every loop, the sequencer,
 the monitors, the counters, ``IRQ_STATUS`` and the equalizer taps (back to

@@ -1,5 +1,6 @@
 // Formal harness of mrd_ctl_apb: an APB4 requester, a tap window that
-// acknowledges in the next cycle and a transfer-level reference of the answer
+// acknowledges in the next cycle and drops a write under either reset, as
+// mrd_eqad does, and a transfer-level reference of the answer
 module fv_mrd_ctl_apb
   import mrd_reg_pkg::*;
   import mrd_ctl_pkg::*;
@@ -56,12 +57,16 @@ module fv_mrd_ctl_apb
       .i_tap_rdata(i_tap_rdata)
   );
 
-  // Tap window: acknowledge in the next cycle, read data valid with it
+  // Tap window: acknowledge in the next cycle, read data valid with it. The
+  // reset of i_rst_n clears the acknowledge.
   logic tap_read_ack_r = 1'b0;
+  logic tap_write;
+
+  assign tap_write = tap_req && tap_we && i_rst_n && i_preset_n;
 
   always_ff @(posedge i_clk) begin
-    tap_ack_r      <= tap_req;
-    tap_read_ack_r <= tap_req && !tap_we;
+    tap_ack_r      <= tap_req && i_rst_n;
+    tap_read_ack_r <= tap_req && !tap_we && i_rst_n;
   end
 
   // Requester: start in i_preset_n and idle, then follow the APB4 phases
@@ -105,6 +110,11 @@ module fv_mrd_ctl_apb
   logic         [      2:0] waits_r = '0;
   logic         [      1:0] tap_reads_r = '0;
   logic         [      1:0] tap_writes_r = '0;
+  logic         [      2:0] eligible_r = '0;
+  logic                     short_r = 1'b0;
+  logic         [      2:0] eligible;
+  logic                     short_now;
+  logic         [      2:0] tap_need;
 
   assign setup = i_psel && !i_penable;
   assign decoded = reg_decode(i_paddr[APB_ADDR_W-1:2]);
@@ -120,6 +130,24 @@ module fv_mrd_ctl_apb
     full_strobes = 1'b1;
     for (int b = 0; b < 3; b++) full_strobes = full_strobes && i_pstrb[b];
     for (int k = 0; k < TAP_W; k++) merge_mask[k] = i_pstrb[k/8];
+  end
+
+  // Tap completion: count the cycles of the transfer outside i_preset_n, this
+  // one included. A partial write skips its merge read when i_rst_n comes in
+  // the first of them (or was seen before) or in the second.
+  assign eligible  = setup ? 3'd1 : (eligible_r == 3'd7) ? eligible_r : eligible_r + 3'd1;
+  assign short_now = short_r || (eligible == 3'd1 && (rst_before || !i_rst_n)) ||
+      (eligible == 3'd2 && !i_rst_n);
+  assign tap_need  = (i_pwrite && !full_strobes && !short_now) ? 3'd4 : 3'd3;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_preset_n || pready || !i_psel) begin
+      eligible_r <= '0;
+      short_r    <= 1'b0;
+    end else begin
+      eligible_r <= eligible;
+      short_r    <= short_now;
+    end
   end
 
   // An access counts as made during i_rst_n from setup to completion. Under
@@ -143,8 +171,12 @@ module fv_mrd_ctl_apb
     end else if (i_penable && waits_r != 3'd7) begin
       waits_r <= waits_r + 1'b1;
     end
-    // A transfer held through i_preset_n starts over
-    if (setup || pready || !i_preset_n) begin
+    // A transfer held through i_preset_n starts over, and a request in its
+    // first cycle is dropped or repeated
+    if (!i_preset_n) begin
+      tap_reads_r  <= '0;
+      tap_writes_r <= '0;
+    end else if (setup || pready) begin
       tap_reads_r  <= (tap_req && !tap_we) ? 2'd1 : 2'd0;
       tap_writes_r <= (tap_req && tap_we) ? 2'd1 : 2'd0;
     end else begin
@@ -160,7 +192,9 @@ module fv_mrd_ctl_apb
       if (!i_preset_n) begin
         f_preset_no_ready : assert (!pready);
         f_preset_no_write : assert (!wr);
-        f_preset_no_tap : assert (!tap_req);
+      end
+      if (!$past(i_preset_n)) begin
+        f_tap_idle_after_preset : assert (!tap_req);
       end
 
       // Answers
@@ -189,17 +223,22 @@ module fv_mrd_ctl_apb
       if (pready && tap_sel) begin
         f_tap_wait_state : assert (waits_r != '0);
       end
+      if (i_penable && i_preset_n && tap_sel) begin
+        f_tap_completion : assert (pready == (eligible == tap_need));
+      end
 
-      // Tap requests: at most one read and one write per transfer, never after a reset
+      // Tap requests: at most one read and one write per transfer, none after a
+      // cycle of i_rst_n in the transfer
       if (tap_req) begin
-        f_tap_in_transfer : assert (i_psel && tap_sel && i_rst_n && !rst_before);
+        f_tap_in_transfer : assert (i_psel && tap_sel && !rst_before);
         f_tap_write_only_written : assert (!tap_we || i_pwrite);
         f_tap_address : assert (tap_addr == i_paddr[8:2]);
       end
       f_tap_one_read : assert (tap_reads_r <= 2'd1);
       f_tap_one_write : assert (tap_writes_r <= 2'd1);
-      // A tap write lands at the edge that ends its completion cycle
-      if (tap_req && tap_we) begin
+      // A tap write lands at the edge that ends its completion cycle. Outside
+      // i_preset_n it is requested only there.
+      if (tap_req && tap_we && i_preset_n) begin
         f_tap_write_at_end : assert (pready);
       end
       if (tap_req && tap_we && full_strobes) begin
@@ -213,6 +252,7 @@ module fv_mrd_ctl_apb
       // A successful tap write was made exactly once
       if (pready && i_pwrite && tap_sel && !err) begin
         f_tap_write_made : assert ((tap_writes_r + (tap_req && tap_we)) == 2'd1);
+        f_tap_write_lands : assert (tap_write);
       end
     end
   end

@@ -15,11 +15,13 @@ proc mrd_constrain { module } {
     set_output_delay -max 1204.5 -clock core_clock [all_outputs]
   }
   # The synchronous resets fan out to every control or configuration register
-  # and are not buffered before placement, so their paths are left to the
-  # placed design.
+  # and are not buffered before placement, so their paths into registers are
+  # left to the placed design. A reset that reaches an output port is timed,
+  # because the port budgets leave no time for a path through the unit.
+  set data_pins [all_registers -data_pins]
   foreach reset {i_rst_n i_preset_n} {
-    if { [llength [get_ports -quiet $reset]] } {
-      set_false_path -from [get_ports $reset]
+    if { [llength [get_ports -quiet $reset]] && [llength $data_pins] } {
+      set_false_path -from [get_ports $reset] -to $data_pins
     }
   }
 }

@@ -1279,9 +1279,10 @@ module tb_mrd_ctl;
     m_view_prev       = view_now;
     m_view_prev_exact = view_exact;
 
-    // Tap device response for the coming edge
+    // Tap device response for the coming edge. Like mrd_eqad, the device
+    // drops a write under either reset.
     dev_ack_nxt       = tap_req && rst_n;
-    dev_we_nxt        = tap_req && tap_we && rst_n;
+    dev_we_nxt        = tap_req && tap_we && rst_n && preset_n;
     dev_addr_nxt      = int'(tap_addr);
     dev_wdata_nxt     = tap_wdata;
     dev_rdata_nxt     = (tap_req && int'(tap_addr) < TAP_WORDS) ? dev_tap[tap_addr] : 20'h0;
@@ -2562,6 +2563,25 @@ module tb_mrd_ctl;
       check(last_err, $sformatf("tap access %0d with i_rst_n during it", n));
       rd(12'h420);
     end
+    // i_rst_n in the completion cycle of tap writes, or in the merge read
+    for (int n = 0; n < 3; n++) begin
+      fork
+        wr(12'h420, 32'h0005_A5A5, (n == 0) ? 4'hF : 4'b0011);
+        begin
+          repeat ((n == 2) ? 3 : 2) @(negedge clk);
+          rst_n = 1'b0;
+          @(negedge clk);
+          rst_n = 1'b1;
+        end
+      join
+      check(last_err && last_waits == ((n == 0) ? 1 : 2), $sformatf(
+            "tap write %0d with i_rst_n at its end: PSLVERR %0b after %0d waits",
+            n,
+            last_err,
+            last_waits
+            ));
+      rd(12'h420);
+    end
     idle(2);
   endtask
 
@@ -2670,6 +2690,26 @@ module tb_mrd_ctl;
             ));
     end
     rd(12'h41C);
+    // A preset from the completion cycle of a tap transfer, or from the merge
+    // read of a partial write, makes the transfer start over
+    for (int n = 0; n < 4; n++) begin
+      fork
+        apb(n != 0, 12'h41C, 32'h0003_3C3C + n, (n >= 2) ? 4'b0101 : 4'hF);
+        begin
+          repeat ((n == 3) ? 3 : 2) @(negedge clk);
+          preset_n = 1'b0;
+          @(negedge clk);
+          preset_n = 1'b1;
+        end
+      join
+      check(!last_err && last_waits == ((n < 2) ? 4 : n + 3), $sformatf(
+            "tap transfer %0d with i_preset_n at its end: PSLVERR %0b after %0d waits",
+            n,
+            last_err,
+            last_waits
+            ));
+      rd(12'h41C);
+    end
     // i_rst_n only in the last cycle of i_preset_n under pending transfers
     for (int n = 0; n < 2; n++) begin
       preset_n = 1'b0;

@@ -17,6 +17,7 @@ module tb_mrd_eqad;
   // Clock and DUT
   logic clk;
   logic rst_n = 1'b0;
+  logic preset_n = 1'b1;
   logic restart = 1'b0;
   mrd_reg_pkg::mrd_eq_cfg_t cfg = mrd_reg_pkg::EQ_CFG_DEFAULT;
   logic load = 1'b0;
@@ -46,6 +47,7 @@ module tb_mrd_eqad;
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_preset_n   (preset_n),
       .i_restart    (restart),
       .i_cfg        (cfg),
       .i_format     (FMT_QPSK),

@@ -76,49 +76,52 @@ module mrd_ctl_apb
     end
   end
 
-  // Tap sequencer
+  // Tap sequencer. The resets reach the requests only through registers, so
+  // a request can go out in a cycle of i_rst_n or in the first cycle of
+  // i_preset_n. mrd_eqad drops a write there, and a read there is never used
+  // because the transfer ends with PSLVERR or starts over.
   tap_state_e             tap_state_nxt;
   tap_state_e             tap_state_r;
   logic                   tap_full;
   logic                   tap_clear;
+  logic                   tap_end;
   logic       [TAP_W-1:0] tap_mask;
 
   assign tap_full  = &i_pstrb[TAP_BYTES-1:0];
   assign tap_mask  = TAP_W'(strobe_mask(i_pstrb));
-  assign tap_clear = i_rst_n && !rst_hit_r;
+  assign tap_clear = !rst_hit_r;
+  assign tap_end   = access && (tap_state_r == TAP_LAST);
 
   always_comb begin
     tap_state_nxt = tap_state_r;
     o_tap_req     = 1'b0;
     o_tap_we      = 1'b0;
-    if (i_preset_n) begin
-      case (tap_state_r)
-        TAP_IDLE: begin
-          if (i_psel && tap_sel) tap_state_nxt = TAP_FIRST;
-        end
-        TAP_FIRST: begin
-          if (i_psel && !i_pwrite) begin
-            o_tap_req     = tap_clear;
-            tap_state_nxt = TAP_LAST;
-          end else if (i_psel && !tap_full && tap_clear) begin
-            tap_state_nxt = TAP_MERGE;
-          end else begin
-            tap_state_nxt = TAP_LAST;
-          end
-        end
-        // Read of a partial write
-        TAP_MERGE: begin
-          o_tap_req     = i_psel && tap_clear;
+    case (tap_state_r)
+      TAP_IDLE: begin
+        if (i_psel && tap_sel) tap_state_nxt = TAP_FIRST;
+      end
+      TAP_FIRST: begin
+        if (i_psel && !i_pwrite) begin
+          o_tap_req     = tap_clear;
+          tap_state_nxt = TAP_LAST;
+        end else if (i_psel && !tap_full && tap_clear && i_rst_n) begin
+          tap_state_nxt = TAP_MERGE;
+        end else begin
           tap_state_nxt = TAP_LAST;
         end
-        TAP_LAST: begin
-          o_tap_req = complete && i_pwrite && tap_clear;
-          o_tap_we  = o_tap_req;
-          if (complete || !i_psel) tap_state_nxt = TAP_IDLE;
-        end
-        default: tap_state_nxt = TAP_IDLE;
-      endcase
-    end
+      end
+      // Read of a partial write
+      TAP_MERGE: begin
+        o_tap_req     = i_psel && tap_clear;
+        tap_state_nxt = TAP_LAST;
+      end
+      TAP_LAST: begin
+        o_tap_req = tap_end && i_pwrite && tap_clear;
+        o_tap_we  = o_tap_req;
+        if (complete || !i_psel) tap_state_nxt = TAP_IDLE;
+      end
+      default: tap_state_nxt = TAP_IDLE;
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
@@ -188,19 +191,19 @@ module mrd_ctl_apb
   else $error("mrd_ctl_apb: PSLVERR without PREADY");
 
   a_tap_ack :
-  assert property (@(posedge i_clk) o_tap_req && !o_tap_we |=> i_tap_ack)
+  assert property (@(posedge i_clk) o_tap_req && !o_tap_we && i_rst_n |=> i_tap_ack)
   else $error("mrd_ctl_apb: tap acknowledge missing");
 
   a_tap_read_at_end :
-  assert property (@(posedge i_clk) o_tap_req && !o_tap_we |=> o_pready || !i_preset_n)
+  assert property (@(posedge i_clk) o_tap_req && !o_tap_we && i_preset_n |=> o_pready || !i_preset_n)
   else $error("mrd_ctl_apb: tap read not in the cycle before completion");
 
   a_tap_write_at_end :
-  assert property (@(posedge i_clk) o_tap_req && o_tap_we |-> o_pready)
+  assert property (@(posedge i_clk) o_tap_req && o_tap_we && i_preset_n |-> o_pready)
   else $error("mrd_ctl_apb: tap write outside the completion cycle");
 
   a_tap_req_in_transfer :
-  assert property (@(posedge i_clk) o_tap_req |-> i_psel && tap_sel && i_rst_n && i_preset_n)
+  assert property (@(posedge i_clk) o_tap_req |-> i_psel && tap_sel && !rst_hit_r)
   else $error("mrd_ctl_apb: tap request outside a tap transfer");
 
   a_tap_wait_state :
@@ -209,8 +212,12 @@ module mrd_ctl_apb
   else $error("mrd_ctl_apb: tap access without a wait state");
 
   a_nothing_in_preset :
-  assert property (@(posedge i_clk) !i_preset_n |-> !o_wr && !o_tap_req)
-  else $error("mrd_ctl_apb: register or tap written during i_preset_n");
+  assert property (@(posedge i_clk) !i_preset_n |-> !o_wr)
+  else $error("mrd_ctl_apb: register written during i_preset_n");
+
+  a_tap_idle_after_preset :
+  assert property (@(posedge i_clk) !i_preset_n |=> !o_tap_req)
+  else $error("mrd_ctl_apb: tap request after a cycle of i_preset_n");
 
   a_register_no_wait :
   assert property (@(posedge i_clk) access && i_preset_n && !tap_sel |-> o_pready)

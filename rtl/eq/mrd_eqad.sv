@@ -17,6 +17,9 @@ module mrd_eqad
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
+    // Tap writes are dropped while it is asserted. Testbenches without a
+    // preset leave it open.
+    input  logic                                        i_preset_n = 1'b1,
     input  logic                                        i_restart,
     input  mrd_reg_pkg::mrd_eq_cfg_t                    i_cfg,
     input  mrd_format_e                                 i_format,
@@ -265,6 +268,7 @@ module mrd_eqad
   mrd_eqad_taps u_taps (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
+      .i_preset_n(i_preset_n),
       .i_req     (i_tap_req),
       .i_we      (i_tap_we),
       .i_addr    (i_tap_addr),

@@ -4,7 +4,8 @@
 // column of four filters at a time or transforms the rows in one cycle (swap,
 // shift of the Y rows, rebuild of Y from X, return to the centre spike). On
 // i_handover every tap is rounded to TAP_W and the whole set is registered on
-// o_taps, and a spike puts the reset set into both at once.
+// o_taps, and a spike puts the reset set into both at once. A register write
+// in a cycle of i_rst_n or i_preset_n is dropped.
 module mrd_eqad_taps
   import mrd_pkg::*;
 #(
@@ -13,6 +14,7 @@ module mrd_eqad_taps
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
+    input  logic                            i_preset_n,
     // Register window, word 2t is the real part of tap t and 2t+1 the imaginary
     input  logic                            i_req,
     input  logic                            i_we,
@@ -151,7 +153,9 @@ module mrd_eqad_taps
 
   always_comb begin
     work_nxt = moved;
-    if (i_req && i_we && addr_valid) begin
+    // mrd_ctl decodes the request without the preset, so it gates the write
+    // here
+    if (i_req && i_we && i_preset_n && addr_valid) begin
       if (imag_part) begin
         work_nxt[tap_index].im = i_wdata;
       end else begin
@@ -228,6 +232,13 @@ module mrd_eqad_taps
   a_col_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_col_we |-> i_col < 4'(EQ_TAPS))
   else $error("mrd_eqad_taps: column out of range");
+
+  a_no_write_in_preset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_preset_n && !i_spike && !i_col_we && !i_swap && !i_shift && !i_rebuild |=> $stable(
+      work_r
+  ))
+  else $error("mrd_eqad_taps: working taps changed during i_preset_n");
 
   a_handover_value :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_handover && !i_spike |=> o_taps == round_set(

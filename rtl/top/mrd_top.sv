@@ -138,6 +138,7 @@ module mrd_top
   ) u_eqad (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
+      .i_preset_n   (i_preset_n),
       .i_restart    (restart),
       .i_cfg        (eq_cfg),
       .i_format     (cr_cfg.format),
