@@ -584,6 +584,10 @@ Ports
    * - Port
      - Width
      - Meaning
+   * - ``i_preset_n``
+     - 1
+     - Preset of the configuration. Tap window writes are dropped while it
+       is asserted.
    * - ``i_restart``
      - 1
      - Acquisition restart, the spike when the mode is 0.

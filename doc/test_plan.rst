@@ -896,8 +896,11 @@ test.
    * - ``mrd_ctl_apb``
      - ``mrd_ctl_apb``
      - as built
-     - No transfer completes, writes a register or requests a tap while
-       ``i_preset_n`` is asserted. ``PSLVERR`` is given exactly for an
+     - No transfer completes or writes a register while ``i_preset_n`` is
+       asserted, and no tap is requested after its first cycle. A tap
+       transfer completes in exactly the cycle the spec gives, and a
+       successful tap write lands in the tap window model, which drops
+       writes under either reset. ``PSLVERR`` is given exactly for an
        unmapped address, a write to a read-only register, an illegal write,
        and an ``i_rst_n``-domain register with ``i_rst_n`` asserted in any
        cycle from the setup phase to completion, and comes with read data

@@ -84,6 +84,7 @@ module tb_mrd_eqad_loop;
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
+      .i_preset_n   (1'b1),
       .i_restart    (restart),
       .i_cfg        (cfg),
       .i_format     (format),

@@ -17,9 +17,8 @@ module mrd_eqad
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
-    // Tap writes are dropped while it is asserted. Testbenches without a
-    // preset leave it open.
-    input  logic                                        i_preset_n = 1'b1,
+    // Tap writes are dropped while it is asserted
+    input  logic                                        i_preset_n,
     input  logic                                        i_restart,
     input  mrd_reg_pkg::mrd_eq_cfg_t                    i_cfg,
     input  mrd_format_e                                 i_format,
