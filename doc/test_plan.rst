@@ -1332,10 +1332,6 @@ earlier build. Each is also a line of the known issues in the README.
        ``top_*_sweep_gaps`` and ``top_*_latency_dfts`` and
        ``top_16qam_latency_fest`` of ``dv/tests/list_long`` are marked known
        at 16, with decisions equal to the model.
-   * - slip target
-     - ``make slip`` has not been run at 128 on this RTL, so at 128 the slip
-       target is measured only by the nine offsets of
-       ``top_*_slip_offsets_p128``, with 2^19 or 2^21 symbols each.
    * - adaptation
      - Polarization rotation faster than 1e-7 rad per symbol at 128. At 16,
        1.5e-7 is tracked and 2e-7 misses the 16QAM BER bound.
