@@ -290,7 +290,8 @@ neighbouring units' registers hang on the same tree. Against the ideal edge
 every input register of mrd_ted missed hold by the insertion delay. The
 flow's timing repair after CTS then runs in that step, and it may add buffers
 up to 30% of the instances instead of the flow's 20%, because a slice with
-registered inputs pads every input register for hold.
+registered inputs pads every input register for hold. mrd_pilot_slice is
+mostly such registers and needs about 60%, so its limit is 70%.
 
 The tree is much faster at the fast corner, and faster again once it is
 routed. In mrd_fest_slice the clock reaches the register clock pins at
@@ -369,7 +370,7 @@ includes the ports of a slice. Hold is not checked before placement.
 from ``syn/config.mk``. The flow repairs hold at both corners with a margin
 of 20 ps, because it works on estimated parasitics and routing moves the
 slack by a few ps (mrd_ctl missed by 0.25 ps at the fast corner without the
-margin). ``make pnr-summary`` times each routed design again with its
+margin). mrd_fest_slice takes 40 ps, because it missed by 2.5 ps with 20. ``make pnr-summary`` times each routed design again with its
 extracted parasitics (``syn/pnr_sta.tcl``). It first times both corners with
 the latency of the flow's SDC, which must give the worst setup and hold of
 the flow's final report within 0.5 ps. That report (``6_finish.rpt``) lists
