@@ -692,3 +692,18 @@ Sign-off review
      - ``make synth`` (every unit meets at 128), ``make pnr-summary`` (three
        slices laid out under the new constraints), ``pilot_*``, ``cr_*`` and
        the top-level commit and preset tests.
+   * - G5
+     - The reset ports of mrd_ctl qualified the tap requests
+       combinationally, so ``i_preset_n`` and ``i_rst_n`` reached
+       ``o_tap_req`` through the unit and the layout at 16 missed setup by
+       252 ps at the slow corner. ``make synth`` did not see it, because the
+       false path from the resets covered every endpoint.
+     - high
+     - The tap requests are decoded from the transfer state and the bus
+       only. mrd_eqad drops a tap write in a cycle of ``i_rst_n`` or of
+       ``i_preset_n`` itself. The false path from the resets ends at register
+       data pins, so a reset that reaches an output port is timed.
+     - ``make synth UNIT=mrd_ctl`` (fails at -227 ps on the RTL before the
+       fix, meets after it), ``ctl_p16`` with resets in the completion and
+       merge cycles of tap transfers, ``ctl_tap_order_*``,
+       ``top_tap_restart*`` and the proof ``mrd_ctl_apb``.
