@@ -78,5 +78,8 @@ export MRD_HOLD_BUFFER_PERCENT = $(or $(MRD_HOLD_BUFFER_PERCENT_$(MRD_UNIT)),30)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(MRD_ROOT)/syn/cts_io_latency.tcl
 
-export CORE_UTILIZATION ?= 40
+# mrd_pilot_slice left global routing congested at 40% (overflow on M2 to M7
+# after its hold buffers), so it gets a larger core
+MRD_CORE_UTILIZATION_mrd_pilot_slice = 30
+export CORE_UTILIZATION ?= $(or $(MRD_CORE_UTILIZATION_$(MRD_UNIT)),40)
 export PLACE_DENSITY    ?= 0.60
