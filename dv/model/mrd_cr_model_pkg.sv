@@ -422,6 +422,11 @@ package mrd_cr_model_pkg;
     int track_prev;
     int quad;
 
+    // Advance, angle of the last block and pair flag
+    int advance;
+    int phi_last;
+    bit pair;
+
     // Last block: its step, D2 or the prediction a, and the angle and spread
     // its sections are turned by
     int step;
@@ -437,14 +442,39 @@ package mrd_cr_model_pkg;
       history    = 0;
       track_prev = 0;
       quad       = 0;
+      advance    = 0;
+      phi_last   = 0;
+      pair       = 0;
       step       = 0;
       compare    = 0;
       phi        = 0;
       theta      = 0;
     endfunction
 
+    // Advance ahead of the history
+    function void update_advance(bit est_valid, int phi_new, bit freq_new);
+      if (freq_new) begin
+        advance = 0;
+        pair = 0;
+      end
+      if (!est_valid) begin
+        pair = 0;
+        return;
+      end
+      if (pair) begin
+        int a = ((phi_new - phi_last + 8192) & 16383) - 8192;
+        advance = advance + ((a - advance + 2) >>> 2);
+      end
+      phi_last = phi_new;
+      pair = 1;
+      if (advance < -8192 || advance > 8191)
+        $error("mrd_cr_model: advance %0d out of [-8192, 8191]", advance);
+    endfunction
+
     // One block in symbol order; returns its quadrant step
-    function int update(bit est_valid, int phi_new, int theta_new, int track_new, mrd_cr_cfg_t cfg);
+    function int update(bit est_valid, bit freq_new, int phi_new, int theta_new, int track_new,
+                        mrd_cr_cfg_t cfg);
+      update_advance(est_valid, phi_new, freq_new);
       step = 0;
       if (est_valid) begin
         compare = 2 * (longint'(history) - longint'(phi_new)) + longint'(track_prev) +
@@ -457,9 +487,9 @@ package mrd_cr_model_pkg;
         else history = phi_new;
         phi = phi_new;
       end else begin
-        longint coast = longint'(track_new) + ((longint'(track_new) * coast_gain(
-            cfg
-        ) + 512) >>> 10);
+        longint coast = longint'(advance);
+        if (track_new != 0)
+          coast = longint'(track_new) + ((longint'(track_new) * coast_gain(cfg) + 512) >>> 10);
         compare = longint'(history) + coast;
         if (compare >= longint'(ANGLE_EIGHTH)) step = 1;
         else if (compare < -longint'(ANGLE_EIGHTH)) step = -1;
@@ -519,12 +549,14 @@ package mrd_cr_model_pkg;
     int position;
     int last_word;
     bit est_valid;
+    bit freq_new;
     int phi[2];
     int theta[2];
     int track[2];
     int step[2];
     int quad[2];
     int history[2];
+    int advance[2];
     longint compare[2];
     int angle[2];
     int votes[2];
@@ -636,9 +668,11 @@ package mrd_cr_model_pkg;
                              const ref mrd_sym_t y[$], ref mrd_cr_sym_t out_x[$],
                              ref mrd_cr_sym_t out_y[$]);
       for (int p = 0; p < 2; p++) begin
-        r.step[p] = unwrap[p].update(r.est_valid, r.phi[p], r.theta[p], r.track[p], r.cfg);
+        r.step[p] =
+            unwrap[p].update(r.est_valid, r.freq_new, r.phi[p], r.theta[p], r.track[p], r.cfg);
         r.quad[p] = unwrap[p].quad;
         r.history[p] = unwrap[p].history;
+        r.advance[p] = unwrap[p].advance;
         r.compare[p] = unwrap[p].compare;
         r.angle[p] = unwrap[p].phi;
       end
@@ -698,6 +732,7 @@ package mrd_cr_model_pkg;
           end else begin
             r = estimate(block_x, block_y, pending_valid, freq_new, block_cfg);
           end
+          r.freq_new = freq_new;
           r.block = (word_count * int'(parallel)) / BLOCK_LEN + b;
           r.position = b;
           r.last_word = word_count;
