@@ -195,21 +195,37 @@ def coast_gain(cfg):
     return COAST_GAIN_QPSK if cfg.format == 0 else COAST_GAIN_16QAM[cfg.ring_l - 1]
 
 
-def unwrap(phi, theta, track, valid, blocks, cfgs):
+def unwrap(phi, theta, track, valid, clear, blocks, cfgs):
     """Compensated symbols of one polarization and the quadrant count of every block."""
     out = np.empty_like(blocks)
     quadrants = np.zeros(len(blocks), dtype=int)
     quarter = math.pi / 2
     history = track_prev = 0.0
+    advance = phi_last = 0.0
+    pair = False
     k = 0
     for b in range(len(blocks)):
+        # Advance of the SBPS angle over pairs of blocks with estimates
+        if clear[b]:
+            advance = 0.0
+            pair = False
+        if valid[b]:
+            if pair:
+                a = (phi[b] - phi_last + quarter / 2) % quarter - quarter / 2
+                advance += (a - advance) / 4.0
+            phi_last = phi[b]
+            pair = True
+        else:
+            pair = False
+
         if valid[b]:
             d2 = 2.0 * (history - phi[b]) + track_prev + track[b]
             step = 1 if d2 > quarter else -1 if d2 < -quarter else 0
             history = phi[b] + (d2 - 2.0 * quarter * step) / 4.0 if track[b] != 0.0 else phi[b]
             angle = phi[b]
         else:
-            a = history + track[b] * (1.0 + coast_gain(cfgs[b]) / 1024.0)
+            coast = track[b] * (1.0 + coast_gain(cfgs[b]) / 1024.0) if track[b] != 0.0 else advance
+            a = history + coast
             step = 1 if a >= quarter / 2 else -1 if a < -quarter / 2 else 0
             history = a - quarter * step
             angle = history
@@ -262,7 +278,7 @@ def carrier_recovery(x, y, word_valid, freq_new, cfg_words, parallel):
     thetas = np.zeros((2, nblocks))
     for p in range(2):
         thetas[p], track = spread(symbols[p], valid, clear, cfgs)
-        out[p], quadrants[p] = unwrap(phi[p], thetas[p], track, valid, symbols[p], cfgs)
+        out[p], quadrants[p] = unwrap(phi[p], thetas[p], track, valid, clear, symbols[p], cfgs)
     formats = np.array([cfg.format for cfg in cfgs])
     return out.reshape(2, -1), np.repeat(formats, BLOCK_LEN), phi, thetas, quadrants
 
