@@ -94,6 +94,23 @@ module tb_mrd_cr;
   localparam int SMALL_EMPTY_MIN = 10;
   localparam int SMALL_OWN_MIN = 20;
 
+  // Gaps while the spread average fills: segments at 5e-4 to 1e-3 turn per
+  // symbol that start with a new frequency, an AVG_LOG2 change, a restart and
+  // another AVG_LOG2 change in turn. After FILL_SETTLE blocks (none after an
+  // AVG_LOG2 change) runs of 1 to FILL_RUN_MAX blocks without an estimate
+  // alternate with 3 to 6 blocks with one, until FILL_MARGIN blocks before
+  // the average could be full.
+  localparam real FILL_DFTS_LOW = 5.0e-4;
+  localparam int FILL_SETTLE = 12;
+  localparam int FILL_RUN_MAX = 6;
+  localparam int FILL_MARGIN = 4;
+  localparam int FILL_AFTER = 30;
+  localparam int FILL_LONG_RUN = 4;
+  localparam int FILL_NEW_FREQ = 0;
+  localparam int FILL_AVG = 1;
+  localparam int FILL_RESTART = 2;
+  localparam real FILL_SNR_DB[2] = '{20.0, 26.0};
+
   typedef enum int {
     TEST_CHAIN_RANDOM,
     TEST_WRAP_NOISE_FREE,
@@ -105,7 +122,8 @@ module tb_mrd_cr;
     TEST_SPREAD_TRACK,
     TEST_VALID_GAP,
     TEST_OUTLIER_SLIP,
-    TEST_SPREAD_SMALL
+    TEST_SPREAD_SMALL,
+    TEST_FILL_GAP
   } test_e;
 
   typedef enum int {
@@ -250,6 +268,9 @@ module tb_mrd_cr;
     bit all_valid;
     bit outlier;
     int small_kind;
+    int fill_kind;
+    bit fill_gap;
+    bit restarted;
     mrd_cr_block_result result;
   endclass
 
@@ -263,6 +284,11 @@ module tb_mrd_cr;
     int blocks;
     int first_block;
     int small_kind;
+    int fill_kind;
+    int fill_settle;
+    int fill_valid;
+    int fill_gap_left;
+    int fill_valid_left;
   endclass
 
   class block_entry;
@@ -385,6 +411,23 @@ module tb_mrd_cr;
   int outlier_blocks = 0;
   int vote_turned_blocks = 0;
 
+  // Gaps in the fill, per source and polarization, and the coverage by kind
+  // of clear, sign of the offset and format
+  bit fill_paired[SOURCES][2];
+  bit fill_previous[SOURCES][2];
+  int fill_offset[SOURCES][2];
+  int fill_checked[SOURCES] = '{0, 0};
+  int fill_predicted[SOURCES] = '{0, 0};
+  int fill_from_advance[SOURCES] = '{0, 0};
+  int fill_failures[SOURCES] = '{0, 0};
+  real fill_worst[SOURCES] = '{0.0, 0.0};
+  int fill_unchecked = 0;
+  int fill_runs_planned = 0;
+  int fill_cover[3][2][2] = '{default: 0};
+  int fill_run = 0;
+  int fill_longest[3] = '{default: 0};
+  logic [WPB-1:0] fill_words = '0;
+
   // Small-spread counts
   int small_exact = 0;
   int small_sine = 0;
@@ -450,6 +493,21 @@ module tb_mrd_cr;
     );
   endfunction
 
+  // Block, flags, tracking spreads and advances of an unwrap mismatch
+  function automatic string unwrap_where(block_item item);
+    mrd_cr_block_result r = item.result;
+    return $sformatf(
+        "block %0d (valid %0d, freq_new %0d, track %0d/%0d, advance %0d/%0d)",
+        item.number,
+        r.est_valid,
+        r.freq_new,
+        r.track[0],
+        r.track[1],
+        r.advance[0],
+        r.advance[1]
+    );
+  endfunction
+
   function automatic int avg_class(logic [3:0] avg_log2);
     if (avg_log2 == 4'd0) return 0;
     if (avg_log2 == 4'(AVG_LOG2_MAX)) return 2;
@@ -499,7 +557,8 @@ module tb_mrd_cr;
 
     // An eight-symbol 16QAM window can hold no qualifying symbol and then miss
     // the SBPS bound, which would fake a wrong step, so wraps use 16 or 32.
-    if (test == TEST_WRAP_NOISE_FREE && cfg.format == FMT_16QAM && cfg.window == 2'd0)
+    if ((test == TEST_WRAP_NOISE_FREE || test == TEST_FILL_GAP) && cfg.format == FMT_16QAM &&
+        cfg.window == 2'd0)
       cfg.window = 2'd1;
     return cfg;
   endfunction
@@ -536,6 +595,7 @@ module tb_mrd_cr;
     s.blocks = 40;
     s.index = segments_done;
     s.small_kind = -1;
+    s.fill_kind = -1;
     case (test)
       TEST_CHAIN_RANDOM: begin
         if (segments_done == 0) begin
@@ -646,6 +706,44 @@ module tb_mrd_cr;
         endcase
         s.blocks = (2 << s.cfg.avg_log2) + 40 + int'($urandom_range(40));
       end
+      TEST_FILL_GAP: begin
+        int group = segments_done / 4;
+        s.cfg.format = mrd_format_e'((group / 2) % 2);
+        s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
+        s.sigma = noise_sigma(FILL_SNR_DB[s.cfg.format]);
+        s.freq_new = 1'b0;
+        s.fill_settle = 0;
+        s.fill_valid = 0;
+        s.fill_gap_left = 0;
+        s.fill_valid_left = 0;
+        case (segments_done % 4)
+          0: begin
+            s.fill_kind = FILL_NEW_FREQ;
+            s.freq_new = 1'b1;
+            s.fill_settle = FILL_SETTLE;
+            s.cfg.avg_log2 = 4'($urandom_range(6, 5));
+            s.slope = 2.0 * PI * (FILL_DFTS_LOW + (DRIFT - FILL_DFTS_LOW) * channel.uniform());
+            if (group % 2 == 1) s.slope = -s.slope;
+          end
+          2: begin
+            s.fill_kind = FILL_RESTART;
+            s.fill_settle = FILL_SETTLE;
+            s.cfg.avg_log2 = segment.cfg.avg_log2;
+            s.slope = segment.slope;
+          end
+          default: begin
+            s.fill_kind = FILL_AVG;
+            s.slope = segment.slope;
+            s.cfg.avg_log2 = segment.cfg.avg_log2;
+
+            // Before a restart the average must be long enough for runs after the settle
+            while (s.cfg.avg_log2 == segment.cfg.avg_log2)
+            s.cfg.avg_log2 = (segments_done % 4 == 1) ? 4'($urandom_range(7, 5)) :
+                4'($urandom_range(7, 4));
+          end
+        endcase
+        s.blocks = s.fill_settle + (2 << s.cfg.avg_log2) + FILL_AFTER;
+      end
       default: begin
         s.blocks = 1000000;
       end
@@ -749,6 +847,9 @@ module tb_mrd_cr;
     blk.all_valid = 1'b1;
     blk.outlier = 1'b0;
     blk.small_kind = segment.small_kind;
+    blk.fill_kind = segment.fill_kind;
+    blk.fill_gap = 1'b0;
+    blk.restarted = 1'b0;
 
     // Exact constellation points from the first block of the segment on
     if (test == TEST_SPREAD_SMALL && segment.small_kind == SMALL_EXACT &&
@@ -865,6 +966,26 @@ module tb_mrd_cr;
       end
     end
     return blk;
+  endfunction
+
+  // Next block of a fill-gap segment: with an estimate, or in a run without one
+  function automatic bit fill_gap_next(segment_item s);
+    bit gap = 1'b0;
+    if (s.fill_settle > 0) begin
+      s.fill_settle--;
+    end else if (s.fill_gap_left > 0) begin
+      s.fill_gap_left--;
+      gap = 1'b1;
+    end else if (s.fill_valid_left > 0) begin
+      s.fill_valid_left--;
+    end else if (s.fill_valid + FILL_MARGIN < (1 << s.cfg.avg_log2)) begin
+      s.fill_gap_left   = int'($urandom_range(FILL_RUN_MAX, 1)) - 1;
+      s.fill_valid_left = int'($urandom_range(6, 3));
+      fill_runs_planned++;
+      gap = 1'b1;
+    end
+    if (!gap) s.fill_valid++;
+    return gap;
   endfunction
 
   // Directed checks on a spread value, from the model or the RTL
@@ -1211,6 +1332,61 @@ module tb_mrd_cr;
     end
   endfunction
 
+  // Compensation at the block middle against the true phase while gaps meet
+  // the fill. The quadrant offset is taken at the second block of the first
+  // pair of consecutive blocks with estimates after a new frequency, a
+  // restart or reset, because the count may step wrongly before that pair.
+  // From there on every block must stay within pi/4 of the true phase in
+  // that offset, through AVG_LOG2 changes as well.
+  function automatic void check_fill(int source, block_item item, int p, real applied);
+    real error;
+    int  kind = (item.fill_kind < 0) ? FILL_NEW_FREQ : item.fill_kind;
+    bit  advance_block;
+    if (test != TEST_FILL_GAP) return;
+    if (item.number == 0 || item.freq_new || item.restarted) begin
+      fill_paired[source][p]   = 1'b0;
+      fill_previous[source][p] = 1'b0;
+    end
+    if (!fill_paired[source][p]) begin
+      fill_paired[source][p]   = item.all_valid && fill_previous[source][p];
+      fill_previous[source][p] = item.all_valid;
+      if (fill_paired[source][p])
+        fill_offset[source][p] = int'($floor((applied - item.middle[p]) / (PI / 2.0) + 0.5));
+      else if (source == RTL) fill_unchecked++;
+      return;
+    end
+
+    error = wrap_pi(applied - item.middle[p] - real'(fill_offset[source][p]) * PI / 2.0);
+    if (error < 0.0) error = -error;
+    advance_block = !item.all_valid && item.result.track[p] == 0;
+    fill_checked[source]++;
+    if (!item.all_valid) fill_predicted[source]++;
+    if (advance_block) fill_from_advance[source]++;
+    if (error > fill_worst[source]) fill_worst[source] = error;
+    if (source == RTL && p == 0) begin
+      fill_run = advance_block ? fill_run + 1 : 0;
+      if (fill_run > fill_longest[kind]) fill_longest[kind] = fill_run;
+      if (advance_block) fill_cover[kind][(item.slope<0.0)?1 : 0][int'(item.cfg.format)]++;
+    end
+    if (error >= PI / 4.0) begin
+      fill_failures[source]++;
+      fail($sformatf(
+           "fill %s: block %0d pol %0d (valid %0d, tracking spread %0d, dfTs %0.2e): compensation %f rad, true phase %f, %f rad off the quadrant taken at the first pair",
+           who_of(
+               source
+           ),
+           item.number,
+           p,
+           item.all_valid,
+           item.result.track[p],
+           item.slope / (2.0 * PI),
+           applied,
+           item.middle[p],
+           error
+           ));
+    end
+  endfunction
+
   function automatic real model_turn(mrd_cr_block_result r, int p);
     return real'(r.angle[p] + int'(ANGLE_QUARTER) * r.quad[p]) / ANGLE_PER_RAD;
   endfunction
@@ -1540,8 +1716,10 @@ module tb_mrd_cr;
         steps_checked++;
         if (got[p] != e.result[b].step[p])
           fail($sformatf(
-               "unwrap: block %0d pol %0d: step %0d, expected %0d",
-               e.item[b].number,
+               "unwrap: %s pol %0d: step %0d, expected %0d",
+               unwrap_where(
+                   e.item[b]
+               ),
                p,
                got[p],
                e.result[b].step[p]
@@ -1576,7 +1754,8 @@ module tb_mrd_cr;
         got_x.push_back(x_out[k]);
         got_y.push_back(y_out[k]);
         symbols_checked += 2;
-        if (test == TEST_OUTLIER_SLIP || test == TEST_VALID_GAP || test == TEST_WRAP_NOISE_FREE) begin
+        if (test == TEST_OUTLIER_SLIP || test == TEST_VALID_GAP || test == TEST_WRAP_NOISE_FREE ||
+            test == TEST_FILL_GAP) begin
           if (!turns.exists(item.number)) turns[item.number] = new();
           for (int p = 0; p < 2; p++) begin
             mrd_cr_sym_t o = (p == 0) ? x_out[k] : y_out[k];
@@ -1585,8 +1764,11 @@ module tb_mrd_cr;
             turns[item.number].im[p] += real'(o.im) * real'(i.re) - real'(o.re) * real'(i.im);
           end
           if (j == BLOCK_LEN - 1) begin
-            for (int p = 0; p < 2; p++)
-            check_truth(RTL, item, p, -$atan2(turns[item.number].im[p], turns[item.number].re[p]));
+            for (int p = 0; p < 2; p++) begin
+              real applied = -$atan2(turns[item.number].im[p], turns[item.number].re[p]);
+              check_truth(RTL, item, p, applied);
+              check_fill(RTL, item, p, applied);
+            end
             turns.delete(item.number);
           end
         end
@@ -1594,10 +1776,12 @@ module tb_mrd_cr;
           mismatches++;
           if (mismatches == 1)
             fail($sformatf(
-                 "unwrap: word %0d slot %0d (block %0d): x (%0d, %0d) y (%0d, %0d), expected x (%0d, %0d) y (%0d, %0d)",
+                 "unwrap: word %0d slot %0d, %s: x (%0d, %0d) y (%0d, %0d), expected x (%0d, %0d) y (%0d, %0d)",
                  w.word.word,
                  k,
-                 w.item[k/BLOCK_LEN].number,
+                 unwrap_where(
+                     w.item[k/BLOCK_LEN]
+                 ),
                  int'(x_out[k].re),
                  int'(x_out[k].im),
                  int'(y_out[k].re),
@@ -1714,6 +1898,7 @@ module tb_mrd_cr;
       "valid_gap": test = TEST_VALID_GAP;
       "outlier_slip": test = TEST_OUTLIER_SLIP;
       "spread_small": test = TEST_SPREAD_SMALL;
+      "fill_gap": test = TEST_FILL_GAP;
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $finish;
@@ -1728,6 +1913,7 @@ module tb_mrd_cr;
       TEST_DEADZONE_ZERO_RESIDUAL: blocks_planned = 6000;
       TEST_SBPS_BOUND: blocks_planned = 40000;
       TEST_OUTLIER_SLIP: blocks_planned = 2 * OUTLIER_BLOCKS;
+      TEST_FILL_GAP: blocks_planned = 6000;
       TEST_SPREAD_TRACK:
       blocks_planned = TRACK_SEGMENTS / 2 * (TRACK_BLOCKS_QPSK + TRACK_BLOCKS_16QAM);
       default: blocks_planned = 4000;
@@ -1874,6 +2060,7 @@ module tb_mrd_cr;
           end
           blocks_now[b] = make_block(b, cfg_expected[b]);
           blocks_now[b].freq_new = clear;
+          if (test == TEST_FILL_GAP) blocks_now[b].fill_gap = fill_gap_next(segment);
           if (test == TEST_VALID_GAP && segment.index % 2 == 1 && $urandom_range(9) == 0)
             blocks_now[b].freq_new = 1'b1;
           if (test == TEST_CHAIN_RANDOM && segment.cfg.avg_log2 != 4'(AVG_LOG2_MAX) &&
@@ -1895,6 +2082,24 @@ module tb_mrd_cr;
           joint_seen[blocks_now[b].cfg.joint_pol]++;
         end
         if (BPW > 1 && blocks_now[BPW-1].freq_new) blocks_now[0].partner_clear = 1'b1;
+
+        // Fill gaps, and a restart that acts on every block of this word
+        if (test == TEST_FILL_GAP) begin
+          fill_words = '0;
+          for (int b = 0; b < int'(BPW); b++) begin
+            if (!blocks_now[b].fill_gap) continue;
+            if (WPB == 1) fill_words = '1;
+            else if ($urandom_range(2) == 0) fill_words = '1;
+            else fill_words[$urandom_range(WPB-1)] = 1'b1;
+          end
+          if (starting != null && starting.fill_kind == FILL_RESTART) begin
+            pulse = 1'b1;
+            restarts_done++;
+            model.restart_spread();
+            model.restart_unwrap();
+            blocks_now[0].restarted = 1'b1;
+          end
+        end
       end
 
       // Invalid words and gaps
@@ -1918,6 +2123,10 @@ module tb_mrd_cr;
           gap_position_seen[word_in_block]++;
           if (!first) gaps_mid_block++;
         end
+      end
+      if (test == TEST_FILL_GAP && fill_words[word_in_block]) begin
+        side.valid = 1'b0;
+        if (!first) gaps_mid_block++;
       end
       if (!side.valid) for (int b = 0; b < int'(BPW); b++) blocks_now[b].all_valid = 1'b0;
 
@@ -1990,6 +2199,7 @@ module tb_mrd_cr;
                       results[i].votes[p]);
           check_small(MODEL, item, p, results[i].theta[p], results[i].track[p]);
           check_truth(MODEL, item, p, model_turn(results[i], p));
+          check_fill(MODEL, item, p, model_turn(results[i], p));
           if (!results[i].est_valid && results[i].step[p] != 0) gap_predicted_steps++;
         end
       end
@@ -2190,6 +2400,47 @@ module tb_mrd_cr;
         if (gap_predicted_steps == 0) fail("coverage: no step at a predicted block");
         if (truth_predicted[RTL] == 0)
           fail("coverage: no predicted block checked against the true phase");
+      end
+      TEST_FILL_GAP: begin
+        string kind_name[3] = '{"new frequency", "AVG_LOG2 change", "restart"};
+        $display(
+            "tb_mrd_cr: %0d planned runs without an estimate, %0d invalid blocks, %0d mid-block gaps, %0d restarts, %0d blocks before the first pair",
+            fill_runs_planned, invalid_blocks, gaps_mid_block, restarts_done, fill_unchecked);
+        for (int s = 0; s < SOURCES; s++)
+        $display(
+            "tb_mrd_cr: %s: %0d block turns against the true phase (%0d predicted, %0d with a zero tracking spread), %0d beyond pi/4, worst %f rad",
+            who_of(
+                s
+            ),
+            fill_checked[s],
+            fill_predicted[s],
+            fill_from_advance[s],
+            fill_failures[s],
+            fill_worst[s]
+        );
+        for (int k = 0; k < 3; k++) begin
+          $display(
+              "tb_mrd_cr: after a %s: %0d/%0d/%0d/%0d predicted blocks (QPSK up, 16QAM up, QPSK down, 16QAM down), longest run %0d",
+              kind_name[k], fill_cover[k][0][0], fill_cover[k][0][1], fill_cover[k][1][0],
+              fill_cover[k][1][1], fill_longest[k]);
+          if (fill_longest[k] < FILL_LONG_RUN)
+            fail($sformatf(
+                 "coverage: longest run without an estimate after a %s is %0d blocks",
+                 kind_name[k],
+                 fill_longest[k]
+                 ));
+          for (int d = 0; d < 2; d++)
+          for (int f = 0; f < 2; f++)
+          if (fill_cover[k][d][f] == 0)
+            fail($sformatf(
+                 "coverage: no block predicted from the advance after a %s, %s, offset %s",
+                 kind_name[k],
+                 (f == 0) ? "QPSK" : "16QAM",
+                 (d == 0) ? "up" : "down"
+                 ));
+        end
+        if (fill_checked[RTL] == 0 || fill_checked[MODEL] == 0)
+          fail("coverage: no block turn checked in the fill");
       end
       TEST_OUTLIER_SLIP: begin
         $display("tb_mrd_cr: %0d blocks with a turned window, %0d with a turned middle symbol",
