@@ -2402,7 +2402,9 @@ module tb_mrd_cr;
           fail("coverage: no predicted block checked against the true phase");
       end
       TEST_FILL_GAP: begin
-        string kind_name[3] = '{"new frequency", "AVG_LOG2 change", "restart"};
+        string kind_name  [3] = '{"a new frequency", "an AVG_LOG2 change", "a restart"};
+        string format_name[2] = '{"QPSK", "16QAM"};
+        string sign_name  [2] = '{"up", "down"};
         $display(
             "tb_mrd_cr: %0d planned runs without an estimate, %0d invalid blocks, %0d mid-block gaps, %0d restarts, %0d blocks before the first pair",
             fill_runs_planned, invalid_blocks, gaps_mid_block, restarts_done, fill_unchecked);
@@ -2420,12 +2422,12 @@ module tb_mrd_cr;
         );
         for (int k = 0; k < 3; k++) begin
           $display(
-              "tb_mrd_cr: after a %s: %0d/%0d/%0d/%0d predicted blocks (QPSK up, 16QAM up, QPSK down, 16QAM down), longest run %0d",
+              "tb_mrd_cr: after %s: %0d/%0d/%0d/%0d predicted blocks (QPSK up, 16QAM up, QPSK down, 16QAM down), longest run %0d",
               kind_name[k], fill_cover[k][0][0], fill_cover[k][0][1], fill_cover[k][1][0],
               fill_cover[k][1][1], fill_longest[k]);
           if (fill_longest[k] < FILL_LONG_RUN)
             fail($sformatf(
-                 "coverage: longest run without an estimate after a %s is %0d blocks",
+                 "coverage: longest run without an estimate after %s is %0d blocks",
                  kind_name[k],
                  fill_longest[k]
                  ));
@@ -2433,10 +2435,10 @@ module tb_mrd_cr;
           for (int f = 0; f < 2; f++)
           if (fill_cover[k][d][f] == 0)
             fail($sformatf(
-                 "coverage: no block predicted from the advance after a %s, %s, offset %s",
+                 "coverage: no block predicted from the advance after %s, %s, offset %s",
                  kind_name[k],
-                 (f == 0) ? "QPSK" : "16QAM",
-                 (d == 0) ? "up" : "down"
+                 format_name[f],
+                 sign_name[d]
                  ));
         end
         if (fill_checked[RTL] == 0 || fill_checked[MODEL] == 0)
