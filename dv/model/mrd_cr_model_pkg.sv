@@ -416,16 +416,20 @@ package mrd_cr_model_pkg;
     return int'(COAST_GAIN_16QAM[int'(cfg.ring_l)-1]);
   endfunction
 
+  // Shift of the advance update by pair count
+  localparam int ADVANCE_SHIFT[5] = '{0, 1, 2, 2, 3};
+
   class mrd_cr_unwrap_state;
     // History angle, previous tracking spread and quadrant count
     int history;
     int track_prev;
     int quad;
 
-    // Advance, angle of the last block and pair flag
+    // Advance, angle of the last block with an estimate, pair flag and count
     int advance;
     int phi_last;
     bit pair;
+    int pairs;
 
     // Last block: its step, D2 or the prediction a, and the angle and spread
     // its sections are turned by
@@ -439,12 +443,18 @@ package mrd_cr_model_pkg;
     endfunction
 
     function void reset();
+      restart();
+      advance  = 0;
+      phi_last = 0;
+      pair     = 0;
+      pairs    = 0;
+    endfunction
+
+    // A restart keeps the advance, because the frequency in force stays
+    function void restart();
       history    = 0;
       track_prev = 0;
       quad       = 0;
-      advance    = 0;
-      phi_last   = 0;
-      pair       = 0;
       step       = 0;
       compare    = 0;
       phi        = 0;
@@ -456,14 +466,19 @@ package mrd_cr_model_pkg;
       if (freq_new) begin
         advance = 0;
         pair = 0;
+        pairs = 0;
       end
       if (!est_valid) begin
         pair = 0;
         return;
       end
+
+      // Full weight on the first pair, down to 1/8 from the fifth
       if (pair) begin
         int a = ((phi_new - phi_last + 8192) & 16383) - 8192;
-        advance = advance + ((a - advance + 2) >>> 2);
+        int shift = ADVANCE_SHIFT[pairs];
+        advance = advance + ((a - advance + ((1 << shift) >> 1)) >>> shift);
+        if (pairs < 4) pairs++;
       end
       phi_last = phi_new;
       pair = 1;
@@ -630,7 +645,7 @@ package mrd_cr_model_pkg;
     endfunction
 
     function void restart_unwrap();
-      for (int p = 0; p < 2; p++) unwrap[p].reset();
+      for (int p = 0; p < 2; p++) unwrap[p].restart();
     endfunction
 
     // SBPS and spread of one complete block

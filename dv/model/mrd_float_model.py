@@ -22,6 +22,8 @@ VOTE_LEN = 1023
 # Prediction of a block without an estimate, by format and RING_L, in 1/1024
 COAST_GAIN_QPSK = 16
 COAST_GAIN_16QAM = (16, 27, 35, 41)
+# Weight of a step in the advance by pair count
+ADVANCE_WEIGHT = (1.0, 0.5, 0.25, 0.25, 0.125)
 WORD_LEN = 16
 SLIP_CONFIRM = 8
 FRAME_MISS_LIMIT = 6
@@ -203,16 +205,19 @@ def unwrap(phi, theta, track, valid, clear, blocks, cfgs):
     history = track_prev = 0.0
     advance = phi_last = 0.0
     pair = False
+    pairs = 0
     k = 0
     for b in range(len(blocks)):
         # Advance of the SBPS angle over pairs of blocks with estimates
         if clear[b]:
             advance = 0.0
             pair = False
+            pairs = 0
         if valid[b]:
             if pair:
                 a = (phi[b] - phi_last + quarter / 2) % quarter - quarter / 2
-                advance += (a - advance) / 4.0
+                advance += (a - advance) * ADVANCE_WEIGHT[pairs]
+                pairs = min(pairs + 1, 4)
             phi_last = phi[b]
             pair = True
         else:
