@@ -97,9 +97,9 @@ module tb_mrd_cr;
   // Gaps while the spread average fills: segments at 5e-4 to 1e-3 turn per
   // symbol that start with a new frequency, an AVG_LOG2 change, a restart and
   // another AVG_LOG2 change in turn. After FILL_SETTLE blocks (none after an
-  // AVG_LOG2 change) runs of 1 to FILL_RUN_MAX blocks without an estimate
-  // alternate with 3 to 6 blocks with one, until FILL_MARGIN blocks before
-  // the average could be full.
+  // AVG_LOG2 change or a restart) runs of 1 to FILL_RUN_MAX blocks without an
+  // estimate alternate with 3 to 6 blocks with one, until FILL_MARGIN blocks
+  // before the average could be full.
   localparam real FILL_DFTS_LOW = 5.0e-4;
   localparam int FILL_SETTLE = 12;
   localparam int FILL_RUN_MAX = 6;
@@ -110,6 +110,7 @@ module tb_mrd_cr;
   localparam int FILL_AVG = 1;
   localparam int FILL_RESTART = 2;
   localparam real FILL_SNR_DB[2] = '{20.0, 26.0};
+  localparam string FILL_KIND_NAME[3] = '{"a new frequency", "an AVG_LOG2 change", "a restart"};
 
   typedef enum int {
     TEST_CHAIN_RANDOM,
@@ -413,7 +414,8 @@ module tb_mrd_cr;
 
   // Gaps in the fill, per source and polarization, and the coverage by kind
   // of clear, sign of the offset and format
-  bit fill_paired[SOURCES][2];
+  bit fill_anchored[SOURCES][2];
+  bit fill_advance_set[SOURCES][2];
   bit fill_previous[SOURCES][2];
   int fill_offset[SOURCES][2];
   int fill_checked[SOURCES] = '{0, 0};
@@ -727,7 +729,6 @@ module tb_mrd_cr;
           end
           2: begin
             s.fill_kind = FILL_RESTART;
-            s.fill_settle = FILL_SETTLE;
             s.cfg.avg_log2 = segment.cfg.avg_log2;
             s.slope = segment.slope;
           end
@@ -735,11 +736,8 @@ module tb_mrd_cr;
             s.fill_kind = FILL_AVG;
             s.slope = segment.slope;
             s.cfg.avg_log2 = segment.cfg.avg_log2;
-
-            // Before a restart the average must be long enough for runs after the settle
             while (s.cfg.avg_log2 == segment.cfg.avg_log2)
-            s.cfg.avg_log2 = (segments_done % 4 == 1) ? 4'($urandom_range(7, 5)) :
-                4'($urandom_range(7, 4));
+            s.cfg.avg_log2 = 4'($urandom_range(7, 4));
           end
         endcase
         s.blocks = s.fill_settle + (2 << s.cfg.avg_log2) + FILL_AFTER;
@@ -1333,9 +1331,11 @@ module tb_mrd_cr;
   endfunction
 
   // Compensation at the block middle against the true phase while gaps meet
-  // the fill. The quadrant offset is taken at the second block of the first
-  // pair of consecutive blocks with estimates after a new frequency, a
-  // restart or reset, because the count may step wrongly before that pair.
+  // the fill. After reset or a new frequency the advance is cleared and the
+  // count may step wrongly until the first pair of consecutive blocks with
+  // estimates, so the quadrant offset is taken at the second block of that
+  // pair. A restart clears the history and count but keeps the advance, so
+  // the offset is taken again at the first block with an estimate after it.
   // From there on every block must stay within pi/4 of the true phase in
   // that offset, through AVG_LOG2 changes as well.
   function automatic void check_fill(int source, block_item item, int p, real applied);
@@ -1343,14 +1343,19 @@ module tb_mrd_cr;
     int  kind = (item.fill_kind < 0) ? FILL_NEW_FREQ : item.fill_kind;
     bit  advance_block;
     if (test != TEST_FILL_GAP) return;
-    if (item.number == 0 || item.freq_new || item.restarted) begin
-      fill_paired[source][p]   = 1'b0;
+    if (item.number == 0 || item.freq_new) begin
+      fill_anchored[source][p] = 1'b0;
+      fill_advance_set[source][p] = 1'b0;
       fill_previous[source][p] = 1'b0;
+    end else if (item.restarted) begin
+      fill_advance_set[source][p] = fill_anchored[source][p] || fill_advance_set[source][p];
+      fill_anchored[source][p] = 1'b0;
     end
-    if (!fill_paired[source][p]) begin
-      fill_paired[source][p]   = item.all_valid && fill_previous[source][p];
+    if (!fill_anchored[source][p]) begin
+      fill_anchored[source][p] =
+          item.all_valid && (fill_advance_set[source][p] || fill_previous[source][p]);
       fill_previous[source][p] = item.all_valid;
-      if (fill_paired[source][p])
+      if (fill_anchored[source][p])
         fill_offset[source][p] = int'($floor((applied - item.middle[p]) / (PI / 2.0) + 0.5));
       else if (source == RTL) fill_unchecked++;
       return;
@@ -1371,14 +1376,16 @@ module tb_mrd_cr;
     if (error >= PI / 4.0) begin
       fill_failures[source]++;
       fail($sformatf(
-           "fill %s: block %0d pol %0d (valid %0d, tracking spread %0d, dfTs %0.2e): compensation %f rad, true phase %f, %f rad off the quadrant taken at the first pair",
+           "fill %s: block %0d pol %0d after %s (valid %0d, tracking spread %0d, model advance %0d, dfTs %0.2e): compensation %f rad, true phase %f, %f rad off the quadrant offset taken after the last clear",
            who_of(
                source
            ),
            item.number,
            p,
+           FILL_KIND_NAME[kind],
            item.all_valid,
            item.result.track[p],
+           item.result.advance[p],
            item.slope / (2.0 * PI),
            applied,
            item.middle[p],
@@ -2402,11 +2409,10 @@ module tb_mrd_cr;
           fail("coverage: no predicted block checked against the true phase");
       end
       TEST_FILL_GAP: begin
-        string kind_name  [3] = '{"a new frequency", "an AVG_LOG2 change", "a restart"};
         string format_name[2] = '{"QPSK", "16QAM"};
         string sign_name  [2] = '{"up", "down"};
         $display(
-            "tb_mrd_cr: %0d planned runs without an estimate, %0d invalid blocks, %0d mid-block gaps, %0d restarts, %0d blocks before the first pair",
+            "tb_mrd_cr: %0d planned runs without an estimate, %0d invalid blocks, %0d mid-block gaps, %0d restarts, %0d blocks before the quadrant offset is taken",
             fill_runs_planned, invalid_blocks, gaps_mid_block, restarts_done, fill_unchecked);
         for (int s = 0; s < SOURCES; s++)
         $display(
@@ -2423,12 +2429,12 @@ module tb_mrd_cr;
         for (int k = 0; k < 3; k++) begin
           $display(
               "tb_mrd_cr: after %s: %0d/%0d/%0d/%0d predicted blocks (QPSK up, 16QAM up, QPSK down, 16QAM down), longest run %0d",
-              kind_name[k], fill_cover[k][0][0], fill_cover[k][0][1], fill_cover[k][1][0],
+              FILL_KIND_NAME[k], fill_cover[k][0][0], fill_cover[k][0][1], fill_cover[k][1][0],
               fill_cover[k][1][1], fill_longest[k]);
           if (fill_longest[k] < FILL_LONG_RUN)
             fail($sformatf(
                  "coverage: longest run without an estimate after %s is %0d blocks",
-                 kind_name[k],
+                 FILL_KIND_NAME[k],
                  fill_longest[k]
                  ));
           for (int d = 0; d < 2; d++)
@@ -2436,7 +2442,7 @@ module tb_mrd_cr;
           if (fill_cover[k][d][f] == 0)
             fail($sformatf(
                  "coverage: no block predicted from the advance after %s, %s, offset %s",
-                 kind_name[k],
+                 FILL_KIND_NAME[k],
                  format_name[f],
                  sign_name[d]
                  ));
