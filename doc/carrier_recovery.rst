@@ -419,9 +419,18 @@ neighbours (one 0.6 rad off moves the advance by at most a quarter of that
 once ``n`` has reached 2). Once the tracking spread is available it takes over,
 so the prediction after the fill follows the ``COAST_GAIN`` rule above.
 
-The floating-point model follows the same rule. With random invalid words
-after the first 2^17 symbols, no noise and the register defaults, it gives
-no bit error, no slip and no loss of frame at any point of the table.
+The floating-point model follows the same rule. The table gives its bit
+errors with random invalid words after the first 2^17 symbols, no noise and
+the register defaults. The first three rows come from runs in which nothing
+clears the spread sums after the first fill, so no gap falls inside a fill.
+The last two add a clear every 1024 blocks from the first gap on, a new
+frequency and a change of ``AVG_LOG2`` (9 to 8 and back) in turn, with the
+residual unchanged. Their slips, and all of their errors but a few in 16QAM
+at 1e-3, come from runs right after a new frequency, before its first pair
+of blocks with estimates, where the prediction has no drift. With the
+``AVG_LOG2`` changes alone (``--clears avg``) the same runs give no slip and
+3 bit errors in all, in predicted 16QAM blocks at 1e-3 with 20% invalid
+words.
 
 .. list-table::
    :header-rows: 1
@@ -446,12 +455,26 @@ no bit error, no slip and no loss of frame at any point of the table.
      - 5%, 10%
      - 8.6e6
      - 0
+   * - QPSK, 16, clears
+     - 1e-4, 2e-4, 5e-4, 1e-3
+     - 0 to 20%
+     - 1.30e8
+     - BER up to 3.4e-3 at 5e-4 and 6.3e-3 at 1e-3, none at 1e-4 and
+       2e-4 (100 slips in all, no loss)
+   * - 16QAM, 16, clears
+     - 1e-4, 2e-4, 5e-4, 1e-3
+     - 0 to 20%
+     - 2.60e8
+     - BER up to 3.7e-5 at 2e-4, 2.5e-3 at 5e-4 and 4.3e-3 at 1e-3, none
+       at 1e-4 (98 slips in all, none below 5e-4, no loss)
 
 The figures come from::
 
   python3 dv/model/mrd_gap_errors.py --format 0
   python3 dv/model/mrd_gap_errors.py --format 1
   python3 dv/model/mrd_gap_errors.py --format 0 --parallel 128 --dfts 2e-4 5e-4 1e-3 --invalid 0.05 0.1 --seeds 1
+  python3 dv/model/mrd_gap_errors.py --format 0 --symbols 1048576 --clear-blocks 1024
+  python3 dv/model/mrd_gap_errors.py --format 1 --symbols 1048576 --clear-blocks 1024
 
 Configuration per block
 -----------------------

@@ -50,8 +50,27 @@ def run(args, invalid, dfts, seed):
     # Gaps start once the pilot logic has framed, as in the top-level tests
     word_valid = (rng.uniform(size=words) >= invalid) | (np.arange(words) * args.parallel < args.skip)
     cfg = np.full((words, 2), plant.cfg_word(qam16, args), dtype=np.int64)
-    out, formats, _, _, _ = model.carrier_recovery(received[0], received[1], word_valid,
-                                                   np.zeros((words, 2), dtype=np.int64), cfg, args.parallel)
+    freq_new = np.zeros((words, 2), dtype=np.int64)
+
+    # Clears from the first gap on, the residual unchanged. AVG_LOG2 moves
+    # between its setting and the one next to it.
+    if args.clear_blocks > 0:
+        other = argparse.Namespace(**vars(args))
+        other.avg_log2 = args.avg_log2 ^ 1
+        codes = (plant.cfg_word(qam16, args), plant.cfg_word(qam16, other))
+        kinds = {"both": ("freq", "avg"), "freq": ("freq",), "avg": ("avg",)}[args.clears]
+        changes = 0
+        nblocks = n // model.BLOCK_LEN
+        for i, b in enumerate(range(args.skip // model.BLOCK_LEN, nblocks, args.clear_blocks)):
+            word, slot = (b * words_per_block, 0) if words_per_block > 1 else divmod(b, blocks_per_word)
+            if kinds[i % len(kinds)] == "freq":
+                freq_new[word, slot] = 1
+            else:
+                changes += 1
+                cfg[word, slot:] = codes[changes % 2]
+                cfg[word + 1:] = codes[changes % 2]
+    out, formats, _, _, _ = model.carrier_recovery(received[0], received[1], word_valid, freq_new, cfg,
+                                                   args.parallel)
     ideal = np.stack(received) * np.exp(-1j * phase)[None, :]
     symbol_valid = np.repeat(word_valid, args.parallel)
 
@@ -108,6 +127,10 @@ def main():
     parser.add_argument("--symbols", type=int, default=1 << 19, help="per polarization and seed")
     parser.add_argument("--skip", type=int, default=1 << 17, help="symbols left out at the start")
     parser.add_argument("--seeds", type=int, default=2)
+    parser.add_argument("--clear-blocks", type=int, default=0,
+                        help="blocks from one clear to the next once gaps start, none when 0")
+    parser.add_argument("--clears", choices=("both", "freq", "avg"), default="both",
+                        help="new frequencies, AVG_LOG2 changes or both in turn")
     args = parser.parse_args()
 
     print("format invalid dfts bits errors steady after_gap predicted slip ideal slips losses ber")
