@@ -1335,7 +1335,8 @@ module tb_mrd_cr;
   // count may step wrongly until the first pair of consecutive blocks with
   // estimates, so the quadrant offset is taken at the second block of that
   // pair. A restart clears the history and count but keeps the advance, so
-  // the offset is taken again at the first block with an estimate after it.
+  // once a pair has set the advance the offset is taken again at the first
+  // block with an estimate after the restart.
   // From there on every block must stay within pi/4 of the true phase in
   // that offset, through AVG_LOG2 changes as well.
   function automatic void check_fill(int source, block_item item, int p, real applied);
