@@ -150,6 +150,26 @@ Unit tests
        in the turned blocks. ``cr_spread_small_*`` runs exact points at zero
        residual, spreads inside the sine region and 16QAM fills before any
        direction sample, and requires at least 100, 50 and 10 of them.
+       ``cr_fill_gap_*`` puts blocks without an estimate into the refill of
+       the spread average. It runs 6,000 blocks at a residual of 5e-4 to
+       1e-3 without phase noise (20 dB in QPSK, 26 dB in 16QAM), QPSK
+       rising, QPSK falling, 16QAM rising and 16QAM falling in turn. Each
+       of these groups has four segments, which start with a new frequency
+       (AVG_LOG2 5 or 6), a change of AVG_LOG2 (4 to 7), a restart and
+       another change of AVG_LOG2. Runs of one to six blocks without an
+       estimate then alternate with three to six blocks with one, until four
+       blocks before the average could be full. They start at once after a
+       change of AVG_LOG2 or a restart and 12 blocks after a new frequency.
+       At 16 a block without an estimate has all four words invalid or one
+       of them, and at 128 its word and so both blocks are invalid. Beside
+       the bit-exact comparison, the turn of every block of the model and
+       of the RTL must stay within π/4 of the true phase in the quadrant
+       offset taken after the last clear. After reset or a new frequency
+       that offset is taken at the second block of the first pair of
+       blocks with estimates. After a restart it is taken at the first
+       block with an estimate, once a pair has set the advance. Each kind
+       of clear must give a run of at least four predicted blocks with a
+       zero tracking spread, and such blocks in both formats at both signs.
    * - ``tb_mrd_fest``
      - ``fest_*``
      - The fourth powers rebuilt bit for bit, every spectrum bin against the
@@ -232,7 +252,8 @@ access in the first cycle after it, APB errors and byte strobes, a valid
 gap while locked (with the lock waits in cycles as the sequencer counts
 them), invalid words at a residual offset while framed (``top_gap_offset_*``,
 random, bursts of 7, one in 29 and two in 64, random samples on the invalid
-words, no decision error allowed), and a settings sweep that commits random SBPS, SPREAD and
+words, no decision error allowed), the same gaps in the refill of the spread
+average (``top_gap_fill_*``, below), and a settings sweep that commits random SBPS, SPREAD and
 MODE values under traffic until every value of every field has been used.
 The plant's transmitter runs on its own clock, and its ADC samples the
 band-limited line at the phase that ``o_pi_code`` steers. Further groups run
@@ -246,14 +267,76 @@ decision latency while estimates land (``top_fest_*``).
 traffic in both formats, residual offsets of ±1e-3 in QPSK and 5e-4 in
 16QAM, latency, forced slips, format change, swap and offset, resets, random
 initial state, the estimator's interval test, the loop tests below,
-``top_preset_commit_p128``, ``top_seq_format_spread_p128`` and the
-invalid words at -6e-4, +7e-4 and -1e-3 (``top_gap_offset_*_p128``).
+``top_preset_commit_p128``, ``top_seq_format_spread_p128``, the
+invalid words at -6e-4, +7e-4 and -1e-3 (``top_gap_offset_*_p128``) and
+the refill gaps of ``top_gap_fill_mixed_p128``.
 ``dv/tests/list_long`` holds the traffic tests at 32 and 64, every other
 top-level test at 128 but ``top_adapt_swap_qpsk``, ``top_qpsk_fest_5e-3``
 and ``top_qpsk_fest_drift`` (the bring-ups and the estimator's word-split,
 drift, floor and latency tests among them), and at 16 the longer sweeps,
 the adaptation at other clock offsets, the frequency acquisition sweep and
 the long slip and false-lock runs.
+
+The gap-fill tests (``tb_mrd_top_gaps.svh``) start as ``top_gap_offset``
+does: the front end off, the equalizer frozen on the centre-spike taps,
+``NCO_CTRL.MANUAL`` set with ``NCO_FREQ`` at zero, no noise and no phase
+noise, the register defaults (AVG_LOG2 9) and the residual offset of the
+list entry. Once both outputs are framed and the first 2^(AVG_LOG2+1)
+blocks have been decided, a test runs eight events (twelve in
+``top_gap_fill_mixed_p128``) that clear the spread sums. Each event is
+followed by invalid words for 2^(AVG_LOG2+1) blocks, counted from the
+commit's arrival at carrier recovery or from the start of the gaps, and
+then by two frames without gaps. The four
+patterns of ``top_gap_offset`` take turns from one event to the next:
+random at 5 to 25%, bursts of 7, one word in 29 and two in 64, with random
+samples on the invalid words.
+
+From each event on, a monitor follows the quarter turn of every valid data
+decision of each output against the transmitted symbol. A new turn counts
+once it has held for 16 symbols. Every other decision that differs from the
+turn in force counts as off the turn, a decision that is no turn of the
+transmitted symbol among them. An event fails on any decision off
+the turn, and on a turn while the outputs are framed. After a restart one
+turn per output is allowed, the correction that the pilots set when the
+frame is found again. At the end the test fails on a bit error in the
+checker, on its valid, frame-mark, pilot-slot, symbol-shift and unforced-slip
+counts, on SLIPS, LOL_COUNT or PILOT_ERR above zero, and on a pattern never
+used. Every entry sets ``+SCOREBOARD=1``, so every decision word must also
+equal that of the carrier-recovery and pilot model. The tests with a new
+frequency also compare the new-frequency flag of every word at the
+carrier-recovery input with the testbench's flag model, and expect exactly
+one flagged block per ``NCO_FREQ`` write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Event, and where its gaps start
+   * - ``top_gap_fill_commit_*``
+     - SPREAD written with AVG_LOG2 8 and 9 in turn. A change of AVG_LOG2
+       keeps the advance, so the gaps start with the write, before the
+       commit has reached carrier recovery. QPSK at +7e-4, 16QAM at -9e-4.
+   * - ``top_gap_fill_freq_*``
+     - ``NCO_FREQ`` written with twice the residual (rounded to 2^-24 turn)
+       and with zero in turn, so the residual changes sign at every event.
+       The gaps start 16 blocks after the flag reaches carrier recovery.
+       QPSK at -6e-4, 16QAM at +8e-4.
+   * - ``top_gap_fill_restart_*``
+     - ``ACTION.RESTART``. With MANUAL set it gives no new frequency, so
+       the advance is kept, while the counts, the history and the frame
+       are cleared. The gaps and the monitor start 16 blocks after the
+       pulse reaches carrier recovery. The checker stops at the write and
+       starts again once the decisions from before the restart have left
+       (L + 8 cycles after the pulse, or with the gaps if that is later).
+       Frame lock must come back within 24 frames after the gaps. QPSK at
+       +1e-3, 16QAM at -5e-4.
+   * - ``top_gap_fill_mixed_p128``
+     - A commit, a new frequency and a restart in turn, four of each, QPSK
+       at -8e-4.
+
+The three tests above run at 16 in ``dv/tests/list`` and at 128 with the
+same offsets and seeds in ``dv/tests/list_long``.
 
 The estimator tests at the top read ``FREQ_EST`` every 16 cycles and check
 each new value against the mean plant offset over the capture behind it,

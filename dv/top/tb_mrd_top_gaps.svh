@@ -229,8 +229,9 @@ task automatic fill_gaps_on(int index);
 endtask
 
 // One event and the gaps after it. A commit of AVG_LOG2 keeps the advance,
-// so its gaps start with the write. A new frequency and a restart clear the
-// advance, and their gaps wait for FILL_LEAD_BLOCKS blocks with estimates.
+// so its gaps start with the write. A new frequency clears the advance, and
+// its gaps wait for FILL_LEAD_BLOCKS blocks with estimates. A restart with
+// NCO_CTRL.MANUAL set keeps the advance, and its gaps wait as long.
 task automatic fill_event(fill_event_e kind, int index, logic [3:0] avg_base,
                           logic signed [NCO_W-1:0] freq_offset);
   logic [3:0] avg;
