@@ -1,5 +1,6 @@
-// Formal harness of mrd_unwrap_chain: history, angle and count of every block
-// against the unwrap rule, and at most one step per block along the chain
+// Formal harness of mrd_unwrap_chain: history, advance, angle and count of
+// every block against the unwrap rule, and at most one step per block along
+// the chain
 module fv_mrd_unwrap_chain
   import mrd_pkg::*;
 #(
@@ -15,7 +16,8 @@ module fv_mrd_unwrap_chain
     input logic signed [BPW-1:0][ANGLE_W-1:0] i_phi,
     input logic signed [BPW-1:0][ANGLE_W-1:0] i_theta,
     input logic signed [BPW-1:0][ANGLE_W-1:0] i_track,
-    input logic        [BPW-1:0][ GAIN_W-1:0] i_gain
+    input logic        [BPW-1:0][ GAIN_W-1:0] i_gain,
+    input logic        [BPW-1:0]              i_freq_new
 );
 
   // Wide enough for every term of the rule
@@ -41,6 +43,7 @@ module fv_mrd_unwrap_chain
       .i_theta    (i_theta),
       .i_track    (i_track),
       .i_gain     (i_gain),
+      .i_freq_new (i_freq_new),
       .o_theta    (theta),
       .o_phi      (phi),
       .o_quad     (quad)
@@ -67,9 +70,15 @@ module fv_mrd_unwrap_chain
   logic signed [ANGLE_W-1:0] ref_hist_r;
   logic signed [ANGLE_W-1:0] ref_track_r;
   logic [1:0] ref_quad_r;
+  logic signed [ANGLE_W-1:0] ref_adv_r;
+  logic signed [ANGLE_W-1:0] ref_last_r;
+  logic ref_pair_r;
   logic signed [BPW:0][ANGLE_W-1:0] ref_hist;
   logic signed [BPW:0][ANGLE_W-1:0] ref_track;
   logic [BPW:0][1:0] ref_quad;
+  logic signed [BPW:0][ANGLE_W-1:0] ref_adv;
+  logic signed [BPW:0][ANGLE_W-1:0] ref_last;
+  logic [BPW:0] ref_pair;
   logic signed [BPW-1:0][1:0] ref_step;
   logic signed [BPW-1:0][ANGLE_W-1:0] ref_angle;
   wide_t [BPW-1:0] ref_coast;
@@ -79,8 +88,13 @@ module fv_mrd_unwrap_chain
     ref_hist[0]  = i_restart ? '0 : ref_hist_r;
     ref_track[0] = i_restart ? '0 : ref_track_r;
     ref_quad[0]  = i_restart ? '0 : ref_quad_r;
+    ref_adv[0]   = i_restart ? '0 : ref_adv_r;
+    ref_last[0]  = i_restart ? '0 : ref_last_r;
+    ref_pair[0]  = !i_restart && ref_pair_r;
     for (int b = 0; b < BPW; b++) begin
       wide_t history, angle, prev_spread, spread, gain, d2, coast, ahead, next;
+      wide_t advance, seen, last, step;
+      logic pair;
       // Packed elements are unsigned, so each angle is signed here
       history = REF_W'($signed(ref_hist[b]));
       angle = REF_W'($signed(i_phi[b]));
@@ -88,8 +102,26 @@ module fv_mrd_unwrap_chain
       spread = REF_W'($signed(i_track[b]));
       gain = REF_W'(i_gain[b]);
       est[b] = i_blk[b] && i_est_valid[b];
+
+      // Advance first: new frequency, then the pair of estimates
+      advance = REF_W'($signed(ref_adv[b]));
+      last = REF_W'($signed(ref_last[b]));
+      pair = ref_pair[b];
+      if (i_blk[b] && i_freq_new[b]) begin
+        advance = '0;
+        pair = 1'b0;
+      end
+      seen = advance;
+      step = REF_W'($signed(14'(angle - last)));
+      if (est[b] && pair) advance = advance + ((step - advance + 2) >>> 2);
+      ref_adv[b+1] = ANGLE_W'(advance);
+      ref_last[b+1] = est[b] ? i_phi[b] : ref_last[b];
+      ref_pair[b+1] = i_blk[b] ? est[b] : ref_pair[b];
+
       d2 = 2 * (history - angle) + prev_spread + spread;
-      coast = spread + ((spread * gain + 512) >>> 10);
+      // A block without an estimate leaves the advance as it sees it
+      if (spread == 0) coast = seen;
+      else coast = spread + ((spread * gain + 512) >>> 10);
       ref_coast[b] = coast;
       ahead = history + coast;
       if (est[b]) begin
@@ -121,10 +153,16 @@ module fv_mrd_unwrap_chain
       ref_hist_r  <= '0;
       ref_track_r <= '0;
       ref_quad_r  <= '0;
+      ref_adv_r   <= '0;
+      ref_last_r  <= '0;
+      ref_pair_r  <= 1'b0;
     end else begin
       ref_hist_r  <= ref_hist[BPW];
       ref_track_r <= ref_track[BPW];
       ref_quad_r  <= ref_quad[BPW];
+      ref_adv_r   <= ref_adv[BPW];
+      ref_last_r  <= ref_last[BPW];
+      ref_pair_r  <= ref_pair[BPW];
     end
   end
 
@@ -197,6 +235,11 @@ module fv_mrd_unwrap_chain
       f_hist_angle : assert (u_dut.hist_r == ref_hist_back_r);
       f_hist_track : assert (u_dut.track_prev_r == ref_track_r);
       f_hist_quad : assert (u_dut.hist_quad_r == ref_quad_back_r[1]);
+      f_adv_range :
+      assert ($signed(ref_adv_r) >= -ANGLE_EIGHTH && $signed(ref_adv_r) < ANGLE_EIGHTH);
+      f_adv : assert ($signed(u_dut.advance_state) == $signed(ref_adv_r));
+      f_adv_last : assert (u_dut.last_phi_r == ref_last_r[ANGLE_W-3:0]);
+      f_adv_pair : assert (u_dut.pair_r == ref_pair_r);
       f_last_quad : assert (last_quad_r == ref_quad_back_r[2]);
     end
   end

@@ -1,7 +1,7 @@
 // Formal harness of the mrd_unwrap delay line: one word, picked by the
 // solver, leaves exactly at the latency of the carrier-recovery page with its
-// sideband, data and block settings, and nothing valid leaves before the first
-// word after reset
+// sideband, data, block settings and new-frequency flags, and nothing valid
+// leaves before the first word after reset
 module fv_mrd_unwrap_delay
   import mrd_pkg::*;
 #(
@@ -37,13 +37,14 @@ module fv_mrd_unwrap_delay
   localparam int unsigned ROW_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(LAT + 2);
   localparam int unsigned GAIN_W = 6;
-  localparam int unsigned SETTINGS_W = GAIN_W + 3;
+  localparam int unsigned SETTINGS_W = GAIN_W + 4;
 
-  // Coast gain and section code of a block, as the delay line packs them
-  function automatic logic [SETTINGS_W-1:0] settings_of(mrd_cr_cfg_t cfg);
+  // New-frequency flag, coast gain and section code of a block, as the delay
+  // line packs them
+  function automatic logic [SETTINGS_W-1:0] settings_of(mrd_cr_cfg_t cfg, logic freq_new);
     int unsigned ring;
     ring = (cfg.ring_l > 3'(RING_L_MAX)) ? RING_L_MAX : 32'(cfg.ring_l);
-    return {GAIN_W'(COAST_GAIN[cfg.format][ring]), cfg.sections};
+    return {freq_new, GAIN_W'(COAST_GAIN[cfg.format][ring]), cfg.sections};
   endfunction
 
   // The first and last symbol of a word stand for the data. The others ride
@@ -118,7 +119,7 @@ module fv_mrd_unwrap_delay
 
   always_comb begin
     for (int b = 0; b < BPW; b++) begin
-      sections_in[b] = i_side.first ? settings_of(i_blk_cfg[b]) : hold_r[b];
+      sections_in[b] = i_side.first ? settings_of(i_blk_cfg[b], i_side.freq_new[b]) : hold_r[b];
     end
   end
 
@@ -126,7 +127,7 @@ module fv_mrd_unwrap_delay
     if (!i_rst_n) begin
       since_r <= '0;
       row_r   <= '0;
-      hold_r  <= {BPW{settings_of(CR_CFG_DEFAULT)}};
+      hold_r  <= {BPW{settings_of(CR_CFG_DEFAULT, 1'b0)}};
     end else begin
       if (32'(since_r) < LAT) since_r <= since_r + 1'b1;
       row_r  <= (32'(row_r) == DEPTH - 1) ? '0 : row_r + 1'b1;

@@ -23,13 +23,25 @@ module tb_mrd_unwrap;
   localparam int OWN_ANGLE_MIN = 200;
   localparam int FILL_CHECKED_MIN = 50;
 
+  // Advance segments: blocks before the first planned gap and after a new
+  // frequency in the middle, pairs of blocks with estimates after which the
+  // advance is close enough to be checked against the drift, and the least
+  // predicted blocks checked that way and after a clear
+  localparam int ADVANCE_SETTLE = 16;
+  localparam int ADVANCE_PAIRS_MIN = 12;
+  localparam int ADVANCE_CHECKED_MIN = 40;
+  localparam int ADVANCE_FRESH_MIN = 4;
+
   typedef enum int {
     SEGMENT_MODEL,
     SEGMENT_DRIFT_UP,
     SEGMENT_DRIFT_DOWN,
     SEGMENT_RANDOM,
-    SEGMENT_DRIFT_FILL
+    SEGMENT_DRIFT_FILL,
+    SEGMENT_DRIFT_ADVANCE
   } segment_e;
+
+  localparam int SEGMENT_KINDS = 6;
 
   // Clock and DUT
   logic clk;
@@ -140,9 +152,14 @@ module tb_mrd_unwrap;
   int restarts_done = 0;
   int resets_done = 0;
   int sections_seen[5];
-  int segments_seen[5];
+  int segments_seen[SEGMENT_KINDS];
   int own_angle = 0;
   int fill_checked = 0;
+  int advance_coasts = 0;
+  int advance_checked = 0;
+  int advance_fresh = 0;
+  int advance_pairs = 0;
+  bit advance_last_valid = 1'b0;
   int trace_block = -1;
 
   function automatic int signed_value(logic [15:0] value, int width);
@@ -164,6 +181,7 @@ module tb_mrd_unwrap;
     mrd_sym_t y[BLOCK_LEN];
     mrd_cr_cfg_t cfg;
     bit freq_new;
+    bit planned_valid;
     segment_e kind;
     int truth[2];
     int wraps[2];
@@ -172,6 +190,11 @@ module tb_mrd_unwrap;
   segment_e segment_kind;
   int segment_left = 0;
   int segments_done = 0;
+  int segment_block = 0;
+  int segment_turn = 0;
+  int since_new = 0;
+  int gap_left = 0;
+  int run_left = 0;
   real segment_slope;
   real segment_sigma;
   real phase[2];
@@ -179,13 +202,15 @@ module tb_mrd_unwrap;
   function automatic bit new_segment();
     int pick = int'($urandom_range(99));
     if (segments_done < 6)
-      pick = (segments_done == 0) ? 40 : (segments_done == 1) ? 55 :
-          (segments_done == 2) ? 0 : (segments_done == 3) ? 90 : 70;
+      pick = (segments_done == 0) ? 35 : (segments_done == 1) ? 50 :
+          (segments_done == 2) ? 0 : (segments_done == 3) ? 90 : (segments_done == 4) ? 60 : 70;
     segments_done++;
-    segment_kind = (pick < 35) ? SEGMENT_MODEL : (pick < 50) ? SEGMENT_DRIFT_UP :
-        (pick < 65) ? SEGMENT_DRIFT_DOWN : (pick < 80) ? SEGMENT_DRIFT_FILL : SEGMENT_RANDOM;
+    segment_kind = (pick < 30) ? SEGMENT_MODEL : (pick < 42) ? SEGMENT_DRIFT_UP :
+        (pick < 54) ? SEGMENT_DRIFT_DOWN : (pick < 66) ? SEGMENT_DRIFT_FILL :
+        (pick < 80) ? SEGMENT_DRIFT_ADVANCE : SEGMENT_RANDOM;
     segments_seen[segment_kind]++;
-    segment_left = 20 + int'($urandom_range(60));
+    segment_left  = 20 + int'($urandom_range(60));
+    segment_block = 0;
     case (segment_kind)
       SEGMENT_DRIFT_UP: begin
         segment_slope = 2.0 * PI * DRIFT;
@@ -200,6 +225,18 @@ module tb_mrd_unwrap;
       SEGMENT_DRIFT_FILL: begin
         segment_slope = 2.0 * PI * DRIFT * ((segments_seen[SEGMENT_DRIFT_FILL] % 2 == 1) ? 1.0 : -1.0);
         segment_sigma = 0.0;
+      end
+
+      // Drift without a tracking spread and with planned gaps, and a new
+      // frequency in the middle that turns the drift around
+      SEGMENT_DRIFT_ADVANCE: begin
+        segment_slope = 2.0 * PI * DRIFT * ((segments_seen[SEGMENT_DRIFT_ADVANCE] % 2 == 1) ? 1.0 : -1.0);
+        segment_sigma = 0.0;
+        segment_left = 3 * ADVANCE_SETTLE + 20 + int'($urandom_range(40));
+        segment_turn = ADVANCE_SETTLE + 10 +
+            int'($urandom_range(segment_left - 2 * ADVANCE_SETTLE - 20));
+        gap_left = 0;
+        run_left = 0;
       end
       default: begin
         segment_slope = (channel.uniform() - 0.5) * 0.01;
@@ -228,7 +265,39 @@ module tb_mrd_unwrap;
     if (segment_left <= 0) blk.freq_new = new_segment();
     segment_left--;
     blk.kind = segment_kind;
-    blk.cfg  = random_cfg();
+
+    // Planned gaps of an advance segment: none until the advance has settled,
+    // then runs of one to three blocks without an estimate. Right after the
+    // new frequency in the middle, the block with the flag or the one after
+    // it may go without an estimate as well.
+    blk.planned_valid = 1'b1;
+    if (blk.kind == SEGMENT_DRIFT_ADVANCE) begin
+      if (segment_block == segment_turn) begin
+        blk.freq_new  = 1'b1;
+        segment_slope = -segment_slope;
+      end
+      since_new = blk.freq_new ? 0 : since_new + 1;
+      if (segment_block > segment_turn && since_new <= 2 && gap_left > 0) begin
+        blk.planned_valid = 1'b0;
+        gap_left--;
+      end else if (since_new == 0 && segment_block > 0) begin
+        gap_left = int'($urandom_range(2));
+        blk.planned_valid = ($urandom_range(2) != 0);
+      end else if (since_new >= ADVANCE_SETTLE) begin
+        if (gap_left > 0) begin
+          blk.planned_valid = 1'b0;
+          gap_left--;
+        end else if (run_left > 0) begin
+          run_left--;
+        end else begin
+          blk.planned_valid = 1'b0;
+          gap_left = int'($urandom_range(2));
+          run_left = 2 + int'($urandom_range(3));
+        end
+      end
+    end
+    segment_block++;
+    blk.cfg = random_cfg();
     sections_seen[blk.cfg.sections]++;
 
     // True phase at the block middle, unwrapped, and the wraps it holds
@@ -266,7 +335,7 @@ module tb_mrd_unwrap;
           r.track[p] = spread;
         end
       end
-      SEGMENT_DRIFT_FILL: begin
+      SEGMENT_DRIFT_FILL, SEGMENT_DRIFT_ADVANCE: begin
         for (int p = 0; p < 2; p++) begin
           r.phi[p]   = blk.truth[p];
           r.theta[p] = 0;
@@ -464,6 +533,8 @@ module tb_mrd_unwrap;
         model.force_estimates = 1'b1;
         estimator.reset();
         for (int p = 0; p < 2; p++) previous_block[p] = -10;
+        advance_pairs = 0;
+        advance_last_valid = 1'b0;
         epoch_cycle = 0;
         epoch_start = now + 1;
         @(posedge clk);
@@ -481,6 +552,8 @@ module tb_mrd_unwrap;
         restarts_done++;
         model.restart_unwrap();
         for (int p = 0; p < 2; p++) previous_block[p] = -10;
+        advance_pairs = 0;
+        advance_last_valid = 1'b0;
       end
 
       // New blocks at the first word of a block
@@ -496,8 +569,14 @@ module tb_mrd_unwrap;
         for (int b = 0; b < int'(BPW); b++) cfg_in[b] = random_cfg();
       end
 
-      // Invalid words
+      // Invalid words, planned in advance segments
       side_in.valid = gaps.next_valid();
+      for (int b = 0; b < int'(BPW); b++) begin
+        if (blocks_now[b].kind == SEGMENT_DRIFT_ADVANCE) begin
+          side_in.valid = 1'b1;
+          for (int v = 0; v < int'(BPW); v++) side_in.valid &= blocks_now[v].planned_valid;
+        end
+      end
 
       for (int k = 0; k < int'(PARALLEL); k++) begin
         automatic int b = k / BLOCK_LEN;
@@ -554,6 +633,18 @@ module tb_mrd_unwrap;
           if (results[i].step[0] != 0 || results[i].step[1] != 0) predicted_steps++;
         end
 
+        // Pairs of blocks with estimates since the advance was last cleared
+        if (blocks_now[b].freq_new) begin
+          advance_pairs = 0;
+          advance_last_valid = 1'b0;
+        end
+        if (results[i].est_valid && advance_last_valid) advance_pairs++;
+        advance_last_valid = results[i].est_valid;
+        if (blocks_now[b].kind == SEGMENT_DRIFT_ADVANCE && !results[i].est_valid) begin
+          if (results[i].track[0] == 0 && results[i].track[1] == 0) advance_coasts++;
+          if (advance_pairs < ADVANCE_PAIRS_MIN) advance_fresh++;
+        end
+
         // A block with an estimate and no tracking spread keeps its own angle
         for (int p = 0; p < 2; p++) begin
           if (results[i].est_valid && results[i].track[p] == 0) begin
@@ -572,16 +663,19 @@ module tb_mrd_unwrap;
         // Noise-free drift: from the second block with an estimate on, the
         // count follows the true wraps exactly at blocks with an estimate and
         // within one step at predicted blocks. Without a tracking spread a
-        // predicted block may step wrongly, so a fill segment starts over
-        // after each.
+        // predicted block may step wrongly until the advance has settled, so
+        // a fill segment starts over after each, and an advance segment
+        // after each before ADVANCE_PAIRS_MIN pairs.
         for (int p = 0; p < 2; p++) begin
           automatic bit fill = blocks_now[b].kind == SEGMENT_DRIFT_FILL;
+          automatic bit advance = blocks_now[b].kind == SEGMENT_DRIFT_ADVANCE;
           automatic
           bit
           drift = blocks_now[b].kind == SEGMENT_DRIFT_UP ||
-              blocks_now[b].kind == SEGMENT_DRIFT_DOWN || fill;
+              blocks_now[b].kind == SEGMENT_DRIFT_DOWN || fill || advance;
           if (!drift || blocks_now[b].freq_new || previous_block[p] != results[i].block - 1 ||
-              (fill && !results[i].est_valid)) begin
+              (fill && !results[i].est_valid) ||
+              (advance && !results[i].est_valid && advance_pairs < ADVANCE_PAIRS_MIN)) begin
             drift_run[p] = 0;
             drift_ref[p] = 1'b0;
           end
@@ -592,6 +686,7 @@ module tb_mrd_unwrap;
             wraps_checked++;
             if (!results[i].est_valid) predicted_checked++;
             if (fill) fill_checked++;
+            if (advance && !results[i].est_valid) advance_checked++;
             if (results[i].est_valid ? off != 0 : off == 2)
               fail($sformatf(
                    "model: block %0d pol %0d (valid %0d): %0d quadrants counted against %0d true wraps",
@@ -680,13 +775,19 @@ module tb_mrd_unwrap;
     // Coverage
     for (int s = 0; s < 5; s++)
     if (sections_seen[s] == 0) fail($sformatf("SECTIONS %0d not exercised", s));
-    for (int s = 0; s < 5; s++)
+    for (int s = 0; s < SEGMENT_KINDS; s++)
     if (segments_seen[s] == 0) fail($sformatf("segment kind %0d not exercised", s));
     if (own_angle < OWN_ANGLE_MIN || fill_checked < FILL_CHECKED_MIN)
       fail($sformatf(
            "only %0d blocks with an estimate and no tracking spread, %0d of them checked against the drift",
            own_angle,
            fill_checked
+           ));
+    if (advance_checked < ADVANCE_CHECKED_MIN || advance_fresh < ADVANCE_FRESH_MIN)
+      fail($sformatf(
+           "only %0d predicted blocks checked against the drift with the advance, %0d after a clear",
+           advance_checked,
+           advance_fresh
            ));
     if (steps_up == 0 || steps_down == 0) fail("quadrant steps of both signs not exercised");
     if (wraps_checked == 0) fail("no drift wrap checked");
@@ -704,6 +805,9 @@ module tb_mrd_unwrap;
     $display(
         "tb_mrd_unwrap: %0d blocks with an estimate and no tracking spread, %0d drift checks without one",
         own_angle, fill_checked);
+    $display(
+        "tb_mrd_unwrap: %0d advance segments, %0d predicted blocks without a tracking spread in them (%0d drift checks, %0d after a clear)",
+        segments_seen[SEGMENT_DRIFT_ADVANCE], advance_coasts, advance_checked, advance_fresh);
     if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
     else if (symbols_checked == 0 || steps_checked == 0) $display("TEST FAILED: nothing compared");
     else if (restarts_done == 0 || resets_done == 0) $display("TEST FAILED: no restart or reset");

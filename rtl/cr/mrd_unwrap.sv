@@ -1,9 +1,9 @@
 // Quadrant unwrap and sectioned phase compensation. The symbols of both
 // polarizations wait in a delay line until the SBPS angle and spreads of their
-// block arrive. Per polarization a quadrant chain carries the history angle
-// and the count from block to block and gives the block angle, every group of
-// four symbols gets its section angle from the table, and the delayed word is
-// rotated back and turned by the count.
+// block arrive. Per polarization a quadrant chain carries the history angle,
+// the advance and the count from block to block and gives the block angle,
+// every group of four symbols gets its section angle from the table, and the
+// delayed word is rotated back and turned by the count.
 module mrd_unwrap
   import mrd_pkg::*;
 #(
@@ -71,6 +71,7 @@ module mrd_unwrap
   // Delay line
   logic      [     BPW-1:0][       2:0] sections;
   logic      [     BPW-1:0][GAIN_W-1:0] gain;
+  logic      [     BPW-1:0]             freq_new;
   mrd_side_t                            side_rot;
   mrd_sym_t  [PARALLEL-1:0]             x_rot;
   mrd_sym_t  [PARALLEL-1:0]             y_rot;
@@ -89,6 +90,7 @@ module mrd_unwrap
       .i_y       (i_y),
       .o_sections(sections),
       .o_gain    (gain),
+      .o_freq_new(freq_new),
       .o_side    (side_rot),
       .o_x       (x_rot),
       .o_y       (y_rot)
@@ -130,6 +132,7 @@ module mrd_unwrap
       .i_theta    (i_theta_x),
       .i_track    (i_track_x),
       .i_gain     (gain),
+      .i_freq_new (freq_new),
       .o_theta    (theta_x),
       .o_phi      (phi_x),
       .o_quad     (quad_x)
@@ -148,6 +151,7 @@ module mrd_unwrap
       .i_theta    (i_theta_y),
       .i_track    (i_track_y),
       .i_gain     (gain),
+      .i_freq_new (freq_new),
       .o_theta    (theta_y),
       .o_phi      (phi_y),
       .o_quad     (quad_y)

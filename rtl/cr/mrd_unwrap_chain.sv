@@ -1,12 +1,13 @@
 // Quadrant chain of one polarization. Every block updates the history angle,
 // the previous tracking spread and the quadrant count in symbol order: a block
 // with an estimate by the lead/lag rule against the history, one without by
-// the history advanced by its own spread. While the tracking spread is zero a
+// the history advanced by its own spread, or by the advance of the SBPS angle
+// while the tracking spread is zero. While the tracking spread is zero a
 // block with an estimate takes its own angle as the history, which is a
-// select beside the adder. We add up everything that does not
-// depend on the history when the estimates arrive, so the next cycle holds
-// only the history chain, one add, a threshold and a top-bit adjust per block.
-// The count of the blocks is a two-bit add one stage later.
+// select beside the adder. We add up everything that does not depend on the
+// history when the estimates arrive, the advance included, so the next cycle
+// holds only the history chain, one add, a threshold and a top-bit adjust per
+// block. The count of the blocks is a two-bit add one stage later.
 module mrd_unwrap_chain
   import mrd_pkg::*;
 #(
@@ -24,6 +25,8 @@ module mrd_unwrap_chain
     input  logic signed [BPW-1:0][ANGLE_W-1:0] i_theta,
     input  logic signed [BPW-1:0][ANGLE_W-1:0] i_track,
     input  logic        [BPW-1:0][ GAIN_W-1:0] i_gain,
+    // NCO new-frequency flag of each block
+    input  logic        [BPW-1:0]              i_freq_new,
     // Spread per block, one cycle after the estimates, held for the block
     output logic signed [BPW-1:0][ANGLE_W-1:0] o_theta,
     // Angle per block, two cycles after the estimates, held for the block
@@ -38,6 +41,7 @@ module mrd_unwrap_chain
   localparam int unsigned PRODUCT_W = ANGLE_W + FACTOR_W;
   localparam int unsigned COAST_W = ANGLE_W + 1;
   localparam int unsigned AHEAD_W = COAST_W + 1;
+  localparam int unsigned ADVANCE_W = ANGLE_W - 2;
   localparam logic signed [WIDE_W-1:0] STEP_LIMIT = WIDE_W'(ANGLE_QUARTER);
   localparam logic signed [AHEAD_W-1:0] COAST_LIMIT = AHEAD_W'(ANGLE_EIGHTH);
   localparam logic signed [PRODUCT_W-1:0] GAIN_HALF = PRODUCT_W'(1 << (GAIN_FRAC - 1));
@@ -46,13 +50,83 @@ module mrd_unwrap_chain
     $error("mrd_unwrap_chain: coast gain of %0d bits does not fit below one", GAIN_W);
   end
 
+  // Advance of the SBPS angle, serial over the blocks of the word. The advance
+  // and the step stay within an eighth turn, so 14 bits hold them, and only
+  // the low 14 bits of the last angle matter.
+  //   a     = (phi - phil) mod 2^14, signed
+  //   delta + ((a - delta + 2) >>> 2) = (a + 3*delta + 2) >>> 2
+  // We register the advance that the last block of a word sees and its step,
+  // and add them up at the start of the next cycle, so that a path from the
+  // estimate ports passes through one update only.
+  function automatic logic signed [ADVANCE_W-1:0] advance_update(
+      logic signed [ADVANCE_W-1:0] advance, logic signed [ADVANCE_W-1:0] step);
+    logic signed [ANGLE_W-1:0] sum;
+    sum = ANGLE_W'(step) + ANGLE_W'(advance) + (ANGLE_W'(advance) <<< 1) + ANGLE_W'(2);
+    return ADVANCE_W'(sum >>> 2);
+  endfunction
+
+  logic signed [ADVANCE_W-1:0]                seen_last_r;
+  logic signed [ADVANCE_W-1:0]                step_last_r;
+  logic                                       update_last_r;
+  logic signed [ADVANCE_W-1:0]                advance_state;
+  logic signed [ADVANCE_W-1:0]                last_phi_r;
+  logic                                       pair_r;
+  logic signed [        BPW:0][ADVANCE_W-1:0] advance;
+  logic signed [        BPW:0][ADVANCE_W-1:0] last_phi;
+  logic        [        BPW:0]                pair;
+  logic signed [      BPW-1:0][ADVANCE_W-1:0] advance_seen;
+  logic signed [      BPW-1:0][  COAST_W-1:0] advance_coast;
+  logic signed [      BPW-1:0][ADVANCE_W-1:0] advance_step;
+  logic        [      BPW-1:0]                advance_update_en;
+  logic        [      BPW-1:0]                est;
+
+  assign advance_state = update_last_r ? advance_update(seen_last_r, step_last_r) : seen_last_r;
+  assign advance[0] = i_restart ? '0 : advance_state;
+  assign last_phi[0] = i_restart ? '0 : last_phi_r;
+  assign pair[0] = !i_restart && pair_r;
+
+  for (genvar b = 0; b < BPW; b++) begin : g_advance
+    logic                        fresh;
+    logic signed [ADVANCE_W-1:0] seen;
+
+    assign est[b] = i_blk[b] && i_est_valid[b];
+    assign fresh = i_blk[b] && i_freq_new[b];
+    assign seen = fresh ? '0 : advance[b];
+    assign advance_seen[b] = seen;
+    assign advance_coast[b] = COAST_W'(seen);
+    assign advance_step[b] = ADVANCE_W'(i_phi[b]) - last_phi[b];
+    assign advance_update_en[b] = est[b] && !fresh && pair[b];
+
+    assign advance[b+1] = advance_update_en[b] ? advance_update(
+        advance_seen[b], advance_step[b]
+    ) : advance_seen[b];
+    assign last_phi[b+1] = est[b] ? ADVANCE_W'(i_phi[b]) : last_phi[b];
+    assign pair[b+1] = i_blk[b] ? est[b] : pair[b];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_last_r   <= '0;
+      step_last_r   <= '0;
+      update_last_r <= 1'b0;
+      last_phi_r    <= '0;
+      pair_r        <= 1'b0;
+    end else begin
+      seen_last_r   <= advance_seen[BPW-1];
+      step_last_r   <= advance_step[BPW-1];
+      update_last_r <= advance_update_en[BPW-1];
+      last_phi_r    <= last_phi[BPW];
+      pair_r        <= pair[BPW];
+    end
+  end
+
   // Arrival: previous tracking spread of each block and the history-free terms
   //   lead  = thp + tht - 2*phi      so that D2 = 2*phih + lead
   //   ahead = thp + tht + 2*phi + 2  so that the new phih = (2*phih + ahead - 32768*step) >>> 2
   //   coast = tht + ((tht*gain + 512) >>> 10) = (tht*(1024 + gain) + 512) >>> 10
+  //   coast = delta when tht is zero
   logic signed [ANGLE_W-1:0]              track_prev_r;
   logic signed [      BPW:0][ANGLE_W-1:0] prev_track;
-  logic        [    BPW-1:0]              est;
   logic        [    BPW-1:0]              own;
   logic signed [    BPW-1:0][ WIDE_W-1:0] lead_nxt;
   logic signed [    BPW-1:0][ WIDE_W-1:0] ahead_nxt;
@@ -67,7 +141,6 @@ module mrd_unwrap_chain
     logic        [ FACTOR_W-1:0] factor;
     logic signed [PRODUCT_W-1:0] product;
 
-    assign est[b] = i_blk[b] && i_est_valid[b];
     assign own[b] = est[b] && (i_track[b] == '0);
     assign prev_track[b+1] = i_blk[b] ? i_track[b] : prev_track[b];
     assign spread_sum = WIDE_W'($signed(prev_track[b])) + WIDE_W'($signed(i_track[b]));
@@ -76,7 +149,8 @@ module mrd_unwrap_chain
     assign ahead_nxt[b] = spread_sum + twice_phi + WIDE_W'(2);
     assign factor = {2'b01, (GAIN_FRAC - GAIN_W)'(0), i_gain[b]};
     assign product = PRODUCT_W'($signed(i_track[b])) * PRODUCT_W'($signed(factor));
-    assign coast_nxt[b] = COAST_W'((product + GAIN_HALF) >>> GAIN_FRAC);
+    assign coast_nxt[b] = (i_track[b] == '0) ? advance_coast[b] :
+        COAST_W'((product + GAIN_HALF) >>> GAIN_FRAC);
   end
 
   always_ff @(posedge i_clk) begin
@@ -226,6 +300,7 @@ module mrd_unwrap_chain
   logic signed [BPW-1:0][ANGLE_W-1:0] sva_prev_track_r;
   logic signed [BPW-1:0][ANGLE_W-1:0] sva_track_r;
   logic        [BPW-1:0][ GAIN_W-1:0] sva_gain_r;
+  logic signed [BPW-1:0][ANGLE_W-1:0] sva_advance_r;
 
   logic        [BPW-1:0]              est_e2_sva_r;
 
@@ -233,7 +308,34 @@ module mrd_unwrap_chain
     sva_prev_track_r <= prev_track[BPW-1:0];
     sva_track_r <= i_track;
     sva_gain_r <= i_gain;
+    for (int b = 0; b < BPW; b++) sva_advance_r[b] <= ANGLE_W'($signed(advance_seen[b]));
     est_e2_sva_r <= est_e1_r;
+  end
+
+  // Advance rule with wide arithmetic, from the state that each block sees
+  logic signed [BPW-1:0][ANGLE_W-1:0] sva_advance;
+  logic signed [BPW-1:0][ANGLE_W-1:0] sva_advance_out;
+  logic        [BPW-1:0]              sva_pair;
+
+  always_comb begin
+    for (int b = 0; b < BPW; b++) begin
+      int delta, step;
+      bit paired;
+      step   = 0;
+      delta  = int'($signed(advance[b]));
+      paired = pair[b];
+      if (i_freq_new[b]) begin
+        delta  = 0;
+        paired = 1'b0;
+      end
+      if (est[b] && paired) begin
+        step  = int'($signed(ADVANCE_W'(int'($signed(i_phi[b])) - int'($signed(last_phi[b])))));
+        delta = delta + ((step - delta + 2) >>> 2);
+      end
+      sva_advance[b] = ANGLE_W'(delta);
+      sva_advance_out[b] = ANGLE_W'($signed(advance[b+1]));
+      sva_pair[b] = est[b];
+    end
   end
 
   // Unwrap rule with wide arithmetic, from the history that each block sees
@@ -260,7 +362,8 @@ module mrd_unwrap_chain
         if (spread == 0) sva_hist[b] = ANGLE_W'(phi);
         else sva_hist[b] = ANGLE_W'(phi + ((d2 - 2 * ANGLE_QUARTER * step + 2) >>> 2));
       end else begin
-        coast = spread + ((spread * int'(sva_gain_r[b]) + 512) >>> 10);
+        if (spread == 0) coast = int'($signed(sva_advance_r[b]));
+        else coast = spread + ((spread * int'(sva_gain_r[b]) + 512) >>> 10);
         ahead = history + coast;
         if (ahead >= ANGLE_EIGHTH) step = 1;
         else if (ahead < -ANGLE_EIGHTH) step = -1;
@@ -289,6 +392,18 @@ module mrd_unwrap_chain
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         blk_e1_r[b] && !est_e1_r[b] |-> (step_nxt[b] == sva_step[b]) && (hist[b+1] == sva_hist[b]))
     else $error("mrd_unwrap_chain: block %0d without an estimate breaks the coast rule", b);
+
+    a_advance_rule :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_blk[b] |-> (sva_advance_out[b] == sva_advance[b]) && (pair[b+1] == sva_pair[b]) &&
+        (last_phi[b+1] == (est[b] ? ADVANCE_W'(i_phi[b]) : last_phi[b])))
+    else $error("mrd_unwrap_chain: block %0d breaks the advance rule", b);
+
+    a_advance_needs_block :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !i_blk[b] |-> (advance[b+1] == advance[b]) && (pair[b+1] == pair[b]) &&
+        (last_phi[b+1] == last_phi[b]))
+    else $error("mrd_unwrap_chain: advance moved in block slot %0d without a block", b);
 
     a_step_needs_block :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -328,6 +443,16 @@ module mrd_unwrap_chain
 `endif
 
   // Cover points
+  logic advance_e1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      advance_e1_r <= 1'b0;
+    end else begin
+      advance_e1_r <= i_blk[0] && !est[0] && (i_track[0] == '0) && (advance_seen[0] != '0);
+    end
+  end
+
   c_step_up :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) step_r[0] == 2'sd1);
 
@@ -340,6 +465,12 @@ module mrd_unwrap_chain
   c_coast_step :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       blk_e1_r[0] && !est_e1_r[0] && (step_nxt[0] != 2'sd0));
+
+  c_coast_advance :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) advance_e1_r);
+
+  c_coast_advance_step :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) advance_e1_r && (step_nxt[0] != 2'sd0));
 
   if (BPW > 1) begin : g_cover_pair
     c_two_steps :

@@ -1,8 +1,8 @@
 // Delay line of the unwrap unit. Every input word is written, with its
 // sideband, into one row of a circular buffer and read back just before its
-// rotation stage. The section setting and coast gain of each word's block are
-// kept in a narrow buffer beside it that shares the write pointer and is read
-// earlier, when the block's estimates arrive.
+// rotation stage. The section setting, coast gain and new-frequency flag of
+// each word's block are kept in a narrow buffer beside it that shares the
+// write pointer and is read earlier, when the block's estimates arrive.
 module mrd_unwrap_delay
   import mrd_pkg::*;
 #(
@@ -21,6 +21,7 @@ module mrd_unwrap_delay
     input  mrd_sym_t    [PARALLEL-1:0]             i_y,
     output logic        [     BPW-1:0][       2:0] o_sections,
     output logic        [     BPW-1:0][GAIN_W-1:0] o_gain,
+    output logic        [     BPW-1:0]             o_freq_new,
     output mrd_side_t                              o_side,
     output mrd_sym_t    [PARALLEL-1:0]             o_x,
     output mrd_sym_t    [PARALLEL-1:0]             o_y
@@ -119,34 +120,36 @@ module mrd_unwrap_delay
 
   // Block settings of every word
   typedef struct packed {
+    logic              freq_new;
     logic [GAIN_W-1:0] gain;
     logic [2:0]        sections;
   } settings_t;
 
   function automatic settings_t settings_of(mrd_format_e format, logic [2:0] ring_l,
-                                            logic [2:0] sections);
+                                            logic [2:0] sections, logic freq_new);
     logic [2:0] ring;
     ring = (ring_l > 3'(RING_L_MAX)) ? 3'(RING_L_MAX) : ring_l;
-    return '{gain: GAIN_W'(COAST_GAIN[format][ring]), sections: sections};
+    return '{freq_new: freq_new, gain: GAIN_W'(COAST_GAIN[format][ring]), sections: sections};
   endfunction
 
-  // At 16 and 32 the settings are only meaningful on the first word of a
-  // block, so we hold them for the block's later words.
+  // At 16 and 32 the settings and the new-frequency flag are only meaningful
+  // on the first word of a block, so we hold them for the block's later words.
   settings_t [BPW-1:0] hold_r;
   settings_t [BPW-1:0] settings_in;
   settings_t [BPW-1:0] settings_out;
 
   always_comb begin
     for (int b = 0; b < BPW; b++) begin
-      settings_in[b] = i_side.first ?
-          settings_of(i_blk_cfg[b].format, i_blk_cfg[b].ring_l, i_blk_cfg[b].sections) : hold_r[b];
+      settings_in[b] = i_side.first ? settings_of(i_blk_cfg[b].format, i_blk_cfg[b].ring_l,
+                                                  i_blk_cfg[b].sections, i_side.freq_new[b]) :
+          hold_r[b];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_r <=
-          {BPW{settings_of(CR_CFG_DEFAULT.format, CR_CFG_DEFAULT.ring_l, CR_CFG_DEFAULT.sections)}};
+      hold_r <= {BPW{settings_of(CR_CFG_DEFAULT.format, CR_CFG_DEFAULT.ring_l,
+                                 CR_CFG_DEFAULT.sections, 1'b0)}};
     end else begin
       hold_r <= settings_in;
     end
@@ -168,6 +171,7 @@ module mrd_unwrap_delay
   for (genvar b = 0; b < BPW; b++) begin : g_settings
     assign o_sections[b] = settings_out[b].sections;
     assign o_gain[b] = settings_out[b].gain;
+    assign o_freq_new[b] = settings_out[b].freq_new;
   end
 
   // Assertions

@@ -1,8 +1,9 @@
 // Layout slice of mrd_unwrap: the quadrant chain and section angles of one
 // polarization. The estimate ports feed the chain's history-free sums, the
 // history chain closes on itself and feeds the block angle into the table
-// index, and both ends stay ports and flops here. Restart, word, sections and
-// gain come from registers in the unit, so they are registered here too.
+// index, and both ends stay ports and flops here. Restart, word, sections,
+// gain and the new-frequency flag come from registers in the unit, so they
+// are registered here too.
 module mrd_unwrap_slice
   import mrd_pkg::*;
 #(
@@ -19,6 +20,7 @@ module mrd_unwrap_slice
     input  logic signed [   BPW-1:0][ANGLE_W-1:0] i_theta,
     input  logic signed [   BPW-1:0][ANGLE_W-1:0] i_track,
     input  logic        [   BPW-1:0][        5:0] i_gain,
+    input  logic        [   BPW-1:0]              i_freq_new,
     input  logic        [       1:0]              i_word,
     input  logic        [   BPW-1:0][        2:0] i_sections,
     output logic        [   BPW-1:0][        1:0] o_quad,
@@ -30,6 +32,7 @@ module mrd_unwrap_slice
   logic        [    1:0]              word_r;
   logic        [BPW-1:0][        2:0] sections_r;
   logic        [BPW-1:0][        5:0] gain_r;
+  logic        [BPW-1:0]              freq_new_r;
   logic signed [BPW-1:0][ANGLE_W-1:0] phi;
   logic signed [BPW-1:0][ANGLE_W-1:0] theta;
 
@@ -42,6 +45,7 @@ module mrd_unwrap_slice
     word_r     <= i_word;
     sections_r <= i_sections;
     gain_r     <= i_gain;
+    freq_new_r <= i_freq_new;
   end
 
   mrd_unwrap_chain #(
@@ -57,6 +61,7 @@ module mrd_unwrap_slice
       .i_theta    (i_theta),
       .i_track    (i_track),
       .i_gain     (gain_r),
+      .i_freq_new (freq_new_r),
       .o_theta    (theta),
       .o_phi      (phi),
       .o_quad     (o_quad)
