@@ -23,10 +23,10 @@ module tb_mrd_unwrap;
   localparam int OWN_ANGLE_MIN = 200;
   localparam int FILL_CHECKED_MIN = 50;
 
-  // Advance segments: blocks before the first planned gap and after a new
-  // frequency in the middle, pairs of blocks with estimates after which the
-  // advance is close enough to be checked against the drift, and the least
-  // predicted blocks checked that way and after a clear
+  // Advance segments: blocks without a planned gap after each new frequency,
+  // pairs of blocks with estimates before a predicted block is checked
+  // against the drift, and the least predicted blocks checked that way and
+  // predicted before that many pairs
   localparam int ADVANCE_SETTLE = 16;
   localparam int ADVANCE_PAIRS_MIN = 12;
   localparam int ADVANCE_CHECKED_MIN = 40;
@@ -268,8 +268,8 @@ module tb_mrd_unwrap;
 
     // Planned gaps of an advance segment: none until the advance has settled,
     // then runs of one to three blocks without an estimate. Right after the
-    // new frequency in the middle, the block with the flag or the one after
-    // it may go without an estimate as well.
+    // new frequency in the middle, the block with the flag and up to two
+    // after it may go without an estimate as well.
     blk.planned_valid = 1'b1;
     if (blk.kind == SEGMENT_DRIFT_ADVANCE) begin
       if (segment_block == segment_turn) begin

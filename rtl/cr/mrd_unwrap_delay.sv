@@ -1,8 +1,7 @@
 // Delay line of the unwrap unit. Every input word is written, with its
 // sideband, into one row of a circular buffer and read back just before its
-// rotation stage. The section setting, coast gain and new-frequency flag of
-// each word's block are kept in a narrow buffer beside it that shares the
-// write pointer and is read earlier, when the block's estimates arrive.
+// rotation stage. The block settings and new-frequency flag of every word go
+// to a narrow buffer beside it, read earlier, when the block's estimates arrive.
 module mrd_unwrap_delay
   import mrd_pkg::*;
 #(
