@@ -42,6 +42,9 @@ module mrd_unwrap_chain
   localparam int unsigned COAST_W = ANGLE_W + 1;
   localparam int unsigned AHEAD_W = COAST_W + 1;
   localparam int unsigned ADVANCE_W = ANGLE_W - 2;
+  localparam int unsigned SUM_W = ADVANCE_W + 4;
+  localparam int unsigned COUNT_W = 3;
+  localparam logic [COUNT_W-1:0] COUNT_MAX = COUNT_W'(4);
   localparam logic signed [WIDE_W-1:0] STEP_LIMIT = WIDE_W'(ANGLE_QUARTER);
   localparam logic signed [AHEAD_W-1:0] COAST_LIMIT = AHEAD_W'(ANGLE_EIGHTH);
   localparam logic signed [PRODUCT_W-1:0] GAIN_HALF = PRODUCT_W'(1 << (GAIN_FRAC - 1));
@@ -52,54 +55,81 @@ module mrd_unwrap_chain
 
   // Advance of the SBPS angle, serial over the blocks of the word. The advance
   // and the step stay within an eighth turn, so 14 bits hold them, and only
-  // the low 14 bits of the last angle matter.
+  // the low 14 bits of the last angle matter. The pair count sets the weight
+  // of a new step, from the whole step on the first pair to 1/8 from the
+  // fifth on.
   //   a     = (phi - phil) mod 2^14, signed
-  //   delta + ((a - delta + 2) >>> 2) = (a + 3*delta + 2) >>> 2
-  // We register the advance that the last block of a word sees and its step,
-  // and add them up at the start of the next cycle, so that a path from the
-  // estimate ports passes through one update only.
+  //   delta + ((a - delta + 2^s/2) >>> s) = (a + (2^s - 1)*delta + 2^s/2) >>> s
+  // The count is known early, so we form the sum for every shift and select
+  // one. We register the advance and count that the last block of a word sees
+  // and its step, and add them up at the start of the next cycle, so that a
+  // path from the estimate ports passes through one update only.
   function automatic logic signed [ADVANCE_W-1:0] advance_update(
-      logic signed [ADVANCE_W-1:0] advance, logic signed [ADVANCE_W-1:0] step);
-    logic signed [ANGLE_W-1:0] sum;
-    sum = ANGLE_W'(step) + ANGLE_W'(advance) + (ANGLE_W'(advance) <<< 1) + ANGLE_W'(2);
-    return ADVANCE_W'(sum >>> 2);
+      logic signed [ADVANCE_W-1:0] advance, logic signed [ADVANCE_W-1:0] step,
+      logic [COUNT_W-1:0] count);
+    logic signed [SUM_W-1:0] delta, half, third, eighth;
+    delta  = SUM_W'(advance);
+    half   = SUM_W'(step) + delta + SUM_W'(1);
+    third  = SUM_W'(step) + delta + (delta <<< 1) + SUM_W'(2);
+    eighth = SUM_W'(step) + (delta <<< 3) - delta + SUM_W'(4);
+    case (count)
+      COUNT_W'(0): return step;
+      COUNT_W'(1): return ADVANCE_W'(half >>> 1);
+      COUNT_W'(2), COUNT_W'(3): return ADVANCE_W'(third >>> 2);
+      default: return ADVANCE_W'(eighth >>> 3);
+    endcase
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] count_update(logic [COUNT_W-1:0] count);
+    return (count == COUNT_MAX) ? count : count + 1'b1;
   endfunction
 
   logic signed [ADVANCE_W-1:0]                seen_last_r;
+  logic        [  COUNT_W-1:0]                count_last_r;
   logic signed [ADVANCE_W-1:0]                step_last_r;
   logic                                       update_last_r;
   logic signed [ADVANCE_W-1:0]                advance_state;
+  logic        [  COUNT_W-1:0]                count_state;
   logic signed [ADVANCE_W-1:0]                last_phi_r;
   logic                                       pair_r;
   logic signed [        BPW:0][ADVANCE_W-1:0] advance;
+  logic        [        BPW:0][  COUNT_W-1:0] count;
   logic signed [        BPW:0][ADVANCE_W-1:0] last_phi;
   logic        [        BPW:0]                pair;
   logic signed [      BPW-1:0][ADVANCE_W-1:0] advance_seen;
+  logic        [      BPW-1:0][  COUNT_W-1:0] count_seen;
+  logic        [      BPW-1:0]                pair_seen;
   logic signed [      BPW-1:0][  COAST_W-1:0] advance_coast;
   logic signed [      BPW-1:0][ADVANCE_W-1:0] advance_step;
   logic        [      BPW-1:0]                advance_update_en;
   logic        [      BPW-1:0]                est;
 
-  assign advance_state = update_last_r ? advance_update(seen_last_r, step_last_r) : seen_last_r;
-  assign advance[0] = i_restart ? '0 : advance_state;
-  assign last_phi[0] = i_restart ? '0 : last_phi_r;
-  assign pair[0] = !i_restart && pair_r;
+  // A restart keeps the advance, because the frequency in force stays
+  assign advance_state = update_last_r ? advance_update(
+      seen_last_r, step_last_r, count_last_r
+  ) : seen_last_r;
+  assign count_state = update_last_r ? count_update(count_last_r) : count_last_r;
+  assign advance[0] = advance_state;
+  assign count[0] = count_state;
+  assign last_phi[0] = last_phi_r;
+  assign pair[0] = pair_r;
 
   for (genvar b = 0; b < BPW; b++) begin : g_advance
-    logic                        fresh;
-    logic signed [ADVANCE_W-1:0] seen;
+    logic fresh;
 
     assign est[b] = i_blk[b] && i_est_valid[b];
     assign fresh = i_blk[b] && i_freq_new[b];
-    assign seen = fresh ? '0 : advance[b];
-    assign advance_seen[b] = seen;
-    assign advance_coast[b] = COAST_W'(seen);
+    assign advance_seen[b] = fresh ? '0 : advance[b];
+    assign count_seen[b] = fresh ? '0 : count[b];
+    assign pair_seen[b] = !fresh && pair[b];
+    assign advance_coast[b] = COAST_W'($signed(advance_seen[b]));
     assign advance_step[b] = ADVANCE_W'(i_phi[b]) - last_phi[b];
-    assign advance_update_en[b] = est[b] && !fresh && pair[b];
+    assign advance_update_en[b] = est[b] && pair_seen[b];
 
     assign advance[b+1] = advance_update_en[b] ? advance_update(
-        advance_seen[b], advance_step[b]
+        advance_seen[b], advance_step[b], count_seen[b]
     ) : advance_seen[b];
+    assign count[b+1] = advance_update_en[b] ? count_update(count_seen[b]) : count_seen[b];
     assign last_phi[b+1] = est[b] ? ADVANCE_W'(i_phi[b]) : last_phi[b];
     assign pair[b+1] = i_blk[b] ? est[b] : pair[b];
   end
@@ -107,12 +137,14 @@ module mrd_unwrap_chain
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seen_last_r   <= '0;
+      count_last_r  <= '0;
       step_last_r   <= '0;
       update_last_r <= 1'b0;
       last_phi_r    <= '0;
       pair_r        <= 1'b0;
     end else begin
       seen_last_r   <= advance_seen[BPW-1];
+      count_last_r  <= count_seen[BPW-1];
       step_last_r   <= advance_step[BPW-1];
       update_last_r <= advance_update_en[BPW-1];
       last_phi_r    <= last_phi[BPW];
@@ -315,25 +347,32 @@ module mrd_unwrap_chain
   // Advance rule with wide arithmetic, from the state that each block sees
   logic signed [BPW-1:0][ANGLE_W-1:0] sva_advance;
   logic signed [BPW-1:0][ANGLE_W-1:0] sva_advance_out;
+  logic        [BPW-1:0][COUNT_W-1:0] sva_count;
   logic        [BPW-1:0]              sva_pair;
 
   always_comb begin
     for (int b = 0; b < BPW; b++) begin
-      int delta, step;
+      int delta, step, shift, pairs;
       bit paired;
       step   = 0;
+      shift  = 0;
       delta  = int'($signed(advance[b]));
+      pairs  = int'(count[b]);
       paired = pair[b];
       if (i_freq_new[b]) begin
         delta  = 0;
+        pairs  = 0;
         paired = 1'b0;
       end
       if (est[b] && paired) begin
         step  = int'($signed(ADVANCE_W'(int'($signed(i_phi[b])) - int'($signed(last_phi[b])))));
-        delta = delta + ((step - delta + 2) >>> 2);
+        shift = (pairs == 0) ? 0 : (pairs == 1) ? 1 : (pairs < 4) ? 2 : 3;
+        delta = delta + ((step - delta + ((1 << shift) >> 1)) >>> shift);
+        if (pairs < 4) pairs++;
       end
       sva_advance[b] = ANGLE_W'(delta);
       sva_advance_out[b] = ANGLE_W'($signed(advance[b+1]));
+      sva_count[b] = COUNT_W'(pairs);
       sva_pair[b] = est[b];
     end
   end
@@ -395,14 +434,15 @@ module mrd_unwrap_chain
 
     a_advance_rule :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_blk[b] |-> (sva_advance_out[b] == sva_advance[b]) && (pair[b+1] == sva_pair[b]) &&
+        i_blk[b] |-> (sva_advance_out[b] == sva_advance[b]) && (count[b+1] == sva_count[b]) &&
+        (pair[b+1] == sva_pair[b]) &&
         (last_phi[b+1] == (est[b] ? ADVANCE_W'(i_phi[b]) : last_phi[b])))
     else $error("mrd_unwrap_chain: block %0d breaks the advance rule", b);
 
     a_advance_needs_block :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_blk[b] |-> (advance[b+1] == advance[b]) && (pair[b+1] == pair[b]) &&
-        (last_phi[b+1] == last_phi[b]))
+        !i_blk[b] |-> (advance[b+1] == advance[b]) && (count[b+1] == count[b]) &&
+        (pair[b+1] == pair[b]) && (last_phi[b+1] == last_phi[b]))
     else $error("mrd_unwrap_chain: advance moved in block slot %0d without a block", b);
 
     a_step_needs_block :
@@ -471,6 +511,13 @@ module mrd_unwrap_chain
 
   c_coast_advance_step :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) advance_e1_r && (step_nxt[0] != 2'sd0));
+
+  c_advance_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (count_state == COUNT_MAX) && (advance_state != '0));
+
+  c_restart_keeps_advance :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_restart && (advance_state != '0));
 
   if (BPW > 1) begin : g_cover_pair
     c_two_steps :
