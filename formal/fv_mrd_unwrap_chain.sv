@@ -73,12 +73,14 @@ module fv_mrd_unwrap_chain
   logic signed [ANGLE_W-1:0] ref_adv_r;
   logic signed [ANGLE_W-1:0] ref_last_r;
   logic ref_pair_r;
+  logic [2:0] ref_count_r;
   logic signed [BPW:0][ANGLE_W-1:0] ref_hist;
   logic signed [BPW:0][ANGLE_W-1:0] ref_track;
   logic [BPW:0][1:0] ref_quad;
   logic signed [BPW:0][ANGLE_W-1:0] ref_adv;
   logic signed [BPW:0][ANGLE_W-1:0] ref_last;
   logic [BPW:0] ref_pair;
+  logic [BPW:0][2:0] ref_count;
   logic signed [BPW-1:0][1:0] ref_step;
   logic signed [BPW-1:0][ANGLE_W-1:0] ref_angle;
   wide_t [BPW-1:0] ref_coast;
@@ -88,13 +90,16 @@ module fv_mrd_unwrap_chain
     ref_hist[0]  = i_restart ? '0 : ref_hist_r;
     ref_track[0] = i_restart ? '0 : ref_track_r;
     ref_quad[0]  = i_restart ? '0 : ref_quad_r;
-    ref_adv[0]   = i_restart ? '0 : ref_adv_r;
-    ref_last[0]  = i_restart ? '0 : ref_last_r;
-    ref_pair[0]  = !i_restart && ref_pair_r;
+    // A restart leaves the advance, last angle, pair flag and count
+    ref_adv[0]   = ref_adv_r;
+    ref_last[0]  = ref_last_r;
+    ref_pair[0]  = ref_pair_r;
+    ref_count[0] = ref_count_r;
     for (int b = 0; b < BPW; b++) begin
       wide_t history, angle, prev_spread, spread, gain, d2, coast, ahead, next;
       wide_t advance, seen, last, step;
       logic pair;
+      int   pairs;
       // Packed elements are unsigned, so each angle is signed here
       history = REF_W'($signed(ref_hist[b]));
       angle = REF_W'($signed(i_phi[b]));
@@ -107,14 +112,26 @@ module fv_mrd_unwrap_chain
       advance = REF_W'($signed(ref_adv[b]));
       last = REF_W'($signed(ref_last[b]));
       pair = ref_pair[b];
+      pairs = int'(ref_count[b]);
       if (i_blk[b] && i_freq_new[b]) begin
         advance = '0;
         pair = 1'b0;
+        pairs = 0;
       end
       seen = advance;
       step = REF_W'($signed(14'(angle - last)));
-      if (est[b] && pair) advance = advance + ((step - advance + 2) >>> 2);
+      // Shift 0, 1, 2, 2 or 3 by count, each a constant
+      if (est[b] && pair) begin
+        case (pairs)
+          0: advance = step;
+          1: advance = advance + ((step - advance + 1) >>> 1);
+          2, 3: advance = advance + ((step - advance + 2) >>> 2);
+          default: advance = advance + ((step - advance + 4) >>> 3);
+        endcase
+        if (pairs < 4) pairs = pairs + 1;
+      end
       ref_adv[b+1] = ANGLE_W'(advance);
+      ref_count[b+1] = 3'(pairs);
       ref_last[b+1] = est[b] ? i_phi[b] : ref_last[b];
       ref_pair[b+1] = i_blk[b] ? est[b] : ref_pair[b];
 
@@ -156,6 +173,7 @@ module fv_mrd_unwrap_chain
       ref_adv_r   <= '0;
       ref_last_r  <= '0;
       ref_pair_r  <= 1'b0;
+      ref_count_r <= '0;
     end else begin
       ref_hist_r  <= ref_hist[BPW];
       ref_track_r <= ref_track[BPW];
@@ -163,6 +181,7 @@ module fv_mrd_unwrap_chain
       ref_adv_r   <= ref_adv[BPW];
       ref_last_r  <= ref_last[BPW];
       ref_pair_r  <= ref_pair[BPW];
+      ref_count_r <= ref_count[BPW];
     end
   end
 
@@ -240,6 +259,8 @@ module fv_mrd_unwrap_chain
       f_adv : assert ($signed(u_dut.advance_state) == $signed(ref_adv_r));
       f_adv_last : assert (u_dut.last_phi_r == ref_last_r[ANGLE_W-3:0]);
       f_adv_pair : assert (u_dut.pair_r == ref_pair_r);
+      f_adv_count_range : assert (ref_count_r <= 3'd4);
+      f_adv_count : assert (u_dut.count_state == ref_count_r);
       f_last_quad : assert (last_quad_r == ref_quad_back_r[2]);
     end
   end
