@@ -410,14 +410,25 @@ so a run of blocks without an estimate right after a new frequency can
 still step the count wrongly at a large residual. After a new estimate the
 residual is small, but with a manual NCO frequency it need not be.
 
-The advance carries the noise of the SBPS angles, which the prediction adds
-up over a run. At a residual near zero a long run of blocks without an
-estimate while the tracking spread is zero can therefore step the count
-wrongly where a prediction without drift would not, and the risk grows with
-the length of the run. The same holds for a 16QAM estimate far off its
-neighbours (one 0.6 rad off moves the advance by at most a quarter of that
-once ``n`` has reached 2). Once the tracking spread is available it takes over,
-so the prediction after the fill follows the ``COAST_GAIN`` rule above.
+The advance carries the noise of the SBPS angles, which the prediction adds up
+over a run. At a residual near zero a long run of blocks without an estimate
+while the tracking spread is zero can therefore step the count wrongly where a
+prediction without drift would not, and the risk grows with the length of the
+run. It is largest right after the first pair, whose single step sets the
+advance at full weight, so there a run of four blocks can already step the
+count wrongly. The same holds for a 16QAM estimate far off its neighbours. One
+0.6 rad off moves the advance by at most a quarter of that once ``n`` has
+reached 2, as long as the step with the error stays within :math:`\pi/4`. At
+dfTs = 1e-3 an error of 0.38 rad or more wraps one of its two steps by a
+quarter turn, and the advance then moves by more.
+
+While the average refills, the history is the block's own angle, so the
+comparison of each block with an estimate carries one block of residual
+advance and leaves :math:`\pi/4 - 2\pi \cdot 64\,|dfTs|` for noise (0.38 rad
+at 1e-3). The prediction across a run does not change that, so with noise at
+the SNR of BER 1e-3 and a residual near ±1e-3 a run of blocks without an
+estimate inside a refill can still slip. Once the tracking spread is available it takes
+over, so the prediction after the fill follows the ``COAST_GAIN`` rule above.
 
 The floating-point model follows the same rule. The table gives its bit
 errors with random invalid words after the first 2^17 symbols, no noise and
@@ -491,11 +502,11 @@ Restart
 A restart (``ACTION.RESTART`` or the sequencer) is a one-cycle pulse. A pulse
 in cycle ``t`` acts on every block whose last word is at the carrier-recovery
 input in cycle ``t`` or later. Those blocks see the spread sums, counts and
-votes and the unwrap history and quadrant counts as after reset, while the
-unwrapper's advance is kept (Unwrap). Blocks whose last word entered before
-cycle ``t`` finish under the old state. Each unit
-delays the pulse to the pipeline stage where its state is updated, so the rule
-holds although the state sits deep in the pipeline.
+votes and the unwrap history, previous tracking spread and quadrant counts as
+after reset, while the unwrapper's advance is kept (Unwrap). Blocks whose last
+word entered before cycle ``t`` finish under the old state. Each unit delays
+the pulse to the pipeline stage where its state is updated, so the rule holds
+although the state sits deep in the pipeline.
 
 Timing
 ------

@@ -608,10 +608,14 @@ only the specification, and gave rows X4 to X8.
        5e-4 a run of two blocks without an estimate after a restart left the
        count a quarter turn off.
      - high
-     - None. After a new frequency the residual is small, and the case
-       needs a restart or an ``AVG_LOG2`` commit with a residual offset
-       followed by a gap within the fill. It is listed in the known issues.
-     - None.
+     - While the tracking spread is zero a block without an estimate is
+       predicted with the advance, a smoothed block-to-block step of the SBPS
+       angle that a restart and a change of ``AVG_LOG2`` keep. A new
+       frequency clears it, so a run before the first pair after a new
+       frequency still has no drift (known issues).
+     - ``cr_fill_gap_*``, ``top_gap_fill_*`` (restart, ``AVG_LOG2`` commit
+       and new frequency with gaps inside the refill, at 16 and 128) and
+       the proof ``mrd_unwrap_chain:p16``.
    * - X7
      - The text gave a wrong direction sign as costing twice the spread,
        while with the halfway history it costs four times.
@@ -635,6 +639,82 @@ only the specification, and gave rows X4 to X8.
      - low (text)
      - Corrected in :doc:`interface`, :doc:`sequencer` and
        :doc:`architecture`.
+     - None needed.
+
+Review of the advance
+---------------------
+
+The prediction of blocks without an estimate from the advance of the SBPS
+angle was reviewed by a reviewer who had not worked on it, with the
+specification and the models only. The reviewer worked the cases with an
+integer unwrap written from the text, on the SBPS angles and spreads of the
+floating-point model and its plant, at the SNR of BER 1e-3 with 0.5 MHz
+linewidth, and gave rows X10 to X14.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - X10
+     - While the average refills, the history is the block's own angle, so
+       the comparison of a block with an estimate carries one block of
+       residual advance (0.40 rad at dfTs = 1e-3) and leaves about 0.38 rad
+       for noise. QPSK at 9.95 dB, 0.5 MHz, +1e-3, 5% invalid words from
+       block 16 at 16: a run of three blocks without an estimate at block
+       202 left the comparison 0.81 rad off and both counts a quarter turn
+       off, although the advance was settled. Over 16 seeds of 496 blocks,
+       5% and 10% invalid words inside the refill gave 1 to 10 slips per
+       cell at ±1e-3, in both formats and at 16 and 128, and none after the
+       fill.
+     - high
+     - None yet. Taking the settled advance out of ``D2`` while the tracking
+       spread is zero (``D2 = 2(φh - φ) + 2δ`` once ``n`` is 4) gave no slip
+       in the same runs. It is listed in the known issues.
+     - None.
+   * - X11
+     - An estimate ``e`` off its neighbours enters two pairs, as ``Δ + e``
+       and ``Δ - e``, and once ``|Δ| + |e|`` reaches π/4 one of the two steps
+       wraps by a quarter turn. At 1e-3 with ``n`` = 2 a 0.6 rad error then
+       moved the advance by 0.33 rad, where the text gave at most a quarter
+       of the error (0.15 rad). In 16QAM at WINDOW 16 and +1e-3, 13 of 13
+       estimates more than 0.3 rad off moved it by more than a quarter.
+     - medium
+     - The text states the bound only while the step and the error stay
+       within π/4. Wrapping the difference ``φ - φl - δ`` instead of the step
+       keeps the bound at any residual and is not made yet.
+     - None.
+   * - X12
+     - Neither model had the advance, and the gaps of the model's error
+       table started after the first fill, so no block of the table was
+       predicted with it.
+     - medium
+     - The floating-point and bit-exact models follow the rule, and two rows
+       of the table clear the spread sums every 1024 blocks from the first
+       gap on (:doc:`carrier_recovery`, Blocks without an estimate).
+     - ``cr_fill_gap_*``, ``top_gap_fill_*``, ``mrd_gap_errors.py
+       --clear-blocks 1024``.
+   * - X13
+     - Right after the first pair the advance is one step at full weight.
+       At zero residual, 4 blocks without an estimate then stepped the count
+       wrongly in 19 of 408 runs in QPSK at 9.95 dB (3 in 16QAM at
+       16.88 dB), and 8 blocks in 125 and 55 of 408, where a prediction
+       without drift gave none. Twenty blocks after the flag gave 0 to 1.
+     - medium
+     - None to the rule, because a lower first weight or a threshold on the
+       advance costs more at 5e-4 than it gains at zero. The limit is stated
+       in :doc:`carrier_recovery` and the known issues.
+     - None.
+   * - X14
+     - The ``ACTION.RESTART`` row said that every carrier-recovery state is
+       cleared, while the advance is kept, and the Restart section did not
+       say that the previous tracking spread is cleared.
+     - low (text)
+     - Corrected in :doc:`interface` and :doc:`carrier_recovery`.
      - None needed.
 
 Sign-off review

@@ -495,7 +495,8 @@ The *class* column says how a write takes effect:
      - action
      -
      -
-     - Clear every carrier-recovery and pilot state. With ``CTRL.ACQUIRE``
+     - Clear the carrier-recovery and pilot state, all but the advance of
+       the unwrapper (:doc:`carrier_recovery`, Restart). With ``CTRL.ACQUIRE``
        set the sequence also starts again from RESTART with every loop
        cleared (:doc:`sequencer`). Not counted in LOL_COUNT.
    * -
