@@ -1412,13 +1412,20 @@ earlier build. Each is also a line of the known issues in the README.
        which takes far longer than a top-level run. These are covered in
        ``tb_mrd_ctl`` only, with the maxima taken from its register table.
    * - carrier recovery
-     - With invalid words and a residual frequency offset, blocks without an
-       estimate right after a settings change that clears the spread are
-       predicted with a zero spread and a short vote, and can err and slip
-       (:doc:`carrier_recovery`, Blocks without an estimate). The gap runs
-       ``top_*_sweep_gaps`` and ``top_*_latency_dfts`` and
-       ``top_16qam_latency_fest`` of ``dv/tests/list_long`` are marked known
-       at 16, with decisions equal to the model.
+     - Gaps inside a refill of the spread average with noise, and runs of
+       blocks without an estimate right after the first pair that follows a
+       new frequency (:doc:`design_review`, X10 and X13). The gap tests run
+       without noise. ``top_16qam_sweep_gaps`` of ``dv/tests/list_long``
+       stays known, because with ``AVG_LOG2`` 0 to 5 the tracking spread of
+       a 16QAM line is far from the advance and the blocks without an
+       estimate that it predicts err. ``top_16qam_latency_dfts`` and
+       ``top_16qam_latency_fest`` stay known for the false SBPS minimum of
+       16QAM at WINDOW 8. All three give decisions equal to the model.
+   * - unwrap chain proof at 128
+     - ``mrd_unwrap_chain:p128`` did not finish within an hour with the pair
+       count of the advance, so the serial chain over the two blocks of a
+       word at 128 is checked in simulation only (``cr_*_p128`` against the
+       bit-exact model).
    * - adaptation
      - Polarization rotation faster than 1e-7 rad per symbol at 128. At 16,
        1.5e-7 is tracked and 2e-7 misses the 16QAM BER bound.
