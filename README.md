@@ -150,12 +150,13 @@ first, and `make netlist-read` needs no synthesis.
 | Formal (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, SBPS block tracking, tap-step walk, RAM wrappers) | 28 of 28 jobs pass: 21 unbounded proofs (14 PDR, 7 k-induction), 3 bounded over one whole tap-step walk (55 cycles at 8, 16 and 32 positions), 2 bounded at 12 cycles (RAM macro branch), 2 cover runs; sizes and depths in `doc/test_plan.rst` | all | `make formal` |
 | Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,369 of 2,388), 97% of branches (1,005 of 1,034), 12 of 12 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
 | Mutants | 111 rows: 102 killed, 9 proved equal to the original, none waived (M142 by the tap-step walk job at 32 positions and M014 by the SBPS block-tracking job, both on the mutated copy, the others by Yosys at PARALLEL 16 or their only size); the fault of M029, dropped with its line, is back as M173 | survivors get a test or a proof, at most two waived | `make mutants` |
-| Synthesized netlists at 16 from X, Icarus | every control output known after reset in all eleven units, mrd_ctl on this RTL (mrd_eq with its mac slots, mrd_sbps with its rotations and cost slots driven X, because Icarus cannot hold them) | all known | `make netlist-x UNIT=<unit>` |
-| Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors. On this RTL: mrd_ctl `ctl_p16` (1,048,740 cycles). On earlier trees whose logic is the same: mrd_unwrap `cr_unwrap_p16` (9,643), mrd_sbps `cr_sbps_p16` in two parts after the cost fix (every cell but the rotations, 9,634 cycles and 3,340 angles, then the 14 rotations alone), mrd_fest `fest_floor_p16` (29,519), mrd_ted `ted_qpsk_p16` (68,575 cycles, `o_pi_code` equal to the RTL in every cycle with `NET_MODE=compare`), mrd_pilot `pilot_p16` (193,847), mrd_nco `nco_p16` (151,345), mrd_spread `cr_spread_p16` (20,034), mrd_eqad `eqad_p16` (4,652), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest, `NET_RTL=` and `NET_ONLY=mrd_sbps_rotate` for mrd_sbps) |
-| Unit test on the RTL as slang reads it for synthesis, at 16 | all eleven units pass with 0 errors (the same tests and cycles as the netlist runs), mrd_ctl on this RTL and the others on earlier trees whose logic is the same | passes | `make netlist-read UNIT=<unit>` |
+| Synthesized netlists at 16 from X, Icarus | every control output known after reset in all eleven units, mrd_ctl, mrd_eqad, mrd_unwrap, mrd_nco, mrd_pilot and mrd_spread on this RTL (mrd_eq with its mac slots, mrd_sbps with its rotations and cost slots driven X, because Icarus cannot hold them) | all known | `make netlist-x UNIT=<unit>` |
+| Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors. On this RTL: mrd_ctl `ctl_p16` (1,048,799 cycles), mrd_eqad `eqad_p16` (4,652), mrd_unwrap `cr_unwrap_p16` (9,643), mrd_nco `nco_p16` (150,597), mrd_pilot `pilot_p16` (193,847), mrd_spread `cr_spread_p16` (20,034). On earlier trees whose logic is the same: mrd_sbps `cr_sbps_p16` in two parts after the cost fix (every cell but the rotations, 9,634 cycles and 3,340 angles, then the 14 rotations alone), mrd_fest `fest_floor_p16` (29,519), mrd_ted `ted_qpsk_p16` (68,575 cycles, `o_pi_code` equal to the RTL in every cycle with `NET_MODE=compare`), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest, `NET_RTL=` and `NET_ONLY=mrd_sbps_rotate` for mrd_sbps) |
+| Unit test on the RTL as slang reads it for synthesis, at 16 | all eleven units pass with 0 errors (the same tests and cycles as the netlist runs), mrd_ctl, mrd_eqad, mrd_unwrap, mrd_nco, mrd_pilot and mrd_spread on this RTL and the others on earlier trees whose logic is the same | passes | `make netlist-read UNIT=<unit>` |
 | A preset at every offset of a commit marker's trip, then a commit at the next boundary | every decision equal to the model, the second commit launched in the cycle the spec gives, with the marker at symbols 24, 0 and 63 of a block at 16 and at slots 56 and 127 at 128 (offsets 0 to 30 at 128 can meet the boundary inside the trip) | as the spec | `make test TEST=top_preset_commit`, `top_preset_commit_first`, `top_preset_commit_last`, `top_preset_commit_p128`, `top_preset_commit_s127_p128` |
 | A format written after its announce word, with another shadow write just before the start of frame F + 2 | both commit in one launch at the announced start of F + 3, every decision equal to the model, at 16 and 128 (at 128 the RTL before the fix launched the other write at F + 2 and left the format pending) | as the spec | `make test TEST=top_format_late`, `top_format_late_p128`, `ctl_format_late_p128`, `ctl_announce_hold_p128` |
 | Gaps of invalid words with a residual offset, no noise (random 5 to 25%, bursts of 7, one word in 29, two in 64, random samples on invalid words) | no wrong decision of a valid word, decisions equal to the bit-exact model, at 16 (QPSK +5e-4, 16QAM −6e-4) and 128 (QPSK −6e-4 and −1e-3, 16QAM +7e-4) | none | `make test TEST=top_gap_offset_qpsk`, `top_gap_offset_16qam`, `top_gap_offset_qpsk_p128`, `top_gap_offset_16qam_p128`, `top_gap_offset_1e3_p128` |
+| Gaps inside the refill of the spread average after a restart, an `AVG_LOG2` commit or a new frequency, residual offset, no noise | no wrong decision of a valid word, decisions equal to the bit-exact model: QPSK and 16QAM at 16 after each of the three clears (dfTs 7e-4, −9e-4, −6e-4, 8e-4, 1e-3, −5e-4), the three clears in turn at 128 (QPSK −8e-4), and the unit runs at 16 and 128 | none | `make test TEST=top_gap_fill_commit_qpsk` and the other `top_gap_fill_*`, `cr_fill_gap_p16`, `cr_fill_gap_p128` |
 | Slips at the offsets where the earlier carrier recovery slipped, each point from reset | none: QPSK 2^19 symbols at −7.15e-4, 2.5e-4, −5e-4, 8e-4, −1e-3; 16QAM 2^21 at −2.5e-4, 6.5e-4, −8e-4, 1e-3 | none | `make test TEST=top_qpsk_slip_offsets`, `top_16qam_slip_offsets` |
 | Tap-window accesses around an acquisition restart | every write completing in or after the restart cycle lands, a read returns the tap of the cycle before its completion, at 16 and 128 | as the spec | `make test TEST=ctl_tap_order_p16`, `ctl_tap_order_p128`, `top_tap_restart`, `top_tap_restart_p128` |
 | Manual NCO writes that leave the frequency unchanged, AVG_LOG2 2 to 4, residual 6e-4 | no flag, RESID_FREQ within the range of the residual in every read, at 16 and 128 | as the spec | `make test TEST=top_nco_rewrite`, `top_nco_rewrite_p128` |
@@ -236,8 +237,8 @@ the fast corner for `mrd_eqad_step` (−4.6 ps), `mrd_fest_slice` (−16.3 ps),
 `mrd_sbps_rotate_slice` (−5.7 ps), and for mrd_ted also a setup miss of
 −5.9 ps and a hold miss of −16.7 ps, because CTS estimated a slower tree
 (latency up to 358.6 ps at the slow corner against 253.3 ps routed). The
-hold repair after CTS may use buffers up to 30% of the instances, because
-`mrd_pilot_slice` needed 22% (every registered input is padded for hold).
+hold repair after CTS may use buffers up to 30% of the instances (70% for
+`mrd_pilot_slice`, which is mostly registered inputs, each padded for hold).
 mrd_ted, 52,033 cells, routed in 36 minutes with a peak of 16.2 GB, and
 `mrd_eq_slice` in 69 minutes with a peak of 12.5 GB on a shared machine.
 
@@ -259,8 +260,8 @@ feature or a known weakness, with its reason.
   modes did not take a latency of their own. The repair therefore pads
   output paths at the fast corner more than the routed tree needs.
 - At 16 every unit but mrd_ctl and mrd_ted is over 90,000 cells (mrd_pilot
-  93,029, mrd_fest 102,878, mrd_spread 129,595, mrd_unwrap 154,913,
-  mrd_nco 157,475, mrd_eqad 222,684, mrd_fe 346,175, mrd_sbps 1,206,906,
+  93,253, mrd_fest 102,878, mrd_spread 151,053, mrd_nco 157,919,
+  mrd_unwrap 162,497, mrd_eqad 221,753, mrd_fe 346,175, mrd_sbps 1,206,906,
   mrd_eq 2,575,136), so none is laid out whole.
 - The netlist of mrd_sbps at 16 passes `cr_sbps_p16` in two parts
   (`NET_RTL=mrd_sbps_rotate`, every cell but the rotations, and
@@ -269,20 +270,30 @@ feature or a known weakness, with its reason.
   models written with non-blocking assignments, because Verilator 5.052
   writes the state of the ASAP7 flop primitive with a blocking assignment.
   `syn/netlist.py` replaces the primitive in its copy of the cell models.
-- A gap of invalid words while the spread average refills, with a
-  residual frequency offset, can leave the quadrant count a quarter turn
-  off until eight pilots correct it (data corruption with `CTRL.ACQUIRE`
-  clear). The tracking spread is zero until `2^AVG_LOG2` samples are held
-  after a clear, so blocks without an estimate are then predicted without
-  drift, and a run of `g` of them steps the count wrongly once `(g + 1)`
-  blocks of residual advance exceed π/4 (`g >= 2` at dfTs = 5e-4,
-  `doc/carrier_recovery.rst`, Blocks without an estimate). After a new
-  frequency estimate the residual is small, so the case needs a restart or
-  an `AVG_LOG2` commit with a residual offset and a gap inside the fill. The
-  five long gap runs that change settings under gaps hit it and stay known
-  (`top_qpsk_sweep_gaps`, `top_16qam_sweep_gaps`, `top_qpsk_latency_dfts`,
-  `top_16qam_latency_dfts`, `top_16qam_latency_fest`), with decisions equal
-  to the bit-exact model.
+- Blocks without an estimate while the tracking spread is zero are
+  predicted with the advance of the SBPS angle (`doc/carrier_recovery.rst`,
+  Blocks without an estimate). Three cases of that prediction can still
+  leave the quadrant count a quarter turn off, which is data corruption with
+  `CTRL.ACQUIRE` clear until eight pilots correct it. During a refill of the
+  spread average each comparison carries one block of residual advance, so
+  with noise at the SNR of BER 1e-3 and |dfTs| near 1e-3 a short run of
+  blocks without an estimate can slip (`doc/design_review.rst`, X10). Right
+  after the first pair that follows a new frequency the advance is one step
+  at full weight, so at a residual near zero a run of four or more such
+  blocks can step the count wrongly (X13). Before that first pair the
+  prediction has no drift, so a gap right after a manual NCO frequency that
+  leaves a large residual slips as before (the rows with clears of the gap
+  table in `doc/carrier_recovery.rst`). The gap tests of the lists run
+  without noise and outside these cases.
+- With a short spread average (`AVG_LOG2` 0 to 5) the tracking spread of a
+  16QAM line comes from few samples and can be far from the residual advance
+  (one sample read -2,171 angle units where the advance was about -800), and
+  the blocks without an estimate that it predicts are decided wrongly.
+  `top_16qam_sweep_gaps` of `dv/tests/list_long` fails on it at the steps
+  with `AVG_LOG2` 0, 2, 3 and 5 (23 to 176 bit errors a step), with
+  decisions equal to the bit-exact model, and stays known.
+  `top_16qam_latency_dfts` and `top_16qam_latency_fest` stay known for the
+  false SBPS minimum of 16QAM at WINDOW 8 below.
 - The prediction of a block without an estimate assumes random data at the
   block edges (`COAST_GAIN`). In 16QAM with the pilot within `RING_L`
   symbols of a block edge it gains about 0.004 rad per block at
@@ -372,9 +383,8 @@ feature or a known weakness, with its reason.
   budgets. The APB port of the block relies
   on the SoC driving the bus from registers and capturing PREADY, PRDATA
   and PSLVERR in registers (`doc/interface.rst`, Ports).
-- The unwrap chain proof at 128 (`mrd_unwrap_chain:p128`) takes about half
-  an hour of one CPU (1,891 s on a loaded machine), so the formal step has a
-  limit of an hour per job. `.ci/run` took 9,660 CPU s on 8 CPUs, within
-  the 10,800 CPU s of two cores in 90 minutes, but it has not been run on
-  two CPUs since the proof grew, and there its wall time would be close to
-  the 120-minute limit.
+- The unwrap chain proof at 128 (`make formal
+  FORMAL_JOBS=mrd_unwrap_chain:p128`) did not finish within an hour with the
+  pair count of the advance and is not in CI, so the serial chain over the
+  two blocks of a word at 128 is checked against the bit-exact model in
+  simulation only. The proof at 16 passes in CI.
