@@ -171,10 +171,12 @@ of `syn/constraint.sdc` changed from 40% of the period on every port to
 halves that add up to the period, with registered boundaries where one side
 is a register (`doc/architecture.rst`, Synthesis and layout). Every unit
 and slice below was timed under the present constraints and meets. Most
-ran on this RTL; mrd_fest, mrd_ted, mrd_ctl, mrd_cr_cfg, mrd_pilot,
-mrd_eqad_phase and the sbps glue, chain and stage-1 rotation ran on a tree
-that differs from it only in carrier-recovery files they do not contain.
-Reset paths are untimed at 128. Runs took 1 to 25 minutes on a shared
+ran on this RTL. mrd_fest, mrd_ted, mrd_cr_cfg, mrd_pilot, mrd_eqad_phase
+and the sbps glue, chain and stage-1 rotation ran on a tree that differs
+from it only in carrier-recovery files they do not contain, and mrd_eqad on
+the tree before its tap write took `i_preset_n` (with it, 994,611 cells and
++330 ps, area not recorded). Reset paths into registers are untimed at 128,
+and a reset that reaches an output port is timed. Runs took 1 to 25 minutes on a shared
 machine, with a peak of 3.5 GB (OpenSTA on mrd_nco).
 
 | Unit | Cells | Area (µm²) | Worst setup slack (ps) |
@@ -191,7 +193,7 @@ machine, with a peak of 3.5 GB (OpenSTA on mrd_nco).
 | mrd_unwrap | 1,238,720 | 162,930 | +60 |
 | mrd_pilot | 596,368 | 72,118 | +111 |
 | mrd_ted | 51,239 | 6,544 | +320 |
-| mrd_ctl | 7,613 | 959 | +326 |
+| mrd_ctl | 7,472 | 946 | +325 |
 
 Place and route at 16, 415 MHz, ASAP7, one unit or slice at a time,
 flat (`make pnr-slices PNR_UNITS=<unit>`, then
