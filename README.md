@@ -52,12 +52,11 @@ to end at every `PARALLEL`: top-level tests at 16 and 128 in CI, and at 32,
 requirements (a few register writes, `CTRL.ACQUIRE`, a poll of
 `STATUS.LOCK`) reaches lock from the centre-spike taps with every plant
 impairment on, in both formats, at 16 and at 128.
-Release 1.0 is not declared. Sign-off is not complete: the port budgets now
-add up to the period, every unit meets them in `make synth` at 128, but
-the layouts at 16 of most units were made under the earlier constraints
-(Results). A gap of invalid words while the spread average refills, with a
-residual offset, can still leave the quadrant count a quarter turn off
-(known issues).
+Release 1.0 is not declared. Sign-off is not complete: every unit meets
+the port budgets in `make synth` at 128, but the layouts at 16 of mrd_ted,
+`mrd_pilot_slice` and `mrd_unwrap_slice` are not yet signed off under them
+(Results). Gaps of invalid words can still leave the quadrant count a
+quarter turn off in the cases of the known issues.
 `doc/test_plan.rst` says which checks run where and what is not tested.
 
 ## Build and test
@@ -208,41 +207,46 @@ The flow repairs against one latency that spans both corners
 flow's final report with it, then signs off each corner with the latency of
 its own routed tree (`syn/pnr_sta.tcl`). Slack in ps, with the number of
 violating endpoints in parentheses. Every layout below has no router DRC
-violation and every net routed. The three rows marked "half-period
-budgets" were laid out on this RTL with the present `syn/constraint.sdc`.
-The others were laid out under the earlier constraints, which gave every
-port 40% of the period and a minimum delay of 5%, so they are not signed
-off under the present ones, and mrd_ctl, mrd_nco, mrd_spread and mrd_unwrap
-have changed since (mrd_pilot only in the format register of its glue).
+violation and every net routed. The rows marked "earlier budgets" were laid
+out under the earlier constraints, which gave every port 40% of the period
+and a minimum delay of 5%, so they are not signed off under the present
+ones. All other rows were laid out under the present `syn/constraint.sdc`
+and flow settings: mrd_ctl, `mrd_fest_slice` and `mrd_spread_slice` on
+commit 6e33c9b, whose files of those units equal this tree's, and the rows
+marked "area not recorded" on earlier commits whose files of those units and
+whose flow settings equal this tree's, where the area and utilization of the
+reports were not kept.
 
 | Unit | Laid out | Cells | Area (µm²) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---:|---:|---:|---:|---:|---:|---:|
-| mrd_ctl | whole, `PARALLEL` 16 | 7,718 | 981 | 44% | +70.1 (0) | +230.4 (0) | +79.1 (0) | +16.2 (0) |
-| mrd_fe | `mrd_fe_dc`, `PARALLEL` 16, the DC removal with the unit's slowest path | 3,219 | 431 | 43% | +492.7 (0) | +961.1 (0) | +91.8 (0) | +19.3 (0) |
-| mrd_fe | `mrd_fe_skew_slot`, one of the 32 skew filter slots | 6,482 | 831 | 41% | +261.7 (0) | +874.6 (0) | +84.4 (0) | +17.2 (0) |
-| mrd_nco | `mrd_nco_rot`, one rotation slot of 16 | 9,015 | 1,092 | 40% | +363.5 (0) | +913.9 (0) | +66.8 (0) | +19.6 (0) |
-| mrd_eqad | `mrd_eqad_step`, `POSITIONS` 4, the tap step at the four positions of 16 | 33,962 | 3,920 | 44% | +591.1 (0) | +1,043.3 (0) | +87.1 (0) | +17.3 (0) |
-| mrd_fest | `mrd_fest_slice`, the power and peak stage and the X butterfly | 40,170 | 5,133 | 42% | +129.8 (0) | +1,220.0 (0) | +69.7 (0) | +16.8 (0) |
-| mrd_sbps | `mrd_sbps_rotate_slice`, `STAGE` 2, `LANES` 12, the stage-2 test rotations of 12 lanes with their cost sums and the stage compare (half-period budgets) | 36,682 | 4,580 | 43% | +556.1 (0) | +917.5 (0) | +87.7 (0) | +15.4 (0) |
-| mrd_pilot | `mrd_pilot_slice`, `PARALLEL` 16, the format select and slicers of the glue with their inputs registered | 11,447 | 1,508 | 51% | +1,030.2 (0) | +1,224.6 (0) | +80.6 (0) | +14.6 (0) |
-| mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization | 8,946 | 1,195 | 45% | +587.0 (0) | +999.7 (0) | +80.8 (0) | +17.4 (0) |
-| mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 8,481 | 1,025 | 40% | +122.2 (0) | +793.6 (0) | +89.5 (0) | +16.9 (0) |
-| mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage (`mrd_spread_pow4` with its inputs registered) | 9,417 | 1,164 | 41% | +893.1 (0) | +1,325.2 (0) | +75.6 (0) | +14.7 (0) |
-| mrd_ted | whole, `PARALLEL` 16 | 52,033 | 6,747 | 42% | +99.4 (0) | +787.5 (0) | +71.4 (0) | +14.7 (0) |
-| mrd_eq | `mrd_eq_slice`, one complex filter of one output slot (half-period budgets) | 44,289 | 5,588 | 43% | +587.0 (0) | +891.9 (0) | +89.3 (0) | +15.7 (0) |
-| mrd_sbps | `mrd_sbps_slice`, the decisions and cost sums of one stage slot of one engine (half-period budgets) | 42,476 | 5,386 | 51% | +543.4 (0) | +867.1 (0) | +79.2 (0) | +0.3 (0) |
+| mrd_ctl | whole, `PARALLEL` 16 | 10,624 | 1,195 | 53% | +53.7 (0) | +257.7 (0) | +87.7 (0) | +12.6 (0) |
+| mrd_fe | `mrd_fe_dc`, `PARALLEL` 16, the DC removal with the unit's slowest path (area not recorded) | 4,689 | | | +214.9 (0) | +730.3 (0) | +90.0 (0) | +15.8 (0) |
+| mrd_fe | `mrd_fe_skew_slot`, one of the 32 skew filter slots (area not recorded) | 7,116 | | | +55.6 (0) | +646.1 (0) | +85.3 (0) | +12.3 (0) |
+| mrd_nco | `mrd_nco_rot`, one rotation slot of 16 (area not recorded) | 9,537 | | | +119.8 (0) | +681.2 (0) | +91.8 (0) | +12.7 (0) |
+| mrd_eqad | `mrd_eqad_step`, `POSITIONS` 4, the tap step at the four positions of 16 (area not recorded) | 37,692 | | | +371.8 (0) | +747.9 (0) | +72.9 (0) | +7.9 (0) |
+| mrd_fest | `mrd_fest_slice`, the power and peak stage and the X butterfly | 44,894 | 5,476 | 45% | +151.1 (0) | +750.8 (0) | +91.7 (0) | +8.8 (0) |
+| mrd_sbps | `mrd_sbps_rotate_slice`, `STAGE` 2, `LANES` 12, the stage-2 test rotations of 12 lanes with their cost sums and the stage compare | 36,682 | 4,580 | 43% | +556.1 (0) | +917.5 (0) | +87.7 (0) | +15.4 (0) |
+| mrd_sbps | `mrd_sbps_slice`, the decisions and cost sums of one stage slot of one engine | 42,476 | 5,386 | 51% | +543.4 (0) | +867.1 (0) | +79.2 (0) | +0.3 (0) |
+| mrd_eq | `mrd_eq_slice`, one complex filter of one output slot | 44,289 | 5,588 | 43% | +587.0 (0) | +891.9 (0) | +89.3 (0) | +15.7 (0) |
+| mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage (`mrd_spread_pow4` with its inputs registered) | 10,009 | 1,208 | 42% | +767.9 (0) | +974.1 (0) | +75.8 (0) | +15.7 (0) |
+| mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization (area not recorded) | 9,404 | | | +328.1 (0) | +775.7 (0) | +89.0 (0) | +10.6 (0) |
+| mrd_pilot | `mrd_pilot_slice`, `PARALLEL` 16, the format select and slicers of the glue with their inputs registered (earlier budgets) | 11,447 | 1,508 | 51% | +1,030.2 (0) | +1,224.6 (0) | +80.6 (0) | +14.6 (0) |
+| mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization (earlier budgets, earlier RTL) | 8,481 | 1,025 | 40% | +122.2 (0) | +793.6 (0) | +89.5 (0) | +16.9 (0) |
+| mrd_ted | whole, `PARALLEL` 16 (earlier budgets) | 52,033 | 6,747 | 42% | +99.4 (0) | +787.5 (0) | +71.4 (0) | +14.7 (0) |
 
 The flow's own final report, which takes one port latency spanning both
-corners, is more pessimistic than the sign-off above. It shows hold misses at
-the fast corner for `mrd_eqad_step` (−4.6 ps), `mrd_fest_slice` (−16.3 ps),
-`mrd_eq_slice` (−18.1 ps), `mrd_sbps_slice` (−8.9 ps) and
-`mrd_sbps_rotate_slice` (−5.7 ps), and for mrd_ted also a setup miss of
-−5.9 ps and a hold miss of −16.7 ps, because CTS estimated a slower tree
-(latency up to 358.6 ps at the slow corner against 253.3 ps routed). The
-hold repair after CTS may use buffers up to 30% of the instances (70% for
-`mrd_pilot_slice`, which is mostly registered inputs, each padded for hold).
-mrd_ted, 52,033 cells, routed in 36 minutes with a peak of 16.2 GB, and
-`mrd_eq_slice` in 69 minutes with a peak of 12.5 GB on a shared machine.
+corners, is more pessimistic than the sign-off above. It shows hold misses
+at the fast corner for mrd_ctl (−1.2 ps), `mrd_fest_slice` (−2.3 ps),
+`mrd_spread_slice` (−1.6 ps), `mrd_eq_slice` (−18.1 ps), `mrd_sbps_slice`
+(−8.9 ps) and `mrd_sbps_rotate_slice` (−5.7 ps), and it was not kept for
+the rows without an area. The hold repair after CTS may use buffers up to
+30% of the instances (70% for `mrd_pilot_slice`, which is mostly registered
+inputs, each padded for hold). mrd_ctl routed in 31 minutes,
+`mrd_fest_slice` in 65 minutes with a peak of 11 GB and `mrd_spread_slice`
+in 29 minutes, beside other runs. `mrd_pilot_slice` under the present
+budgets left global routing congested with a core of 40% utilization
+(overflow on M2 to M7), so `syn/config.mk` gives it 30%, and that layout
+has not been run yet.
 
 ## Known issues
 
@@ -380,9 +384,9 @@ feature or a known weakness, with its reason.
   takes effect, by a write of the old one still flags the block where the
   first would have started, so the spread average is emptied although the
   frequency does not change. At 64 and 128 each write gets its own block.
-- Sign-off under the present port budgets is incomplete. The layouts at 16
-  other than the three marked in the table were made under the earlier 40%
-  budgets. The APB port of the block relies
+- Sign-off under the present port budgets is incomplete. mrd_ted,
+  `mrd_pilot_slice` and `mrd_unwrap_slice` were laid out only under the
+  earlier 40% budgets (Results). The APB port of the block relies
   on the SoC driving the bus from registers and capturing PREADY, PRDATA
   and PSLVERR in registers (`doc/interface.rst`, Ports).
 - The unwrap chain proof at 128 (`make formal
