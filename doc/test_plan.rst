@@ -170,6 +170,9 @@ Unit tests
        block with an estimate, once a pair has set the advance. Each kind
        of clear must give a run of at least four predicted blocks with a
        zero tracking spread, and such blocks in both formats at both signs.
+       On 259da5a both pass. The RTL's 11,872 block turns at 16 (3,202
+       predicted) and 11,880 at 128 (4,248 predicted) stay within
+       0.255 rad and 0.295 rad of the true phase in their offsets.
    * - ``tb_mrd_fest``
      - ``fest_*``
      - The fourth powers rebuilt bit for bit, every spectrum bin against the
@@ -286,17 +289,16 @@ blocks have been decided, a test runs eight events (twelve in
 ``top_gap_fill_mixed_p128``) that clear the spread sums. Each event is
 followed by invalid words for 2^(AVG_LOG2+1) blocks, counted from the
 commit's arrival at carrier recovery or from the start of the gaps, and
-then by two frames without gaps. The four
-patterns of ``top_gap_offset`` take turns from one event to the next:
-random at 5 to 25%, bursts of 7, one word in 29 and two in 64, with random
-samples on the invalid words.
+then by two frames without gaps. The four patterns of ``top_gap_offset``
+take turns from one event to the next: random at 5 to 25%, bursts of 7, one
+word in 29 and two in 64, with random samples on the invalid words.
 
 From each event on, a monitor follows the quarter turn of every valid data
 decision of each output against the transmitted symbol. A new turn counts
 once it has held for 16 symbols. Every other decision that differs from the
 turn in force counts as off the turn, a decision that is no turn of the
-transmitted symbol among them. An event fails on any decision off
-the turn, and on a turn while the outputs are framed. After a restart one
+transmitted symbol among them. An event fails on any decision off the turn,
+and on a turn while the outputs are framed. After a restart one
 turn per output is allowed, the correction that the pilots set when the
 frame is found again. At the end the test fails on a bit error in the
 checker, on its valid, frame-mark, pilot-slot, symbol-shift and unforced-slip
@@ -337,6 +339,113 @@ one flagged block per ``NCO_FREQ`` write.
 
 The three tests above run at 16 in ``dv/tests/list`` and at 128 with the
 same offsets and seeds in ``dv/tests/list_long``.
+
+All thirteen passed on 259da5a, the merge of the advance in mrd_unwrap, with
+``make test`` at 16 and for ``top_gap_fill_mixed_p128`` (-O0 build) and
+``make test-long`` for the other runs at 128 (-Os build). Every run had no
+bit error, no decision off the turn, no scoreboard mismatch, SLIPS 0/0 and
+LOL_COUNT 0, and the tests with a new frequency had one flagged block per
+write and no flag mismatch. The table gives the cycles of each run, the
+symbols that the checker compared with the transmitters, the decision words
+that the scoreboard compared with the model, the invalid words, and the
+events after which the outputs turned once when the frame was found again.
+The checker stops across a restart, so the restart tests compare fewer
+symbols. On the RTL before that merge (9459787),
+``top_gap_fill_commit_qpsk`` failed at the first event with 286,405 bit
+errors, SLIPS 38/38 and 8,581 scoreboard mismatches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 11 13 11 10 21
+
+   * - Test
+     - Cycles
+     - Symbols
+     - Words
+     - Invalid
+     - Turns at a restart
+   * - ``top_gap_fill_commit_qpsk``
+     - 34,943
+     - 898,756
+     - 34,893
+     - 2,030
+     -
+   * - ``top_gap_fill_commit_16qam``
+     - 35,122
+     - 903,150
+     - 35,072
+     - 2,142
+     -
+   * - ``top_gap_fill_freq_qpsk``
+     - 42,270
+     - 1,093,752
+     - 42,220
+     - 3,062
+     -
+   * - ``top_gap_fill_freq_16qam``
+     - 42,270
+     - 1,107,952
+     - 42,220
+     - 2,682
+     -
+   * - ``top_gap_fill_restart_qpsk``
+     - 46,074
+     - 375,462
+     - 46,024
+     - 2,994
+     - 7 of 8
+   * - ``top_gap_fill_restart_16qam``
+     - 48,284
+     - 301,158
+     - 48,234
+     - 2,899
+     - 7 of 8
+   * - ``top_gap_fill_mixed_p128``
+     - 6,807
+     - 1,176,336
+     - 6,760
+     - 352
+     - 2 of 4
+   * - ``top_gap_fill_commit_qpsk_p128``
+     - 4,714
+     - 947,520
+     - 4,667
+     - 255
+     -
+   * - ``top_gap_fill_commit_16qam_p128``
+     - 4,704
+     - 959,868
+     - 4,657
+     - 206
+     -
+   * - ``top_gap_fill_freq_qpsk_p128``
+     - 5,784
+     - 1,177,848
+     - 5,737
+     - 431
+     -
+   * - ``top_gap_fill_freq_16qam_p128``
+     - 5,784
+     - 1,188,180
+     - 5,737
+     - 367
+     -
+   * - ``top_gap_fill_restart_qpsk_p128``
+     - 5,982
+     - 591,948
+     - 5,935
+     - 446
+     - 5 of 8
+   * - ``top_gap_fill_restart_16qam_p128``
+     - 5,744
+     - 658,980
+     - 5,697
+     - 360
+     - 0 of 8
+
+A run took 12 to 17 CPU s at 16, 10 to 15 CPU s at 128 at -Os and 103 CPU s
+for ``top_gap_fill_mixed_p128`` at -O0. ``top_gap_offset_qpsk``,
+``top_gap_offset_16qam`` and ``top_valid_gap`` passed on the same tree.
 
 The estimator tests at the top read ``FREQ_EST`` every 16 cycles and check
 each new value against the mean plant offset over the capture behind it,
