@@ -170,7 +170,7 @@ Unit tests
        block with an estimate, once a pair has set the advance. Each kind
        of clear must give a run of at least four predicted blocks with a
        zero tracking spread, and such blocks in both formats at both signs.
-       On 259da5a both pass. The RTL's 11,872 block turns at 16 (3,202
+       On this RTL both pass. The RTL's 11,872 block turns at 16 (3,202
        predicted) and 11,880 at 128 (4,248 predicted) stay within
        0.255 rad and 0.295 rad of the true phase in their offsets.
    * - ``tb_mrd_fest``
@@ -340,7 +340,7 @@ one flagged block per ``NCO_FREQ`` write.
 The three tests above run at 16 in ``dv/tests/list`` and at 128 with the
 same offsets and seeds in ``dv/tests/list_long``.
 
-All thirteen passed on 259da5a, the merge of the advance in mrd_unwrap, with
+All thirteen pass on this RTL, run with
 ``make test`` at 16 and for ``top_gap_fill_mixed_p128`` (-O0 build) and
 ``make test-long`` for the other runs at 128 (-Os build). Every run had no
 bit error, no decision off the turn, no scoreboard mismatch, SLIPS 0/0 and
@@ -350,8 +350,8 @@ symbols that the checker compared with the transmitters, the decision words
 that the scoreboard compared with the model, the invalid words, and the
 events after which the outputs turned once when the frame was found again.
 The checker stops across a restart, so the restart tests compare fewer
-symbols. On the RTL before that merge (9459787),
-``top_gap_fill_commit_qpsk`` failed at the first event with 286,405 bit
+symbols. On the RTL without the advance (9459787),
+``top_gap_fill_commit_qpsk`` fails at the first event with 286,405 bit
 errors, SLIPS 38/38 and 8,581 scoreboard mismatches.
 
 .. list-table::
