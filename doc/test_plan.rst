@@ -26,7 +26,7 @@ listed in the README.
        Verible formatting of ``rtl/`` and ``dv/``.
      - yes
    * - ``make test``
-     - The 213 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
+     - The 255 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
        128, and the top level at 16 and its short runs at 128.
      - yes
    * - ``make coverage-report``
@@ -50,12 +50,12 @@ listed in the README.
        change is equivalent.
      - yes
    * - ``make test-long``
-     - The 203 entries of ``dv/tests/list_long``: the top level at 32 and
+     - The 218 entries of ``dv/tests/list_long``: the top level at 32 and
        64, the rest of the top-level tests at 128, the long runs of the
        adaptation loop at 128, the unit tests at 64,
        the long settings sweeps, adaptation at other clock offsets, the
        frequency acquisition sweep, and the entries of ``make slip-fest``
-       and ``make false-lock``. Two entries are marked known.
+       and ``make false-lock``. Four entries are marked known.
      - no
    * - ``make ber``, ``make slip``, ``make slip-fest``, ``make false-lock``
      - The long runs of 2^20 and 2^22 symbols (Long runs below), at 16 and
