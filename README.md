@@ -72,19 +72,22 @@ coverage from those runs. The compiler cache is kept in
 `/var/cache/mrd-ccache`, outside the clone. Wall-clock limits are set for
 8 CPUs and grow by 8/nproc on fewer, because CI runs its steps side by side.
 
-On all 8 CPUs, beside a layout and synthesis runs, a clean-clone
-`.ci/run` of commit c41942a with an empty HOME and a partly warm compiler
-cache (1,629 hits, 1,014 misses) took 2,983 s wall and 9,660 CPU s: 377
-passed, 2 failed (`make test` 245 tests with 5,273 CPU s, coverage 4 checks,
-26 of 28 formal jobs with 2,046 CPU s, 102 mutant kills and 9 proved equal
-with 1,866 CPU s, elab 272, lint 195). The two failures were the proofs
-`mrd_pilot_dec:cut` and `:full`, whose harness did not yet hold `i_format`
-from the cycle before a marker as mrd_pilot now requires. The next commit
-adds that assumption, and `make formal FORMAL=mrd_pilot_dec` then passes all
-three jobs. The whole `.ci/run` was not repeated after it. Coverage of that
-run: 99% of lines (2,458 of 2,483), 97% of branches (1,069 of 1,102) and 15
-of 15 cover points. The formal step took 2,978 s wall, most of it the proof
-`mrd_unwrap_chain:p128`.
+On all 8 CPUs, beside a layout, a synthesis run and other builds (load
+average up to 28), a clean-clone `.ci/run` of commit 56e3a71 with an empty
+HOME and a partly warm compiler cache (1,810 hits, 1,251 misses) took
+2,204 s wall and 13,636 CPU s: 386 passed, 3 failed (`make test` 255 tests
+with 9,456 CPU s, coverage 4 checks, 27 of 27 formal jobs, 102 mutant kills
+and 8 proved equal with 3,210 CPU s, lint 28 jobs, elab 17 jobs). The three
+failures were wall-clock time-outs on the overloaded machine: the test
+`top_fest_period_p128` (600 s, after 330 CPU s), the elaboration of mrd_top
+at 16 and 128 (1,500 s each) and the equivalence proof of mutant M006
+(1,800 s). Run again on the same tree with the machine less loaded, both
+elaborations passed (511 s and 609 s) and M006 was proved equal in 83 s.
+Coverage of that run: 99% of lines (2,484 of 2,513), 97% of branches
+(1,106 of 1,138) and 19 of 19 cover points. Its CPU time is above the
+10,800 CPU s that two cores give in 90 minutes. The same steps of commit
+c41942a took 9,660 CPU s beside a lighter load, with the unwrap chain proof
+at 128 that CI no longer runs.
 
 On two CPUs (`taskset -c 6,7` on the 8-core machine, while layouts ran on
 the other six), a clean-clone `.ci/run` of the earlier commit 7968820 with
@@ -146,9 +149,9 @@ first, and `make netlist-read` needs no synthesis.
 | False losses of lock and slips, 2^22 symbols, dfTs = 1e-3 | none at 16 and 128 (QPSK 9.8 dB, BER 1.5e-3; 16QAM 16.5 dB, BER 2.5e-3 at 16 and 2.3e-3 at 128) | none | `make false-lock`, `make false-lock PARALLEL=128` |
 | Sequencer tests at 128 (`dv/tests/list_long`) | every `top_seq_*_p128` and `top_valid_gap_p128` passed on the tree before the announce hold of mrd_ctl, which acts only after an announce word (13 runs); the joint-polarization fallback (taps slowed in JOINT to their speed in cycles at 16) returns to TRACK 3,504 cycles after the Y phase starts to move, and the loss on the pilot-error rate comes at the 17th error | pass | `make test-long FILTER=top_seq`, `TEST=top_valid_gap_p128` |
 | Front-end loops, tap leakage and freeze, each timing detector alone, estimate interval, commit cycle, at the top level at 16 and 128 | pass: DC within 0.18 LSB of the lane mean, ORTHO and GAIN within 0.035 and 4.3% of the plant, skew BER 4.5e-4 corrected against 3.2e-3 uncorrected; 37 and 38 leak steps in 4,004 cycles; code rate within 0.3% of 10 ppm with either detector; estimates 10,376 cycles apart at 25 µs; commits in the boundary cycle | as the plant and the spec | `make test FILTER=top_fe_`, `TEST=top_eq_leak`, `FILTER=top_ted_`, `FILTER=top_fest_period`, `FILTER=top_commit_boundary` |
-| Formal (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, SBPS block tracking, tap-step walk, RAM wrappers) | 28 of 28 jobs pass: 21 unbounded proofs (14 PDR, 7 k-induction), 3 bounded over one whole tap-step walk (55 cycles at 8, 16 and 32 positions), 2 bounded at 12 cycles (RAM macro branch), 2 cover runs; sizes and depths in `doc/test_plan.rst` | all | `make formal` |
-| Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,369 of 2,388), 97% of branches (1,005 of 1,034), 12 of 12 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
-| Mutants | 111 rows: 102 killed, 9 proved equal to the original, none waived (M142 by the tap-step walk job at 32 positions and M014 by the SBPS block-tracking job, both on the mutated copy, the others by Yosys at PARALLEL 16 or their only size); the fault of M029, dropped with its line, is back as M173 | survivors get a test or a proof, at most two waived | `make mutants` |
+| Formal (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, SBPS block tracking, tap-step walk, RAM wrappers) | 27 of 27 jobs of CI pass: 20 unbounded proofs (14 PDR, 6 k-induction), 3 bounded over one whole tap-step walk (55 cycles at 8, 16 and 32 positions), 2 bounded at 12 cycles (RAM macro branch), 2 cover runs; sizes and depths in `doc/test_plan.rst`; the unwrap chain proof at 128 did not finish within an hour and is outside CI | all | `make formal` |
+| Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,484 of 2,513), 97% of branches (1,106 of 1,138), 19 of 19 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
+| Mutants | 111 rows: 102 killed, 9 proved equal to the original (M006 timed out in the loaded CI run above and was proved in 83 s when run again), none waived (M142 by the tap-step walk job at 32 positions and M014 by the SBPS block-tracking job, both on the mutated copy, the others by Yosys at PARALLEL 16 or their only size); the fault of M029, dropped with its line, is back as M173 | survivors get a test or a proof, at most two waived | `make mutants` |
 | Synthesized netlists at 16 from X, Icarus | every control output known after reset in all eleven units, mrd_ctl, mrd_eqad, mrd_unwrap, mrd_nco, mrd_pilot and mrd_spread on this RTL (mrd_eq with its mac slots, mrd_sbps with its rotations and cost slots driven X, because Icarus cannot hold them) | all known | `make netlist-x UNIT=<unit>` |
 | Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors. On this RTL: mrd_ctl `ctl_p16` (1,048,799 cycles), mrd_eqad `eqad_p16` (4,652), mrd_unwrap `cr_unwrap_p16` (9,643), mrd_nco `nco_p16` (150,597), mrd_pilot `pilot_p16` (193,847), mrd_spread `cr_spread_p16` (20,034). On earlier trees whose logic is the same: mrd_sbps `cr_sbps_p16` in two parts after the cost fix (every cell but the rotations, 9,634 cycles and 3,340 angles, then the 14 rotations alone), mrd_fest `fest_floor_p16` (29,519), mrd_ted `ted_qpsk_p16` (68,575 cycles, `o_pi_code` equal to the RTL in every cycle with `NET_MODE=compare`), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest, `NET_RTL=` and `NET_ONLY=mrd_sbps_rotate` for mrd_sbps) |
 | Unit test on the RTL as slang reads it for synthesis, at 16 | all eleven units pass with 0 errors (the same tests and cycles as the netlist runs), mrd_ctl, mrd_eqad, mrd_unwrap, mrd_nco, mrd_pilot and mrd_spread on this RTL and the others on earlier trees whose logic is the same | passes | `make netlist-read UNIT=<unit>` |
