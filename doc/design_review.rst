@@ -519,12 +519,13 @@ of the gap runs in the floating-point model.
        spread average and so starts again from zero at every new frequency
        (a carry by a separate mean step per block did not, and slipped in
        ``top_fest_latency`` when a new estimate stepped the residual).
-     - ``top_qpsk_sweep_gaps``, ``top_16qam_sweep_gaps``,
-       ``top_16qam_latency_fest``, ``top_16qam_latency_dfts`` and
-       ``top_qpsk_latency_dfts`` in ``dv/tests/list_long`` (known, decisions
-       equal to the model), and the floating-point study of
-       ``dv/model/mrd_gap_errors.py`` (:doc:`carrier_recovery`, Blocks
-       without an estimate).
+     - ``top_qpsk_sweep_gaps`` and ``top_qpsk_latency_dfts`` in
+       ``dv/tests/list_long`` (pass), ``top_16qam_sweep_gaps``,
+       ``top_16qam_latency_fest`` and ``top_16qam_latency_dfts`` there
+       (known for the short average and the WINDOW 8 minimum of the known
+       issues, decisions equal to the model), ``top_fest_latency``, and the
+       floating-point study of ``dv/model/mrd_gap_errors.py``
+       (:doc:`carrier_recovery`, Blocks without an estimate).
 
 Review of carrier recovery across the offset range
 --------------------------------------------------
