@@ -192,7 +192,7 @@ machine, with a peak of 3.5 GB (OpenSTA on mrd_nco).
 | mrd_cr_cfg | 493 | 61 | +358 |
 | mrd_sbps (glue, 2 chains, 14 rotations) | 2,436,162 | 327,881 | +496 |
 | mrd_spread | 294,492 | 38,281 | +866 |
-| mrd_unwrap | 1,238,720 | 162,930 | +60 |
+| mrd_unwrap | 1,243,980 | 163,496 | +0.1 |
 | mrd_pilot | 596,368 | 72,118 | +111 |
 | mrd_ted | 51,239 | 6,544 | +320 |
 | mrd_ctl | 7,472 | 946 | +325 |
@@ -392,6 +392,9 @@ feature or a known weakness, with its reason.
   earlier 40% budgets (Results). The APB port of the block relies
   on the SoC driving the bus from registers and capturing PREADY, PRDATA
   and PSLVERR in registers (`doc/interface.rst`, Ports).
+- mrd_unwrap meets the clock at 128 before placement with 0.1 ps of slack,
+  on the path from `i_phi_x` through the advance update into its register
+  (24 logic cells), so it has no margin for placement at that size.
 - The unwrap chain proof at 128 (`make formal
   FORMAL_JOBS=mrd_unwrap_chain:p128`) did not finish within an hour with the
   pair count of the advance and is not in CI, so the serial chain over the
