@@ -109,7 +109,9 @@ check-tables: ## Fail if rtl/gen/*.sv differ from a fresh generation
 
 # ---------------------------------------------------------------- tests
 # make test [TEST=name] [FILTER=substring] [COVERAGE=0] [DFTS= LW= SNR= SEED= FORMAT= PARALLEL=] [PLUSARGS="+A=1"]
-TEST_TIMEOUT ?= 600
+# top_fest_period_p128 ran 662 s of one CPU beside other builds, close to the 600 s
+# that this limit had
+TEST_TIMEOUT ?= 900
 TEST_LONG_TIMEOUT ?= 3600
 # The top level at 128 took over 1800 s to build at -j 4 on a loaded 8-core machine,
 # and a 2-core runner can be slower still

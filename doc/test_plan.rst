@@ -922,8 +922,9 @@ the row says which unit test checks that part.
        off the timeline of Resets in :doc:`interface` across a preset.
 
 Every test of ``dv/tests/list`` in the table passed in the CI run of commit
-961ecbb (213 of 213), and ``rtl/``, ``dv/`` and the lists are unchanged
-since then. The long list is run by groups (Where the checks run). The
+56e3a71 but ``top_fest_period_p128``, which timed out at 600 s on a loaded
+machine and passed in 662 s when run again. ``rtl/``, ``dv/`` and the lists
+are unchanged since then. The long list is run by groups (Where the checks run). The
 README gives results at 128 for the adaptation runs, both bring-ups, the
 sequencer and valid-gap runs and the slip runs with the estimator. It
 gives none for ``top_fest_floor_p128``, ``top_fest_split_p128``,
