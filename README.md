@@ -84,8 +84,8 @@ at 16 and 128 (1,500 s each) and the equivalence proof of mutant M006
 (1,800 s). Run again on the same tree with the machine less loaded, both
 elaborations passed (511 s and 609 s), M006 was proved equal in 83 s and
 `top_fest_period_p128` passed in 662 s of one CPU. That is above the 600 s
-that the test limit then had, so the next commit raises it to 900 s, and
-the whole `.ci/run` was not repeated after that.
+that the test limit then had, so the limit is now 900 s, and the whole
+`.ci/run` was not repeated with it.
 Coverage of that run: 99% of lines (2,484 of 2,513), 97% of branches
 (1,106 of 1,138) and 19 of 19 cover points. Its CPU time is above the
 10,800 CPU s that two cores give in 90 minutes. The same steps of commit
