@@ -68,8 +68,9 @@ MRD_HOLD_MARGIN_mrd_fest_slice = 40
 export HOLD_SLACK_MARGIN ?= $(or $(MRD_HOLD_MARGIN_$(MRD_UNIT)),20)
 
 # Buffers the hold repair after CTS may add, in percent of the instances.
-# mrd_pilot_slice is mostly registered inputs, and with zero hold budgets at
-# its ports it needs about 60% against the latency that spans both corners.
+# mrd_pilot_slice has 1,408 output ports straight from its stage-one
+# registers, and with zero hold budgets each takes about five buffers against
+# the latency that spans both corners (two thirds of the instances).
 MRD_HOLD_BUFFER_PERCENT_mrd_pilot_slice = 70
 export MRD_HOLD_BUFFER_PERCENT = $(or $(MRD_HOLD_BUFFER_PERCENT_$(MRD_UNIT)),30)
 
@@ -78,8 +79,10 @@ export MRD_HOLD_BUFFER_PERCENT = $(or $(MRD_HOLD_BUFFER_PERCENT_$(MRD_UNIT)),30)
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(MRD_ROOT)/syn/cts_io_latency.tcl
 
-# mrd_pilot_slice left global routing congested at 40% (overflow on M2 to M7
-# after its hold buffers), so it gets a larger core
+# mrd_pilot_slice places its port logic and hold buffers in a ring along the
+# die edge. With a port per word register bit it left global routing congested
+# at 40% and at 30%, so its wrapper loads those registers from one symbol port
+# per polarization, and the core stays at 30% for the output hold buffers.
 MRD_CORE_UTILIZATION_mrd_pilot_slice = 30
 export CORE_UTILIZATION ?= $(or $(MRD_CORE_UTILIZATION_$(MRD_UNIT)),40)
 export PLACE_DENSITY    ?= 0.60

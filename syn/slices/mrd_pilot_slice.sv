@@ -3,9 +3,11 @@
 // the format come from registers in front of the unit, so they are registered
 // here. Only the slicer outputs are used, and synthesis removes the searches,
 // trackers, alignment, demapper and error sums behind them.
-// Note that the port paths into the input registers are timed against the
-// whole spread of the clock tree, so they take most of the hold buffers of the
-// layout (1,314 of 2,172 after CTS), which the unit itself does not have.
+// The word registers are loaded as two chains from one symbol port each, to
+// avoid a port per register bit, because each such port path is padded for
+// hold across the whole spread of the clock tree (six buffers a bit). A chain
+// stage adds the port word, so that no stage copies a bit that a stage-one
+// register of the slicer also takes, which synthesis would merge.
 module mrd_pilot_slice
   import mrd_pkg::*;
   import mrd_pilot_pkg::*;
@@ -16,8 +18,8 @@ module mrd_pilot_slice
     input  logic                       i_rst_n,
     input  logic                       i_preset_n,
     input  mrd_side_t                  i_side,
-    input  mrd_cr_sym_t [PARALLEL-1:0] i_x,
-    input  mrd_cr_sym_t [PARALLEL-1:0] i_y,
+    input  mrd_cr_sym_t                i_x,
+    input  mrd_cr_sym_t                i_y,
     input  mrd_format_e                i_format,
     input  logic                       i_restart,
     output logic                       o_slc_valid,
@@ -41,8 +43,12 @@ module mrd_pilot_slice
       side_r    <= i_side;
       restart_r <= i_restart;
     end
-    x_r      <= i_x;
-    y_r      <= i_y;
+    x_r[0] <= i_x;
+    y_r[0] <= i_y;
+    for (int k = 1; k < PARALLEL; k++) begin
+      x_r[k] <= x_r[k-1] ^ i_x;
+      y_r[k] <= y_r[k-1] ^ i_y;
+    end
     format_r <= i_format;
   end
 
