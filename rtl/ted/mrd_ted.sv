@@ -82,24 +82,34 @@ module mrd_ted
 
   logic                      decided;
   logic                      word_valid;
-  logic signed [TED_ERR_W:0] word_sum;
+  logic signed [TED_ERR_W:0] mm_sum;
+  logic signed [TED_ERR_W:0] df_sum;
+  err_t                      mm_word;
+  err_t                      df_word;
   logic                      word_valid_r;
   logic                      acquire_r;
   err_t                      word_err_r;
 
   assign decided = (i_mode == TED_MODE_DD);
   assign word_valid = decided ? mm_valid : df_valid;
-  assign word_sum = (decided ? (TED_ERR_W + 1)'(mm_err) : (TED_ERR_W + 1)'(df_err)) +
-      (TED_ERR_W + 1)'(asym_err_r);
+
+  // Both sums are saturated before the mode picks one, so that the mode port
+  // drives only the last mux (its budget left no room for the adder behind it)
+  assign mm_sum = (TED_ERR_W + 1)'(mm_err) + (TED_ERR_W + 1)'(asym_err_r);
+  assign df_sum = (TED_ERR_W + 1)'(df_err) + (TED_ERR_W + 1)'(asym_err_r);
+
+  always_comb begin
+    if (mm_sum > (TED_ERR_W + 1)'(ERR_MAX)) mm_word = ERR_MAX;
+    else if (mm_sum < (TED_ERR_W + 1)'(ERR_MIN)) mm_word = ERR_MIN;
+    else mm_word = err_t'(mm_sum);
+
+    if (df_sum > (TED_ERR_W + 1)'(ERR_MAX)) df_word = ERR_MAX;
+    else if (df_sum < (TED_ERR_W + 1)'(ERR_MIN)) df_word = ERR_MIN;
+    else df_word = err_t'(df_sum);
+  end
 
   always_ff @(posedge i_clk) begin
-    if (word_sum > (TED_ERR_W + 1)'(ERR_MAX)) begin
-      word_err_r <= ERR_MAX;
-    end else if (word_sum < (TED_ERR_W + 1)'(ERR_MIN)) begin
-      word_err_r <= ERR_MIN;
-    end else begin
-      word_err_r <= err_t'(word_sum);
-    end
+    word_err_r <= decided ? mm_word : df_word;
   end
 
   always_ff @(posedge i_clk) begin
