@@ -1463,6 +1463,7 @@ module tb_mrd_top;
   `include "tb_mrd_top_nco.svh"
   `include "tb_mrd_top_slip.svh"
   `include "tb_mrd_top_gaps.svh"
+  `include "tb_mrd_top_refill.svh"
 
   // Every core test and every group runs in a process of its own. Verilator
   // inlines each task into the process that calls it, and the g++ time of a
@@ -1503,7 +1504,7 @@ module tb_mrd_top;
   `MRD_CORE_TEST("nco_rewrite", test_nco_rewrite())
   `MRD_CORE_TEST("slip_offsets", test_slip_offsets())
 
-  localparam int unsigned GROUPS = 7;
+  localparam int unsigned GROUPS = 8;
   bit group_go[GROUPS];
   bit group_done[GROUPS];
   bit group_handled[GROUPS];
@@ -1548,6 +1549,12 @@ module tb_mrd_top;
     wait (group_go[6]);
     run_gaps_test(test_name, group_handled[6]);
     group_done[6] = 1'b1;
+  end
+
+  initial begin
+    wait (group_go[7]);
+    run_refill_test(test_name, group_handled[7]);
+    group_done[7] = 1'b1;
   end
 
   initial begin
@@ -1618,6 +1625,7 @@ module tb_mrd_top;
     setup_modes_test(test_name);
     setup_nco_test(test_name);
     setup_gaps_test(test_name);
+    setup_refill_test(test_name);
     pattern_rng   = new(seed + 99);
     scoreboard_on = 1'b0;
 `ifdef MRD_TOP_SCOREBOARD
@@ -1650,6 +1658,8 @@ module tb_mrd_top;
       ) + nco_test_cycles(
           test_name
       ) + gaps_test_cycles(
+          test_name
+      ) + refill_test_cycles(
           test_name
       );
 

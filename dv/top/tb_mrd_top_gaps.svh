@@ -146,11 +146,13 @@ int unsigned fill_turns[2];
 longint fill_off[2];
 longint fill_watched;
 
-function automatic void fill_watch_start(longint source);
+// A framed output under noise starts from turn 0, because its first decision
+// may be an error
+function automatic void fill_watch_start(longint source, int first_turn = -1);
   fill_watch_from = source;
   fill_watched = 0;
   for (int o = 0; o < 2; o++) begin
-    fill_turn[o]  = -1;
+    fill_turn[o]  = first_turn;
     fill_run[o]   = 0;
     fill_turns[o] = 0;
     fill_off[o]   = 0;
