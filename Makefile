@@ -549,7 +549,7 @@ ber: ## SNR gap of the RTL to the floating-point model at BER 1e-3, both formats
 
 # Formats 0 (QPSK) and 1 (16QAM); the offsets sweep (0, 1e-3] at both signs
 SLIP_FORMATS ?= 0 1
-SLIP_DFTS ?= 2.5e-4 -2.5e-4 5e-4 -5e-4 6.5e-4 -6.5e-4 8e-4 -8e-4 1e-3 -1e-3 6.66e-4 -6.68e-4 -7.15e-4 -8.45e-4
+SLIP_DFTS ?= 5e-5 -5e-5 1e-4 -1e-4 2.5e-4 -2.5e-4 5e-4 -5e-4 6.5e-4 -6.5e-4 8e-4 -8e-4 1e-3 -1e-3 6.66e-4 -6.68e-4 -7.15e-4 -8.45e-4
 SLIP_SYMBOLS ?= 4194304
 # A run of 2^22 symbols took about a minute at 16
 SLIP_TIMEOUT ?= 7200

@@ -554,7 +554,7 @@ only the specification, and gave rows X4 to X8.
      - Each block gives a head and a tail direction sample, and the vote
        holds the last 1023 of them.
      - ``top_qpsk_slip_offsets`` (-7.15e-4, 2.5e-4, -5e-4, 8e-4, -1e-3) and
-       ``make slip`` (2^22 symbols per polarization at 14 offsets of both
+       ``make slip`` (2^22 symbols per polarization at 18 offsets of both
        signs, both formats).
    * - X2
      - 16QAM at 16.88 dB, dfTs = +6.66e-4 and -6.68e-4. One SBPS estimate
@@ -676,7 +676,7 @@ linewidth, and gave rows X10 to X14.
      - None yet. Taking the settled advance out of ``D2`` while the tracking
        spread is zero (``D2 = 2(φh - φ) + 2δ`` once ``n`` is 4) gave no slip
        in the same runs. It is listed in the known issues.
-     - None.
+     - ``top_gap_refill_*``, which fail on this RTL and are marked known.
    * - X11
      - An estimate ``e`` off its neighbours enters two pairs, as ``Δ + e``
        and ``Δ - e``, and once ``|Δ| + |e|`` reaches π/4 one of the two steps

@@ -26,7 +26,7 @@ listed in the README.
        Verible formatting of ``rtl/`` and ``dv/``.
      - yes
    * - ``make test``
-     - The 255 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
+     - The 257 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
        128, and the top level at 16 and its short runs at 128.
      - yes
    * - ``make coverage-report``
@@ -50,12 +50,12 @@ listed in the README.
        change is equivalent.
      - yes
    * - ``make test-long``
-     - The 218 entries of ``dv/tests/list_long``: the top level at 32 and
+     - The 222 entries of ``dv/tests/list_long``: the top level at 32 and
        64, the rest of the top-level tests at 128, the long runs of the
        adaptation loop at 128, the unit tests at 64,
        the long settings sweeps, adaptation at other clock offsets, the
        frequency acquisition sweep, and the entries of ``make slip-fest``
-       and ``make false-lock``. Four entries are marked known.
+       and ``make false-lock``. Eight entries are marked known.
      - no
    * - ``make ber``, ``make slip``, ``make slip-fest``, ``make false-lock``
      - The long runs of 2^20 and 2^22 symbols (Long runs below), at 16 and
@@ -444,7 +444,18 @@ errors, SLIPS 38/38 and 8,581 scoreboard mismatches.
      - 0 of 8
 
 A run took 12 to 17 CPU s at 16, 10 to 15 CPU s at 128 at -Os and 103 CPU s
-for ``top_gap_fill_mixed_p128`` at -O0. ``top_gap_offset_qpsk``,
+for ``top_gap_fill_mixed_p128`` at -O0.
+
+The ``top_gap_refill_*`` tests put 5% to 10% invalid words inside repeated
+refills of the spread average (``AVG_LOG2`` 9 to 8 and back, 40 refills in
+``dv/tests/list``, 80 or 120 in ``dv/tests/list_long``) with noise at the SNR
+of BER 1e-3 and 0.5 MHz linewidth at dfTs = ±1e-3. They fail on a turn of an
+output against the line, on SLIPS, and on a BER of valid words above the
+floating-point model's at 0.2 dB less SNR (``MODEL_BER``, command in the
+list). With ``+SCOREBOARD=1`` every decision word must equal the model's.
+On this RTL the two runs at 16 in ``dv/tests/list`` turn an output in
+refills 1 and 11 (30 and 47 CPU s), so all six are marked known
+(:doc:`design_review`, X10). ``top_gap_offset_qpsk``,
 ``top_gap_offset_16qam`` and ``top_valid_gap`` passed on the same tree.
 
 The estimator tests at the top read ``FREQ_EST`` every 16 cycles and check
@@ -948,7 +959,7 @@ residual offset up to |dfTs| = 1e-3 with 0.5 MHz total linewidth. It holds
 at the SNR of BER 1e-3, which ``make ber`` puts at 9.95 dB for QPSK and
 16.88 dB for 16QAM, and every slip run uses these two figures.
 ``make slip`` sweeps the offset over the whole range at both signs. It
-runs each format at dfTs = ±2.5e-4, ±5e-4, ±6.5e-4, ±8e-4 and ±1e-3, and
+runs each format at dfTs = ±5e-5, ±1e-4, ±2.5e-4, ±5e-4, ±6.5e-4, ±8e-4 and ±1e-3, and
 at +6.66e-4, −6.68e-4, −7.15e-4 and −8.45e-4, where shorter runs have
 slipped, with 2^22 symbols per polarization at each offset, at 16 and 128.
 Each run starts from reset with the register defaults, the front end off,
@@ -1522,10 +1533,10 @@ earlier build. Each is also a line of the known issues in the README.
        which takes far longer than a top-level run. These are covered in
        ``tb_mrd_ctl`` only, with the maxima taken from its register table.
    * - carrier recovery
-     - Gaps inside a refill of the spread average with noise, and runs of
-       blocks without an estimate right after the first pair that follows a
-       new frequency (:doc:`design_review`, X10 and X13). The gap tests run
-       without noise. ``top_16qam_sweep_gaps`` of ``dv/tests/list_long``
+     - Runs of blocks without an estimate right after the first pair that
+       follows a new frequency (:doc:`design_review`, X13). Gaps inside a
+       refill with noise run in ``top_gap_refill_*``, which slip on this RTL
+       and are marked known (X10). ``top_16qam_sweep_gaps`` of ``dv/tests/list_long``
        stays known, because with ``AVG_LOG2`` 0 to 5 the tracking spread of
        a 16QAM line is far from the advance and the blocks without an
        estimate that it predicts err. ``top_16qam_latency_dfts`` and

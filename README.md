@@ -116,7 +116,7 @@ make coverage   # make test, then line, branch and cover-point coverage of rtl/
 make ci         # everything CI runs
 make test-long  # dv/tests/list_long: the top level at 32, 64 and 128, long sweeps
 make ber        # SNR gap to the floating-point model at BER 1e-3
-make slip       # cycle slips over 2^22 symbols at 14 offsets in (0, 1e-3], both signs
+make slip       # cycle slips over 2^22 symbols at 18 offsets in (0, 1e-3], both signs
 make slip-fest  # slips over 2^22 symbols with the estimator every 100 us
 make false-lock # false losses of lock and false slips over 2^22 symbols at BER 1e-3
 make synth      # hierarchical synthesis and slow-corner timing at 128, large units as slices
@@ -136,7 +136,7 @@ first, and `make netlist-read` needs no synthesis.
 |---|---|---|---|
 | Latency L at 16, 32, 64, 128 | 61, 59, 58, 58 cycles, constant in every tested setting and sweep step | at most 64 | `make test TEST=top_qpsk_latency_p128`, `make test-long` |
 | BER gap to the floating-point model at BER 1e-3, 2^20 symbols a point | QPSK 0.00 dB, 16QAM 0.00 dB at 16 and 128 (RTL at BER 1e-3: QPSK 9.95 dB, 16QAM 16.88 dB at 16 and 16.89 dB at 128) | 0.2 dB | `make ber` |
-| Cycle slips over 2^22 symbols per polarization at \|dfTs\| up to 1e-3, 0.5 MHz, SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none at 16 and at 128 at any of 14 offsets (±2.5e-4, ±5e-4, ±6.5e-4, ±8e-4, ±1e-3, +6.66e-4, −6.68e-4, −7.15e-4, −8.45e-4) in either format (SLIPS 0/0 and no rotation in the checker, about 4.13 million symbols per run counted after lock; BER at 16 1.03e-3 to 1.07e-3 in QPSK and 1.06e-3 to 1.30e-3 in 16QAM, at 128 1.03e-3 to 1.07e-3 and 1.08e-3 to 1.33e-3). Both sizes ran on commit 437f9d1, whose RTL is this tree's (630 s at 16 and 772 s at 128) | none | `make slip LONG_PARALLEL=16`, `make slip LONG_PARALLEL=128` |
+| Cycle slips over 2^22 symbols per polarization at \|dfTs\| up to 1e-3, 0.5 MHz, SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none at 16 and at 128 at any of 18 offsets (±5e-5, ±1e-4, ±2.5e-4, ±5e-4, ±6.5e-4, ±8e-4, ±1e-3, +6.66e-4, −6.68e-4, −7.15e-4, −8.45e-4) in either format (SLIPS 0/0 and no rotation in the checker, about 4.13 million symbols per run counted after lock; BER at 16 1.01e-3 to 1.07e-3 in QPSK and 1.005e-3 to 1.30e-3 in 16QAM, at 128 1.007e-3 to 1.07e-3 and 1.005e-3 to 1.33e-3). The 14 offsets from ±2.5e-4 on ran on commit 437f9d1 (630 s at 16 and 772 s at 128) and the four below on commit 6ee3aaa (1,262 s for both sizes). The RTL of both is this tree's but for the error sum of mrd_ted, which was restructured with the same values | none | `make slip LONG_PARALLEL=16`, `make slip LONG_PARALLEL=128` |
 | Spread at zero residual, AVG_LOG2 = 9, QPSK 9.8 dB and 16QAM 16.5 dB | every spread below the 0.1 rad deadzone at 16, 64 and 128 | deadzone engages | `make test TEST=cr_deadzone_zero_residual_p128` |
 | Forced slips at every pilot position | data restored, no extra slip, at 16 and 128 | within two frames | `make test TEST=slip_sweep_p128` |
 | SBPS noise-free error, about 40,000 blocks per size | within the bound plus the input rounding angle | π/(4·2^M) | `make test TEST=cr_sbps_bound_p16` |
@@ -226,18 +226,18 @@ reports were not kept.
 | Unit | Laid out | Cells | Area (µm²) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---:|---:|---:|---:|---:|---:|---:|
 | mrd_ctl | whole, `PARALLEL` 16 | 10,624 | 1,195 | 53% | +53.7 (0) | +257.7 (0) | +87.7 (0) | +12.6 (0) |
-| mrd_fe | `mrd_fe_dc`, `PARALLEL` 16, the DC removal with the unit's slowest path (area not recorded) | 4,689 | | | +214.9 (0) | +730.3 (0) | +90.0 (0) | +15.8 (0) |
-| mrd_fe | `mrd_fe_skew_slot`, one of the 32 skew filter slots (area not recorded) | 7,116 | | | +55.6 (0) | +646.1 (0) | +85.3 (0) | +12.3 (0) |
-| mrd_nco | `mrd_nco_rot`, one rotation slot of 16 (area not recorded) | 9,537 | | | +119.8 (0) | +681.2 (0) | +91.8 (0) | +12.7 (0) |
+| mrd_fe | `mrd_fe_dc`, `PARALLEL` 16, the DC removal with the unit's slowest path | 4,689 | 538 | 55% | +214.9 (0) | +730.3 (0) | +90.0 (0) | +15.8 (0) |
+| mrd_fe | `mrd_fe_skew_slot`, one of the 32 skew filter slots | 7,116 | 877 | 44% | +55.6 (0) | +646.1 (0) | +85.3 (0) | +12.3 (0) |
+| mrd_nco | `mrd_nco_rot`, one rotation slot of 16 | 9,537 | 1,130 | 42% | +119.8 (0) | +681.2 (0) | +91.8 (0) | +12.7 (0) |
 | mrd_eqad | `mrd_eqad_step`, `POSITIONS` 4, the tap step at the four positions of 16 (area not recorded) | 37,692 | | | +371.8 (0) | +747.9 (0) | +72.9 (0) | +7.9 (0) |
 | mrd_fest | `mrd_fest_slice`, the power and peak stage and the X butterfly | 44,894 | 5,476 | 45% | +151.1 (0) | +750.8 (0) | +91.7 (0) | +8.8 (0) |
 | mrd_sbps | `mrd_sbps_rotate_slice`, `STAGE` 2, `LANES` 12, the stage-2 test rotations of 12 lanes with their cost sums and the stage compare | 36,682 | 4,580 | 43% | +556.1 (0) | +917.5 (0) | +87.7 (0) | +15.4 (0) |
 | mrd_sbps | `mrd_sbps_slice`, the decisions and cost sums of one stage slot of one engine | 42,476 | 5,386 | 51% | +543.4 (0) | +867.1 (0) | +79.2 (0) | +0.3 (0) |
 | mrd_eq | `mrd_eq_slice`, one complex filter of one output slot | 44,289 | 5,588 | 43% | +587.0 (0) | +891.9 (0) | +89.3 (0) | +15.7 (0) |
 | mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage (`mrd_spread_pow4` with its inputs registered) | 10,009 | 1,208 | 42% | +767.9 (0) | +974.1 (0) | +75.8 (0) | +15.7 (0) |
-| mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization (area not recorded) | 9,404 | | | +328.1 (0) | +775.7 (0) | +89.0 (0) | +10.6 (0) |
+| mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization | 9,404 | 1,226 | 46% | +328.1 (0) | +775.7 (0) | +89.0 (0) | +10.6 (0) |
 | mrd_pilot | `mrd_pilot_slice`, `PARALLEL` 16, the format select and slicers of the glue with their inputs registered (earlier budgets) | 11,447 | 1,508 | 51% | +1,030.2 (0) | +1,224.6 (0) | +80.6 (0) | +14.6 (0) |
-| mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization (earlier budgets, earlier RTL) | 8,481 | 1,025 | 40% | +122.2 (0) | +793.6 (0) | +89.5 (0) | +16.9 (0) |
+| mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 12,193 | 1,400 | 43% | +44.5 (0) | +635.6 (0) | +88.4 (0) | +15.8 (0) |
 | mrd_ted | whole, `PARALLEL` 16 (earlier budgets) | 52,033 | 6,747 | 42% | +99.4 (0) | +787.5 (0) | +71.4 (0) | +14.7 (0) |
 
 The flow's own final report, which takes one port latency spanning both
@@ -289,14 +289,15 @@ feature or a known weakness, with its reason.
   `CTRL.ACQUIRE` clear until eight pilots correct it. During a refill of the
   spread average each comparison carries one block of residual advance, so
   with noise at the SNR of BER 1e-3 and |dfTs| near 1e-3 a short run of
-  blocks without an estimate can slip (`doc/design_review.rst`, X10). Right
+  blocks without an estimate can slip (`doc/design_review.rst`, X10), which
+  `top_gap_refill_qpsk` and `top_gap_refill_16qam` show (known). Right
   after the first pair that follows a new frequency the advance is one step
   at full weight, so at a residual near zero a run of four or more such
   blocks can step the count wrongly (X13). Before that first pair the
   prediction has no drift, so a gap right after a manual NCO frequency that
   leaves a large residual slips as before (the rows with clears of the gap
-  table in `doc/carrier_recovery.rst`). The gap tests of the lists run
-  without noise and outside these cases.
+  table in `doc/carrier_recovery.rst`). The other gap tests of the lists
+  run without noise and outside these cases.
 - With a short spread average (`AVG_LOG2` 0 to 5) the tracking spread of a
   16QAM line comes from few samples and can be far from the residual advance
   (one sample read -2,171 angle units where the advance was about -800), and
