@@ -53,8 +53,8 @@ requirements (a few register writes, `CTRL.ACQUIRE`, a poll of
 `STATUS.LOCK`) reaches lock from the centre-spike taps with every plant
 impairment on, in both formats, at 16 and at 128.
 Release 1.0 is not declared. Sign-off is not complete: every unit meets
-the port budgets in `make synth` at 128, but the layouts at 16 of mrd_ted,
-`mrd_pilot_slice` and `mrd_unwrap_slice` are not yet signed off under them
+the port budgets in `make synth` at 128, but the layout at 16 of mrd_ted
+missed setup by 12.4 ps and has not been run again on its changed RTL
 (Results). Gaps of invalid words can still leave the quadrant count a
 quarter turn off in the cases of the known issues.
 `doc/test_plan.rst` says which checks run where and what is not tested.
@@ -213,15 +213,14 @@ The flow repairs against one latency that spans both corners
 flow's final report with it, then signs off each corner with the latency of
 its own routed tree (`syn/pnr_sta.tcl`). Slack in ps, with the number of
 violating endpoints in parentheses. Every layout below has no router DRC
-violation and every net routed. The rows marked "earlier budgets" were laid
-out under the earlier constraints, which gave every port 40% of the period
-and a minimum delay of 5%, so they are not signed off under the present
-ones. All other rows were laid out under the present `syn/constraint.sdc`
+violation and every net routed. Every row was laid out under the present `syn/constraint.sdc`
 and flow settings: mrd_ctl, `mrd_fest_slice` and `mrd_spread_slice` on
-commit 6e33c9b, whose files of those units equal this tree's, and the rows
-marked "area not recorded" on earlier commits whose files of those units and
-whose flow settings equal this tree's, where the area and utilization of the
-reports were not kept.
+commit 6e33c9b, `mrd_unwrap_slice` on 3ad5f6f, `mrd_pilot_slice` on
+6ee3aaa, and the other rows on earlier commits, in each case with the files
+of those units and the flow settings of this tree. The reports of
+`mrd_eqad_step` were not kept, so its area is not recorded. The layout of
+mrd_ted missed setup at the slow corner (below), and its RTL has been
+changed since.
 
 | Unit | Laid out | Cells | Area (µm²) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---:|---:|---:|---:|---:|---:|---:|
@@ -236,9 +235,9 @@ reports were not kept.
 | mrd_eq | `mrd_eq_slice`, one complex filter of one output slot | 44,289 | 5,588 | 43% | +587.0 (0) | +891.9 (0) | +89.3 (0) | +15.7 (0) |
 | mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage (`mrd_spread_pow4` with its inputs registered) | 10,009 | 1,208 | 42% | +767.9 (0) | +974.1 (0) | +75.8 (0) | +15.7 (0) |
 | mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization | 9,404 | 1,226 | 46% | +328.1 (0) | +775.7 (0) | +89.0 (0) | +10.6 (0) |
-| mrd_pilot | `mrd_pilot_slice`, `PARALLEL` 16, the format select and slicers of the glue with their inputs registered (earlier budgets) | 11,447 | 1,508 | 51% | +1,030.2 (0) | +1,224.6 (0) | +80.6 (0) | +14.6 (0) |
+| mrd_pilot | `mrd_pilot_slice`, `PARALLEL` 16, the format select and slicers of the glue with their inputs registered, core at 30% | 18,997 | 2,122 | 49% | +397.8 (0) | +799.6 (0) | +74.8 (0) | +13.8 (0) |
 | mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 12,193 | 1,400 | 43% | +44.5 (0) | +635.6 (0) | +88.4 (0) | +15.8 (0) |
-| mrd_ted | whole, `PARALLEL` 16 (earlier budgets) | 52,033 | 6,747 | 42% | +99.4 (0) | +787.5 (0) | +71.4 (0) | +14.7 (0) |
+| mrd_ted | whole, `PARALLEL` 16, on the RTL before its error sum was restructured (not signed off) | 56,663 | 7,088 | 44% | −12.4 (1) | +605.3 (0) | +83.9 (0) | +14.5 (0) |
 
 The flow's own final report, which takes one port latency spanning both
 corners, is more pessimistic than the sign-off above. It shows hold misses
@@ -249,10 +248,20 @@ the rows without an area. The hold repair after CTS may use buffers up to
 30% of the instances (70% for `mrd_pilot_slice`, which is mostly registered
 inputs, each padded for hold). mrd_ctl routed in 31 minutes,
 `mrd_fest_slice` in 65 minutes with a peak of 11 GB and `mrd_spread_slice`
-in 29 minutes, beside other runs. `mrd_pilot_slice` under the present
-budgets left global routing congested with a core of 40% utilization
-(overflow on M2 to M7), so `syn/config.mk` gives it 30%, and that layout
-has not been run yet.
+in 29 minutes, `mrd_unwrap_slice` in 18 minutes, `mrd_pilot_slice` in 54
+minutes and mrd_ted in 104 minutes with a peak of about 15 GB, beside other
+runs. `mrd_pilot_slice` left global routing congested at 40% and at 30%
+while its word registers had a port per bit, because each port path is
+padded for hold across the spread of the clock tree. Its wrapper now loads
+them as two chains from one symbol port per polarization
+(`syn/slices/mrd_pilot_slice.sv`), and its flow report shows a hold miss of
+−10.3 ps at the fast corner. The mrd_ted layout missed setup at the slow
+corner by 12.4 ps on one path from `i_mode` through the adder of the timing
+error into `word_err_r` (its flow report, with the latency that spans both
+corners, gives −113.9 ps setup and −23.4 ps hold). The RTL now saturates both error sums before the
+mode picks one, so that `i_mode` drives only the last multiplexer
+(`make synth UNIT=mrd_ted PARALLEL=16`: 51,563 cells, worst slack +492 ps,
+from `i_mode` into the loop filter). The layout has not been run on it.
 
 ## Known issues
 
@@ -391,9 +400,9 @@ feature or a known weakness, with its reason.
   takes effect, by a write of the old one still flags the block where the
   first would have started, so the spread average is emptied although the
   frequency does not change. At 64 and 128 each write gets its own block.
-- Sign-off under the present port budgets is incomplete. mrd_ted,
-  `mrd_pilot_slice` and `mrd_unwrap_slice` were laid out only under the
-  earlier 40% budgets (Results). The APB port of the block relies
+- Sign-off under the present port budgets is incomplete. The layout of
+  mrd_ted at 16 missed setup at the slow corner by 12.4 ps from `i_mode`,
+  and the layout of its changed RTL has not been run (Results). The APB port of the block relies
   on the SoC driving the bus from registers and capturing PREADY, PRDATA
   and PSLVERR in registers (`doc/interface.rst`, Ports).
 - mrd_unwrap meets the clock at 128 before placement with 0.1 ps of slack,
