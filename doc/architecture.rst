@@ -291,7 +291,10 @@ every input register of mrd_ted missed hold by the insertion delay. The
 flow's timing repair after CTS then runs in that step, and it may add buffers
 up to 30% of the instances instead of the flow's 20%, because a slice with
 registered inputs pads every input register for hold. mrd_pilot_slice is
-mostly such registers and needs about 60%, so its limit is 70%.
+mostly registers at its ports, and its limit is 70%. Its wrapper loads the
+word registers as two chains from one symbol port per polarization, because
+a port per register bit took six hold buffers a bit and congested global
+routing at 30% and 40% core utilization.
 
 The tree is much faster at the fast corner, and faster again once it is
 routed. In mrd_fest_slice the clock reaches the register clock pins at
