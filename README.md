@@ -72,22 +72,19 @@ coverage from those runs. The compiler cache is kept in
 `/var/cache/mrd-ccache`, outside the clone. Wall-clock limits are set for
 8 CPUs and grow by 8/nproc on fewer, because CI runs its steps side by side.
 
-On all 8 CPUs, beside a layout, a synthesis run and other builds (load
-average up to 28), a clean-clone `.ci/run` of commit 56e3a71 with an empty
-HOME and a partly warm compiler cache (1,810 hits, 1,251 misses) took
-2,204 s wall and 13,636 CPU s: 386 passed, 3 failed (`make test` 255 tests
-with 9,456 CPU s, coverage 4 checks, 27 of 27 formal jobs, 102 mutant kills
-and 8 proved equal with 3,210 CPU s, lint 28 jobs, elab 17 jobs). The three
-failures were wall-clock time-outs on the overloaded machine: the test
-`top_fest_period_p128` (600 s, after 330 CPU s), the elaboration of mrd_top
-at 16 and 128 (1,500 s each) and the equivalence proof of mutant M006
-(1,800 s). Run again on the same tree with the machine less loaded, both
-elaborations passed (511 s and 609 s), M006 was proved equal in 83 s and
-`top_fest_period_p128` passed in 662 s of one CPU. That is above the 600 s
-that the test limit then had, so the limit is now 900 s, and the whole
-`.ci/run` was not repeated with it.
-Coverage of that run: 99% of lines (2,484 of 2,513), 97% of branches
-(1,106 of 1,138) and 19 of 19 cover points. Its CPU time is above the
+On all 8 CPUs, beside other builds and long test runs (load average up to
+40), a clean-clone `.ci/run` of commit fd76ead with an empty HOME and a warm
+compiler cache (2,899 hits, 105 misses) took 1,951 s wall and 11,505 CPU s:
+386 passed, 2 failed (`make test` 257 tests with 8,577 CPU s and three known
+failures, coverage 4 checks, 27 of 27 formal jobs with 360 CPU s, 102 mutant
+kills and 9 proved equal with 1,808 CPU s, lint 28 jobs, elab 17 jobs). The
+two failures were wall-clock time-outs of the overloaded machine: the test
+`top_fest_period_p128` (900 s, after 600 CPU s) and the elaboration of
+mrd_top at 128 (1,500 s). On a quieter machine the earlier commit 56e3a71
+gave 662 s for that test and 609 s for that elaboration, and the landing
+run of its tree passed in 1,801 s.
+Coverage of that run: 99% of lines (2,485 of 2,515), 97% of branches
+(1,108 of 1,140) and 19 of 19 cover points. Its CPU time is above the
 10,800 CPU s that two cores give in 90 minutes. The same steps of commit
 c41942a took 9,660 CPU s beside a lighter load, with the unwrap chain proof
 at 128 that CI no longer runs.
