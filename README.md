@@ -82,7 +82,7 @@ two failures were wall-clock time-outs of the overloaded machine: the test
 `top_fest_period_p128` (900 s, after 600 CPU s) and the elaboration of
 mrd_top at 128 (1,500 s). On a quieter machine the earlier commit 56e3a71
 gave 662 s for that test and 609 s for that elaboration, and the landing
-run of its tree passed in 1,801 s.
+run of commit cdbe93b passed in 1,801 s.
 Coverage of that run: 99% of lines (2,485 of 2,515), 97% of branches
 (1,108 of 1,140) and 19 of 19 cover points. Its CPU time is above the
 10,800 CPU s that two cores give in 90 minutes. The same steps of commit
