@@ -153,7 +153,7 @@ first, and `make netlist-read` needs no synthesis.
 | Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,484 of 2,513), 97% of branches (1,106 of 1,138), 19 of 19 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
 | Mutants | 111 rows: 102 killed, 9 proved equal to the original (M006 timed out in the loaded CI run above and was proved in 83 s when run again), none waived (M142 by the tap-step walk job at 32 positions and M014 by the SBPS block-tracking job, both on the mutated copy, the others by Yosys at PARALLEL 16 or their only size); the fault of M029, dropped with its line, is back as M173 | survivors get a test or a proof, at most two waived | `make mutants` |
 | Synthesized netlists at 16 from X, Icarus | every control output known after reset in all eleven units, mrd_ctl, mrd_eqad, mrd_unwrap, mrd_nco, mrd_pilot and mrd_spread on this RTL (mrd_eq with its mac slots, mrd_sbps with its rotations and cost slots driven X, because Icarus cannot hold them) | all known | `make netlist-x UNIT=<unit>` |
-| Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors. On this RTL: mrd_ctl `ctl_p16` (1,048,799 cycles), mrd_eqad `eqad_p16` (4,652), mrd_unwrap `cr_unwrap_p16` (9,643), mrd_nco `nco_p16` (150,597), mrd_pilot `pilot_p16` (193,847), mrd_spread `cr_spread_p16` (20,034). On earlier trees whose logic is the same: mrd_sbps `cr_sbps_p16` in two parts after the cost fix (every cell but the rotations, 9,634 cycles and 3,340 angles, then the 14 rotations alone), mrd_fest `fest_floor_p16` (29,519), mrd_ted `ted_qpsk_p16` (68,575 cycles, `o_pi_code` equal to the RTL in every cycle with `NET_MODE=compare`), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest, `NET_RTL=` and `NET_ONLY=mrd_sbps_rotate` for mrd_sbps) |
+| Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors. On this RTL: mrd_ctl `ctl_p16` (1,048,799 cycles), mrd_eqad `eqad_p16` (4,652), mrd_unwrap `cr_unwrap_p16` (9,643), mrd_nco `nco_p16` (150,597), mrd_pilot `pilot_p16` (193,847), mrd_spread `cr_spread_p16` (20,034), mrd_ted `ted_qpsk_p16` (68,575 cycles). On earlier trees whose logic is the same: mrd_sbps `cr_sbps_p16` in two parts after the cost fix (every cell but the rotations, 9,634 cycles and 3,340 angles, then the 14 rotations alone), mrd_fest `fest_floor_p16` (29,519), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest, `NET_RTL=` and `NET_ONLY=mrd_sbps_rotate` for mrd_sbps) |
 | Unit test on the RTL as slang reads it for synthesis, at 16 | all eleven units pass with 0 errors (the same tests and cycles as the netlist runs), mrd_ctl, mrd_eqad, mrd_unwrap, mrd_nco, mrd_pilot and mrd_spread on this RTL and the others on earlier trees whose logic is the same | passes | `make netlist-read UNIT=<unit>` |
 | A preset at every offset of a commit marker's trip, then a commit at the next boundary | every decision equal to the model, the second commit launched in the cycle the spec gives, with the marker at symbols 24, 0 and 63 of a block at 16 and at slots 56 and 127 at 128 (offsets 0 to 30 at 128 can meet the boundary inside the trip) | as the spec | `make test TEST=top_preset_commit`, `top_preset_commit_first`, `top_preset_commit_last`, `top_preset_commit_p128`, `top_preset_commit_s127_p128` |
 | A format written after its announce word, with another shadow write just before the start of frame F + 2 | both commit in one launch at the announced start of F + 3, every decision equal to the model, at 16 and 128 (at 128 the RTL before the fix launched the other write at F + 2 and left the format pending) | as the spec | `make test TEST=top_format_late`, `top_format_late_p128`, `ctl_format_late_p128`, `ctl_announce_hold_p128` |
@@ -173,7 +173,7 @@ of `syn/constraint.sdc` changed from 40% of the period on every port to
 halves that add up to the period, with registered boundaries where one side
 is a register (`doc/architecture.rst`, Synthesis and layout). Every unit
 and slice below was timed under the present constraints and meets. Most
-ran on this RTL. mrd_fest, mrd_ted, mrd_cr_cfg, mrd_pilot, mrd_eqad_phase
+ran on this RTL. mrd_fest, mrd_cr_cfg, mrd_pilot, mrd_eqad_phase
 and the sbps glue, chain and stage-1 rotation ran on a tree that differs
 from it only in carrier-recovery files they do not contain, and mrd_eqad on
 the tree before its tap write took `i_preset_n` (with it, 994,611 cells and
@@ -194,7 +194,7 @@ machine, with a peak of 3.5 GB (OpenSTA on mrd_nco).
 | mrd_spread | 294,492 | 38,281 | +866 |
 | mrd_unwrap | 1,243,980 | 163,496 | +0.1 |
 | mrd_pilot | 596,368 | 72,118 | +111 |
-| mrd_ted | 51,239 | 6,544 | +320 |
+| mrd_ted | 51,563 | 6,579 | +492 |
 | mrd_ctl | 7,472 | 946 | +325 |
 
 Place and route at 16, 415 MHz, ASAP7, one unit or slice at a time,
