@@ -80,9 +80,9 @@ failures, coverage 4 checks, 27 of 27 formal jobs with 360 CPU s, 102 mutant
 kills and 9 proved equal with 1,808 CPU s, lint 28 jobs, elab 17 jobs). The
 two failures were wall-clock time-outs of the overloaded machine: the test
 `top_fest_period_p128` (900 s, after 600 CPU s) and the elaboration of
-mrd_top at 128 (1,500 s). On a quieter machine the earlier commit 56e3a71
-gave 662 s for that test and 609 s for that elaboration, and the landing
-run of commit cdbe93b passed in 1,801 s.
+mrd_top at 128 (1,500 s). Run again on the same clone once the load had
+fallen, the test passed in 590 s and the elaboration in 191 s, and the
+landing run of the earlier commit cdbe93b passed in 1,801 s.
 Coverage of that run: 99% of lines (2,485 of 2,515), 97% of branches
 (1,108 of 1,140) and 19 of 19 cover points. Its CPU time is above the
 10,800 CPU s that two cores give in 90 minutes. The same steps of commit
