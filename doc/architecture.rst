@@ -116,6 +116,11 @@ its data. Each unit delays it by exactly its own latency.
        effect yet. For example, writing NCO_FREQ with its own value flags
        nothing, and neither does clearing MANUAL and setting it again with
        no estimate or restart in between.
+   * - ``freq_step``, ``freq_far``
+     - With ``freq_new``: the change of the NCO's rotation per block that the
+       new frequency makes, and whether it is too large for the unwrapper to
+       carry its advance across (``carrier_recovery.rst``, Advance). Zero
+       without a flag.
    * - ``commit``, ``commit_slot``
      - New committed settings begin at this slot of this word.
 

@@ -275,12 +275,17 @@ the previous block's tracking spread :math:`\theta_p` and a quadrant count
 last block, in the frame of the count ``k``, and the lead/lag comparison of
 *Low Complexity Carrier Recovery System Design for Baudrate Sampled Coherent
 Datacenter Interconnects*, section II-C, is made against it. Every block,
-with an estimate or without, updates the state in symbol order.
+with an estimate or without, updates the state in symbol order. It also
+keeps an advance :math:`\delta`, the mean step of the SBPS angle from one
+block to the next (below), which the rules take as it stands after the
+block's new-frequency step and before the block's own pair.
 
 For a block with an SBPS estimate :math:`\hat\varphi` and tracking spread
 :math:`\theta_t`::
 
-  D2   = 2*(φh - φ) + θp + θt        (17 bits signed)
+  D2   = 2*(φh - φ) + θp + θt        when θt is not zero
+  D2   = 2*(φh - φ) + 2*δ            when θt is zero and b >= 2
+  D2   = 2*(φh - φ)                  when θt is zero and b < 2
   step = +1 when D2 > 16384, -1 when D2 < -16384, else 0
   k    = (k + step) mod 4
   φh   = φ + ((D2 - 32768*step + 2) >>> 2)     when θt is not zero
@@ -298,59 +303,85 @@ its neighbours under noise, and with the block's own angle as the history the
 comparison with the next block then crossed the threshold a second time and
 left the count a quarter turn off. The halfway history lags a drift that the
 prediction leaves out by one block's advance, so ``D2`` settles at four
-times the missing drift instead of twice. While the average fills
-(:math:`\theta_t` zero) that drift is the whole residual, so the history is
-then the block's own angle, as in the paper, and ``D2`` stays within twice
-the residual per block up to 1e-3. The history stays within ±16384, so
-16 bits signed hold it and 17 bits signed hold ``D2``.
+times the missing drift instead of twice.
 
-Each polarization also keeps an advance :math:`\delta` (14 bits signed), the
-angle :math:`\varphi_l` of the last block with an estimate, a pair flag and a
-pair count ``n`` (0 to 4), all zero after reset. The advance is the mean step
-of the SBPS angle from one block to the next, taken from pairs of
-consecutive blocks that both have an estimate. Every block updates them in
-symbol order, after a restart has acted on the history and count and before
-the prediction below:
+While the average fills (:math:`\theta_t` zero) the history is the block's
+own angle, as in the paper, and the advance stands in for the spread: ``D2``
+is twice the history moved on by one block's advance, minus the block's
+angle. Without it each comparison would carry one block of residual advance
+(0.4 rad at dfTs = 1e-3) and leave only :math:`\pi/4` minus that for noise.
+Before the first two batches of the advance are complete (``b < 2``) the
+advance is one or three steps of noisy angles, so the comparison then goes
+without it. The history stays within ±16384 and ``D2`` within ±57344, so
+16 bits signed hold the history and 17 bits signed hold ``D2``.
 
-1. When the block carries the NCO's new-frequency flag, :math:`\delta`, the
-   pair flag and ``n`` are cleared.
-2. A block with an estimate: when the pair flag is set, the step ``a`` is the
-   low 14 bits of :math:`\hat\varphi - \varphi_l` read as a signed number
-   (the step wrapped into ``[-8192, 8192)``), the shift ``s`` is 0, 1, 2, 2
-   or 3 for ``n`` = 0, 1, 2, 3 or 4, and::
+Advance
+~~~~~~~
 
-     δ = δ + ((a - δ + ((1 << s) >> 1)) >>> s)
-     n = min(n + 1, 4)
+Each polarization keeps the advance :math:`\delta` (14 bits signed), a batch
+sum ``U`` (22 bits signed), a batch count ``m`` (0 to 255), a batch size
+exponent ``b`` (0 to ``ADV_LOG2_MAX`` = 8), the angle :math:`\varphi_l` of
+the last block with an estimate and a pair flag, all zero after reset. Every
+block updates them in symbol order, after a restart has acted on the
+history and count:
+
+1. New frequency. When the block carries the NCO's new-frequency flag with
+   the step ``Δ`` (``freq_step``, below), :math:`\delta` becomes the low 14
+   bits of :math:`\delta - Δ` read as a signed number, ``U``, ``m`` and the
+   pair flag are cleared, and ``b`` is cleared as well when the flag's
+   ``freq_far`` bit is set.
+2. The block's comparison or prediction takes :math:`\delta` now.
+3. A block with an estimate: when the pair flag is set, the step ``a`` is
+   the low 14 bits of :math:`\hat\varphi - \varphi_l` read as a signed
+   number (the step wrapped into ``[-8192, 8192)``), and::
+
+     U = U + a
+     m = m + 1
+     when m = 2^b:  δ = (U + ((1 << b) >> 1)) >>> b,  U = 0,  m = 0,
+                    b = min(b + 1, ADV_LOG2_MAX)
 
    Then :math:`\varphi_l = \hat\varphi` and the pair flag is set.
-3. A block without an estimate clears the pair flag.
+4. A block without an estimate clears the pair flag.
 
-So the first pair after a clear sets the advance to its step, and the
-weight falls to 1/8 from the fifth pair on. The advance stays within
-``[-8192, 8191]``. A restart leaves the advance, :math:`\varphi_l`, the pair
-flag and ``n`` as they are, because it does not change the frequency in
-force by itself. With ``NCO_CTRL.MANUAL`` clear a restart puts the zero
-frequency in force, and its new-frequency flag clears them.
+The advance is thus the rounded mean of the steps of the last complete
+batch, and the batches grow from one pair after reset to 256. The steps of a
+batch come from consecutive blocks, so their sum is the last angle minus the
+first, and the mean carries the noise of two SBPS angles divided by the
+batch size. The mean of steps in ``[-8192, 8191]`` stays in that range, and
+``U`` stays within :math:`\pm 2^{21}`.
+
+The NCO turns a line offset of ``F`` (turns per symbol times 2^24, as
+``NCO_FREQ``) into zero, so the angle advances per block by a quarter of
+the residual, and a new frequency changes the advance by a quarter of its
+change. mrd_nco sends, with the flag, ``freq_step`` = the low 14 bits of
+``(F_new - F_old + 2) >>> 2`` read as a signed number, where ``F_old`` is the
+frequency of the block before the flagged one, and ``freq_far`` set when
+that rounded change lies outside ``[-8192, 8191]``. A change that small
+leaves the advance right in the new frequency, modulo a quarter turn as the
+SBPS angle itself, so the prediction needs no new pair. The step across the
+flagged block mixes the two frequencies and is not used (the pair flag is
+cleared), and the batch starts again. A far change (0.49 turn per block or
+more, :math:`|dfTs| > 1.95 \cdot 10^{-3}`) comes from acquisition, a restart
+or a manual write far from the line's offset, where the old advance can be
+noise, so the batches start again from one pair. A restart leaves the
+advance and its batch as they are, because it does not change the frequency
+in force by itself. With ``NCO_CTRL.MANUAL`` clear a restart puts the zero
+frequency in force, and its flag acts as above.
+
+Prediction
+~~~~~~~~~~
 
 A block without an estimate (an invalid block) has its middle phase
-predicted from the history::
+predicted from the history and the advance::
 
-  c    = θt + ((θt * COAST_GAIN + 512) >>> 10)     when θt is not zero
-  c    = δ                                        when θt is zero
-  a    = φh + c
+  a    = φh + δ
   step = +1 when a >= 8192, -1 when a < -8192, else 0
   k    = (k + step) mod 4
   φh   = a - 16384*step
   θp   = θt
 
-The tracking spread is the phase change from the head to the tail of a block,
-and the step from one block's middle to the next is 64 symbols, so ``c``
-scales it by 64 over the mean head-to-tail distance. The advance is already
-a step from middle to middle. ``COAST_GAIN`` is 16 in
-QPSK and, in 16QAM, 16, 27, 35 or 41 for ``RING_L`` 1 to 4, taken from the
-block's own ``FORMAT`` and ``RING_L``, because the head
-and tail are the first and last qualifying symbols among ``RING_L`` at each
-edge (mean distances 63, 62.33, 61.86 and 61.53 symbols).
+Sections
+~~~~~~~~
 
 The block is split into ``N = 1 << SPREAD.SECTIONS`` sections (1, 2, 4, 8 or
 16) of ``64/N`` symbols. Its angle :math:`\varphi_c` is :math:`\hat\varphi`
@@ -383,109 +414,41 @@ four or two words, and the valid words of a block with one invalid word are
 still decided with the predicted angle. With one word in ten invalid at 16,
 a third of the blocks have no estimate (1 - 0.9^4).
 
-The prediction follows a residual frequency offset through a run of blocks
-without an estimate, because the tracking spread has no deadzone. Its error
-grows with the run by the error of ``c`` per block. That error comes from the
-spread average itself and from ``COAST_GAIN``, which assumes random data at
-the block edges. When the pilot falls within ``RING_L`` symbols of a block
-edge in 16QAM, the head or tail is the pilot more often and the mean distance
-is longer (62.43 symbols for the pilot at symbol 0 with ``RING_L`` 3), so the
-prediction gains about 0.004 rad per block at dfTs = 1e-3.
+The prediction moves the history by the advance once per block, so after a
+run of ``g`` blocks without an estimate its error is ``g`` times the error
+of the advance, plus whatever the carrier phase did that no drift describes.
+The advance is a mean over up to 256 consecutive steps, so its error from
+noise on the SBPS angles is that of two angles divided by the batch size.
+At a residual of zero the steps average to zero and a run keeps the phase.
+The tracking spread is no such estimate. Its magnitude comes from the
+arccos of an average of a few head and tail samples and its sign from the
+vote, so at a small residual it has a floor from the noise of the average
+(about 90 angle units at 20 dB with 512 samples) and a random sign, and a
+prediction built from it drifts by that much every block. The advance
+also does not depend on ``AVG_LOG2``, so a short spread average, whose
+tracking spread in 16QAM comes from few samples, does not move the
+prediction.
 
-Right after the spread sums are cleared (a new frequency, a restart, reset or
-a change of ``AVG_LOG2``) the tracking spread is zero until the average has
-filled again (``2^AVG_LOG2`` samples), and a block without an estimate is
-then predicted with the advance. The tracking spread is also zero after the
-fill while the vote is empty, or when a small spread rounds to zero, and
-such a block is predicted with the advance as well. A prediction without
-drift would move the next comparison by ``(g + 1)`` blocks of residual
-advance after a run of ``g`` blocks without an estimate, and step the count
-wrongly once that exceeds :math:`\pi/4` (without noise ``g >= 3`` at
-dfTs = 5e-4 and ``g >= 1`` at 1e-3). The advance is taken from the SBPS
-angles alone, so it does not wait for the spread average. A change of
-``AVG_LOG2`` and a restart leave it as it is. A new frequency clears it,
-and it then follows the new residual from the first pair of consecutive
-blocks with estimates. Until that first pair the prediction has no drift,
-so a run of blocks without an estimate right after a new frequency can
-still step the count wrongly at a large residual. After a new estimate the
-residual is small, but with a manual NCO frequency it need not be.
-
-The advance carries the noise of the SBPS angles, which the prediction adds up
-over a run. At a residual near zero a long run of blocks without an estimate
-while the tracking spread is zero can therefore step the count wrongly where a
-prediction without drift would not, and the risk grows with the length of the
-run. It is largest right after the first pair, whose single step sets the
-advance at full weight, so there a run of four blocks can already step the
-count wrongly. The same holds for a 16QAM estimate far off its neighbours. One
-0.6 rad off moves the advance by at most a quarter of that once ``n`` has
-reached 2, as long as the step with the error stays within :math:`\pi/4`. At
-dfTs = 1e-3 an error of 0.38 rad or more wraps one of its two steps by a
-quarter turn, and the advance then moves by more.
-
-While the average refills, the history is the block's own angle, so the
-comparison of each block with an estimate carries one block of residual
-advance and leaves :math:`\pi/4 - 2\pi \cdot 64\,|dfTs|` for noise (0.38 rad
-at 1e-3). The prediction across a run does not change that, so with noise at
-the SNR of BER 1e-3 and a residual near ±1e-3 a run of blocks without an
-estimate inside a refill can still slip. Once the tracking spread is available it takes
-over, so the prediction after the fill follows the ``COAST_GAIN`` rule above.
+What no prediction follows is the phase noise of the lasers. At 0.5 MHz
+total linewidth and 53.125 GBd the carrier phase walks by 0.062 rad rms per
+block, so across a run of ``g`` blocks it moves by :math:`0.062\sqrt{g}`
+rad rms, and runs of a few tens of blocks reach :math:`\pi/4` with a
+probability that a prediction cannot lower. The advance lags a residual
+that changes without a new-frequency flag by up to two batches (768
+blocks at full size), and right after reset or a far new frequency it
+rests on a few pairs: the first batch is one step at full weight.
 
 The floating-point model follows the same rule. The table gives its bit
 errors with random invalid words after the first 2^17 symbols, no noise and
-the register defaults. The first three rows come from runs in which nothing
-clears the spread sums after the first fill, so no gap falls inside a fill.
-The last two add a clear every 1024 blocks from the first gap on, a new
-frequency and a change of ``AVG_LOG2`` (9 to 8 and back) in turn, with the
-residual unchanged. Their slips, and all of their errors but a few in 16QAM
-at 1e-3, come from runs right after a new frequency, before its first pair
-of blocks with estimates, where the prediction has no drift. With the
-``AVG_LOG2`` changes alone (``--clears avg``) the same runs give no slip and
-3 bit errors in all, in predicted 16QAM blocks at 1e-3 with 20% invalid
-words.
+the register defaults, and in the clear rows a clear every 1024 blocks from
+the first gap on, a new frequency and a change of ``AVG_LOG2`` (9 to 8 and
+back) in turn, with the residual unchanged.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Format, PARALLEL
-     - dfTs
-     - Invalid words
-     - Bits compared
-     - Errors, slips, losses
-   * - QPSK, 16
-     - 1e-4, 2e-4, 5e-4, 1e-3
-     - 0 to 20%
-     - 5.58e7
-     - 0
-   * - 16QAM, 16
-     - 1e-4, 2e-4, 5e-4, 1e-3
-     - 0 to 20%
-     - 1.12e8
-     - 0
-   * - QPSK, 128
-     - 2e-4, 5e-4, 1e-3
-     - 5%, 10%
-     - 8.6e6
-     - 0
-   * - QPSK, 16, clears
-     - 1e-4, 2e-4, 5e-4, 1e-3
-     - 0 to 20%
-     - 1.30e8
-     - BER up to 3.4e-3 at 5e-4 and 6.3e-3 at 1e-3, none at 1e-4 and
-       2e-4 (100 slips in all, no loss)
-   * - 16QAM, 16, clears
-     - 1e-4, 2e-4, 5e-4, 1e-3
-     - 0 to 20%
-     - 2.60e8
-     - BER up to 3.7e-5 at 2e-4, 2.5e-3 at 5e-4 and 4.3e-3 at 1e-3, none
-       at 1e-4 (98 slips in all, none below 5e-4, no loss)
+GAP_TABLE
 
 The figures come from::
 
-  python3 dv/model/mrd_gap_errors.py --format 0
-  python3 dv/model/mrd_gap_errors.py --format 1
-  python3 dv/model/mrd_gap_errors.py --format 0 --parallel 128 --dfts 2e-4 5e-4 1e-3 --invalid 0.05 0.1 --seeds 1
-  python3 dv/model/mrd_gap_errors.py --format 0 --symbols 1048576 --clear-blocks 1024
-  python3 dv/model/mrd_gap_errors.py --format 1 --symbols 1048576 --clear-blocks 1024
+GAP_COMMANDS
 
 Configuration per block
 -----------------------

@@ -224,6 +224,11 @@ package mrd_pkg;
     logic valid;
     logic first;
     logic [BLOCKS_MAX-1:0] freq_new;
+    // With a new-frequency flag: the change of the NCO rotation per block,
+    // rnd((f_new - f_old), 2) in angle units wrapped to 14 bits, and whether
+    // that change lies outside [-8192, 8191] before the wrap
+    logic signed [ANGLE_W-3:0] freq_step;
+    logic freq_far;
     logic commit;
     logic [6:0] commit_slot;
   } mrd_side_t;
