@@ -23,10 +23,8 @@ package mrd_cr_model_pkg;
   localparam longint CR_LIMIT = longint'(1) << (CR_W - 1);
   localparam longint SYM_LIMIT = longint'(1) << (SYM_W - 1);
 
-  // Spread vote and coasting prediction
+  // Spread vote
   localparam int unsigned MODEL_VOTE_LEN = 1023;
-  localparam int unsigned COAST_GAIN_QPSK = 16;
-  localparam int unsigned COAST_GAIN_16QAM[RING_L_MAX] = '{16, 27, 35, 41};
 
   // Spread magnitude from the sine near zero
   localparam longint SINE_FROM_COSINE = 4032;
@@ -411,13 +409,12 @@ package mrd_cr_model_pkg;
 
   // Unwrap
 
-  function automatic int coast_gain(mrd_cr_cfg_t cfg);
-    if (cfg.format == FMT_QPSK) return int'(COAST_GAIN_QPSK);
-    return int'(COAST_GAIN_16QAM[int'(cfg.ring_l)-1]);
-  endfunction
+  localparam int ADV_LOG2_MAX = 8;
 
-  // Shift of the advance update by pair count
-  localparam int ADVANCE_SHIFT[5] = '{0, 1, 2, 2, 3};
+  // Low 14 bits read as a signed number
+  function automatic int wrap_advance(longint v);
+    return int'(((v + 8192) & 16383) - 8192);
+  endfunction
 
   class mrd_cr_unwrap_state;
     // History angle, previous tracking spread and quadrant count
@@ -425,16 +422,20 @@ package mrd_cr_model_pkg;
     int track_prev;
     int quad;
 
-    // Advance, angle of the last block with an estimate, pair flag and count
+    // Advance, its batch, and the angle of the last block with an estimate
     int advance;
+    longint batch_sum;
+    int batch_count;
+    int batch_log2;
     int phi_last;
     bit pair;
-    int pairs;
 
-    // Last block: its step, D2 or the prediction a, and the angle and spread
-    // its sections are turned by
+    // Last block: its step, D2 or the prediction a, the advance and batch
+    // exponent it took, and the angle and spread its sections are turned by
     int step;
     longint compare;
+    int advance_used;
+    int batch_log2_used;
     int phi;
     int theta;
 
@@ -444,13 +445,16 @@ package mrd_cr_model_pkg;
 
     function void reset();
       restart();
-      advance  = 0;
-      phi_last = 0;
-      pair     = 0;
-      pairs    = 0;
+      advance     = 0;
+      batch_sum   = 0;
+      batch_count = 0;
+      batch_log2  = 0;
+      phi_last    = 0;
+      pair        = 0;
     endfunction
 
-    // A restart keeps the advance, because the frequency in force stays
+    // A restart keeps the advance and its batch, because the frequency in
+    // force stays
     function void restart();
       history    = 0;
       track_prev = 0;
@@ -461,39 +465,52 @@ package mrd_cr_model_pkg;
       theta      = 0;
     endfunction
 
-    // Advance ahead of the history
-    function void update_advance(bit est_valid, int phi_new, bit freq_new);
-      if (freq_new) begin
-        advance = 0;
-        pair = 0;
-        pairs = 0;
-      end
+    // New frequency: carry the advance across by the NCO step
+    function void advance_flag(int freq_step, bit freq_far);
+      advance = wrap_advance(longint'(advance) - longint'(freq_step));
+      batch_sum = 0;
+      batch_count = 0;
+      pair = 0;
+      if (freq_far) batch_log2 = 0;
+    endfunction
+
+    // Batch of innovations after the block's comparison or prediction
+    function void advance_pair(bit est_valid, int phi_new);
       if (!est_valid) begin
         pair = 0;
         return;
       end
-
-      // Full weight on the first pair, down to 1/8 from the fifth
       if (pair) begin
-        int a = ((phi_new - phi_last + 8192) & 16383) - 8192;
-        int shift = ADVANCE_SHIFT[pairs];
-        advance = advance + ((a - advance + ((1 << shift) >> 1)) >>> shift);
-        if (pairs < 4) pairs++;
+        batch_sum += longint'(wrap_advance(
+            longint'(phi_new) - longint'(phi_last) - longint'(advance)
+        ));
+        batch_count++;
+        if (batch_count == (1 << batch_log2)) begin
+          advance = wrap_advance(longint'(advance) +
+                                 ((batch_sum + ((longint'(1) << batch_log2) >> 1)) >>> batch_log2));
+          batch_sum = 0;
+          batch_count = 0;
+          if (batch_log2 < ADV_LOG2_MAX) batch_log2++;
+        end
       end
       phi_last = phi_new;
       pair = 1;
-      if (advance < -8192 || advance > 8191)
-        $error("mrd_cr_model: advance %0d out of [-8192, 8191]", advance);
+      if (batch_sum < -(longint'(1) << 21) || batch_sum >= (longint'(1) << 21))
+        $error("mrd_cr_model: batch sum %0d out of 22 bits", batch_sum);
     endfunction
 
     // One block in symbol order; returns its quadrant step
-    function int update(bit est_valid, bit freq_new, int phi_new, int theta_new, int track_new,
-                        mrd_cr_cfg_t cfg);
-      update_advance(est_valid, phi_new, freq_new);
+    function int update(bit est_valid, bit freq_new, int freq_step, bit freq_far, int phi_new,
+                        int theta_new, int track_new);
+      if (freq_new) advance_flag(freq_step, freq_far);
+      advance_used = advance;
+      batch_log2_used = batch_log2;
+
       step = 0;
       if (est_valid) begin
-        compare = 2 * (longint'(history) - longint'(phi_new)) + longint'(track_prev) +
-            longint'(track_new);
+        compare = 2 * (longint'(history) - longint'(phi_new));
+        if (track_new != 0) compare += longint'(track_prev) + longint'(track_new);
+        else if (batch_log2 >= 2) compare += 2 * longint'(advance);
         if (compare < -(longint'(1) << 16) || compare >= (longint'(1) << 16))
           $error("mrd_cr_model: D2 %0d out of 17 bits", compare);
         if (compare > QUARTER) step = 1;
@@ -502,10 +519,7 @@ package mrd_cr_model_pkg;
         else history = phi_new;
         phi = phi_new;
       end else begin
-        longint coast = longint'(advance);
-        if (track_new != 0)
-          coast = longint'(track_new) + ((longint'(track_new) * coast_gain(cfg) + 512) >>> 10);
-        compare = longint'(history) + coast;
+        compare = longint'(history) + longint'(advance);
         if (compare >= longint'(ANGLE_EIGHTH)) step = 1;
         else if (compare < -longint'(ANGLE_EIGHTH)) step = -1;
         history = int'(compare - QUARTER * step);
@@ -516,6 +530,8 @@ package mrd_cr_model_pkg;
       quad = (quad + step) & 3;
       track_prev = track_new;
       theta = theta_new;
+
+      advance_pair(est_valid, phi_new);
       return step;
     endfunction
 
@@ -565,6 +581,8 @@ package mrd_cr_model_pkg;
     int last_word;
     bit est_valid;
     bit freq_new;
+    int freq_step;
+    bit freq_far;
     int phi[2];
     int theta[2];
     int track[2];
@@ -572,6 +590,7 @@ package mrd_cr_model_pkg;
     int quad[2];
     int history[2];
     int advance[2];
+    int batch_log2[2];
     longint compare[2];
     int angle[2];
     int votes[2];
@@ -614,6 +633,8 @@ package mrd_cr_model_pkg;
     mrd_side_t pending_side[$];
     bit pending_valid;
     bit pending_freq_new;
+    int pending_freq_step;
+    bit pending_freq_far;
     mrd_cr_cfg_t pending_cfg;
 
     function new(int unsigned symbols_per_word);
@@ -683,11 +704,12 @@ package mrd_cr_model_pkg;
                              const ref mrd_sym_t y[$], ref mrd_cr_sym_t out_x[$],
                              ref mrd_cr_sym_t out_y[$]);
       for (int p = 0; p < 2; p++) begin
-        r.step[p] =
-            unwrap[p].update(r.est_valid, r.freq_new, r.phi[p], r.theta[p], r.track[p], r.cfg);
+        r.step[p] = unwrap[p].update(r.est_valid, r.freq_new, r.freq_step, r.freq_far, r.phi[p],
+                                     r.theta[p], r.track[p]);
         r.quad[p] = unwrap[p].quad;
         r.history[p] = unwrap[p].history;
-        r.advance[p] = unwrap[p].advance;
+        r.advance[p] = unwrap[p].advance_used;
+        r.batch_log2[p] = unwrap[p].batch_log2_used;
         r.compare[p] = unwrap[p].compare;
         r.angle[p] = unwrap[p].phi;
       end
@@ -716,6 +738,8 @@ package mrd_cr_model_pkg;
         pending_side.delete();
         pending_valid = 1'b1;
         pending_freq_new = side.freq_new[0];
+        pending_freq_step = int'(side.freq_step);
+        pending_freq_far = side.freq_far;
         pending_cfg = cfg[0];
       end
       foreach (x[i]) begin
@@ -735,6 +759,8 @@ package mrd_cr_model_pkg;
           mrd_cr_sym_t out_y[$];
           mrd_cr_block_result r;
           bit freq_new = (b == 0) ? pending_freq_new : side.freq_new[b];
+          int freq_step = (b == 0) ? pending_freq_step : int'(side.freq_step);
+          bit freq_far = (b == 0) ? pending_freq_far : side.freq_far;
           mrd_cr_cfg_t block_cfg = (b == 0) ? pending_cfg : cfg[b];
           for (int j = 0; j < BLOCK_LEN; j++) begin
             block_x.push_back(pending_x[b*BLOCK_LEN+j]);
@@ -748,6 +774,8 @@ package mrd_cr_model_pkg;
             r = estimate(block_x, block_y, pending_valid, freq_new, block_cfg);
           end
           r.freq_new = freq_new;
+          r.freq_step = freq_step;
+          r.freq_far = freq_far;
           r.block = (word_count * int'(parallel)) / BLOCK_LEN + b;
           r.position = b;
           r.last_word = word_count;
