@@ -19,11 +19,9 @@ RING_POWER = {RING_INNER: 2.0 * QAM_S**2, RING_OUTER: 18.0 * QAM_S**2}
 QPSK_POWER = 10.0 * QAM_S**2
 ANGLE_UNIT = 2.0 * math.pi / 65536.0
 VOTE_LEN = 1023
-# Prediction of a block without an estimate, by format and RING_L, in 1/1024
-COAST_GAIN_QPSK = 16
-COAST_GAIN_16QAM = (16, 27, 35, 41)
-# Weight of a step in the advance by pair count
-ADVANCE_WEIGHT = (1.0, 0.5, 0.25, 0.25, 0.125)
+ADV_LOG2_MAX = 8
+# NCO frequency change per block beyond which the advance restarts from one pair, turns per symbol
+FREQ_FAR = 8192.0 / 2**22
 WORD_LEN = 16
 SLIP_CONFIRM = 8
 FRAME_MISS_LIMIT = 6
@@ -193,47 +191,67 @@ def spread(blocks, valid, clear, cfgs):
     return theta, track
 
 
-def coast_gain(cfg):
-    return COAST_GAIN_QPSK if cfg.format == 0 else COAST_GAIN_16QAM[cfg.ring_l - 1]
+def wrap_quarter(v):
+    return (v + math.pi / 4) % (math.pi / 2) - math.pi / 4
 
 
-def unwrap(phi, theta, track, valid, clear, blocks, cfgs):
-    """Compensated symbols of one polarization and the quadrant count of every block."""
+def unwrap(phi, theta, track, valid, clear, blocks, cfgs, freq_step=None, freq_far=None):
+    """Compensated symbols of one polarization and the quadrant count of every block.
+
+    freq_step is the NCO's change of rotation per block at each flag, radians,
+    and freq_far whether the advance restarts from one pair there.
+    """
+    nblocks = len(blocks)
+    freq_step = np.zeros(nblocks) if freq_step is None else freq_step
+    freq_far = np.zeros(nblocks, dtype=bool) if freq_far is None else freq_far
     out = np.empty_like(blocks)
-    quadrants = np.zeros(len(blocks), dtype=int)
+    quadrants = np.zeros(nblocks, dtype=int)
     quarter = math.pi / 2
     history = track_prev = 0.0
-    advance = phi_last = 0.0
+    advance = phi_last = batch_sum = 0.0
+    batch_count = batch_log2 = 0
     pair = False
-    pairs = 0
     k = 0
-    for b in range(len(blocks)):
-        # Advance of the SBPS angle over pairs of blocks with estimates
+    for b in range(nblocks):
+        # New frequency: the advance moves by the NCO step
         if clear[b]:
-            advance = 0.0
+            advance = wrap_quarter(advance - freq_step[b])
+            batch_sum = 0.0
+            batch_count = 0
             pair = False
-            pairs = 0
+            if freq_far[b]:
+                batch_log2 = 0
+
+        if valid[b]:
+            d2 = 2.0 * (history - phi[b])
+            if track[b] != 0.0:
+                d2 += track_prev + track[b]
+            elif batch_log2 >= 2:
+                d2 += 2.0 * advance
+            step = 1 if d2 > quarter else -1 if d2 < -quarter else 0
+            history = phi[b] + (d2 - 2.0 * quarter * step) / 4.0 if track[b] != 0.0 else phi[b]
+            angle = phi[b]
+        else:
+            a = history + advance
+            step = 1 if a >= quarter / 2 else -1 if a < -quarter / 2 else 0
+            history = a - quarter * step
+            angle = history
+
+        # Batch mean of the step less the advance over consecutive estimates
         if valid[b]:
             if pair:
-                a = (phi[b] - phi_last + quarter / 2) % quarter - quarter / 2
-                advance += (a - advance) * ADVANCE_WEIGHT[pairs]
-                pairs = min(pairs + 1, 4)
+                batch_sum += wrap_quarter(phi[b] - phi_last - advance)
+                batch_count += 1
+                if batch_count == 1 << batch_log2:
+                    advance = wrap_quarter(advance + batch_sum / batch_count)
+                    batch_sum = 0.0
+                    batch_count = 0
+                    batch_log2 = min(batch_log2 + 1, ADV_LOG2_MAX)
             phi_last = phi[b]
             pair = True
         else:
             pair = False
 
-        if valid[b]:
-            d2 = 2.0 * (history - phi[b]) + track_prev + track[b]
-            step = 1 if d2 > quarter else -1 if d2 < -quarter else 0
-            history = phi[b] + (d2 - 2.0 * quarter * step) / 4.0 if track[b] != 0.0 else phi[b]
-            angle = phi[b]
-        else:
-            coast = track[b] * (1.0 + coast_gain(cfgs[b]) / 1024.0) if track[b] != 0.0 else advance
-            a = history + coast
-            step = 1 if a >= quarter / 2 else -1 if a < -quarter / 2 else 0
-            history = a - quarter * step
-            angle = history
         k = (k + step) % 4
         track_prev = track[b]
         quadrants[b] = k
@@ -245,8 +263,12 @@ def unwrap(phi, theta, track, valid, clear, blocks, cfgs):
     return out, quadrants
 
 
-def carrier_recovery(x, y, word_valid, freq_new, cfg_words, parallel):
-    """Compensated symbols of both polarizations; inputs are per symbol and per word."""
+def carrier_recovery(x, y, word_valid, freq_new, cfg_words, parallel, freq_change=None):
+    """Compensated symbols of both polarizations; inputs are per symbol and per word.
+
+    freq_change is the NCO frequency change (turns per symbol) that each word's
+    flag carries. A dump has none, so its flags count as far changes.
+    """
     nblocks = len(x) // BLOCK_LEN
     words_per_block = max(1, BLOCK_LEN // parallel)
     blocks_per_word = max(1, parallel // BLOCK_LEN)
@@ -258,10 +280,19 @@ def carrier_recovery(x, y, word_valid, freq_new, cfg_words, parallel):
         valid = word_valid[:nwords].reshape(nblocks, words_per_block).all(axis=1)
         clear = (freq_new[:nwords, 0].reshape(nblocks, words_per_block)[:, 0]) != 0
         cfg_codes = cfg_words[:nwords, 0].reshape(nblocks, words_per_block)[:, 0]
+        block_word = np.arange(nblocks) * words_per_block
     else:
         valid = np.repeat(word_valid, blocks_per_word)[:nblocks]
         clear = freq_new[:, :blocks_per_word].reshape(-1)[:nblocks] != 0
         cfg_codes = cfg_words[:, :blocks_per_word].reshape(-1)[:nblocks]
+        block_word = np.arange(nblocks) // blocks_per_word
+    if freq_change is None:
+        freq_step = np.zeros(nblocks)
+        freq_far = clear.copy()
+    else:
+        change = np.asarray(freq_change, dtype=float)[block_word] * clear
+        freq_step = 2.0 * math.pi * BLOCK_LEN * change
+        freq_far = clear & ((change < -FREQ_FAR) | (change >= FREQ_FAR))
     cache = {}
     cfgs = []
     for code in cfg_codes:
@@ -283,7 +314,7 @@ def carrier_recovery(x, y, word_valid, freq_new, cfg_words, parallel):
     thetas = np.zeros((2, nblocks))
     for p in range(2):
         thetas[p], track = spread(symbols[p], valid, clear, cfgs)
-        out[p], quadrants[p] = unwrap(phi[p], thetas[p], track, valid, clear, symbols[p], cfgs)
+        out[p], quadrants[p] = unwrap(phi[p], thetas[p], track, valid, clear, symbols[p], cfgs, freq_step, freq_far)
     formats = np.array([cfg.format for cfg in cfgs])
     return out.reshape(2, -1), np.repeat(formats, BLOCK_LEN), phi, thetas, quadrants
 

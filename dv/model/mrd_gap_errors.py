@@ -36,8 +36,27 @@ def run(args, invalid, dfts, seed):
     words_per_block = max(1, model.BLOCK_LEN // args.parallel)
     blocks_per_word = max(1, args.parallel // model.BLOCK_LEN)
 
+    # Jumps of the residual, each a new frequency whose flag carries the NCO step,
+    # with a gap that begins at the flagged block
+    nblocks = n // model.BLOCK_LEN
+    first_block = args.skip // model.BLOCK_LEN
+    extra = np.zeros(n)
+    word_valid = np.ones(words, dtype=bool)
+    freq_new = np.zeros((words, 2), dtype=np.int64)
+    freq_change = np.zeros(words)
+    if args.jump:
+        levels = (args.jump, 0.0, -args.jump, 0.0)
+        for i, b in enumerate(range(first_block | (blocks_per_word - 1), nblocks, args.jump_blocks)):
+            word, slot = (b * words_per_block, 0) if words_per_block > 1 else divmod(b, blocks_per_word)
+            freq_new[word, slot] = 1
+            freq_change[word] = levels[(i - 1) % 4] - levels[i % 4]
+            extra[b * model.BLOCK_LEN:] = levels[i % 4]
+            gap = rng.integers(args.jump_gap[0], args.jump_gap[1] + 1)
+            word_valid[b * model.BLOCK_LEN // args.parallel:(b + gap) * model.BLOCK_LEN // args.parallel] = False
+
     # Laser phase, then the same line and ADC as the NumPy plant
     phase = plant.laser_phase(rng, n, dfts, args.lw)
+    phase += 2.0 * math.pi * np.concatenate([[0.0], np.cumsum(extra)[:-1]])
     sigma = 0.0 if args.snr is None else math.sqrt(10.0 / (2.0 * 10.0 ** (args.snr / 10.0)))
     received, tags = [], []
     for pol in range(2):
@@ -47,10 +66,17 @@ def run(args, invalid, dfts, seed):
         received.append(plant.adc(r.real) + 1j * plant.adc(r.imag))
         tags.append({"sent": np.ones(n, bool), "format": np.full(n, int(qam16)), "pos": pos, "nibble": nibble})
 
-    # Gaps start once the pilot logic has framed, as in the top-level tests
-    word_valid = (rng.uniform(size=words) >= invalid) | (np.arange(words) * args.parallel < args.skip)
+    # Gaps start once the pilot logic has framed, as in the top-level tests.
+    # Random invalid words come alone or in bursts, long gaps at a fixed spacing.
+    starts = rng.uniform(size=words) < invalid / args.burst
+    burst = np.convolve(starts, np.ones(args.burst))[:words] > 0
+    word_valid &= ~burst | (np.arange(words) * args.parallel < args.skip)
+    b = first_block
+    for _ in range(args.gaps):
+        gap = rng.integers(args.gap_blocks[0], args.gap_blocks[1] + 1)
+        word_valid[b * model.BLOCK_LEN // args.parallel:(b + gap) * model.BLOCK_LEN // args.parallel] = False
+        b += gap + args.gap_spacing
     cfg = np.full((words, 2), plant.cfg_word(qam16, args), dtype=np.int64)
-    freq_new = np.zeros((words, 2), dtype=np.int64)
 
     # Clears from the first gap on, the residual unchanged. AVG_LOG2 moves
     # between its setting and the one next to it.
@@ -60,8 +86,7 @@ def run(args, invalid, dfts, seed):
         codes = (plant.cfg_word(qam16, args), plant.cfg_word(qam16, other))
         kinds = {"both": ("freq", "avg"), "freq": ("freq",), "avg": ("avg",)}[args.clears]
         changes = 0
-        nblocks = n // model.BLOCK_LEN
-        for i, b in enumerate(range(args.skip // model.BLOCK_LEN, nblocks, args.clear_blocks)):
+        for i, b in enumerate(range(first_block, nblocks, args.clear_blocks)):
             word, slot = (b * words_per_block, 0) if words_per_block > 1 else divmod(b, blocks_per_word)
             if kinds[i % len(kinds)] == "freq":
                 freq_new[word, slot] = 1
@@ -70,7 +95,7 @@ def run(args, invalid, dfts, seed):
                 cfg[word, slot:] = codes[changes % 2]
                 cfg[word + 1:] = codes[changes % 2]
     out, formats, _, _, _ = model.carrier_recovery(received[0], received[1], word_valid, freq_new, cfg,
-                                                   args.parallel)
+                                                   args.parallel, freq_change)
     ideal = np.stack(received) * np.exp(-1j * phase)[None, :]
     symbol_valid = np.repeat(word_valid, args.parallel)
 
@@ -131,6 +156,15 @@ def main():
                         help="blocks from one clear to the next once gaps start, none when 0")
     parser.add_argument("--clears", choices=("both", "freq", "avg"), default="both",
                         help="new frequencies, AVG_LOG2 changes or both in turn")
+    parser.add_argument("--burst", type=int, default=1, help="invalid words per burst")
+    parser.add_argument("--gaps", type=int, default=0, help="long gaps once gaps start")
+    parser.add_argument("--gap-blocks", type=int, nargs=2, default=[40, 160], help="shortest and longest")
+    parser.add_argument("--gap-spacing", type=int, default=192, help="blocks with estimates between long gaps")
+    parser.add_argument("--jump", type=float, default=0.0,
+                        help="residual steps 0, +J, 0, -J in turn, each a new frequency with its step")
+    parser.add_argument("--jump-blocks", type=int, default=256, help="blocks from one jump to the next")
+    parser.add_argument("--jump-gap", type=int, nargs=2, default=[1, 8],
+                        help="shortest and longest gap from the flagged block on, blocks")
     args = parser.parse_args()
 
     print("format invalid dfts bits errors steady after_gap predicted slip ideal slips losses ber")
