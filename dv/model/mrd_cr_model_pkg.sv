@@ -502,15 +502,20 @@ package mrd_cr_model_pkg;
     // One block in symbol order; returns its quadrant step
     function int update(bit est_valid, bit freq_new, int freq_step, bit freq_far, int phi_new,
                         int theta_new, int track_new);
-      if (freq_new) advance_flag(freq_step, freq_far);
+      // The flagged block takes half the step, because the step into it runs
+      // half at the old frequency
       advance_used = advance;
+      if (freq_new) begin
+        advance_used = wrap_advance(longint'(advance) - ((longint'(freq_step) + 1) >>> 1));
+        advance_flag(freq_step, freq_far);
+      end
       batch_log2_used = batch_log2;
 
       step = 0;
       if (est_valid) begin
         compare = 2 * (longint'(history) - longint'(phi_new));
         if (track_new != 0) compare += longint'(track_prev) + longint'(track_new);
-        else if (batch_log2 >= 2) compare += 2 * longint'(advance);
+        else if (batch_log2 >= 2) compare += 2 * longint'(advance_used);
         if (compare < -(longint'(1) << 16) || compare >= (longint'(1) << 16))
           $error("mrd_cr_model: D2 %0d out of 17 bits", compare);
         if (compare > QUARTER) step = 1;
@@ -519,7 +524,7 @@ package mrd_cr_model_pkg;
         else history = phi_new;
         phi = phi_new;
       end else begin
-        compare = longint'(history) + longint'(advance);
+        compare = longint'(history) + longint'(advance_used);
         if (compare >= longint'(ANGLE_EIGHTH)) step = 1;
         else if (compare < -longint'(ANGLE_EIGHTH)) step = -1;
         history = int'(compare - QUARTER * step);

@@ -213,8 +213,12 @@ def unwrap(phi, theta, track, valid, clear, blocks, cfgs, freq_step=None, freq_f
     pair = False
     k = 0
     for b in range(nblocks):
-        # New frequency: the advance moves by the NCO step
+        # New frequency: the advance moves by the NCO step, and by half of it
+        # for the flagged block, whose step from the block before is half at
+        # the old frequency
+        own_advance = advance
         if clear[b]:
+            own_advance = wrap_quarter(advance - freq_step[b] / 2.0)
             advance = wrap_quarter(advance - freq_step[b])
             batch_sum = 0.0
             batch_count = 0
@@ -227,12 +231,12 @@ def unwrap(phi, theta, track, valid, clear, blocks, cfgs, freq_step=None, freq_f
             if track[b] != 0.0:
                 d2 += track_prev + track[b]
             elif batch_log2 >= 2:
-                d2 += 2.0 * advance
+                d2 += 2.0 * own_advance
             step = 1 if d2 > quarter else -1 if d2 < -quarter else 0
             history = phi[b] + (d2 - 2.0 * quarter * step) / 4.0 if track[b] != 0.0 else phi[b]
             angle = phi[b]
         else:
-            a = history + advance
+            a = history + own_advance
             step = 1 if a >= quarter / 2 else -1 if a < -quarter / 2 else 0
             history = a - quarter * step
             angle = history
