@@ -119,7 +119,7 @@ def run(args, invalid, dfts, seed):
             for tracker, at, c in log:
                 if tracker is trackers[pol]:
                     correction[at:] = c
-            error = np.angle(signal[pol] / received[pol]) + phase + correction * math.pi / 2
+            error = np.angle(signal[pol] * np.conj(received[pol])) + phase - correction * math.pi / 2
             off = np.abs(np.angle(np.exp(1j * error))) > math.pi / 4
             symbol_kind[pol][off & (kind[pol] != 2)] = 3
         for k, label in enumerate(KINDS):
