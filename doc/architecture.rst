@@ -118,8 +118,8 @@ its data. Each unit delays it by exactly its own latency.
        no estimate or restart in between.
    * - ``freq_step``, ``freq_far``
      - With ``freq_new``, the change of the NCO's rotation per block that
-       the new frequency makes, and whether that change is an eighth of a
-       turn or more, in which case the unwrapper starts its advance batches
+       the new frequency makes, and whether that change lies outside
+       ``[-8192, 8191]`` angle units, in which case the unwrapper starts its advance batches
        again (``carrier_recovery.rst``, Advance). At 128 they belong to
        block 1. Zero without a flag.
    * - ``commit``, ``commit_slot``

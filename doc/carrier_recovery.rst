@@ -315,9 +315,8 @@ the advance each comparison would carry one block of residual advance
 Until two batches are complete (``b < 2``) the advance is zero, a value
 carried across a far change, or a single step, so the comparison goes
 without it. With the small batches that follow, the term adds some noise at
-a residual near zero. At WINDOW 8 in 16QAM at 16.88 dB it about doubles the
-wrong counts in the first 40 blocks after a far change, while at 1e-3 it
-removes two thirds of them. The history stays within [-12288, 12287] and
+a residual near zero, most at WINDOW 8 in 16QAM, while at a large residual
+it removes most of the wrong counts. The history stays within [-12288, 12287] and
 ``D2`` within ±57342, so 16 bits signed hold the history and 17 bits signed
 hold ``D2``.
 
@@ -356,9 +355,10 @@ history and count:
 
 The advance is thus the advance before plus the rounded mean innovation of
 the last complete batch, and the batches grow from one pair after reset to
-256. The steps of a batch come from consecutive blocks, so their sum is the
-last angle minus the first, and the mean carries the noise of two SBPS
-angles divided by the batch size. We wrap the step less the advance rather
+256. Without gaps the steps of a batch come from consecutive blocks, so
+their sum is the last angle minus the first, and the mean carries the noise
+of two SBPS angles divided by the batch size. A gap inside a batch adds the
+noise of two more angles. We wrap the step less the advance rather
 than the step itself, so that only an error of :math:`\pi/4` from the
 expected step wraps. At dfTs = 1e-3 the step is already 0.40 rad, and a
 16QAM estimate 0.4 rad off its neighbours would otherwise wrap one of its
@@ -466,11 +466,58 @@ the register defaults, and in the clear rows a clear every 1024 blocks from
 the first gap on, a new frequency and a change of ``AVG_LOG2`` (9 to 8 and
 back) in turn, with the residual unchanged.
 
-GAP_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - Format, PARALLEL
+     - dfTs
+     - Invalid words
+     - Bits compared
+     - Errors, slips, losses
+   * - QPSK, 16
+     - 1e-4, 2e-4, 5e-4, 1e-3
+     - 0 to 20%
+     - 5.58e7
+     - 0
+   * - 16QAM, 16
+     - 1e-4, 2e-4, 5e-4, 1e-3
+     - 0 to 20%
+     - 1.12e8
+     - 0
+   * - QPSK, 128
+     - 2e-4, 5e-4, 1e-3
+     - 5%, 10%
+     - 8.6e6
+     - 0
+   * - QPSK, 16, clears
+     - 1e-4, 2e-4, 5e-4, 1e-3
+     - 0 to 20%
+     - 1.30e8
+     - 0
+   * - 16QAM, 16, clears
+     - 1e-4, 2e-4, 5e-4, 1e-3
+     - 0 to 20%
+     - 2.60e8
+     - 0
 
 The figures come from::
 
-GAP_COMMANDS
+  python3 dv/model/mrd_gap_errors.py --format 0
+  python3 dv/model/mrd_gap_errors.py --format 1
+  python3 dv/model/mrd_gap_errors.py --format 0 --parallel 128 --dfts 2e-4 5e-4 1e-3 --invalid 0.05 0.1 --seeds 1
+  python3 dv/model/mrd_gap_errors.py --format 0 --symbols 1048576 --clear-blocks 1024
+  python3 dv/model/mrd_gap_errors.py --format 1 --symbols 1048576 --clear-blocks 1024
+
+With noise the model still slips in rare runs inside a refill. At the SNR
+of BER 1e-3 with 0.5 MHz linewidth, dfTs = ±1e-3, 5% and 10% invalid words
+(random or in bursts of 7) and a clear every 1024 blocks, 16 points of
+2^20 symbols gave 2 slips, both in QPSK at +1e-3 with 10% random invalid
+words, 526 and 627 blocks after a clear::
+
+  python3 dv/model/mrd_gap_errors.py --format 0 --snr 9.95 --lw 0.5e6 --dfts 1e-3 -0.001 --invalid 0.05 0.1 --clear-blocks 1024 --symbols 1048576 --seeds 4
+  python3 dv/model/mrd_gap_errors.py --format 0 --snr 9.95 --lw 0.5e6 --dfts 1e-3 -0.001 --invalid 0.05 0.1 --burst 7 --clear-blocks 1024 --symbols 1048576 --seeds 4
+
+and the same two with ``--format 1 --snr 16.88``.
 
 Configuration per block
 -----------------------
