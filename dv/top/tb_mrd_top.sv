@@ -254,6 +254,7 @@ module tb_mrd_top;
     if (gap_hold > 0) gap_hold--;
     if (valid && valid_probability < 1.0) valid = pattern_rng.uniform() < valid_probability;
     valid = gaps_valid(valid);
+    valid = runs_valid(valid);
 
     if (plant != null) begin
       for (int k = 0; k < PARALLEL; k++) begin
@@ -266,6 +267,7 @@ module tb_mrd_top;
       end
       fec.record_word(cycle, valid, !rst_n);
       gaps_scramble(valid);
+      runs_scramble(valid);
     end
     adc_valid = valid;
     ->tick;
@@ -1464,6 +1466,7 @@ module tb_mrd_top;
   `include "tb_mrd_top_slip.svh"
   `include "tb_mrd_top_gaps.svh"
   `include "tb_mrd_top_refill.svh"
+  `include "tb_mrd_top_runs.svh"
 
   // Every core test and every group runs in a process of its own. Verilator
   // inlines each task into the process that calls it, and the g++ time of a
@@ -1503,6 +1506,10 @@ module tb_mrd_top;
   `MRD_CORE_TEST("tap_restart", test_tap_restart())
   `MRD_CORE_TEST("nco_rewrite", test_nco_rewrite())
   `MRD_CORE_TEST("slip_offsets", test_slip_offsets())
+  `MRD_CORE_TEST("nco_rewrite_pair", test_nco_rewrite_pair())
+  `MRD_CORE_TEST("gap_long", test_gap_long())
+  `MRD_CORE_TEST("gap_random", test_gap_random())
+  `MRD_CORE_TEST("gap_after_write", test_gap_after_write())
 
   localparam int unsigned GROUPS = 8;
   bit group_go[GROUPS];
@@ -1626,6 +1633,7 @@ module tb_mrd_top;
     setup_nco_test(test_name);
     setup_gaps_test(test_name);
     setup_refill_test(test_name);
+    setup_runs_test(test_name);
     pattern_rng   = new(seed + 99);
     scoreboard_on = 1'b0;
 `ifdef MRD_TOP_SCOREBOARD
@@ -1660,6 +1668,8 @@ module tb_mrd_top;
       ) + gaps_test_cycles(
           test_name
       ) + refill_test_cycles(
+          test_name
+      ) + runs_test_cycles(
           test_name
       );
 

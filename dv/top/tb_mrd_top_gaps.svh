@@ -397,6 +397,7 @@ task automatic test_gap_fill(string name);
            ));
     if (nco_flags != freq_events)
       fail($sformatf("%0d flagged blocks, expected %0d", nco_flags, freq_events));
+    nco_check_steps();
   end
 endtask
 
