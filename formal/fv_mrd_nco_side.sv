@@ -1,19 +1,20 @@
 // Formal harness of the mrd_nco sideband: every word leaves once, LAT_NCO
-// cycles on, and every new frequency flags the block where it starts
+// cycles on, and every new frequency flags the block where it starts with its
+// step per block
 module fv_mrd_nco_side
   import mrd_pkg::*;
   import mrd_reg_pkg::*;
 #(
     parameter int unsigned PARALLEL = 16
 ) (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input mrd_side_t                 i_side,
-    input mrd_nco_cfg_t              i_cfg,
-    input logic                      i_cfg_wr,
-    input logic                      i_fest_valid,
-    input logic signed  [NCO_W-1:0]  i_fest_freq,
-    input logic                      i_restart
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input mrd_side_t                i_side,
+    input mrd_nco_cfg_t             i_cfg,
+    input logic                     i_cfg_wr,
+    input logic                     i_fest_valid,
+    input logic signed  [NCO_W-1:0] i_fest_freq,
+    input logic                     i_restart
 );
 
   // Latency from doc/architecture.rst, and the block grid counted at the
@@ -21,7 +22,6 @@ module fv_mrd_nco_side
   localparam int unsigned LAT = 4;
   localparam int unsigned WPB = (PARALLEL < 64) ? 64 / PARALLEL : 1;
   localparam int unsigned BLOCKS = (PARALLEL > 64) ? 2 : 1;
-  localparam int unsigned EVENTS = 2 * LAT + WPB;
 
   mrd_side_t side;
 
@@ -51,61 +51,90 @@ module fv_mrd_nco_side
     if (!started_r) assume (!i_rst_n);
   end
 
-  // A new frequency: in manual mode a register write that differs from the
-  // last frequency given, otherwise an accepted estimate or a restart
-  logic new_freq;
+  // Events: in manual mode a register write, otherwise an accepted estimate
+  // or a restart (forced), and the frequency last given
+  logic forced;
+  logic written;
   logic signed [NCO_W-1:0] given;
   logic signed [NCO_W-1:0] given_r;
 
   always_comb begin
-    new_freq = 1'b0;
-    given = given_r;
+    forced  = 1'b0;
+    written = 1'b0;
+    given   = given_r;
     if (i_cfg.manual) begin
-      new_freq = i_cfg_wr && (i_cfg.freq != given_r);
+      written = i_cfg_wr;
       if (i_cfg_wr) given = i_cfg.freq;
     end else if (i_restart) begin
-      new_freq = 1'b1;
-      given = '0;
+      forced = 1'b1;
+      given  = '0;
     end else if (i_fest_valid) begin
-      new_freq = 1'b1;
-      given = i_fest_freq;
+      forced = 1'b1;
+      given  = i_fest_freq;
     end
   end
 
+  // Events reach the first block start after the word that is on the NCO
+  // input LAT cycles later. Below 128 the events of one block start form a
+  // group, closed at the last word position of a block, and the group flags
+  // when it has a forced event or leaves a frequency other than the one of the
+  // block before. The flag leaves 2 * LAT + 1 cycles after the group closes,
+  // and at 128 on the second block of the word 2 * LAT cycles after the event.
+  localparam int unsigned DELAY = (BLOCKS > 1) ? 2 * LAT : 2 * LAT + 1;
+
+  logic [1:0] pos_r;
+  logic forced_r;
+  logic written_r;
+  logic signed [NCO_W-1:0] block_r;
+  logic close;
+  logic group_flag;
+  logic signed [NCO_W+1:0] change;
+  logic [DELAY-1:0] flag_r;
+  logic signed [DELAY-1:0][13:0] step_r;
+  logic [DELAY-1:0] far_r;
+
+  assign close = (pos_r == 2'(WPB - 1));
+  assign group_flag = forced || forced_r || ((written || written_r) && given != block_r);
+  assign change = ((NCO_W + 2)'(given) - (NCO_W + 2)'(block_r) + 2) >>> 2;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) given_r <= i_cfg.manual ? i_cfg.freq : '0;
-    else given_r <= given;
+    if (!i_rst_n) begin
+      given_r <= i_cfg.manual ? i_cfg.freq : '0;
+      block_r <= i_cfg.manual ? i_cfg.freq : '0;
+      pos_r <= 2'(4 % WPB);
+      forced_r <= 1'b0;
+      written_r <= 1'b0;
+    end else begin
+      given_r <= given;
+      pos_r <= close ? '0 : pos_r + 1'b1;
+      forced_r <= !close && (forced || forced_r);
+      written_r <= !close && (written || written_r);
+      if (close) block_r <= given;
+    end
   end
 
-  // Reference: the sideband LAT cycles back, new frequencies up to EVENTS
-  // cycles back, and the word of the block at the output
+  // Reference: the sideband LAT cycles back, and the flags due
   mrd_side_t [LAT-1:0] side_r;
-  logic [EVENTS-1:0] new_r;
-  logic [1:0] word_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       side_r <= '0;
-      new_r  <= '0;
-      word_r <= '0;
+      flag_r <= '0;
+      step_r <= '0;
+      far_r  <= '0;
     end else begin
       side_r <= {side_r[LAT-2:0], i_side};
-      new_r  <= {new_r[EVENTS-2:0], new_freq};
-      word_r <= (word_r + 1'b1) & 2'(WPB - 1);
+      flag_r <= {flag_r[DELAY-2:0], close && group_flag};
+      step_r <= {step_r[DELAY-2:0], (close && group_flag) ? 14'(change) : 14'd0};
+      far_r  <= {far_r[DELAY-2:0], close && group_flag && (change < -8192 || change > 8191)};
     end
   end
 
-  // A new frequency applies to the first block that starts after the word
-  // that is on the NCO input LAT cycles later. At 128 that is the second
-  // block of that word, which leaves 2 * LAT cycles after the event. Below
-  // 128 it is the next word on the block grid, 2 * LAT + 1 to 2 * LAT + WPB
-  // cycles after the event, and several events in that window share a flag.
   logic [BLOCKS_MAX-1:0] flag;
 
   always_comb begin
     flag = '0;
-    if (BLOCKS > 1) flag[1] = new_r[2*LAT-1];
-    else flag[0] = (word_r == '0) && (new_r[EVENTS-1:2*LAT] != '0);
+    flag[BLOCKS-1] = flag_r[DELAY-1];
   end
 
   // Checks
@@ -118,9 +147,9 @@ module fv_mrd_nco_side
       f_valid : assert (side.valid == side_r[LAT-1].valid);
       f_first : assert (side.first == side_r[LAT-1].first);
       f_commit :
-      assert (side.commit == side_r[LAT-1].commit &&
-          side.commit_slot == side_r[LAT-1].commit_slot);
+      assert (side.commit == side_r[LAT-1].commit && side.commit_slot == side_r[LAT-1].commit_slot);
       f_freq_new : assert (side.freq_new == flag);
+      f_freq_step : assert (side.freq_step == step_r[DELAY-1] && side.freq_far == far_r[DELAY-1]);
     end
   end
 

@@ -1,4 +1,4 @@
-# mrd_nco sideband: fields LAT_NCO cycles on, new-frequency flags on the block grid, unbounded (PDR)
+# mrd_nco sideband: fields LAT_NCO cycles on, new-frequency flags and steps on the block grid, unbounded (PDR)
 [tasks]
 p16
 p128

@@ -74,15 +74,27 @@ module tb_mrd_nco;
 
   // Error bookkeeping
   int errors = 0;
+  int flag_errors = 0;
+  int step_errors = 0;
+  int pair_errors = 0;
   int words_checked = 0;
   int tags_checked = 0;
   int directed_checks = 0;
   int restarts_cleared = 0;
   int rewrites_ignored = 0;
+  int changes_withdrawn = 0;
+  int pair_checks = 0;
 
   function automatic void fail(string msg);
     errors++;
     if (errors <= MAX_REPORTS) $display("ERROR c=%0d: %s", c_now, msg);
+  endfunction
+
+  // Pair failures are always shown, whatever came before them
+  function automatic void pair_fail(string msg);
+    pair_errors++;
+    $display("ERROR c=%0d: %s", c_now, msg);
+    fail(msg);
   endfunction
 
   // Reference sine and cosine, rounded half away from zero
@@ -127,9 +139,11 @@ module tb_mrd_nco;
   endfunction
 
   // Reference model state
+  // A change made by register writes alone can be withdrawn before its block
   typedef struct {
     int n0;
     int value;
+    bit written;
   } change_t;
 
   typedef enum {
@@ -152,6 +166,8 @@ module tb_mrd_nco;
   typedef struct {
     int c;
     logic [BLOCKS_MAX-1:0] bits;
+    int step;
+    bit far;
   } tag_t;
   tag_t tag_log[$];
 
@@ -161,6 +177,8 @@ module tb_mrd_nco;
     int n_t;
     int ev_value;
     int planned;
+    int prior;
+    int rounded;
     bit ev;
     int n;
     logic [TRIG_ADDR_W-1:0] idx;
@@ -192,20 +210,31 @@ module tb_mrd_nco;
     if (cfg.manual && cfg_wr && int'(cfg.freq) == planned) rewrites_ignored++;
     ev_value = (restart && !cfg.manual) ? 0 : cfg.manual ? int'(cfg.freq) : int'(fest_freq);
     if (restart && !cfg.manual && freq != 0) restarts_cleared++;
+    // A write that brings a waiting change of writes alone back to the
+    // frequency of the block before it withdraws the change.
     if (ev) begin
       n_t = (c_now + int'(NCO_APPLY_DELAY)) * int'(PARALLEL);
       if (changes.size() > 0 && changes[$].n0 > n_t) begin
-        changes[$].value = ev_value;
+        prior = (changes.size() > 1) ? changes[$-1].value : freq;
+        if (cfg.manual && changes[$].written && ev_value == prior) begin
+          void'(changes.pop_back());
+          changes_withdrawn++;
+        end else begin
+          changes[$].value   = ev_value;
+          changes[$].written = changes[$].written && cfg.manual;
+        end
       end else begin
-        changes.push_back('{n0: 64 * (n_t / 64 + 1), value: ev_value});
+        changes.push_back('{n0: 64 * (n_t / 64 + 1), value: ev_value, written: cfg.manual});
       end
     end
 
     // Symbols of word c_now
-    tags = '0;
+    tags    = '0;
+    rounded = 0;
     for (int k = 0; k < PARALLEL; k++) begin
       n = c_now * int'(PARALLEL) + k;
       if (changes.size() > 0 && changes[0].n0 == n) begin
+        rounded = (changes[0].value - freq + 2) >>> 2;
         freq = changes[0].value;
         void'(changes.pop_front());
         tags[(PARALLEL==128)?(k/64) : 0] = 1'b1;
@@ -216,10 +245,12 @@ module tb_mrd_nco;
       phase = (phase + freq) & PHASE_MASK;
     end
 
-    exp_side[slot_out]          = side_in;
-    exp_side[slot_out].freq_new = tags;
-    exp_freq[slot_out]          = freq;
-    exp_kind[slot_out]          = EXP_WORD;
+    exp_side[slot_out]           = side_in;
+    exp_side[slot_out].freq_new  = tags;
+    exp_side[slot_out].freq_step = (tags != '0) ? 14'(rounded) : '0;
+    exp_side[slot_out].freq_far  = (tags != '0) && (rounded < -8192 || rounded > 8191);
+    exp_freq[slot_out]           = freq;
+    exp_kind[slot_out]           = EXP_WORD;
   endfunction
 
   // Output check for the current cycle
@@ -228,7 +259,8 @@ module tb_mrd_nco;
     slot = RING_W'(tb_cycle);
 
     if (c_now >= int'(LAT_NCO) && side_out.freq_new != '0)
-      tag_log.push_back('{c: c_now, bits: side_out.freq_new});
+      tag_log.push_back('{c: c_now, bits: side_out.freq_new, step: int'(side_out.freq_step),
+                        far: side_out.freq_far});
 
     // Words that entered during reset come out as empty words
     if (c_now >= 0 && c_now < int'(LAT_NCO)) begin
@@ -259,6 +291,10 @@ module tb_mrd_nco;
       end
       if (side_out !== exp_side[slot])
         fail($sformatf("sideband %h expected %h", side_out, exp_side[slot]));
+      if (side_out.freq_new !== exp_side[slot].freq_new) flag_errors++;
+      if (side_out.freq_step !== exp_side[slot].freq_step ||
+          side_out.freq_far !== exp_side[slot].freq_far)
+        step_errors++;
       if (int'(freq_out) != exp_freq[slot])
         fail($sformatf("o_freq %0d expected %0d", freq_out, exp_freq[slot]));
       words_checked++;
@@ -336,11 +372,17 @@ module tb_mrd_nco;
     restart    = 1'b0;
   endfunction
 
+  // Some writes go back to the frequency before the last change planned
+  function automatic logic signed [NCO_W-1:0] earlier_freq();
+    return NCO_W'((changes.size() > 1) ? changes[$-1].value : freq);
+  endfunction
+
   function automatic void drive_random();
     drive_idle();
     if ($urandom_range(1023) < rate_wr) begin
       if ($urandom_range(1023) < rate_ctrl) cfg.manual = coin();
-      else if ($urandom_range(3) != 0) cfg.freq = rand_freq();
+      else if ($urandom_range(1) != 0) cfg.freq = rand_freq();
+      else if ($urandom_range(1) != 0) cfg.freq = earlier_freq();
       cfg_wr = 1'b1;
     end
     fest_valid = ($urandom_range(1023) < rate_fest);
@@ -592,8 +634,9 @@ module tb_mrd_nco;
     write_nco(1'b1, other);
     expect_tags(1, "two writes of one new value");
 
-    // Back to the value in force before a new one takes effect. At 128 each
-    // has a block, below it both share one block start.
+    // Back to the value in force before a new one takes effect. At 16 both
+    // share one block start, so the change is withdrawn. At 32 the first write
+    // reaches the block start before the second, and from 64 each has a block.
     while ((c_now + 1 + int'(NCO_APPLY_DELAY)) % int'(WORDS_PER_BLOCK) != 1 % int'(WORDS_PER_BLOCK))
     begin
       drive_idle();
@@ -601,8 +644,155 @@ module tb_mrd_nco;
     end
     write_nco(1'b1, third);
     write_nco(1'b1, other);
-    expect_tags((WORDS_PER_BLOCK >= 4) ? 1 : 2, "a new value and the old one again");
+    expect_tags((WORDS_PER_BLOCK >= 4) ? 0 : 2, "a new value and the old one again");
     if (freq_out != other) fail("rewrite: o_freq left the value written last");
+  endtask
+
+  // Directed: a new value written and the one in force written back at once
+  function automatic int block_start(int cycle);
+    return 64 * ((cycle + int'(NCO_APPLY_DELAY)) * int'(PARALLEL) / 64 + 1);
+  endfunction
+
+  function automatic int block_step(int f_new, int f_old);
+    return (f_new - f_old + 2) >>> 2;
+  endfunction
+
+  task automatic check_pair(bit shared, int f_first, int f_back, string what);
+    int step_there;
+    int step_back;
+    repeat (SETTLE_CYCLES) begin
+      drive_idle();
+      step();
+    end
+    step_there = block_step(f_first, f_back);
+    step_back  = block_step(f_back, f_first);
+    if (shared) begin
+      if (tag_log.size() != 0)
+        pair_fail($sformatf("pair: %s gave %0d tags, expected none", what, tag_log.size()));
+    end else if (tag_log.size() != 2) begin
+      pair_fail($sformatf("pair: %s gave %0d tags, expected 2", what, tag_log.size()));
+    end else if (tag_log[0].step != int'(14'(step_there)) || tag_log[1].step != int'(14'(step_back))
+                 || tag_log[0].far != (step_there < -8192 || step_there > 8191)
+                 || tag_log[1].far != (step_back < -8192 || step_back > 8191)) begin
+      fail($sformatf(
+           "pair: %s steps %0d/%b %0d/%b expected %0d %0d",
+           what,
+           tag_log[0].step,
+           tag_log[0].far,
+           tag_log[1].step,
+           tag_log[1].far,
+           step_there,
+           step_back
+           ));
+    end
+    if (int'(freq_out) != f_back)
+      pair_fail($sformatf("pair: %s left o_freq at %0d", what, freq_out));
+    tag_log.delete();
+    pair_checks++;
+  endtask
+
+  task automatic directed_rewrite_pair();
+    logic signed [NCO_W-1:0] held;
+    logic signed [NCO_W-1:0] first;
+    logic signed [NCO_W-1:0] second;
+    int t_first;
+    int t_back;
+    bit shared;
+    cfg.manual = 1'b1;
+    cfg.freq   = '0;
+    apply_reset(3);
+    held = '0;
+
+    // Pairs two cycles apart (one APB write each) and one cycle apart, from
+    // every word position of a block
+    for (int round = 0; round < 8; round++) begin
+      for (int pos = 0; pos < int'(WORDS_PER_BLOCK); pos++) begin
+        for (int spacing = 1; spacing <= 2; spacing++) begin
+          first = (round == 0) ? NCO_W'(24'h000100) : rand_freq();
+          if (first == held) first = held + 1'b1;
+          while ((c_now + 1 + int'(NCO_APPLY_DELAY)) % int'(WORDS_PER_BLOCK) != pos) begin
+            drive_idle();
+            step();
+          end
+          tag_log.delete();
+          t_first = c_now + 1;
+          write_nco(1'b1, first);
+          repeat (spacing - 1) begin
+            drive_idle();
+            step();
+          end
+          t_back = c_now + 1;
+          write_nco(1'b1, held);
+          shared = (block_start(t_first) == block_start(t_back));
+          check_pair(shared, int'(first), int'(held), $sformatf(
+                     "round %0d position %0d spacing %0d", round, pos, spacing));
+        end
+      end
+      if (round >= 3) held = rand_freq();
+      write_nco(1'b1, held);
+      repeat (SETTLE_CYCLES) begin
+        drive_idle();
+        step();
+      end
+      tag_log.delete();
+    end
+
+    // Three writes that end where they began share one block start at 16
+    if (WORDS_PER_BLOCK >= 4) begin
+      while ((c_now + 1 + int'(NCO_APPLY_DELAY)) % int'(WORDS_PER_BLOCK) != 0) begin
+        drive_idle();
+        step();
+      end
+      first  = held + NCO_W'(24'sd777);
+      second = held - NCO_W'(24'sd40000);
+      write_nco(1'b1, first);
+      write_nco(1'b1, second);
+      write_nco(1'b1, held);
+      expect_tags(0, "three writes back to the frequency in force");
+
+      // Back and forth again leaves one change with its own step
+      while ((c_now + 1 + int'(NCO_APPLY_DELAY)) % int'(WORDS_PER_BLOCK) != 0) begin
+        drive_idle();
+        step();
+      end
+      write_nco(1'b1, second);
+      write_nco(1'b1, held);
+      write_nco(1'b1, second);
+      repeat (SETTLE_CYCLES) begin
+        drive_idle();
+        step();
+      end
+      if (tag_log.size() != 1 || tag_log[0].step != int'(14'(block_step(
+              int'(second), int'(held)
+          ))) || !tag_log[0].far)
+        pair_fail("pair: back and forth did not leave one far change");
+      tag_log.delete();
+      held = second;
+      pair_checks++;
+    end
+
+    // An estimate in the same block start keeps its flag after a write back
+    if (WORDS_PER_BLOCK >= 2) begin
+      write_nco(1'b0, held);
+      expect_tags(0, "MANUAL cleared");
+      while ((c_now + 1 + int'(NCO_APPLY_DELAY)) % int'(WORDS_PER_BLOCK) != 0) begin
+        drive_idle();
+        step();
+      end
+      drive_idle();
+      fest_valid = 1'b1;
+      fest_freq  = held + NCO_W'(24'sd5000);
+      step();
+      write_nco(1'b1, held);
+      repeat (SETTLE_CYCLES) begin
+        drive_idle();
+        step();
+      end
+      if (tag_log.size() != 1 || tag_log[0].step != 0 || tag_log[0].far)
+        pair_fail("pair: an estimate written back must flag once with a zero step");
+      tag_log.delete();
+      pair_checks++;
+    end
   endtask
 
   // Reset in the middle of traffic, with events and register writes going on
@@ -670,12 +860,15 @@ module tb_mrd_nco;
 
   // Main
   int seed;
+  string test_name;
 
   initial begin
     seed = 1;
+    test_name = "all";
     void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("TEST=%s", test_name));
     void'($urandom(seed));
-    $display("tb_mrd_nco: PARALLEL=%0d SEED=%0d", PARALLEL, seed);
+    $display("tb_mrd_nco: PARALLEL=%0d SEED=%0d TEST=%s", PARALLEL, seed, test_name);
 
     rst_n        = 1'b0;
     cfg          = '0;
@@ -690,13 +883,48 @@ module tb_mrd_nco;
     #1;
 
     build_tables();
+    if (test_name == "rewrite_pair") begin
+      directed_rewrite_pair();
+      if (errors != 0)
+        $display(
+            "TEST FAILED: %0d mismatches (%0d flags, %0d steps, %0d pairs)",
+            errors,
+            flag_errors,
+            step_errors,
+            pair_errors
+        );
+      else if (pair_checks < 8 * 2 * int'(WORDS_PER_BLOCK) ||
+               (WORDS_PER_BLOCK >= 2 && changes_withdrawn < 8))
+        $display(
+            "TEST FAILED: too little checked (%0d pairs, %0d changes withdrawn)",
+            pair_checks,
+            changes_withdrawn
+        );
+      else begin
+        $display("checked %0d pairs, %0d words, %0d changes withdrawn", pair_checks, words_checked,
+                 changes_withdrawn);
+        $display("TEST PASSED");
+      end
+      $finish;
+    end
+
     directed_identity();
     directed_quarter();
     directed_placement();
     directed_rewrite();
+    directed_rewrite_pair();
     random_traffic();
 
-    if (errors != 0) $display("TEST FAILED: %0d mismatches", errors);
+    if (errors != 0)
+      $display(
+          "TEST FAILED: %0d mismatches (%0d flags, %0d steps, %0d pairs)",
+          errors,
+          flag_errors,
+          step_errors,
+          pair_errors
+      );
+    else if (WORDS_PER_BLOCK >= 2 && changes_withdrawn < 200)
+      $display("TEST FAILED: only %0d changes withdrawn", changes_withdrawn);
     else if (words_checked < RANDOM_CYCLES * 9 / 10 || tags_checked < 100 ||
              directed_checks < MIN_DIRECTED || restarts_cleared < 5 || rewrites_ignored < 100)
       $display(
@@ -710,8 +938,8 @@ module tb_mrd_nco;
     else begin
       $display("checked %0d words, %0d tags, %0d directed steps, %0d resets in traffic",
                words_checked, tags_checked, directed_checks, mid_resets);
-      $display("%0d restarts cleared a frequency, %0d writes kept it", restarts_cleared,
-               rewrites_ignored);
+      $display("%0d restarts cleared a frequency, %0d writes kept it, %0d changes withdrawn",
+               restarts_cleared, rewrites_ignored, changes_withdrawn);
       $display("TEST PASSED");
     end
     $finish;

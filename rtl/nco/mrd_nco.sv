@@ -2,8 +2,8 @@
 // the frequency in force at every symbol, valid or not, counted from reset.
 // A new frequency from the estimator, or a register write that changes the
 // frequency last planned, starts at a block boundary, and that block is
-// flagged in the sideband. A restart sets the estimator's frequency back to
-// zero in the same way.
+// flagged in the sideband together with the change of rotation per block it
+// makes. A restart sets the estimator's frequency back to zero in the same way.
 module mrd_nco
   import mrd_pkg::*;
   import mrd_reg_pkg::*;
@@ -91,9 +91,26 @@ module mrd_nco
   mrd_side_t side_r[LAT_NCO];
   logic signed [NCO_W-1:0] freq_r[LAT_NCO];
 
+  // Step per block
+  // freq_r[0] holds the frequency of the word before, which is also the one of
+  // the block before a flagged block at every PARALLEL.
+  localparam int unsigned STEP_W = $bits(side_nxt.freq_step);
+  localparam int signed STEP_MAX = 2 ** (STEP_W - 1) - 1;
+  localparam int signed STEP_MIN = -(2 ** (STEP_W - 1));
+
+  logic signed [NCO_W+1:0] change_sum;
+  logic signed [NCO_W-1:0] block_change;
+  logic                    change_far;
+
+  assign change_sum   = (NCO_W + 2)'(cur_freq) - (NCO_W + 2)'(freq_r[0]) + (NCO_W + 2)'(2);
+  assign block_change = NCO_W'(change_sum >>> 2);
+  assign change_far   = (block_change > NCO_W'(STEP_MAX)) || (block_change < NCO_W'(STEP_MIN));
+
   always_comb begin
-    side_nxt          = i_side;
-    side_nxt.freq_new = cur_new;
+    side_nxt           = i_side;
+    side_nxt.freq_new  = cur_new;
+    side_nxt.freq_step = (|cur_new) ? block_change[STEP_W-1:0] : '0;
+    side_nxt.freq_far  = (|cur_new) && change_far;
   end
 
   always_ff @(posedge i_clk) begin
@@ -132,58 +149,107 @@ module mrd_nco
   a_freq_on_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $past(i_rst_n) && $changed(o_freq) |-> |o_side.freq_new);
+
+  a_step_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_side.freq_new == '0 |-> o_side.freq_step == '0 && !o_side.freq_far);
+
+  // o_freq of the word before is the frequency of the block before the flag
+  a_step_follows_freq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(i_rst_n) && (|o_side.freq_new) |->
+          o_side.freq_step == STEP_W'((32'(o_freq) - 32'($past(o_freq)) + 2) >>> 2) &&
+          o_side.freq_far == (((32'(o_freq) - 32'($past(o_freq)) + 2) >>> 2) > STEP_MAX ||
+                              ((32'(o_freq) - 32'($past(o_freq)) + 2) >>> 2) < STEP_MIN));
   // verilog_format: on
 
 `ifndef SYNTHESIS
-  // No valid word within LAT_NCO cycles of reset, and every new frequency
-  // flagged on the first block that starts after the word on i_x LAT_NCO
-  // cycles after it: the second block of that word at 128, otherwise the next
-  // block on the grid counted at the carrier-recovery input from reset
+  // Shadow of the flag rule. Events are grouped by the block start they reach
+  // on the grid of the look-ahead word, which is reset-aligned like the
+  // carrier-recovery input. A group flags its block when it holds an estimate
+  // or a restart, or when the writes in it leave a frequency other than the one
+  // of the block before. The flag leaves LAT_NCO cycles after its word enters.
   localparam int unsigned WORDS_PER_BLOCK = words_per_block(PARALLEL);
-  localparam int unsigned FLAG_SPAN = 2 * LAT_NCO + WORDS_PER_BLOCK;
+  localparam int unsigned FLAG_DELAY = (BLOCKS > 1) ? 2 * LAT_NCO : 2 * LAT_NCO + 1;
 
-  logic                                sva_new;
-  logic signed [            NCO_W-1:0] sva_freq;
-  logic signed [            NCO_W-1:0] sva_freq_r;
-  logic        [        FLAG_SPAN-1:0] sva_new_r;
-  logic        [                  1:0] sva_word_r;
+  typedef struct packed {
+    logic                     flag;
+    logic signed [STEP_W-1:0] step;
+    logic                     far_step;
+  } sva_flag_t;
+
+  logic                                sva_forced;
+  logic                                sva_written;
+  logic signed [            NCO_W-1:0] sva_given;
+  logic                                sva_close;
+  logic                                sva_group_flag;
+  logic signed [                 31:0] sva_change;
+  logic signed [            NCO_W-1:0] sva_given_r;
+  logic signed [            NCO_W-1:0] sva_block_r;
+  logic                                sva_forced_r;
+  logic                                sva_written_r;
+  logic        [                  1:0] sva_pos_r;
+  sva_flag_t                           sva_line_r     [FLAG_DELAY];
+  sva_flag_t                           sva_due;
   logic        [$clog2(LAT_NCO+1)-1:0] sva_since_r;
   logic        [       BLOCKS_MAX-1:0] sva_flag;
 
-  // A manual write is new only when it differs from the last frequency given
+  // Events of this cycle
   always_comb begin
-    sva_new  = 1'b0;
-    sva_freq = sva_freq_r;
+    sva_forced  = 1'b0;
+    sva_written = 1'b0;
+    sva_given   = sva_given_r;
     if (i_cfg.manual) begin
-      sva_new  = i_cfg_wr && (i_cfg.freq != sva_freq_r);
-      sva_freq = i_cfg_wr ? i_cfg.freq : sva_freq_r;
+      sva_written = i_cfg_wr;
+      sva_given   = i_cfg_wr ? i_cfg.freq : sva_given_r;
     end else if (i_restart) begin
-      sva_new  = 1'b1;
-      sva_freq = '0;
+      sva_forced = 1'b1;
+      sva_given  = '0;
     end else if (i_fest_valid) begin
-      sva_new  = 1'b1;
-      sva_freq = i_fest_freq;
+      sva_forced = 1'b1;
+      sva_given  = i_fest_freq;
     end
   end
 
+  // Group of the block start ahead
+  assign sva_close = (32'(sva_pos_r) == WORDS_PER_BLOCK - 1);
+  assign sva_group_flag = sva_forced || sva_forced_r ||
+      ((sva_written || sva_written_r) && (sva_given != sva_block_r));
+  assign sva_change = (32'(sva_given) - 32'(sva_block_r) + 2) >>> 2;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sva_freq_r  <= i_cfg.manual ? i_cfg.freq : '0;
-      sva_new_r   <= '0;
-      sva_word_r  <= '0;
-      sva_since_r <= '0;
+      sva_given_r   <= i_cfg.manual ? i_cfg.freq : '0;
+      sva_block_r   <= i_cfg.manual ? i_cfg.freq : '0;
+      sva_forced_r  <= 1'b0;
+      sva_written_r <= 1'b0;
+      sva_pos_r     <= 2'(NCO_APPLY_DELAY % WORDS_PER_BLOCK);
+      sva_since_r   <= '0;
+      for (int i = 0; i < FLAG_DELAY; i++) sva_line_r[i] <= '0;
     end else begin
-      sva_freq_r <= sva_freq;
-      sva_new_r  <= {sva_new_r[FLAG_SPAN-2:0], sva_new};
-      sva_word_r <= (sva_word_r + 1'b1) & 2'(WORDS_PER_BLOCK - 1);
+      sva_given_r   <= sva_given;
+      sva_forced_r  <= sva_close ? 1'b0 : sva_forced || sva_forced_r;
+      sva_written_r <= sva_close ? 1'b0 : sva_written || sva_written_r;
+      sva_pos_r     <= sva_close ? '0 : sva_pos_r + 1'b1;
+      if (sva_close) sva_block_r <= sva_given;
+      sva_line_r[0] <= '0;
+      if (sva_close && sva_group_flag) begin
+        sva_line_r[0] <= '{
+            flag: 1'b1,
+            step: STEP_W'(sva_change),
+            far_step: (sva_change > STEP_MAX) || (sva_change < STEP_MIN)
+        };
+      end
+      for (int i = 1; i < FLAG_DELAY; i++) sva_line_r[i] <= sva_line_r[i-1];
       if (32'(sva_since_r) < LAT_NCO) sva_since_r <= sva_since_r + 1'b1;
     end
   end
 
+  assign sva_due = sva_line_r[FLAG_DELAY-1];
+
   always_comb begin
     sva_flag = '0;
-    if (BLOCKS > 1) sva_flag[1] = sva_new_r[2*LAT_NCO-1];
-    else sva_flag[0] = (sva_word_r == '0) && (sva_new_r[FLAG_SPAN-1:2*LAT_NCO] != '0);
+    sva_flag[BLOCKS-1] = sva_due.flag;
   end
 
   a_side_quiet :
@@ -194,6 +260,18 @@ module mrd_nco
   a_flag_on_grid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_side.freq_new == sva_flag)
   else $error("mrd_nco: new-frequency flag %b where %b was due", o_side.freq_new, sva_flag);
+
+  a_step_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_side.freq_step == sva_due.step && o_side.freq_far == sva_due.far_step)
+  else
+    $error(
+        "mrd_nco: step %0d far %b where %0d %b was due",
+        o_side.freq_step,
+        o_side.freq_far,
+        sva_due.step,
+        sva_due.far_step
+    );
 `endif
 
   // Cover points

@@ -64,29 +64,45 @@ module mrd_nco_sched
   end else begin : g_whole
     logic                    pend_r;
     logic                    pend_nxt;
+    logic                    pend_written_r;
+    logic                    pend_written_nxt;
     logic signed [NCO_W-1:0] pend_freq_r;
     logic signed [NCO_W-1:0] pend_freq_nxt;
     logic        [POS_W-1:0] pos_r;
     logic        [POS_W-1:0] pos_nxt;
     logic                    apply;
+    logic                    waiting;
+    logic                    cancel;
 
     // Hold the event until the look-ahead word opens a block. A later event
     // before then only swaps the value.
-    assign last_freq     = pend_r ? pend_freq_r : plan_freq_r[0];
-    assign apply         = pend_r && (pos_r == '0);
-    assign pend_nxt      = event_hit || (pend_r && !apply);
+    assign last_freq = pend_r ? pend_freq_r : plan_freq_r[0];
+    assign apply = pend_r && (pos_r == '0);
+    assign waiting = pend_r && !apply;
     assign pend_freq_nxt = event_hit ? event_freq : pend_freq_r;
-    assign pos_nxt       = (pos_r == POS_LAST) ? '0 : pos_r + 1'b1;
+    assign pos_nxt = (pos_r == POS_LAST) ? '0 : pos_r + 1'b1;
     assign plan_freq_nxt = apply ? pend_freq_r : plan_freq_r[0];
-    assign plan_new_nxt  = BLOCKS_MAX'(apply);
+    assign plan_new_nxt = BLOCKS_MAX'(apply);
+
+    // A waiting change made by register writes alone is dropped when a write
+    // brings the frequency back to the planned one, because its block would
+    // be flagged with no change of frequency. An estimate or a restart merged
+    // into it keeps the flag.
+    assign cancel = waiting && pend_written_r && i_cfg.manual && i_cfg_wr &&
+        (i_cfg.freq == plan_freq_r[0]);
+    assign pend_nxt = !cancel && (event_hit || waiting);
+    assign pend_written_nxt = event_hit ? i_cfg.manual && (pend_written_r || !waiting) :
+        pend_written_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        pend_r <= 1'b0;
-        pos_r  <= POS_RESET;
+        pend_r         <= 1'b0;
+        pend_written_r <= 1'b0;
+        pos_r          <= POS_RESET;
       end else begin
-        pend_r <= pend_nxt;
-        pos_r  <= pos_nxt;
+        pend_r         <= pend_nxt;
+        pend_written_r <= pend_written_nxt;
+        pos_r          <= pos_nxt;
       end
     end
 
@@ -128,10 +144,16 @@ module mrd_nco_sched
   end else begin : g_whole_check
     a_pend_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        g_whole.pend_r |-> ##[0:WORDS_PER_BLOCK-1] g_whole.apply);
+        g_whole.pend_r |-> ##[0:WORDS_PER_BLOCK-1] (g_whole.apply || g_whole.cancel));
     a_pend_single :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         g_whole.apply && !event_hit |=> !g_whole.pend_r);
+    a_cancel_clears :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_whole.cancel |=> !g_whole.pend_r);
+    a_written_changes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        g_whole.pend_r && g_whole.pend_written_r |-> g_whole.pend_freq_r != plan_freq_r[0]);
   end
   // verilog_format: on
 
