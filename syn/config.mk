@@ -63,8 +63,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Hold is repaired at both corners on estimated parasitics, and routing moves
 # the slack by a few ps (mrd_ctl at 16 missed by 0.25 ps at FF without a margin,
-# mrd_fest_slice by 2.5 ps with 20 ps)
+# mrd_fest_slice by 2.5 ps with 20 ps, mrd_ted by 5.6 ps on 39 input ports)
 MRD_HOLD_MARGIN_mrd_fest_slice = 40
+MRD_HOLD_MARGIN_mrd_ted = 40
 export HOLD_SLACK_MARGIN ?= $(or $(MRD_HOLD_MARGIN_$(MRD_UNIT)),20)
 
 # Buffers the hold repair after CTS may add, in percent of the instances.

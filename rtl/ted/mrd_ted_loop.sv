@@ -105,12 +105,21 @@ module mrd_ted_loop
     end
   end
 
+  // Both phase sums are formed before hold, freeze and manual pick one, so
+  // that the mode port drives only the last muxes (the layout at the slow
+  // corner had no room for the adder behind it)
+  logic [PHASE_W-1:0] phase_turn;
+  logic [PHASE_W-1:0] phase_both;
+
+  assign phase_turn = phase_r + PHASE_W'(integ_r >>> INTEG_EXTRA);
+  assign phase_both = phase_turn + PHASE_W'(prop_r);
+
   always_comb begin
     phase_nxt = phase_r;
     if (i_manual) begin
       phase_nxt = {i_manual_code, PHASE_FRAC'(0)};
     end else if (step) begin
-      phase_nxt = phase_r + PHASE_W'(integ_r >>> INTEG_EXTRA) + (use_err ? PHASE_W'(prop_r) : '0);
+      phase_nxt = use_err ? phase_both : phase_turn;
     end
   end
 
