@@ -113,9 +113,12 @@ its data. Each unit delays it by exactly its own latency.
        set, a write of NCO_CTRL or NCO_FREQ flags one only when it changes
        the frequency in force. That is the frequency last given to the NCO
        by a write, an estimate or a restart, even one that has not taken
-       effect yet. For example, writing NCO_FREQ with its own value flags
-       nothing, and neither does clearing MANUAL and setting it again with
-       no estimate or restart in between.
+       effect yet. When writes alone made a change that has not reached its
+       block yet, a write of the frequency of the block before withdraws
+       that change, and no block is flagged for either write. For example,
+       writing NCO_FREQ with its own value flags nothing, and neither does
+       clearing MANUAL and setting it again with no estimate or restart in
+       between.
    * - ``freq_step``, ``freq_far``
      - With ``freq_new``, the change of the NCO's rotation per block that
        the new frequency makes, and whether that change lies outside

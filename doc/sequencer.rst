@@ -559,8 +559,10 @@ Overrides
      - The NCO keeps NCO_FREQ. FREQ makes no request and ends after its
        first cycle, and accepted estimates do not restart the SPREAD count.
        A write of NCO_CTRL or NCO_FREQ flags a block, and so clears the
-       spread average, only when it changes the frequency in force. With
-       MANUAL clear every accepted estimate and every restart flags one.
+       spread average, only when it changes the frequency in force. A write
+       back to the frequency of the block before withdraws a change of
+       writes that has not reached its block. With MANUAL clear every
+       accepted estimate and every restart flags one.
 
 Resets
 ------
