@@ -109,8 +109,8 @@ check-tables: ## Fail if rtl/gen/*.sv differ from a fresh generation
 
 # ---------------------------------------------------------------- tests
 # make test [TEST=name] [FILTER=substring] [COVERAGE=0] [DFTS= LW= SNR= SEED= FORMAT= PARALLEL=] [PLUSARGS="+A=1"]
-# top_fest_period_p128 ran 662 s of one CPU beside other builds, close to the 600 s
-# that this limit had
+# Raised from 600 s when top_fest_period_p128, then built at -O0, ran 662 s
+# beside other builds.  At -Os that run takes about 70 CPU s
 TEST_TIMEOUT ?= 900
 TEST_LONG_TIMEOUT ?= 3600
 # The top level at 128 took over 1800 s to build at -j 4 on a loaded 8-core machine,
@@ -138,8 +138,8 @@ coverage-report: ## Coverage of rtl/ from the counts of the last make test (a st
 	  --waivers dv/tests/coverage_waivers.txt --min $(COVERAGE_MIN)
 
 # Long top-level runs outside CI, from dv/tests/list_long; they reuse the builds of make test.
-# Their builds keep -Os, because the -O0 of some CI builds (the top level at 128)
-# makes runs several times longer and these runs are long.
+# Every build here is at -Os, even one that make test takes at -O0 for its short
+# runs, because -O0 makes runs several times longer and these runs are long.
 LONG_OPT_FAST ?= -Os
 .PHONY: test-long
 test-long: ## Build and run dv/tests/list_long (top level at every PARALLEL and the settings sweeps)

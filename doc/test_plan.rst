@@ -1495,11 +1495,12 @@ so we keep them cheap:
 - Tests that share a testbench and PARALLEL share one build, so nothing is
   built twice.
 - Unit testbenches whose tests are short are built at -O0 with their loops
-  kept rolled, and the top level at 128 is built at -O0 with its loops
-  unrolled (``OPT_FAST`` and ``ROLLED`` in ``scripts/run_tests.py``). At
-  -O0 g++ takes about an eighth of its -Os time on the top level's code,
-  and the top-level runs take about seven times as long, so only a build
-  with short runs pays.
+  kept rolled (``OPT_FAST`` and ``ROLLED`` in ``scripts/run_tests.py``).
+  The top level at every PARALLEL and the unit testbenches with long runs
+  (``LONG_RUNS``) are built at -Os, as are the mutants of those unit
+  testbenches. At -O0 g++ takes about an eighth of its -Os time on the top
+  level's code, and the top-level runs take about seven times as long, so
+  only a build with short runs pays.
 - Counters go only where the report needs them (Coverage above).
 - Verilator itself runs on one thread, and the C++ compile takes the jobs.
 - The compiler cache is kept in ``/var/cache/mrd-ccache``, outside the

@@ -34,6 +34,8 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+import run_tests as runner
+
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = "dv/tests/mutants.tsv"
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "test", "note"]
@@ -581,13 +583,13 @@ def prove_by_sby(row, bdir, job):
 # they took about seven times as long as at -Os (eqad_dd_qpsk_p16 109 against 16
 # CPU s).  Its mutants differ from each other in one small C++ file and share
 # the large testbench file through the compiler cache, so they are built at -Os.
-OPT_FAST_BY_BUILD = {("tb_mrd_eqad_loop", 16): "-Os"}
+# The unit testbenches that make test keeps at -Os for their long runs are built
+# at -Os here too.
+OPT_FAST_BY_BUILD = {("tb_mrd_eqad_loop", 16): "-Os"} | {key: "-Os" for key in runner.LONG_RUNS}
 
 
 def build_keys(list_path):
     """Test name to its testbench build (top, file list, PARALLEL, defines)."""
-    sys.path.insert(0, str(ROOT / "scripts"))
-    import run_tests as runner
     tests, _ = runner.parse_list(list_path)
     return {t.name: t.key() for t in tests}
 

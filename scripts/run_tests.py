@@ -34,39 +34,35 @@ WAIVERS = "rtl/lint_waivers.vlt"
 # g++ level of the model's fast code (Verilator's OPT_FAST, default -Os) per unit
 # testbench and PARALLEL.  A configuration is listed where its tests are short
 # enough that the CPU time saved in the build is more than the run time it adds,
-# judged from the build and run CPU times of make test.  The top level at 16 and
-# the long unit runs keep -Os.  -O1 builds took as long as -Os ones on these
-# testbenches, so -O0 is the only lower level used.  At -O0 g++ took 4.5 instead
-# of 34 CPU s on a file of the top level's fast code, and 10 instead of 93 on its
-# largest testbench coroutine.  The top level at 128 keeps only short runs in CI,
-# so it is built at -O0 too: in a cold CI run its build took 425 CPU s, against
-# 1,493 to 1,682 at -Os in earlier CI runs, and its 21 runs 491 CPU s, about
-# seven times their time at -Os.  Scaled by code size from the top level at 16
-# in the same run, an -Os build would have taken about 880 CPU s, so the two
-# levels were close in that run.
+# judged from the build and run CPU times of make test.  -O1 builds took as long
+# as -Os ones on these testbenches, so -O0 is the only lower level used.  At -O0
+# g++ took 4.5 instead of 34 CPU s on a file of the top level's fast code, and 10
+# instead of 93 on its largest testbench coroutine.  The top level keeps -Os at
+# every PARALLEL.  Its 38 runs at 128 took 2,288 CPU s at -O0 and 302 at -Os,
+# while the build took about 100 CPU s at either level from a warm compiler
+# cache, and 940 at -Os against 263 at -O0 when its fast code missed the cache.
 OPT_FAST = {
-    ("tb_mrd_top", 128): "-O0",
-    ("tb_mrd_cr", 32): "-O0",
-    ("tb_mrd_ctl", 16): "-O0",
-    ("tb_mrd_ctl", 64): "-O0",
-    ("tb_mrd_ctl", 128): "-O0",
     ("tb_mrd_eq", 16): "-O0",
     ("tb_mrd_eq", 128): "-O0",
     ("tb_mrd_eqad", 16): "-O0",
     ("tb_mrd_eqad", 128): "-O0",
     ("tb_mrd_eqad_phase", 16): "-O0",
-    ("tb_mrd_fest", 16): "-O0",
     ("tb_mrd_nco", 16): "-O0",
-    ("tb_mrd_pilot", 16): "-O0",
     ("tb_mrd_sbps", 16): "-O0",
     ("tb_mrd_sbps", 128): "-O0",
     ("tb_mrd_spread", 16): "-O0",
     ("tb_mrd_spread", 128): "-O0",
-    ("tb_mrd_ted", 16): "-O0",
     ("tb_mrd_ted_loop", 16): "-O0",
     ("tb_mrd_unwrap", 16): "-O0",
     ("tb_mrd_unwrap", 128): "-O0",
 }
+
+# Unit testbenches kept at -Os, in make test and make mutants, because their runs
+# at -O0 took longer than their -O0 builds.  Their runs took 350 CPU s at -O0 and
+# 115 at -Os.  Their fast code costs 337 CPU s more at -Os when it misses the
+# compiler cache, so they save CPU time only while the cache holds it.
+LONG_RUNS = {("tb_mrd_cr", 32), ("tb_mrd_ctl", 16), ("tb_mrd_ctl", 64), ("tb_mrd_ctl", 128),
+             ("tb_mrd_fest", 16), ("tb_mrd_pilot", 16), ("tb_mrd_ted", 16)}
 
 # Verilator unrolls loops of up to 64 passes by default, which turns the slot and
 # stage loops of the datapath into several times more C++ than loops would take.
@@ -78,9 +74,8 @@ OPT_FAST = {
 # build than to run in a clean-clone CI run with unrolled loops (tb_mrd_cr 815
 # against about 60 CPU s, tb_mrd_pilot 145 against 11, tb_mrd_fe 91 against 17,
 # tb_mrd_nco 74 against 4); they have not been timed rolled yet.
-ROLLED = set(OPT_FAST) - {("tb_mrd_top", 128)} | {("tb_mrd_cr", 16), ("tb_mrd_cr", 128),
-                                                  ("tb_mrd_pilot", 128), ("tb_mrd_fe", 128),
-                                                  ("tb_mrd_nco", 128)}
+ROLLED = set(OPT_FAST) | LONG_RUNS | {("tb_mrd_cr", 16), ("tb_mrd_cr", 128), ("tb_mrd_pilot", 128),
+                                      ("tb_mrd_fe", 128), ("tb_mrd_nco", 128)}
 ROLLED_UNROLL_COUNT = 2
 
 # Line, branch and cover-point counters of --coverage.  The counters keep some
@@ -489,6 +484,9 @@ def main():
     unit_jobs = max(1, args.jobs // workers)
     vjobs = {k: args.jobs if k[0] == "tb_mrd_top" else unit_jobs for k in keys}
     levels = {k: args.opt_fast or OPT_FAST.get((k[0], k[2]), "") for k in keys}
+    # -Os is Verilator's own default, so the -Os builds of make test-long share
+    # the folders of make test
+    levels = {k: "" if level == "-Os" else level for k, level in levels.items()}
     counted = {k: args.coverage and (k[0], k[2]) not in NO_COVERAGE for k in keys}
     flags = {k: extra + (COVERAGE_FLAGS if counted[k] else []) for k in keys}
     # The level is part of the folder name because make does not rebuild objects
