@@ -583,9 +583,10 @@ def prove_by_sby(row, bdir, job):
 # they took about seven times as long as at -Os (eqad_dd_qpsk_p16 109 against 16
 # CPU s).  Its mutants differ from each other in one small C++ file and share
 # the large testbench file through the compiler cache, so they are built at -Os.
-# The unit testbenches that make test keeps at -Os for their long runs are built
-# at -Os here too.
-OPT_FAST_BY_BUILD = {("tb_mrd_eqad_loop", 16): "-Os"} | {key: "-Os" for key in runner.LONG_RUNS}
+# The unit testbenches that make test takes at -Os for their long runs are built
+# at -O0 here, because a mutant run stops at its first failure (at -Os the 48
+# rows of those testbenches took 671 CPU s against 503 at -O0).
+OPT_FAST_BY_BUILD = {("tb_mrd_eqad_loop", 16): "-Os"} | {key: "-O0" for key in runner.LONG_RUNS}
 
 
 def build_keys(list_path):
