@@ -1497,8 +1497,9 @@ so we keep them cheap:
 - Unit testbenches whose tests are short are built at -O0 with their loops
   kept rolled (``OPT_FAST`` and ``ROLLED`` in ``scripts/run_tests.py``).
   The top level at every PARALLEL and the unit testbenches with long runs
-  (``LONG_RUNS``) are built at -Os, as are the mutants of those unit
-  testbenches. At -O0 g++ takes about an eighth of its -Os time on the top
+  (``LONG_RUNS``) are built at -Os, while the mutants of those unit
+  testbenches stay at -O0, because a mutant run stops at its first failure.
+  At -O0 g++ takes about an eighth of its -Os time on the top
   level's code, and the top-level runs take about seven times as long, so
   only a build with short runs pays.
 - Counters go only where the report needs them (Coverage above).
