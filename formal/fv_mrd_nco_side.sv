@@ -84,18 +84,22 @@ module fv_mrd_nco_side
 
   logic [1:0] pos_r;
   logic forced_r;
-  logic written_r;
   logic signed [NCO_W-1:0] block_r;
   logic close;
+  logic changed;
+  logic changed_r;
   logic group_flag;
-  logic signed [NCO_W+1:0] change;
   logic [DELAY-1:0] flag_r;
-  logic signed [DELAY-1:0][13:0] step_r;
-  logic [DELAY-1:0] far_r;
 
   assign close = (pos_r == 2'(WPB - 1));
-  assign group_flag = forced || forced_r || ((written || written_r) && given != block_r);
-  assign change = ((NCO_W + 2)'(given) - (NCO_W + 2)'(block_r) + 2) >>> 2;
+
+  // Writes of the group
+  // We compare the frequency of each write with the block before and hold the
+  // result. Without a forced event the frequency given moves only on a write,
+  // so this equals a comparison at the close. PDR needs the held bit, because
+  // two frequency registers that differ have no short clause form.
+  assign changed = written ? given != block_r : changed_r;
+  assign group_flag = forced || forced_r || changed;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -103,30 +107,51 @@ module fv_mrd_nco_side
       block_r <= i_cfg.manual ? i_cfg.freq : '0;
       pos_r <= 2'(4 % WPB);
       forced_r <= 1'b0;
-      written_r <= 1'b0;
+      changed_r <= 1'b0;
     end else begin
       given_r <= given;
       pos_r <= close ? '0 : pos_r + 1'b1;
       forced_r <= !close && (forced || forced_r);
-      written_r <= !close && (written || written_r);
+      changed_r <= !close && changed;
       if (close) block_r <= given;
     end
   end
 
   // Reference: the sideband LAT cycles back, and the flags due
+  // A flagged group carries its new and old frequency and forms its step LAT
+  // cycles before the flag leaves, where the design forms it. The result is
+  // the same as forming it at the close, but PDR then needs only equalities
+  // of frequencies and not of rounded differences.
+  localparam int unsigned STEP_AT = DELAY - LAT;
+
   mrd_side_t [LAT-1:0] side_r;
+  logic [STEP_AT-1:0][NCO_W-1:0] new_r;
+  logic [STEP_AT-1:0][NCO_W-1:0] old_r;
+  logic signed [NCO_W-1:0] new_due;
+  logic signed [NCO_W-1:0] old_due;
+  logic signed [NCO_W+1:0] change;
+  logic signed [LAT-1:0][13:0] step_r;
+  logic [LAT-1:0] far_r;
+
+  assign new_due = new_r[STEP_AT-1];
+  assign old_due = old_r[STEP_AT-1];
+  assign change  = ((NCO_W + 2)'(new_due) - (NCO_W + 2)'(old_due) + 2) >>> 2;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       side_r <= '0;
       flag_r <= '0;
+      new_r  <= '0;
+      old_r  <= '0;
       step_r <= '0;
       far_r  <= '0;
     end else begin
       side_r <= {side_r[LAT-2:0], i_side};
       flag_r <= {flag_r[DELAY-2:0], close && group_flag};
-      step_r <= {step_r[DELAY-2:0], (close && group_flag) ? 14'(change) : 14'd0};
-      far_r  <= {far_r[DELAY-2:0], close && group_flag && (change < -8192 || change > 8191)};
+      new_r  <= {new_r[STEP_AT-2:0], (close && group_flag) ? given : '0};
+      old_r  <= {old_r[STEP_AT-2:0], (close && group_flag) ? block_r : '0};
+      step_r <= {step_r[LAT-2:0], flag_r[STEP_AT-1] ? 14'(change) : 14'd0};
+      far_r  <= {far_r[LAT-2:0], flag_r[STEP_AT-1] && (change < -8192 || change > 8191)};
     end
   end
 
@@ -149,7 +174,7 @@ module fv_mrd_nco_side
       f_commit :
       assert (side.commit == side_r[LAT-1].commit && side.commit_slot == side_r[LAT-1].commit_slot);
       f_freq_new : assert (side.freq_new == flag);
-      f_freq_step : assert (side.freq_step == step_r[DELAY-1] && side.freq_far == far_r[DELAY-1]);
+      f_freq_step : assert (side.freq_step == step_r[LAT-1] && side.freq_far == far_r[LAT-1]);
     end
   end
 
