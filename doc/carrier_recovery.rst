@@ -331,24 +331,29 @@ history and count:
    pair flag are cleared, and ``b`` is cleared as well when the flag's
    ``freq_far`` bit is set.
 2. The block's comparison or prediction takes :math:`\delta` now.
-3. A block with an estimate: when the pair flag is set, the step ``a`` is
-   the low 14 bits of :math:`\hat\varphi - \varphi_l` read as a signed
-   number (the step wrapped into ``[-8192, 8192)``), and::
+3. A block with an estimate: when the pair flag is set, the innovation
+   ``e`` is the low 14 bits of :math:`\hat\varphi - \varphi_l - \delta`
+   read as a signed number (the step less the advance, wrapped into
+   ``[-8192, 8192)``), and::
 
-     U = U + a
+     U = U + e
      m = m + 1
-     when m = 2^b:  δ = (U + ((1 << b) >> 1)) >>> b,  U = 0,  m = 0,
-                    b = min(b + 1, ADV_LOG2_MAX)
+     when m = 2^b:  δ = low 14 bits of δ + ((U + ((1 << b) >> 1)) >>> b),
+                    U = 0,  m = 0,  b = min(b + 1, ADV_LOG2_MAX)
 
    Then :math:`\varphi_l = \hat\varphi` and the pair flag is set.
 4. A block without an estimate clears the pair flag.
 
-The advance is thus the rounded mean of the steps of the last complete
-batch, and the batches grow from one pair after reset to 256. The steps of a
-batch come from consecutive blocks, so their sum is the last angle minus the
-first, and the mean carries the noise of two SBPS angles divided by the
-batch size. The mean of steps in ``[-8192, 8191]`` stays in that range, and
-``U`` stays within :math:`\pm 2^{21}`.
+The advance is thus the advance before plus the rounded mean innovation of
+the last complete batch, and the batches grow from one pair after reset to
+256. The steps of a batch come from consecutive blocks, so their sum is the
+last angle minus the first, and the mean carries the noise of two SBPS
+angles divided by the batch size. We wrap the step less the advance rather
+than the step itself, so that only an error of :math:`\pi/4` from the
+expected step wraps. At dfTs = 1e-3 the step is already 0.40 rad, and a
+16QAM estimate 0.4 rad off its neighbours would otherwise wrap one of its
+two steps and move the sum by a quarter turn. ``U`` stays within
+:math:`\pm 2^{21}`.
 
 The NCO turns a line offset of ``F`` (turns per symbol times 2^24, as
 ``NCO_FREQ``) into zero, so the angle advances per block by a quarter of
