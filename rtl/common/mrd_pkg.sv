@@ -123,13 +123,6 @@ package mrd_pkg;
   // Unwrap
   localparam int unsigned SECTIONS_MAX = 16;
 
-  // Coast gain in 1/1024 by format and RING_L. RING_L 0 gives no spread
-  // samples and so a zero tracking spread, whatever its entry.
-  localparam int unsigned COAST_GAIN[2][RING_L_MAX+1] = '{
-      '{16, 16, 16, 16, 16},
-      '{16, 16, 27, 35, 41}
-  };
-
   // Line frame
   localparam int unsigned FRAME_BLOCKS = 64;
   localparam int unsigned FRAME_LEN = FRAME_BLOCKS * BLOCK_LEN;

@@ -42,14 +42,6 @@ module mrd_unwrap
   localparam int unsigned GROUPS = PARALLEL / GROUP_LEN;
   localparam logic [1:0] WORD_MASK = 2'(WPB - 1);
 
-  function automatic int unsigned gain_width();
-    int unsigned top = 0;
-    foreach (COAST_GAIN[f, r]) if (COAST_GAIN[f][r] > top) top = COAST_GAIN[f][r];
-    return $clog2(top + 1);
-  endfunction
-
-  localparam int unsigned GAIN_W = gain_width();
-
   if (ANGLE_STAGES + ROTATE_STAGES != LAT_UNWRAP) begin : g_lat_check
     $error("mrd_unwrap: angle and rotation stages do not add up to LAT_UNWRAP");
   end
@@ -69,31 +61,32 @@ module mrd_unwrap
   assign word_angle = (word_in_r - 2'(SECTIONS_LAT)) & WORD_MASK;
 
   // Delay line
-  logic      [     BPW-1:0][       2:0] sections;
-  logic      [     BPW-1:0][GAIN_W-1:0] gain;
-  logic      [     BPW-1:0]             freq_new;
-  mrd_side_t                            side_rot;
-  mrd_sym_t  [PARALLEL-1:0]             x_rot;
-  mrd_sym_t  [PARALLEL-1:0]             y_rot;
+  logic        [     BPW-1:0][2:0] sections;
+  logic        [     BPW-1:0]      freq_new;
+  logic signed [ ANGLE_W-3:0]      freq_step;
+  logic                            freq_far;
+  mrd_side_t                       side_rot;
+  mrd_sym_t    [PARALLEL-1:0]      x_rot;
+  mrd_sym_t    [PARALLEL-1:0]      y_rot;
 
   mrd_unwrap_delay #(
       .PARALLEL    (PARALLEL),
       .DATA_LAT    (DATA_LAT),
-      .SECTIONS_LAT(SECTIONS_LAT),
-      .GAIN_W      (GAIN_W)
+      .SECTIONS_LAT(SECTIONS_LAT)
   ) u_delay (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_side    (i_side),
-      .i_blk_cfg (i_blk_cfg),
-      .i_x       (i_x),
-      .i_y       (i_y),
-      .o_sections(sections),
-      .o_gain    (gain),
-      .o_freq_new(freq_new),
-      .o_side    (side_rot),
-      .o_x       (x_rot),
-      .o_y       (y_rot)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_side     (i_side),
+      .i_blk_cfg  (i_blk_cfg),
+      .i_x        (i_x),
+      .i_y        (i_y),
+      .o_sections (sections),
+      .o_freq_new (freq_new),
+      .o_freq_step(freq_step),
+      .o_freq_far (freq_far),
+      .o_side     (side_rot),
+      .o_x        (x_rot),
+      .o_y        (y_rot)
   );
 
   // Restart, moved to the cycle in which the estimates of the first block it
@@ -120,8 +113,7 @@ module mrd_unwrap
   logic        [BPW-1:0][        1:0] quad_y;
 
   mrd_unwrap_chain #(
-      .PARALLEL(PARALLEL),
-      .GAIN_W  (GAIN_W)
+      .PARALLEL(PARALLEL)
   ) u_chain_x (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -131,16 +123,16 @@ module mrd_unwrap
       .i_phi      (i_phi_x),
       .i_theta    (i_theta_x),
       .i_track    (i_track_x),
-      .i_gain     (gain),
       .i_freq_new (freq_new),
+      .i_freq_step(freq_step),
+      .i_freq_far (freq_far),
       .o_theta    (theta_x),
       .o_phi      (phi_x),
       .o_quad     (quad_x)
   );
 
   mrd_unwrap_chain #(
-      .PARALLEL(PARALLEL),
-      .GAIN_W  (GAIN_W)
+      .PARALLEL(PARALLEL)
   ) u_chain_y (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -150,8 +142,9 @@ module mrd_unwrap
       .i_phi      (i_phi_y),
       .i_theta    (i_theta_y),
       .i_track    (i_track_y),
-      .i_gain     (gain),
       .i_freq_new (freq_new),
+      .i_freq_step(freq_step),
+      .i_freq_far (freq_far),
       .o_theta    (theta_y),
       .o_phi      (phi_y),
       .o_quad     (quad_y)

@@ -1,188 +1,248 @@
 // Quadrant chain of one polarization. Every block updates the history angle,
-// the previous tracking spread and the quadrant count in symbol order: a block
-// with an estimate by the lead/lag rule against the history, one without by
-// the history advanced by its own spread, or by the advance of the SBPS angle
-// while the tracking spread is zero. While the tracking spread is zero a
-// block with an estimate takes its own angle as the history, which is a
-// select beside the adder. We add up everything that does not depend on the
-// history when the estimates arrive, the advance included, so the next cycle
-// holds only the history chain, one add, a threshold and a top-bit adjust per
-// block. The count of the blocks is a two-bit add one stage later.
+// the previous tracking spread and the quadrant count in symbol order, a block
+// with an estimate by the lead/lag rule against the history and one without
+// by the history moved on by the advance, the mean step of the SBPS angle over
+// the last complete batch of pairs. We add up everything that does not depend
+// on the history when the estimates arrive, so the next cycle holds only the
+// history chain, one add, a threshold and a top-bit adjust per block.
 module mrd_unwrap_chain
   import mrd_pkg::*;
 #(
     parameter int unsigned PARALLEL = 128,
-    parameter int unsigned GAIN_W = 6,
     localparam int unsigned BPW = blocks_per_word(PARALLEL)
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
     // Restart, in the cycle of the first estimates it clears
-    input  logic                               i_restart,
-    input  logic        [BPW-1:0]              i_blk,
-    input  logic        [BPW-1:0]              i_est_valid,
-    input  logic signed [BPW-1:0][ANGLE_W-1:0] i_phi,
-    input  logic signed [BPW-1:0][ANGLE_W-1:0] i_theta,
-    input  logic signed [BPW-1:0][ANGLE_W-1:0] i_track,
-    input  logic        [BPW-1:0][ GAIN_W-1:0] i_gain,
-    // NCO new-frequency flag of each block
-    input  logic        [BPW-1:0]              i_freq_new,
+    input  logic                                   i_restart,
+    input  logic        [    BPW-1:0]              i_blk,
+    input  logic        [    BPW-1:0]              i_est_valid,
+    input  logic signed [    BPW-1:0][ANGLE_W-1:0] i_phi,
+    input  logic signed [    BPW-1:0][ANGLE_W-1:0] i_theta,
+    input  logic signed [    BPW-1:0][ANGLE_W-1:0] i_track,
+    // NCO new-frequency flag of each block, and the step and far bit of the word
+    input  logic        [    BPW-1:0]              i_freq_new,
+    input  logic signed [ANGLE_W-3:0]              i_freq_step,
+    input  logic                                   i_freq_far,
     // Spread per block, one cycle after the estimates, held for the block
-    output logic signed [BPW-1:0][ANGLE_W-1:0] o_theta,
+    output logic signed [    BPW-1:0][ANGLE_W-1:0] o_theta,
     // Angle per block, two cycles after the estimates, held for the block
-    output logic signed [BPW-1:0][ANGLE_W-1:0] o_phi,
+    output logic signed [    BPW-1:0][ANGLE_W-1:0] o_phi,
     // Count per block, three cycles after the estimates, held for the block
-    output logic        [BPW-1:0][        1:0] o_quad
+    output logic        [    BPW-1:0][        1:0] o_quad
 );
 
   localparam int unsigned WIDE_W = ANGLE_W + 3;
-  localparam int unsigned GAIN_FRAC = 10;
-  localparam int unsigned FACTOR_W = GAIN_FRAC + 2;
-  localparam int unsigned PRODUCT_W = ANGLE_W + FACTOR_W;
-  localparam int unsigned COAST_W = ANGLE_W + 1;
-  localparam int unsigned AHEAD_W = COAST_W + 1;
+  localparam int unsigned AHEAD_W = ANGLE_W + 1;
   localparam int unsigned ADVANCE_W = ANGLE_W - 2;
-  localparam int unsigned SUM_W = ADVANCE_W + 4;
-  localparam int unsigned COUNT_W = 3;
-  localparam logic [COUNT_W-1:0] COUNT_MAX = COUNT_W'(4);
+  localparam int unsigned ADV_LOG2_MAX = 8;
+  localparam int unsigned SUM_W = ADVANCE_W + ADV_LOG2_MAX;
+  localparam int unsigned PAIRS_W = ADV_LOG2_MAX;
+  localparam int unsigned LOG2_W = $clog2(ADV_LOG2_MAX + 1);
   localparam logic signed [WIDE_W-1:0] STEP_LIMIT = WIDE_W'(ANGLE_QUARTER);
-  localparam logic signed [AHEAD_W-1:0] COAST_LIMIT = AHEAD_W'(ANGLE_EIGHTH);
-  localparam logic signed [PRODUCT_W-1:0] GAIN_HALF = PRODUCT_W'(1 << (GAIN_FRAC - 1));
+  localparam logic signed [AHEAD_W-1:0] PREDICT_LIMIT = AHEAD_W'(ANGLE_EIGHTH);
 
-  if (GAIN_W > GAIN_FRAC) begin : g_gain_check
-    $error("mrd_unwrap_chain: coast gain of %0d bits does not fit below one", GAIN_W);
-  end
+  typedef logic signed [ADVANCE_W-1:0] advance_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [PAIRS_W-1:0] pairs_t;
+  typedef logic [LOG2_W-1:0] log2_t;
 
-  // Advance of the SBPS angle, serial over the blocks of the word. The advance
-  // and the step stay within an eighth turn, so 14 bits hold them, and only
-  // the low 14 bits of the last angle matter. The pair count sets the weight
-  // of a new step, from the whole step on the first pair to 1/8 from the
-  // fifth on.
-  //   a     = (phi - phil) mod 2^14, signed
-  //   delta + ((a - delta + 2^s/2) >>> s) = (a + (2^s - 1)*delta + 2^s/2) >>> s
-  // The count is known early, so we form the sum for every shift and select
-  // one. We register the advance and count that the last block of a word sees
-  // and its step, and add them up at the start of the next cycle, so that a
-  // path from the estimate ports passes through one update only.
-  function automatic logic signed [ADVANCE_W-1:0] advance_update(
-      logic signed [ADVANCE_W-1:0] advance, logic signed [ADVANCE_W-1:0] step,
-      logic [COUNT_W-1:0] count);
-    logic signed [SUM_W-1:0] delta, half, third, eighth;
-    delta  = SUM_W'(advance);
-    half   = SUM_W'(step) + delta + SUM_W'(1);
-    third  = SUM_W'(step) + delta + (delta <<< 1) + SUM_W'(2);
-    eighth = SUM_W'(step) + (delta <<< 3) - delta + SUM_W'(4);
-    case (count)
-      COUNT_W'(0): return step;
-      COUNT_W'(1): return ADVANCE_W'(half >>> 1);
-      COUNT_W'(2), COUNT_W'(3): return ADVANCE_W'(third >>> 2);
-      default: return ADVANCE_W'(eighth >>> 3);
-    endcase
+  // Advance, serial over the blocks of the word. Only the low 14 bits of the
+  // angles matter, because the innovation and the advance wrap there.
+  //   e     = (phi - phil - delta) mod 2^14, signed
+  //   U     = U + e,  m = m + 1
+  //   delta = (delta + ((U + 2^b/2) >>> b)) mod 2^14  when m = 2^b
+  // A batch never closes in two blocks in a row, because after a close m is
+  // zero and 2^b is at least two. Each block therefore takes the close of the
+  // block before it as a late add onto an advance that is already known, and
+  // its own innovation against that earlier advance. We register what the
+  // last block of a word sees and its raw step, and finish its update at the
+  // start of the next cycle, so that a path from the estimate ports passes
+  // through one update only. The shift exponent and the close condition come
+  // from registers and flags, so every select is made before the angles.
+  function automatic advance_t batch_mean(sum_t sum, log2_t log2);
+    advance_t mean;
+    mean = ADVANCE_W'(sum);
+    for (int s = 1; s <= int'(ADV_LOG2_MAX); s++) begin
+      if (log2 == LOG2_W'(s)) mean = ADVANCE_W'(sum >>> s);
+    end
+    return mean;
   endfunction
 
-  function automatic logic [COUNT_W-1:0] count_update(logic [COUNT_W-1:0] count);
-    return (count == COUNT_MAX) ? count : count + 1'b1;
+  function automatic sum_t batch_half(log2_t log2);
+    return (log2 == '0) ? '0 : SUM_W'(1) << (log2 - 1'b1);
   endfunction
 
-  logic signed [ADVANCE_W-1:0]                seen_last_r;
-  logic        [  COUNT_W-1:0]                count_last_r;
-  logic signed [ADVANCE_W-1:0]                step_last_r;
-  logic                                       update_last_r;
-  logic signed [ADVANCE_W-1:0]                advance_state;
-  logic        [  COUNT_W-1:0]                count_state;
-  logic signed [ADVANCE_W-1:0]                last_phi_r;
-  logic                                       pair_r;
-  logic signed [        BPW:0][ADVANCE_W-1:0] advance;
-  logic        [        BPW:0][  COUNT_W-1:0] count;
-  logic signed [        BPW:0][ADVANCE_W-1:0] last_phi;
-  logic        [        BPW:0]                pair;
-  logic signed [      BPW-1:0][ADVANCE_W-1:0] advance_seen;
-  logic        [      BPW-1:0][  COUNT_W-1:0] count_seen;
-  logic        [      BPW-1:0]                pair_seen;
-  logic signed [      BPW-1:0][  COAST_W-1:0] advance_coast;
-  logic signed [      BPW-1:0][ADVANCE_W-1:0] advance_step;
-  logic        [      BPW-1:0]                advance_update_en;
-  logic        [      BPW-1:0]                est;
+  function automatic pairs_t batch_last(log2_t log2);
+    return PAIRS_W'((SUM_W'(1) << log2) - 1'b1);
+  endfunction
 
-  // A restart keeps the advance, because the frequency in force stays
-  assign advance_state = update_last_r ? advance_update(
-      seen_last_r, step_last_r, count_last_r
-  ) : seen_last_r;
-  assign count_state = update_last_r ? count_update(count_last_r) : count_last_r;
-  assign advance[0] = advance_state;
-  assign count[0] = count_state;
-  assign last_phi[0] = last_phi_r;
-  assign pair[0] = pair_r;
+  function automatic log2_t log2_next(log2_t log2);
+    return (log2 == LOG2_W'(ADV_LOG2_MAX)) ? log2 : log2 + 1'b1;
+  endfunction
+
+  // Last block of the previous word: what it saw and its step
+  advance_t adv_last_r;
+  sum_t     sum_last_r;
+  pairs_t   pairs_last_r;
+  log2_t    log2_last_r;
+  advance_t step_last_r;
+  logic     update_last_r;
+  logic     close_last_r;
+  advance_t last_phi_r;
+  logic     pair_r;
+
+  advance_t innov_last;
+  sum_t     sum_last_add;
+  sum_t     sum_last_half;
+  advance_t mean_last;
+
+  assign innov_last = step_last_r - adv_last_r;
+  assign sum_last_add = sum_last_r + SUM_W'(innov_last);
+  assign sum_last_half = sum_last_r + batch_half(log2_last_r);
+  assign mean_last = batch_mean(sum_last_half + SUM_W'(innov_last), log2_last_r);
+
+  // State into each block: the advance before the close of the block ahead
+  // of it, with that close and its mean, then the batch and the last angle
+  advance_t [BPW-1:0] adv_in;
+  advance_t [BPW-1:0] mean_in;
+  logic     [BPW-1:0] close_in;
+  sum_t     [BPW-1:0] sum_in;
+  pairs_t   [BPW-1:0] pairs_in;
+  log2_t    [BPW-1:0] log2_in;
+  advance_t [  BPW:0] last_phi_in;
+  logic     [  BPW:0] pair_in;
+
+  // A restart keeps the advance and its batch, because the frequency in
+  // force stays
+  assign adv_in[0] = adv_last_r;
+  assign mean_in[0] = mean_last;
+  assign close_in[0] = close_last_r;
+  assign sum_in[0] = close_last_r ? '0 : update_last_r ? sum_last_add : sum_last_r;
+  assign pairs_in[0] = close_last_r ? '0 : update_last_r ? pairs_last_r + 1'b1 : pairs_last_r;
+  assign log2_in[0] = close_last_r ? log2_next(log2_last_r) : log2_last_r;
+  assign last_phi_in[0] = last_phi_r;
+  assign pair_in[0] = pair_r;
+
+  // Per block
+  logic     [BPW-1:0] est;
+  advance_t [BPW-1:0] adv_base;
+  advance_t [BPW-1:0] adv_seen;
+  sum_t     [BPW-1:0] sum_seen;
+  pairs_t   [BPW-1:0] pairs_seen;
+  log2_t    [BPW-1:0] log2_seen;
+  logic     [BPW-1:0] update;
+  logic     [BPW-1:0] close;
+  advance_t [BPW-1:0] step_raw;
 
   for (genvar b = 0; b < BPW; b++) begin : g_advance
     logic fresh;
 
+    // New frequency
     assign est[b] = i_blk[b] && i_est_valid[b];
     assign fresh = i_blk[b] && i_freq_new[b];
-    assign advance_seen[b] = fresh ? '0 : advance[b];
-    assign count_seen[b] = fresh ? '0 : count[b];
-    assign pair_seen[b] = !fresh && pair[b];
-    assign advance_coast[b] = COAST_W'($signed(advance_seen[b]));
-    assign advance_step[b] = ADVANCE_W'(i_phi[b]) - last_phi[b];
-    assign advance_update_en[b] = est[b] && pair_seen[b];
+    assign adv_base[b] = fresh ? adv_in[b] - ADVANCE_W'(i_freq_step) : adv_in[b];
+    assign adv_seen[b] = close_in[b] ? adv_base[b] + mean_in[b] : adv_base[b];
+    assign sum_seen[b] = fresh ? '0 : sum_in[b];
+    assign pairs_seen[b] = fresh ? '0 : pairs_in[b];
+    assign log2_seen[b] = (fresh && i_freq_far) ? '0 : log2_in[b];
 
-    assign advance[b+1] = advance_update_en[b] ? advance_update(
-        advance_seen[b], advance_step[b], count_seen[b]
-    ) : advance_seen[b];
-    assign count[b+1] = advance_update_en[b] ? count_update(count_seen[b]) : count_seen[b];
-    assign last_phi[b+1] = est[b] ? ADVANCE_W'(i_phi[b]) : last_phi[b];
-    assign pair[b+1] = i_blk[b] ? est[b] : pair[b];
+    // Pair
+    assign update[b] = est[b] && !fresh && pair_in[b];
+    assign close[b] = update[b] && (pairs_seen[b] == batch_last(log2_seen[b]));
+    assign step_raw[b] = ADVANCE_W'(i_phi[b]) - last_phi_in[b];
+    assign last_phi_in[b+1] = est[b] ? ADVANCE_W'(i_phi[b]) : last_phi_in[b];
+    assign pair_in[b+1] = i_blk[b] ? est[b] : pair_in[b];
+
+    // The last block's update is finished in the next cycle. A block that
+    // closes a batch never follows a close and never carries a flag, so its
+    // innovation is against the early advance.
+    if (b < BPW - 1) begin : g_next
+      advance_t expect_phi;
+      advance_t innov_plain;
+      advance_t innov_closed;
+      advance_t innov;
+      sum_t     sum_half;
+      sum_t     sum_add;
+
+      assign expect_phi = last_phi_in[b] + adv_in[b];
+      assign innov_plain = ADVANCE_W'(i_phi[b]) - expect_phi;
+      assign innov_closed = step_raw[b] - adv_seen[b];
+      assign innov = close_in[b] ? innov_closed : innov_plain;
+      assign sum_half = sum_seen[b] + batch_half(log2_seen[b]);
+      assign sum_add = sum_seen[b] + SUM_W'(innov);
+
+      assign adv_in[b+1] = adv_seen[b];
+      assign mean_in[b+1] = batch_mean(sum_half + SUM_W'(innov_plain), log2_seen[b]);
+      assign close_in[b+1] = close[b];
+      assign sum_in[b+1] = close[b] ? '0 : update[b] ? sum_add : sum_seen[b];
+      assign pairs_in[b+1] = close[b] ? '0 : update[b] ? pairs_seen[b] + 1'b1 : pairs_seen[b];
+      assign log2_in[b+1] = close[b] ? log2_next(log2_seen[b]) : log2_seen[b];
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seen_last_r   <= '0;
-      count_last_r  <= '0;
+      adv_last_r    <= '0;
+      sum_last_r    <= '0;
+      pairs_last_r  <= '0;
+      log2_last_r   <= '0;
       step_last_r   <= '0;
       update_last_r <= 1'b0;
+      close_last_r  <= 1'b0;
       last_phi_r    <= '0;
       pair_r        <= 1'b0;
     end else begin
-      seen_last_r   <= advance_seen[BPW-1];
-      count_last_r  <= count_seen[BPW-1];
-      step_last_r   <= advance_step[BPW-1];
-      update_last_r <= advance_update_en[BPW-1];
-      last_phi_r    <= last_phi[BPW];
-      pair_r        <= pair[BPW];
+      adv_last_r    <= adv_seen[BPW-1];
+      sum_last_r    <= sum_seen[BPW-1];
+      pairs_last_r  <= pairs_seen[BPW-1];
+      log2_last_r   <= log2_seen[BPW-1];
+      step_last_r   <= step_raw[BPW-1];
+      update_last_r <= update[BPW-1];
+      close_last_r  <= close[BPW-1];
+      last_phi_r    <= last_phi_in[BPW];
+      pair_r        <= pair_in[BPW];
     end
   end
 
+  // Advance and batch after every block so far
+  advance_t adv_state;
+
+  assign adv_state = close_last_r ? adv_last_r + mean_last : adv_last_r;
+
   // Arrival: previous tracking spread of each block and the history-free terms
   //   lead  = thp + tht - 2*phi      so that D2 = 2*phih + lead
+  //   lead  = 2*delta - 2*phi        when tht is zero and b >= 2
+  //   lead  = -2*phi                 when tht is zero and b < 2
   //   ahead = thp + tht + 2*phi + 2  so that the new phih = (2*phih + ahead - 32768*step) >>> 2
-  //   coast = tht + ((tht*gain + 512) >>> 10) = (tht*(1024 + gain) + 512) >>> 10
-  //   coast = delta when tht is zero
+  // The advance term takes the close of the block ahead as its last add.
   logic signed [ANGLE_W-1:0]              track_prev_r;
   logic signed [      BPW:0][ANGLE_W-1:0] prev_track;
   logic        [    BPW-1:0]              own;
   logic signed [    BPW-1:0][ WIDE_W-1:0] lead_nxt;
   logic signed [    BPW-1:0][ WIDE_W-1:0] ahead_nxt;
-  logic signed [    BPW-1:0][COAST_W-1:0] coast_nxt;
   logic signed [    BPW-1:0][ANGLE_W-1:0] theta_r;
 
   assign prev_track[0] = i_restart ? '0 : track_prev_r;
 
   for (genvar b = 0; b < BPW; b++) begin : g_arrive
-    logic signed [   WIDE_W-1:0] spread_sum;
-    logic signed [   WIDE_W-1:0] twice_phi;
-    logic        [ FACTOR_W-1:0] factor;
-    logic signed [PRODUCT_W-1:0] product;
+    logic signed [WIDE_W-1:0] spread_sum;
+    logic signed [WIDE_W-1:0] twice_phi;
+    logic signed [WIDE_W-1:0] base_less_phi;
+    logic signed [WIDE_W-1:0] adv_less_phi;
+    logic signed [WIDE_W-1:0] own_lead;
 
     assign own[b] = est[b] && (i_track[b] == '0);
     assign prev_track[b+1] = i_blk[b] ? i_track[b] : prev_track[b];
     assign spread_sum = WIDE_W'($signed(prev_track[b])) + WIDE_W'($signed(i_track[b]));
     assign twice_phi = WIDE_W'($signed({i_phi[b], 1'b0}));
-    assign lead_nxt[b] = spread_sum - twice_phi;
+    assign base_less_phi = WIDE_W'($signed(adv_base[b])) - WIDE_W'($signed(i_phi[b]));
+    assign adv_less_phi = close_in[b] ? base_less_phi + WIDE_W'($signed(
+        mean_in[b]
+    )) : base_less_phi;
+    assign own_lead = (log2_seen[b] >= LOG2_W'(2)) ? adv_less_phi <<< 1 : -twice_phi;
+    assign lead_nxt[b] = (i_track[b] == '0) ? own_lead : spread_sum - twice_phi;
     assign ahead_nxt[b] = spread_sum + twice_phi + WIDE_W'(2);
-    assign factor = {2'b01, (GAIN_FRAC - GAIN_W)'(0), i_gain[b]};
-    assign product = PRODUCT_W'($signed(i_track[b])) * PRODUCT_W'($signed(factor));
-    assign coast_nxt[b] = (i_track[b] == '0) ? advance_coast[b] :
-        COAST_W'((product + GAIN_HALF) >>> GAIN_FRAC);
   end
 
   always_ff @(posedge i_clk) begin
@@ -200,7 +260,7 @@ module mrd_unwrap_chain
   // History chain
   logic signed [BPW-1:0][ WIDE_W-1:0] lead_r;
   logic signed [BPW-1:0][ WIDE_W-1:0] ahead_r;
-  logic signed [BPW-1:0][COAST_W-1:0] coast_r;
+  advance_t    [BPW-1:0]              adv_e1_r;
   logic signed [BPW-1:0][ANGLE_W-1:0] phi_e1_r;
   logic        [BPW-1:0]              est_e1_r;
   logic        [BPW-1:0]              own_e1_r;
@@ -210,7 +270,7 @@ module mrd_unwrap_chain
   always_ff @(posedge i_clk) begin
     lead_r   <= lead_nxt;
     ahead_r  <= ahead_nxt;
-    coast_r  <= coast_nxt;
+    adv_e1_r <= adv_seen;
     phi_e1_r <= i_phi;
   end
 
@@ -240,35 +300,35 @@ module mrd_unwrap_chain
     logic signed [ WIDE_W-1:0] twice_hist;
     logic signed [ WIDE_W-1:0] d2;
     logic signed [ WIDE_W-1:0] ahead;
-    logic signed [AHEAD_W-1:0] coast;
+    logic signed [AHEAD_W-1:0] predict;
     logic signed [        1:0] est_step;
-    logic signed [        1:0] coast_step;
+    logic signed [        1:0] predict_step;
     logic signed [ANGLE_W-1:0] est_hist;
-    logic signed [ANGLE_W-1:0] coast_hist;
+    logic signed [ANGLE_W-1:0] predict_hist;
 
     assign twice_hist = WIDE_W'($signed({hist[b], 1'b0}));
     assign d2 = twice_hist + lead_r[b];
     assign ahead = twice_hist + ahead_r[b];
-    assign coast = AHEAD_W'($signed(hist[b])) + AHEAD_W'($signed(coast_r[b]));
+    assign predict = AHEAD_W'($signed(hist[b])) + AHEAD_W'($signed(adv_e1_r[b]));
 
     always_comb begin
       if (d2 > STEP_LIMIT) est_step = 2'sd1;
       else if (d2 < -STEP_LIMIT) est_step = -2'sd1;
       else est_step = 2'sd0;
 
-      if (coast >= COAST_LIMIT) coast_step = 2'sd1;
-      else if (coast < -COAST_LIMIT) coast_step = -2'sd1;
-      else coast_step = 2'sd0;
+      if (predict >= PREDICT_LIMIT) predict_step = 2'sd1;
+      else if (predict < -PREDICT_LIMIT) predict_step = -2'sd1;
+      else predict_step = 2'sd0;
     end
 
     // Quarter turns only touch the top bits
     assign est_hist = ANGLE_W'(ahead >>> 2) - (ANGLE_W'(est_step) <<< (ANGLE_W - 3));
-    assign coast_hist = ANGLE_W'(coast) - (ANGLE_W'(coast_step) <<< (ANGLE_W - 2));
+    assign predict_hist = ANGLE_W'(predict) - (ANGLE_W'(predict_step) <<< (ANGLE_W - 2));
 
-    assign step_nxt[b] = est_e1_r[b] ? est_step : blk_e1_r[b] ? coast_step : 2'sd0;
+    assign step_nxt[b] = est_e1_r[b] ? est_step : blk_e1_r[b] ? predict_step : 2'sd0;
     assign hist[b+1] = own_e1_r[b] ? phi_e1_r[b] :
-        est_e1_r[b] ? est_hist : blk_e1_r[b] ? coast_hist : hist[b];
-    assign phi_nxt[b] = est_e1_r[b] ? phi_e1_r[b] : blk_e1_r[b] ? coast_hist : phi_r[b];
+        est_e1_r[b] ? est_hist : blk_e1_r[b] ? predict_hist : hist[b];
+    assign phi_nxt[b] = est_e1_r[b] ? phi_e1_r[b] : blk_e1_r[b] ? predict_hist : phi_r[b];
   end
 
   always_ff @(posedge i_clk) begin
@@ -328,64 +388,113 @@ module mrd_unwrap_chain
 
   // Assertions
 `ifndef SYNTHESIS
+  function automatic int sva_wrap(int value);
+    return ((value + ANGLE_EIGHTH) & (2 * ANGLE_EIGHTH - 1)) - ANGLE_EIGHTH;
+  endfunction
+
+  // Advance rule with wide arithmetic, block after block from its own state
+  int sva_adv_r;
+  int sva_sum_r;
+  int sva_pairs_r;
+  int sva_log2_r;
+  int sva_last_r;
+  bit sva_pair_r;
+  int sva_adv_next;
+  int sva_sum_next;
+  int sva_pairs_next;
+  int sva_log2_next;
+  int sva_last_next;
+  bit sva_pair_next;
+  int sva_adv_seen[BPW];
+  int sva_log2_seen[BPW];
+
+  always_comb begin
+    int adv, sum, pairs, log2, last, phi;
+    bit pair;
+    adv   = sva_adv_r;
+    sum   = sva_sum_r;
+    pairs = sva_pairs_r;
+    log2  = sva_log2_r;
+    last  = sva_last_r;
+    pair  = sva_pair_r;
+    for (int b = 0; b < BPW; b++) begin
+      phi = int'($signed(i_phi[b]));
+      if (i_blk[b] && i_freq_new[b]) begin
+        adv   = sva_wrap(adv - int'(i_freq_step));
+        sum   = 0;
+        pairs = 0;
+        pair  = 1'b0;
+        if (i_freq_far) log2 = 0;
+      end
+      sva_adv_seen[b]  = adv;
+      sva_log2_seen[b] = log2;
+      if (i_blk[b] && i_est_valid[b]) begin
+        if (pair) begin
+          sum   = sum + sva_wrap(phi - last - adv);
+          pairs = pairs + 1;
+          if (pairs == (1 << log2)) begin
+            adv   = sva_wrap(adv + ((sum + ((1 << log2) >> 1)) >>> log2));
+            sum   = 0;
+            pairs = 0;
+            if (log2 < int'(ADV_LOG2_MAX)) log2 = log2 + 1;
+          end
+        end
+        last = phi;
+        pair = 1'b1;
+      end else if (i_blk[b]) begin
+        pair = 1'b0;
+      end
+    end
+    sva_adv_next   = adv;
+    sva_sum_next   = sum;
+    sva_pairs_next = pairs;
+    sva_log2_next  = log2;
+    sva_last_next  = last;
+    sva_pair_next  = pair;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_adv_r   <= 0;
+      sva_sum_r   <= 0;
+      sva_pairs_r <= 0;
+      sva_log2_r  <= 0;
+      sva_last_r  <= 0;
+      sva_pair_r  <= 1'b0;
+    end else begin
+      sva_adv_r   <= sva_adv_next;
+      sva_sum_r   <= sva_sum_next;
+      sva_pairs_r <= sva_pairs_next;
+      sva_log2_r  <= sva_log2_next;
+      sva_last_r  <= sva_last_next;
+      sva_pair_r  <= sva_pair_next;
+    end
+  end
+
   // Inputs of each block beside the history chain, for the wide shadow below
   logic signed [BPW-1:0][ANGLE_W-1:0] sva_prev_track_r;
   logic signed [BPW-1:0][ANGLE_W-1:0] sva_track_r;
-  logic        [BPW-1:0][ GAIN_W-1:0] sva_gain_r;
-  logic signed [BPW-1:0][ANGLE_W-1:0] sva_advance_r;
-
+  int                                 sva_advance_r    [BPW];
+  int                                 sva_log2_used_r  [BPW];
   logic        [BPW-1:0]              est_e2_sva_r;
 
   always_ff @(posedge i_clk) begin
     sva_prev_track_r <= prev_track[BPW-1:0];
     sva_track_r <= i_track;
-    sva_gain_r <= i_gain;
-    for (int b = 0; b < BPW; b++) sva_advance_r[b] <= ANGLE_W'($signed(advance_seen[b]));
+    sva_advance_r <= sva_adv_seen;
+    sva_log2_used_r <= sva_log2_seen;
     est_e2_sva_r <= est_e1_r;
   end
 
-  // Advance rule with wide arithmetic, from the state that each block sees
-  logic signed [BPW-1:0][ANGLE_W-1:0] sva_advance;
-  logic signed [BPW-1:0][ANGLE_W-1:0] sva_advance_out;
-  logic        [BPW-1:0][COUNT_W-1:0] sva_count;
-  logic        [BPW-1:0]              sva_pair;
-
-  always_comb begin
-    for (int b = 0; b < BPW; b++) begin
-      int delta, step, shift, pairs;
-      bit paired;
-      step   = 0;
-      shift  = 0;
-      delta  = int'($signed(advance[b]));
-      pairs  = int'(count[b]);
-      paired = pair[b];
-      if (i_freq_new[b]) begin
-        delta  = 0;
-        pairs  = 0;
-        paired = 1'b0;
-      end
-      if (est[b] && paired) begin
-        step  = int'($signed(ADVANCE_W'(int'($signed(i_phi[b])) - int'($signed(last_phi[b])))));
-        shift = (pairs == 0) ? 0 : (pairs == 1) ? 1 : (pairs < 4) ? 2 : 3;
-        delta = delta + ((step - delta + ((1 << shift) >> 1)) >>> shift);
-        if (pairs < 4) pairs++;
-      end
-      sva_advance[b] = ANGLE_W'(delta);
-      sva_advance_out[b] = ANGLE_W'($signed(advance[b+1]));
-      sva_count[b] = COUNT_W'(pairs);
-      sva_pair[b] = est[b];
-    end
-  end
-
-  // Unwrap rule with wide arithmetic, from the history that each block sees
+  // Unwrap and prediction rules with wide arithmetic, from the history that
+  // each block sees
   logic signed [BPW-1:0][        1:0] sva_step;
   logic signed [BPW-1:0][ANGLE_W-1:0] sva_hist;
 
   always_comb begin
     for (int b = 0; b < BPW; b++) begin
-      int history, phi, prev_spread, spread, d2, coast, ahead, step;
+      int history, phi, prev_spread, spread, advance, d2, ahead, step;
       d2 = 0;
-      coast = 0;
       ahead = 0;
       step = 0;
       sva_hist[b] = '0;
@@ -393,17 +502,18 @@ module mrd_unwrap_chain
       phi = int'($signed(phi_e1_r[b]));
       prev_spread = int'($signed(sva_prev_track_r[b]));
       spread = int'($signed(sva_track_r[b]));
+      advance = sva_advance_r[b];
       if (est_e1_r[b]) begin
-        d2 = 2 * (history - phi) + prev_spread + spread;
+        d2 = 2 * (history - phi);
+        if (spread != 0) d2 = d2 + prev_spread + spread;
+        else if (sva_log2_used_r[b] >= 2) d2 = d2 + 2 * advance;
         if (d2 > ANGLE_QUARTER) step = 1;
         else if (d2 < -ANGLE_QUARTER) step = -1;
         else step = 0;
         if (spread == 0) sva_hist[b] = ANGLE_W'(phi);
         else sva_hist[b] = ANGLE_W'(phi + ((d2 - 2 * ANGLE_QUARTER * step + 2) >>> 2));
       end else begin
-        if (spread == 0) coast = int'($signed(sva_advance_r[b]));
-        else coast = spread + ((spread * int'(sva_gain_r[b]) + 512) >>> 10);
-        ahead = history + coast;
+        ahead = history + advance;
         if (ahead >= ANGLE_EIGHTH) step = 1;
         else if (ahead < -ANGLE_EIGHTH) step = -1;
         else step = 0;
@@ -412,6 +522,19 @@ module mrd_unwrap_chain
       sva_step[b] = 2'(step);
     end
   end
+
+  a_advance_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (int'(adv_state) == sva_adv_r) && (int'(sum_in[0]) == sva_sum_r) &&
+      (int'(pairs_in[0]) == sva_pairs_r) && (int'(log2_in[0]) == sva_log2_r) &&
+      (pair_r == sva_pair_r) && (last_phi_r == ADVANCE_W'(sva_last_r)))
+  else $error("mrd_unwrap_chain: advance or batch off the advance rule");
+
+  a_batch_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (sva_sum_r >= -(1 << (SUM_W - 1))) && (sva_sum_r < (1 << (SUM_W - 1))) &&
+      (sva_pairs_r < (1 << sva_log2_r)) && (sva_log2_r <= int'(ADV_LOG2_MAX)))
+  else $error("mrd_unwrap_chain: batch sum %0d or count %0d out of range", sva_sum_r, sva_pairs_r);
 
   for (genvar b = 0; b < BPW; b++) begin : g_sva
     a_step_range :
@@ -422,28 +545,21 @@ module mrd_unwrap_chain
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (run_quad[b+1] - run_quad[b]) != 2'd2)
     else $error("mrd_unwrap_chain: count of block %0d moved by more than one", b);
 
+    a_advance_rule :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_blk[b] |-> (int'(adv_seen[b]) == sva_adv_seen[b]) &&
+        (int'(log2_seen[b]) == sva_log2_seen[b]))
+    else $error("mrd_unwrap_chain: block %0d takes an advance off the advance rule", b);
+
     a_step_rule :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         est_e1_r[b] |-> (step_nxt[b] == sva_step[b]) && (hist[b+1] == sva_hist[b]))
     else $error("mrd_unwrap_chain: block %0d breaks the lead/lag rule", b);
 
-    a_step_needs_estimate :
+    a_prediction_rule :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         blk_e1_r[b] && !est_e1_r[b] |-> (step_nxt[b] == sva_step[b]) && (hist[b+1] == sva_hist[b]))
-    else $error("mrd_unwrap_chain: block %0d without an estimate breaks the coast rule", b);
-
-    a_advance_rule :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_blk[b] |-> (sva_advance_out[b] == sva_advance[b]) && (count[b+1] == sva_count[b]) &&
-        (pair[b+1] == sva_pair[b]) &&
-        (last_phi[b+1] == (est[b] ? ADVANCE_W'(i_phi[b]) : last_phi[b])))
-    else $error("mrd_unwrap_chain: block %0d breaks the advance rule", b);
-
-    a_advance_needs_block :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_blk[b] |-> (advance[b+1] == advance[b]) && (count[b+1] == count[b]) &&
-        (pair[b+1] == pair[b]) && (last_phi[b+1] == last_phi[b]))
-    else $error("mrd_unwrap_chain: advance moved in block slot %0d without a block", b);
+    else $error("mrd_unwrap_chain: block %0d without an estimate breaks the prediction rule", b);
 
     a_step_needs_block :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -483,15 +599,16 @@ module mrd_unwrap_chain
 `endif
 
   // Cover points
-  logic advance_e1_r;
+  logic [BPW-1:0] close_full;
+  logic           far_flag;
+  logic           advance_d2;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      advance_e1_r <= 1'b0;
-    end else begin
-      advance_e1_r <= i_blk[0] && !est[0] && (i_track[0] == '0) && (advance_seen[0] != '0);
-    end
+  for (genvar b = 0; b < BPW; b++) begin : g_cover_close
+    assign close_full[b] = close[b] && (log2_seen[b] == LOG2_W'(ADV_LOG2_MAX));
   end
+
+  assign far_flag   = |(i_blk & i_freq_new) && i_freq_far && (adv_state != '0);
+  assign advance_d2 = own[0] && (log2_seen[0] >= LOG2_W'(2)) && (adv_seen[0] != '0);
 
   c_step_up :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) step_r[0] == 2'sd1);
@@ -502,22 +619,21 @@ module mrd_unwrap_chain
   c_own_angle :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) own_e1_r[0] && (step_nxt[0] != 2'sd0));
 
-  c_coast_step :
+  c_advance_d2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) advance_d2);
+
+  c_batch_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) close_full != '0);
+
+  c_flag_far :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) far_flag);
+
+  c_predict_step :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      blk_e1_r[0] && !est_e1_r[0] && (step_nxt[0] != 2'sd0));
-
-  c_coast_advance :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) advance_e1_r);
-
-  c_coast_advance_step :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) advance_e1_r && (step_nxt[0] != 2'sd0));
-
-  c_advance_full :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      (count_state == COUNT_MAX) && (advance_state != '0));
+      blk_e1_r[0] && !est_e1_r[0] && (adv_e1_r[0] != '0) && (step_nxt[0] != 2'sd0));
 
   c_restart_keeps_advance :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_restart && (advance_state != '0));
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_restart && (adv_state != '0));
 
   if (BPW > 1) begin : g_cover_pair
     c_two_steps :

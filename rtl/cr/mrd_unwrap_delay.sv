@@ -1,7 +1,8 @@
 // Delay line of the unwrap unit. Every input word is written, with its
 // sideband, into one row of a circular buffer and read back just before its
-// rotation stage. The block settings and new-frequency flag of every word go
-// to a narrow buffer beside it, read earlier, when the block's estimates arrive.
+// rotation stage. The section settings and the new-frequency flag, step and
+// far bit of every word go to a narrow buffer beside it, read earlier, when
+// the block's estimates arrive.
 module mrd_unwrap_delay
   import mrd_pkg::*;
 #(
@@ -9,21 +10,21 @@ module mrd_unwrap_delay
     // Cycles from input to o_x/o_y/o_side and from input to o_sections
     parameter int unsigned DATA_LAT = 33,
     parameter int unsigned SECTIONS_LAT = 30,
-    parameter int unsigned GAIN_W = 6,
     localparam int unsigned BPW = blocks_per_word(PARALLEL)
 ) (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  mrd_side_t                              i_side,
-    input  mrd_cr_cfg_t [     BPW-1:0]             i_blk_cfg,
-    input  mrd_sym_t    [PARALLEL-1:0]             i_x,
-    input  mrd_sym_t    [PARALLEL-1:0]             i_y,
-    output logic        [     BPW-1:0][       2:0] o_sections,
-    output logic        [     BPW-1:0][GAIN_W-1:0] o_gain,
-    output logic        [     BPW-1:0]             o_freq_new,
-    output mrd_side_t                              o_side,
-    output mrd_sym_t    [PARALLEL-1:0]             o_x,
-    output mrd_sym_t    [PARALLEL-1:0]             o_y
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  mrd_side_t                       i_side,
+    input  mrd_cr_cfg_t [     BPW-1:0]      i_blk_cfg,
+    input  mrd_sym_t    [PARALLEL-1:0]      i_x,
+    input  mrd_sym_t    [PARALLEL-1:0]      i_y,
+    output logic        [     BPW-1:0][2:0] o_sections,
+    output logic        [     BPW-1:0]      o_freq_new,
+    output logic signed [ ANGLE_W-3:0]      o_freq_step,
+    output logic                            o_freq_far,
+    output mrd_side_t                       o_side,
+    output mrd_sym_t    [PARALLEL-1:0]      o_x,
+    output mrd_sym_t    [PARALLEL-1:0]      o_y
 );
 
   // One RAM read cycle and one output register
@@ -117,45 +118,46 @@ module mrd_unwrap_delay
   assign o_x = x_r;
   assign o_y = y_r;
 
-  // Block settings of every word
+  // Block settings of every word. The step and far bit belong to the word,
+  // and only a block with the flag uses them.
   typedef struct packed {
-    logic              freq_new;
-    logic [GAIN_W-1:0] gain;
-    logic [2:0]        sections;
+    logic freq_far;
+    logic signed [ANGLE_W-3:0] freq_step;
+    logic [BPW-1:0] freq_new;
+    logic [BPW-1:0][2:0] sections;
   } settings_t;
 
-  function automatic settings_t settings_of(mrd_format_e format, logic [2:0] ring_l,
-                                            logic [2:0] sections, logic freq_new);
-    logic [2:0] ring;
-    ring = (ring_l > 3'(RING_L_MAX)) ? 3'(RING_L_MAX) : ring_l;
-    return '{freq_new: freq_new, gain: GAIN_W'(COAST_GAIN[format][ring]), sections: sections};
+  function automatic settings_t settings_of(logic [BPW-1:0] freq_new,
+                                            logic signed [ANGLE_W-3:0] freq_step, logic freq_far,
+                                            mrd_cr_cfg_t [BPW-1:0] cfg);
+    settings_t settings;
+    settings.freq_far  = freq_far;
+    settings.freq_step = freq_step;
+    settings.freq_new  = freq_new;
+    for (int b = 0; b < BPW; b++) settings.sections[b] = cfg[b].sections;
+    return settings;
   endfunction
 
   // At 16 and 32 the settings and the new-frequency flag are only meaningful
   // on the first word of a block, so we hold them for the block's later words.
-  settings_t [BPW-1:0] hold_r;
-  settings_t [BPW-1:0] settings_in;
-  settings_t [BPW-1:0] settings_out;
+  settings_t hold_r;
+  settings_t settings_in;
+  settings_t settings_out;
 
-  always_comb begin
-    for (int b = 0; b < BPW; b++) begin
-      settings_in[b] = i_side.first ? settings_of(i_blk_cfg[b].format, i_blk_cfg[b].ring_l,
-                                                  i_blk_cfg[b].sections, i_side.freq_new[b]) :
-          hold_r[b];
-    end
-  end
+  assign settings_in = i_side.first ? settings_of(
+      i_side.freq_new[BPW-1:0], i_side.freq_step, i_side.freq_far, i_blk_cfg
+  ) : hold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_r <= {BPW{settings_of(CR_CFG_DEFAULT.format, CR_CFG_DEFAULT.ring_l,
-                                 CR_CFG_DEFAULT.sections, 1'b0)}};
+      hold_r <= settings_of('0, '0, 1'b0, {BPW{CR_CFG_DEFAULT}});
     end else begin
       hold_r <= settings_in;
     end
   end
 
   mrd_ram_1r1w #(
-      .WIDTH($bits(settings_t) * BPW),
+      .WIDTH($bits(settings_t)),
       .DEPTH(DEPTH)
   ) u_settings_ram (
       .i_clk  (i_clk),
@@ -167,11 +169,10 @@ module mrd_unwrap_delay
       .o_rdata(settings_out)
   );
 
-  for (genvar b = 0; b < BPW; b++) begin : g_settings
-    assign o_sections[b] = settings_out[b].sections;
-    assign o_gain[b] = settings_out[b].gain;
-    assign o_freq_new[b] = settings_out[b].freq_new;
-  end
+  assign o_sections  = settings_out.sections;
+  assign o_freq_new  = settings_out.freq_new;
+  assign o_freq_step = settings_out.freq_step;
+  assign o_freq_far  = settings_out.freq_far;
 
   // Assertions
 `ifndef SYNTHESIS
