@@ -1,12 +1,11 @@
 // Formal harness of mrd_unwrap_chain: history, advance, angle and count of
-// every block against the unwrap rule, and at most one step per block along
-// the chain
+// every block against the unwrap, advance and prediction rules, and at most
+// one step per block along the chain
 module fv_mrd_unwrap_chain
   import mrd_pkg::*;
 #(
     parameter int unsigned PARALLEL = 128,
-    localparam int unsigned BPW = blocks_per_word(PARALLEL),
-    localparam int unsigned GAIN_W = 6
+    localparam int unsigned BPW = blocks_per_word(PARALLEL)
 ) (
     input logic                               i_clk,
     input logic                               i_rst_n,
@@ -16,12 +15,14 @@ module fv_mrd_unwrap_chain
     input logic signed [BPW-1:0][ANGLE_W-1:0] i_phi,
     input logic signed [BPW-1:0][ANGLE_W-1:0] i_theta,
     input logic signed [BPW-1:0][ANGLE_W-1:0] i_track,
-    input logic        [BPW-1:0][ GAIN_W-1:0] i_gain,
-    input logic        [BPW-1:0]              i_freq_new
+    input logic        [BPW-1:0]              i_freq_new,
+    input logic signed [ANGLE_W-3:0]          i_freq_step,
+    input logic                               i_freq_far
 );
 
   // Wide enough for every term of the rule
   localparam int unsigned REF_W = 24;
+  localparam int unsigned ADV_LOG2_MAX = 8;
 
   typedef logic signed [REF_W-1:0] wide_t;
 
@@ -31,8 +32,7 @@ module fv_mrd_unwrap_chain
   logic        [BPW-1:0][        1:0] quad;
 
   mrd_unwrap_chain #(
-      .PARALLEL(PARALLEL),
-      .GAIN_W  (GAIN_W)
+      .PARALLEL(PARALLEL)
   ) u_dut (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -42,8 +42,9 @@ module fv_mrd_unwrap_chain
       .i_phi      (i_phi),
       .i_theta    (i_theta),
       .i_track    (i_track),
-      .i_gain     (i_gain),
       .i_freq_new (i_freq_new),
+      .i_freq_step(i_freq_step),
+      .i_freq_far (i_freq_far),
       .o_theta    (theta),
       .o_phi      (phi),
       .o_quad     (quad)
@@ -67,80 +68,94 @@ module fv_mrd_unwrap_chain
   end
 
   // Reference of the unwrap rule, one block after the other in symbol order
+  function automatic wide_t wrap14(wide_t value);
+    return REF_W'($signed(14'(value)));
+  endfunction
+
   logic signed [ANGLE_W-1:0] ref_hist_r;
   logic signed [ANGLE_W-1:0] ref_track_r;
   logic [1:0] ref_quad_r;
-  logic signed [ANGLE_W-1:0] ref_adv_r;
+  wide_t ref_adv_r;
+  wide_t ref_sum_r;
+  logic [3:0] ref_log2_r;
+  logic [8:0] ref_pairs_r;
   logic signed [ANGLE_W-1:0] ref_last_r;
   logic ref_pair_r;
-  logic [2:0] ref_count_r;
   logic signed [BPW:0][ANGLE_W-1:0] ref_hist;
   logic signed [BPW:0][ANGLE_W-1:0] ref_track;
   logic [BPW:0][1:0] ref_quad;
-  logic signed [BPW:0][ANGLE_W-1:0] ref_adv;
+  wide_t [BPW:0] ref_adv;
+  wide_t [BPW:0] ref_sum;
+  logic [BPW:0][3:0] ref_log2;
+  logic [BPW:0][8:0] ref_pairs;
   logic signed [BPW:0][ANGLE_W-1:0] ref_last;
   logic [BPW:0] ref_pair;
-  logic [BPW:0][2:0] ref_count;
   logic signed [BPW-1:0][1:0] ref_step;
   logic signed [BPW-1:0][ANGLE_W-1:0] ref_angle;
-  wide_t [BPW-1:0] ref_coast;
+  wide_t [BPW-1:0] ref_seen;
   logic [BPW-1:0] est;
 
   always_comb begin
     ref_hist[0]  = i_restart ? '0 : ref_hist_r;
     ref_track[0] = i_restart ? '0 : ref_track_r;
     ref_quad[0]  = i_restart ? '0 : ref_quad_r;
-    // A restart leaves the advance, last angle, pair flag and count
+    // A restart leaves the advance, its batch, the last angle and the pair flag
     ref_adv[0]   = ref_adv_r;
+    ref_sum[0]   = ref_sum_r;
+    ref_log2[0]  = ref_log2_r;
+    ref_pairs[0] = ref_pairs_r;
     ref_last[0]  = ref_last_r;
     ref_pair[0]  = ref_pair_r;
-    ref_count[0] = ref_count_r;
     for (int b = 0; b < BPW; b++) begin
-      wide_t history, angle, prev_spread, spread, gain, d2, coast, ahead, next;
-      wide_t advance, seen, last, step;
+      wide_t history, angle, prev_spread, spread, d2, ahead, next;
+      wide_t advance, sum, seen;
+      logic [3:0] log2, seen_log2;
+      logic [8:0] pairs;
       logic pair;
-      int   pairs;
       // Packed elements are unsigned, so each angle is signed here
       history = REF_W'($signed(ref_hist[b]));
       angle = REF_W'($signed(i_phi[b]));
       prev_spread = REF_W'($signed(ref_track[b]));
       spread = REF_W'($signed(i_track[b]));
-      gain = REF_W'(i_gain[b]);
       est[b] = i_blk[b] && i_est_valid[b];
 
-      // Advance first: new frequency, then the pair of estimates
-      advance = REF_W'($signed(ref_adv[b]));
-      last = REF_W'($signed(ref_last[b]));
+      // Advance: new frequency, the block takes the advance, then its pair
+      advance = ref_adv[b];
+      sum = ref_sum[b];
+      log2 = ref_log2[b];
+      pairs = ref_pairs[b];
       pair = ref_pair[b];
-      pairs = int'(ref_count[b]);
       if (i_blk[b] && i_freq_new[b]) begin
-        advance = '0;
+        advance = wrap14(advance - REF_W'($signed(i_freq_step)));
+        sum = '0;
+        pairs = '0;
         pair = 1'b0;
-        pairs = 0;
+        if (i_freq_far) log2 = '0;
       end
       seen = advance;
-      step = REF_W'($signed(14'(angle - last)));
-      // Shift 0, 1, 2, 2 or 3 by count, each a constant
+      seen_log2 = log2;
+      ref_seen[b] = seen;
       if (est[b] && pair) begin
-        case (pairs)
-          0: advance = step;
-          1: advance = advance + ((step - advance + 1) >>> 1);
-          2, 3: advance = advance + ((step - advance + 2) >>> 2);
-          default: advance = advance + ((step - advance + 4) >>> 3);
-        endcase
-        if (pairs < 4) pairs = pairs + 1;
+        sum = sum + wrap14(angle - REF_W'($signed(ref_last[b])) - advance);
+        pairs = pairs + 1'b1;
+        if (pairs == (9'd1 << log2)) begin
+          advance = wrap14(advance + ((sum + ((REF_W'(1) << log2) >>> 1)) >>> log2));
+          sum = '0;
+          pairs = '0;
+          if (log2 < 4'(ADV_LOG2_MAX)) log2 = log2 + 1'b1;
+        end
       end
-      ref_adv[b+1] = ANGLE_W'(advance);
-      ref_count[b+1] = 3'(pairs);
+      ref_adv[b+1] = advance;
+      ref_sum[b+1] = sum;
+      ref_log2[b+1] = log2;
+      ref_pairs[b+1] = pairs;
       ref_last[b+1] = est[b] ? i_phi[b] : ref_last[b];
       ref_pair[b+1] = i_blk[b] ? est[b] : ref_pair[b];
 
-      d2 = 2 * (history - angle) + prev_spread + spread;
-      // A block without an estimate leaves the advance as it sees it
-      if (spread == 0) coast = seen;
-      else coast = spread + ((spread * gain + 512) >>> 10);
-      ref_coast[b] = coast;
-      ahead = history + coast;
+      d2 = 2 * (history - angle);
+      if (spread != 0) d2 = d2 + prev_spread + spread;
+      else if (seen_log2 >= 4'd2) d2 = d2 + 2 * seen;
+      ahead = history + seen;
       if (est[b]) begin
         if (d2 > ANGLE_QUARTER) ref_step[b] = 2'sd1;
         else if (d2 < -ANGLE_QUARTER) ref_step[b] = -2'sd1;
@@ -171,17 +186,21 @@ module fv_mrd_unwrap_chain
       ref_track_r <= '0;
       ref_quad_r  <= '0;
       ref_adv_r   <= '0;
+      ref_sum_r   <= '0;
+      ref_log2_r  <= '0;
+      ref_pairs_r <= '0;
       ref_last_r  <= '0;
       ref_pair_r  <= 1'b0;
-      ref_count_r <= '0;
     end else begin
       ref_hist_r  <= ref_hist[BPW];
       ref_track_r <= ref_track[BPW];
       ref_quad_r  <= ref_quad[BPW];
       ref_adv_r   <= ref_adv[BPW];
+      ref_sum_r   <= ref_sum[BPW];
+      ref_log2_r  <= ref_log2[BPW];
+      ref_pairs_r <= ref_pairs[BPW];
       ref_last_r  <= ref_last[BPW];
       ref_pair_r  <= ref_pair[BPW];
-      ref_count_r <= ref_count[BPW];
     end
   end
 
@@ -192,11 +211,11 @@ module fv_mrd_unwrap_chain
   logic [2:0][BPW-1:0] blk_r;
   logic [2:0] restart_r;
   logic signed [BPW-1:0][ANGLE_W-1:0] theta_in_r;
-  wide_t [BPW-1:0] ref_coast_r;
+  wide_t [BPW-1:0] ref_seen_r;
 
   always_ff @(posedge i_clk) begin
     theta_in_r  <= i_theta;
-    ref_coast_r <= ref_coast;
+    ref_seen_r  <= ref_seen;
     if (!i_rst_n) begin
       ref_step_r <= '0;
       blk_r <= '0;
@@ -256,11 +275,16 @@ module fv_mrd_unwrap_chain
       f_hist_quad : assert (u_dut.hist_quad_r == ref_quad_back_r[1]);
       f_adv_range :
       assert ($signed(ref_adv_r) >= -ANGLE_EIGHTH && $signed(ref_adv_r) < ANGLE_EIGHTH);
-      f_adv : assert ($signed(u_dut.advance_state) == $signed(ref_adv_r));
+      f_adv : assert ($signed(u_dut.adv_state) == $signed(ref_adv_r));
       f_adv_last : assert (u_dut.last_phi_r == ref_last_r[ANGLE_W-3:0]);
       f_adv_pair : assert (u_dut.pair_r == ref_pair_r);
-      f_adv_count_range : assert (ref_count_r <= 3'd4);
-      f_adv_count : assert (u_dut.count_state == ref_count_r);
+      f_batch_range :
+      assert (ref_log2_r <= 4'(ADV_LOG2_MAX) && ref_pairs_r < (9'd1 << ref_log2_r) &&
+          $signed(ref_sum_r) >= -ANGLE_EIGHTH * $signed({1'b0, ref_pairs_r}) &&
+          $signed(ref_sum_r) <= (ANGLE_EIGHTH - 1) * $signed({1'b0, ref_pairs_r}));
+      f_batch_sum : assert ($signed(u_dut.sum_in[0]) == $signed(ref_sum_r));
+      f_batch_pairs : assert (u_dut.pairs_in[0] == ref_pairs_r[7:0]);
+      f_batch_log2 : assert (u_dut.log2_in[0] == ref_log2_r);
       f_last_quad : assert (last_quad_r == ref_quad_back_r[2]);
     end
   end
@@ -268,8 +292,8 @@ module fv_mrd_unwrap_chain
   for (genvar b = 0; b < BPW; b++) begin : g_check
     always_ff @(posedge i_clk) begin
       if (past_valid_r && i_rst_n) begin
-        // The coast term on its own, so that the chain checks need no product
-        f_coast_term : assert ($signed(u_dut.coast_r[b]) == $signed(ref_coast_r[b]));
+        // The advance each block takes, on its own
+        f_adv_seen : assert ($signed(u_dut.adv_e1_r[b]) == $signed(ref_seen_r[b]));
         f_quad_one_step : assert (!blk_r[2][b] || (quad[b] - prev_quad[b]) != 2'd2);
         f_quad_rule : assert (!blk_r[2][b] || quad[b] == ref_quad_d_r[2][b]);
         f_step_rule : assert (step[b] == ref_step_r[1][b]);

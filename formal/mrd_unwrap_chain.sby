@@ -1,4 +1,4 @@
-# History chain, advance, block angles and quadrant count against the unwrap rule, at most one step per block, unbounded (k-induction)
+# History chain, advance and its batch, block angles and quadrant count against the unwrap rule, at most one step per block, unbounded (k-induction)
 [tasks]
 p128
 p16

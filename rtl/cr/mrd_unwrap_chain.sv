@@ -226,20 +226,32 @@ module mrd_unwrap_chain
   assign prev_track[0] = i_restart ? '0 : track_prev_r;
 
   for (genvar b = 0; b < BPW; b++) begin : g_arrive
-    logic signed [WIDE_W-1:0] spread_sum;
-    logic signed [WIDE_W-1:0] twice_phi;
-    logic signed [WIDE_W-1:0] base_less_phi;
-    logic signed [WIDE_W-1:0] adv_less_phi;
-    logic signed [WIDE_W-1:0] own_lead;
+    logic signed [ WIDE_W-1:0] spread_sum;
+    logic signed [ WIDE_W-1:0] twice_phi;
+    logic signed [ WIDE_W-1:0] base_less_phi;
+    logic signed [ WIDE_W-1:0] mean_less_phi;
+    logic signed [ADVANCE_W:0] adv_wide;
+    logic signed [ WIDE_W-1:0] adv_turn;
+    logic signed [ WIDE_W-1:0] adv_less_phi;
+    logic signed [ WIDE_W-1:0] own_lead;
 
     assign own[b] = est[b] && (i_track[b] == '0);
     assign prev_track[b+1] = i_blk[b] ? i_track[b] : prev_track[b];
     assign spread_sum = WIDE_W'($signed(prev_track[b])) + WIDE_W'($signed(i_track[b]));
     assign twice_phi = WIDE_W'($signed({i_phi[b], 1'b0}));
+
+    // The advance wraps at 14 bits, so the late add of the mean takes off the
+    // turn that the 14-bit sum drops, a change of the top bits only
     assign base_less_phi = WIDE_W'($signed(adv_base[b])) - WIDE_W'($signed(i_phi[b]));
-    assign adv_less_phi = close_in[b] ? base_less_phi + WIDE_W'($signed(
+    assign mean_less_phi = base_less_phi + WIDE_W'($signed(mean_in[b]));
+    assign adv_wide = (ADVANCE_W + 1)'($signed(
+        adv_base[b]
+    )) + (ADVANCE_W + 1)'($signed(
         mean_in[b]
-    )) : base_less_phi;
+    ));
+    assign adv_turn = (adv_wide[ADVANCE_W] == adv_wide[ADVANCE_W-1]) ? '0 :
+        adv_wide[ADVANCE_W] ? -(WIDE_W'(1) <<< ADVANCE_W) : (WIDE_W'(1) <<< ADVANCE_W);
+    assign adv_less_phi = close_in[b] ? mean_less_phi - adv_turn : base_less_phi;
     assign own_lead = (log2_seen[b] >= LOG2_W'(2)) ? adv_less_phi <<< 1 : -twice_phi;
     assign lead_nxt[b] = (i_track[b] == '0) ? own_lead : spread_sum - twice_phi;
     assign ahead_nxt[b] = spread_sum + twice_phi + WIDE_W'(2);
