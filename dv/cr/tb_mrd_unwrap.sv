@@ -32,6 +32,9 @@ module tb_mrd_unwrap;
   localparam int ADVANCE_CHECKED_MIN = 40;
   localparam int ADVANCE_FRESH_MIN = 4;
 
+  // Blocks of the first drift segment, enough for 511 pairs with gaps
+  localparam int FULL_BATCH_BLOCKS = 900;
+
   typedef enum int {
     SEGMENT_MODEL,
     SEGMENT_DRIFT_UP,
@@ -161,6 +164,9 @@ module tb_mrd_unwrap;
   int advance_pairs = 0;
   bit advance_last_valid = 1'b0;
   int trace_block = -1;
+  int flags_seen = 0;
+  int flags_far = 0;
+  int batch_full = 0;
 
   function automatic int signed_value(logic [15:0] value, int width);
     return int'(signed'(value << (16 - width))) >>> (16 - width);
@@ -181,6 +187,8 @@ module tb_mrd_unwrap;
     mrd_sym_t y[BLOCK_LEN];
     mrd_cr_cfg_t cfg;
     bit freq_new;
+    int freq_step;
+    bit freq_far;
     bit planned_valid;
     segment_e kind;
     int truth[2];
@@ -192,6 +200,7 @@ module tb_mrd_unwrap;
   int segments_done = 0;
   int segment_block = 0;
   int segment_turn = 0;
+  bit segment_turned = 1'b0;
   int since_new = 0;
   int gap_left = 0;
   int run_left = 0;
@@ -209,8 +218,12 @@ module tb_mrd_unwrap;
         (pick < 54) ? SEGMENT_DRIFT_DOWN : (pick < 66) ? SEGMENT_DRIFT_FILL :
         (pick < 80) ? SEGMENT_DRIFT_ADVANCE : SEGMENT_RANDOM;
     segments_seen[segment_kind]++;
-    segment_left  = 20 + int'($urandom_range(60));
-    segment_block = 0;
+    segment_left   = 20 + int'($urandom_range(60));
+    segment_block  = 0;
+    segment_turned = 1'b0;
+
+    // The first drift is long enough for the advance batches to reach full size
+    if (segments_done == 1) segment_left = FULL_BATCH_BLOCKS;
     case (segment_kind)
       SEGMENT_DRIFT_UP: begin
         segment_slope = 2.0 * PI * DRIFT;
@@ -259,10 +272,19 @@ module tb_mrd_unwrap;
     return cfg;
   endfunction
 
-  function automatic block_t make_block();
+  // A new frequency carries the true change of the advance per block as the
+  // NCO would. The estimates of model and random segments are no drift, so a
+  // flag after one is far and starts the batches again. At 128 only the
+  // second block of a word is flagged, as from the NCO, so a flag due at the
+  // first block waits for it.
+  function automatic block_t make_block(bit may_flag);
     block_t blk;
-    blk.freq_new = 1'b0;
-    if (segment_left <= 0) blk.freq_new = new_segment();
+    real slope_before = segment_slope;
+    segment_e kind_before = segment_kind;
+    blk.freq_new  = 1'b0;
+    blk.freq_step = 0;
+    blk.freq_far  = 1'b0;
+    if (segment_left <= 0 && may_flag) blk.freq_new = new_segment();
     segment_left--;
     blk.kind = segment_kind;
 
@@ -272,9 +294,10 @@ module tb_mrd_unwrap;
     // after it may go without an estimate as well.
     blk.planned_valid = 1'b1;
     if (blk.kind == SEGMENT_DRIFT_ADVANCE) begin
-      if (segment_block == segment_turn) begin
-        blk.freq_new  = 1'b1;
-        segment_slope = -segment_slope;
+      if (segment_block >= segment_turn && !segment_turned && may_flag) begin
+        blk.freq_new   = 1'b1;
+        segment_turned = 1'b1;
+        segment_slope  = ($urandom_range(1) == 0) ? -segment_slope : -0.5 * segment_slope;
       end
       since_new = blk.freq_new ? 0 : since_new + 1;
       if (segment_block > segment_turn && since_new <= 2 && gap_left > 0) begin
@@ -297,6 +320,20 @@ module tb_mrd_unwrap;
       end
     end
     segment_block++;
+    if (blk.freq_new) begin
+      int change = int'($floor(64.0 * (slope_before - segment_slope) * ANGLE_PER_RAD + 0.5));
+      blk.freq_far = change < -8192 || change > 8191 || kind_before == SEGMENT_MODEL ||
+          kind_before == SEGMENT_RANDOM;
+      blk.freq_step = ((change + 8192) & 16383) - 8192;
+    end else if (blk.kind == SEGMENT_RANDOM && may_flag && $urandom_range(9) == 0) begin
+      blk.freq_new  = 1'b1;
+      blk.freq_far  = 1'($urandom_range(1));
+      blk.freq_step = int'($urandom_range(16383)) - 8192;
+    end
+    if (blk.freq_new) begin
+      flags_seen++;
+      if (blk.freq_far) flags_far++;
+    end
     blk.cfg = random_cfg();
     sections_seen[blk.cfg.sections]++;
 
@@ -362,6 +399,9 @@ module tb_mrd_unwrap;
 
   // Checks
   task automatic check_outputs();
+    // Batches that close at full size, for coverage only
+    if (rst_n && (dut.u_chain_x.close_full != '0 || dut.u_chain_y.close_full != '0)) batch_full++;
+
     if (words_due.exists(now)) begin
       word_entry e = words_due[now];
       words_due.delete(now);
@@ -561,12 +601,20 @@ module tb_mrd_unwrap;
       side_in.first = word_in_block == 0;
       if (side_in.first) begin
         for (int b = 0; b < int'(BPW); b++) begin
-          blocks_now[b] = make_block();
+          blocks_now[b] = make_block(b == int'(BPW) - 1);
           cfg_in[b] = blocks_now[b].cfg;
           side_in.freq_new[b] = blocks_now[b].freq_new;
         end
+        side_in.freq_step = 14'(blocks_now[BPW-1].freq_step);
+        side_in.freq_far  = blocks_now[BPW-1].freq_far;
+        if (!blocks_now[BPW-1].freq_new) begin
+          side_in.freq_step = 14'($urandom);
+          side_in.freq_far  = 1'($urandom);
+        end
       end else begin
         for (int b = 0; b < int'(BPW); b++) cfg_in[b] = random_cfg();
+        side_in.freq_step = 14'($urandom);
+        side_in.freq_far  = 1'($urandom);
       end
 
       // Invalid words, planned in advance segments
@@ -790,6 +838,10 @@ module tb_mrd_unwrap;
            advance_fresh
            ));
     if (steps_up == 0 || steps_down == 0) fail("quadrant steps of both signs not exercised");
+    if (flags_far == 0 || flags_far == flags_seen)
+      fail($sformatf(
+           "%0d new frequencies, %0d of them far: both kinds needed", flags_seen, flags_far));
+    if (batch_full == 0) fail("no advance batch closed at full size");
     if (wraps_checked == 0) fail("no drift wrap checked");
     if (predicted_checked == 0 || predicted_steps == 0)
       fail("no predicted block checked against the drift or no predicted step");
@@ -805,6 +857,8 @@ module tb_mrd_unwrap;
     $display(
         "tb_mrd_unwrap: %0d blocks with an estimate and no tracking spread, %0d drift checks without one",
         own_angle, fill_checked);
+    $display("tb_mrd_unwrap: %0d new frequencies (%0d far), %0d batches closed at full size",
+             flags_seen, flags_far, batch_full);
     $display(
         "tb_mrd_unwrap: %0d advance segments, %0d predicted blocks without a tracking spread in them (%0d drift checks, %0d after a clear)",
         segments_seen[SEGMENT_DRIFT_ADVANCE], advance_coasts, advance_checked, advance_fresh);
