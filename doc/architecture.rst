@@ -117,10 +117,11 @@ its data. Each unit delays it by exactly its own latency.
        nothing, and neither does clearing MANUAL and setting it again with
        no estimate or restart in between.
    * - ``freq_step``, ``freq_far``
-     - With ``freq_new``: the change of the NCO's rotation per block that the
-       new frequency makes, and whether it is too large for the unwrapper to
-       carry its advance across (``carrier_recovery.rst``, Advance). Zero
-       without a flag.
+     - With ``freq_new``, the change of the NCO's rotation per block that
+       the new frequency makes, and whether that change is an eighth of a
+       turn or more, in which case the unwrapper starts its advance batches
+       again (``carrier_recovery.rst``, Advance). At 128 they belong to
+       block 1. Zero without a flag.
    * - ``commit``, ``commit_slot``
      - New committed settings begin at this slot of this word.
 

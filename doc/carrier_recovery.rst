@@ -277,14 +277,15 @@ last block, in the frame of the count ``k``, and the lead/lag comparison of
 Datacenter Interconnects*, section II-C, is made against it. Every block,
 with an estimate or without, updates the state in symbol order. It also
 keeps an advance :math:`\delta`, the mean step of the SBPS angle from one
-block to the next (below), which the rules take as it stands after the
-block's new-frequency step and before the block's own pair.
+block to the next (below). The rules take the block's own advance
+:math:`\delta_b`, which is :math:`\delta` as it stands after the block's
+new-frequency step and before the block's own pair.
 
 For a block with an SBPS estimate :math:`\hat\varphi` and tracking spread
 :math:`\theta_t`::
 
   D2   = 2*(φh - φ) + θp + θt        when θt is not zero
-  D2   = 2*(φh - φ) + 2*δ            when θt is zero and b >= 2
+  D2   = 2*(φh - φ) + 2*δb           when θt is zero and b >= 2
   D2   = 2*(φh - φ)                  when θt is zero and b < 2
   step = +1 when D2 > 16384, -1 when D2 < -16384, else 0
   k    = (k + step) mod 4
@@ -305,15 +306,20 @@ left the count a quarter turn off. The halfway history lags a drift that the
 prediction leaves out by one block's advance, so ``D2`` settles at four
 times the missing drift instead of twice.
 
-While the average fills (:math:`\theta_t` zero) the history is the block's
-own angle, as in the paper, and the advance stands in for the spread: ``D2``
-is twice the history moved on by one block's advance, minus the block's
-angle. Without it each comparison would carry one block of residual advance
+While :math:`\theta_t` is zero (the average fills, the vote is empty, or
+the spread rounds to zero) the history is the block's own angle, as in the
+paper, and the advance stands in for the spread. ``D2`` is then twice the
+history moved on by one block's advance, minus the block's angle. Without
+the advance each comparison would carry one block of residual advance
 (0.4 rad at dfTs = 1e-3) and leave only :math:`\pi/4` minus that for noise.
-Before the first two batches of the advance are complete (``b < 2``) the
-advance is one or three steps of noisy angles, so the comparison then goes
-without it. The history stays within ±16384 and ``D2`` within ±57344, so
-16 bits signed hold the history and 17 bits signed hold ``D2``.
+Until two batches are complete (``b < 2``) the advance is zero, a value
+carried across a far change, or a single step, so the comparison goes
+without it. With the small batches that follow, the term adds some noise at
+a residual near zero. At WINDOW 8 in 16QAM at 16.88 dB it about doubles the
+wrong counts in the first 40 blocks after a far change, while at 1e-3 it
+removes two thirds of them. The history stays within [-12288, 12287] and
+``D2`` within ±57342, so 16 bits signed hold the history and 17 bits signed
+hold ``D2``.
 
 Advance
 ~~~~~~~
@@ -326,20 +332,24 @@ block updates them in symbol order, after a restart has acted on the
 history and count:
 
 1. New frequency. When the block carries the NCO's new-frequency flag with
-   the step ``Δ`` (``freq_step``, below), :math:`\delta` becomes the low 14
-   bits of :math:`\delta - Δ` read as a signed number, ``U``, ``m`` and the
-   pair flag are cleared, and ``b`` is cleared as well when the flag's
-   ``freq_far`` bit is set.
-2. The block's comparison or prediction takes :math:`\delta` now.
+   the step ``Δ`` (``freq_step``, below), its own advance :math:`\delta_b`
+   is the low 14 bits of :math:`\delta - ((Δ + 1) >>> 1)` read as a signed
+   number, because half of the step into the flagged block runs at the old
+   frequency. Then :math:`\delta` becomes the low 14 bits of
+   :math:`\delta - Δ` read as a signed number, ``U``, ``m`` and the pair
+   flag are cleared, and ``b`` is cleared as well when the flag's
+   ``freq_far`` bit is set. A block without the flag has
+   :math:`\delta_b = \delta`.
+2. The block's comparison or prediction takes :math:`\delta_b`.
 3. A block with an estimate: when the pair flag is set, the innovation
    ``e`` is the low 14 bits of :math:`\hat\varphi - \varphi_l - \delta`
    read as a signed number (the step less the advance, wrapped into
    ``[-8192, 8192)``), and::
 
      U = U + e
-     m = m + 1
-     when m = 2^b:  δ = low 14 bits of δ + ((U + ((1 << b) >> 1)) >>> b),
-                    U = 0,  m = 0,  b = min(b + 1, ADV_LOG2_MAX)
+     when m + 1 = 2^b:  δ = low 14 bits of δ + ((U + ((1 << b) >> 1)) >>> b),
+                        U = 0,  m = 0,  b = min(b + 1, ADV_LOG2_MAX)
+     otherwise:         m = m + 1
 
    Then :math:`\varphi_l = \hat\varphi` and the pair flag is set.
 4. A block without an estimate clears the pair flag.
@@ -355,23 +365,25 @@ expected step wraps. At dfTs = 1e-3 the step is already 0.40 rad, and a
 two steps and move the sum by a quarter turn. ``U`` stays within
 :math:`\pm 2^{21}`.
 
-The NCO turns a line offset of ``F`` (turns per symbol times 2^24, as
-``NCO_FREQ``) into zero, so the angle advances per block by a quarter of
-the residual, and a new frequency changes the advance by a quarter of its
-change. mrd_nco sends, with the flag, ``freq_step`` = the low 14 bits of
+The NCO removes a line offset of ``F`` (turns per symbol times 2^24, as
+``NCO_FREQ``), so the angle advances per block by a quarter of the
+residual, and a new frequency changes the advance by a quarter of its
+change. With the flag, mrd_nco sends ``freq_step``, the low 14 bits of
 ``(F_new - F_old + 2) >>> 2`` read as a signed number, where ``F_old`` is the
-frequency of the block before the flagged one, and ``freq_far`` set when
-that rounded change lies outside ``[-8192, 8191]``. A change that small
-leaves the advance right in the new frequency, modulo a quarter turn as the
-SBPS angle itself, so the prediction needs no new pair. The step across the
-flagged block mixes the two frequencies and is not used (the pair flag is
-cleared), and the batch starts again. A far change (0.49 turn per block or
-more, :math:`|dfTs| > 1.95 \cdot 10^{-3}`) comes from acquisition, a restart
-or a manual write far from the line's offset, where the old advance can be
-noise, so the batches start again from one pair. A restart leaves the
-advance and its batch as they are, because it does not change the frequency
-in force by itself. With ``NCO_CTRL.MANUAL`` clear a restart puts the zero
-frequency in force, and its flag acts as above.
+frequency of the block before the flagged one. It sets ``freq_far`` when
+that rounded change lies outside ``[-8192, 8191]``. For a smaller change
+:math:`\delta - Δ` is the advance at the new frequency, modulo a quarter
+turn like the SBPS angle, so the prediction needs no new pair. The step
+into the flagged block mixes the two frequencies and is not used (the pair
+flag is cleared), and the batch starts again. A far change (an eighth of a
+turn per block or more, a change of the NCO frequency beyond about 1.95e-3
+turn per symbol) comes from acquisition, a restart or a manual write far
+from the line's offset, where the old advance can be noise, so the batches
+start again from one pair. For such a change the half step of the flagged
+block is not half the true change either. A restart keeps the advance, its
+batch, the last angle and the pair flag, because the carrier runs on
+through it. When the restart also sets the NCO to zero (``NCO_CTRL.MANUAL``
+clear), that block is flagged and the flag acts as above.
 
 Prediction
 ~~~~~~~~~~
@@ -379,7 +391,7 @@ Prediction
 A block without an estimate (an invalid block) has its middle phase
 predicted from the history and the advance::
 
-  a    = φh + δ
+  a    = φh + δb
   step = +1 when a >= 8192, -1 when a < -8192, else 0
   k    = (k + step) mod 4
   φh   = a - 16384*step
@@ -428,7 +440,8 @@ At a residual of zero the steps average to zero and a run keeps the phase.
 The tracking spread is no such estimate. Its magnitude comes from the
 arccos of an average of a few head and tail samples and its sign from the
 vote, so at a small residual it has a floor from the noise of the average
-(about 90 angle units at 20 dB with 512 samples) and a random sign, and a
+(about 90 angle units rms in 16QAM and 55 in QPSK at 20 dB with 512
+samples) and a random sign, and a
 prediction built from it drifts by that much every block. The advance
 also does not depend on ``AVG_LOG2``, so a short spread average, whose
 tracking spread in 16QAM comes from few samples, does not move the
@@ -439,9 +452,13 @@ total linewidth and 53.125 GBd the carrier phase walks by 0.062 rad rms per
 block, so across a run of ``g`` blocks it moves by :math:`0.062\sqrt{g}`
 rad rms, and runs of a few tens of blocks reach :math:`\pi/4` with a
 probability that a prediction cannot lower. The advance lags a residual
-that changes without a new-frequency flag by up to two batches (768
-blocks at full size), and right after reset or a far new frequency it
-rests on a few pairs: the first batch is one step at full weight.
+that changes without a new-frequency flag by up to two batches (512 pairs
+at full size, and more blocks when some have no estimate). During that
+time a run of ``g`` blocks without an estimate is off by ``g`` times the
+change of the advance, so it leaves the count a quarter turn off once
+``g`` times the change of dfTs passes 1.95e-3 (for example 20 blocks after
+an unflagged change of 1e-4). Right after reset or a far new frequency the
+advance rests on a few pairs, and the first batch is a single step.
 
 The floating-point model follows the same rule. The table gives its bit
 errors with random invalid words after the first 2^17 symbols, no noise and
@@ -471,7 +488,8 @@ A restart (``ACTION.RESTART`` or the sequencer) is a one-cycle pulse. A pulse
 in cycle ``t`` acts on every block whose last word is at the carrier-recovery
 input in cycle ``t`` or later. Those blocks see the spread sums, counts and
 votes and the unwrap history, previous tracking spread and quadrant counts as
-after reset, while the unwrapper's advance is kept (Unwrap). Blocks whose last
+after reset, while the advance, its batch, the last angle and the pair flag are kept
+(Advance). Blocks whose last
 word entered before cycle ``t`` finish under the old state. Each unit delays
 the pulse to the pipeline stage where its state is updated, so the rule holds
 although the state sits deep in the pipeline.
