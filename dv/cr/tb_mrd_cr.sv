@@ -112,6 +112,24 @@ module tb_mrd_cr;
   localparam real FILL_SNR_DB[2] = '{20.0, 26.0};
   localparam string FILL_KIND_NAME[3] = '{"a new frequency", "an AVG_LOG2 change", "a restart"};
 
+  // Long gaps at zero residual: runs of GAP_LONG_MIN to GAP_LONG_MAX blocks
+  // without an estimate, GAP_SPACING to twice that apart, in QPSK and then
+  // 16QAM. Gaps after a new frequency: every segment starts with a new
+  // frequency that turns the offset between +-GAP_FLAG_DFTS_LOW and
+  // +-GAP_FLAG_DFTS_HIGH, a change of up to 1.9e-3 turn per symbol that the
+  // step carries, and the flagged block and up to GAP_FLAG_RUN_MAX - 1 blocks
+  // after it have no estimate. In both the quadrant offset against the true
+  // phase is taken once, at the first block with an estimate from GAP_ANCHOR
+  // on, and every block after it must stay within pi/4 of the true phase.
+  localparam int GAP_ANCHOR = 600;
+  localparam int GAP_LONG_MIN = 120;
+  localparam int GAP_LONG_MAX = 160;
+  localparam int GAP_SPACING = 100;
+  localparam int GAP_FLAG_RUN_MAX = 4;
+  localparam int GAP_FLAG_CHECKED_MIN = 20;
+  localparam real GAP_FLAG_DFTS_LOW = 7.0e-4;
+  localparam real GAP_FLAG_DFTS_HIGH = 9.5e-4;
+
   typedef enum int {
     TEST_CHAIN_RANDOM,
     TEST_WRAP_NOISE_FREE,
@@ -124,7 +142,9 @@ module tb_mrd_cr;
     TEST_VALID_GAP,
     TEST_OUTLIER_SLIP,
     TEST_SPREAD_SMALL,
-    TEST_FILL_GAP
+    TEST_FILL_GAP,
+    TEST_GAP_LONG_ZERO,
+    TEST_GAP_AFTER_FLAG
   } test_e;
 
   typedef enum int {
@@ -272,6 +292,7 @@ module tb_mrd_cr;
     int fill_kind;
     bit fill_gap;
     bit restarted;
+    bit flag_gap;
     mrd_cr_block_result result;
   endclass
 
@@ -345,6 +366,9 @@ module tb_mrd_cr;
   int nonzero_theta_avg[3];
   int freq_second = 0;
   int freq_total = 0;
+  int freq_far_total = 0;
+  int freq_carried = 0;
+  real slope_before = 0.0;
   int restarts_done = 0;
   int resets_done = 0;
   int invalid_blocks = 0;
@@ -429,6 +453,21 @@ module tb_mrd_cr;
   int fill_run = 0;
   int fill_longest[3] = '{default: 0};
   logic [WPB-1:0] fill_words = '0;
+
+  // Gap tests
+  bit gap_anchored[2] = '{1'b0, 1'b0};
+  int gap_offset[2];
+  int gap_checked = 0;
+  int gap_predicted = 0;
+  int gap_flag_checked = 0;
+  int gap_failures = 0;
+  real gap_worst = 0.0;
+  int gap_wait = GAP_ANCHOR + GAP_SPACING;
+  int gap_run_left = 0;
+  int gap_runs = 0;
+  int gap_run = 0;
+  int gap_longest = 0;
+  bit gap_now = 1'b0;
 
   // Small-spread counts
   int small_exact = 0;
@@ -559,8 +598,8 @@ module tb_mrd_cr;
 
     // An eight-symbol 16QAM window can hold no qualifying symbol and then miss
     // the SBPS bound, which would fake a wrong step, so wraps use 16 or 32.
-    if ((test == TEST_WRAP_NOISE_FREE || test == TEST_FILL_GAP) && cfg.format == FMT_16QAM &&
-        cfg.window == 2'd0)
+    if ((test == TEST_WRAP_NOISE_FREE || test == TEST_FILL_GAP || test == TEST_GAP_LONG_ZERO ||
+         test == TEST_GAP_AFTER_FLAG) && cfg.format == FMT_16QAM && cfg.window == 2'd0)
       cfg.window = 2'd1;
     return cfg;
   endfunction
@@ -742,6 +781,23 @@ module tb_mrd_cr;
         endcase
         s.blocks = s.fill_settle + (2 << s.cfg.avg_log2) + FILL_AFTER;
       end
+      TEST_GAP_LONG_ZERO: begin
+        s.cfg.format = mrd_format_e'(segments_done % 2);
+        s.cfg.avg_log2 = 4'($urandom_range(7, 4));
+        s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
+        s.sigma = noise_sigma(FILL_SNR_DB[s.cfg.format]);
+        s.freq_new = segments_done == 0;
+        s.blocks = blocks_planned / 2;
+      end
+      TEST_GAP_AFTER_FLAG: begin
+        s.cfg.format = mrd_format_e'((segments_done / 2) % 2);
+        s.cfg.avg_log2 = 4'($urandom_range(6, 2));
+        s.cfg.deadzone = CR_CFG_DEFAULT.deadzone;
+        s.sigma = noise_sigma(FILL_SNR_DB[s.cfg.format]);
+        s.slope = 2.0 * PI * random_slope(GAP_FLAG_DFTS_LOW, GAP_FLAG_DFTS_HIGH);
+        if ((s.slope > 0.0) == (segments_done % 2 == 0)) s.slope = -s.slope;
+        s.blocks = 60 + int'($urandom_range(40));
+      end
       default: begin
         s.blocks = 1000000;
       end
@@ -848,6 +904,7 @@ module tb_mrd_cr;
     blk.fill_kind = segment.fill_kind;
     blk.fill_gap = 1'b0;
     blk.restarted = 1'b0;
+    blk.flag_gap = 1'b0;
 
     // Exact constellation points from the first block of the segment on
     if (test == TEST_SPREAD_SMALL && segment.small_kind == SMALL_EXACT &&
@@ -1395,6 +1452,44 @@ module tb_mrd_cr;
     end
   endfunction
 
+  // Compensation at the block middle against the true phase in the gap tests
+  function automatic void check_gap(block_item item, int p, real applied);
+    real error;
+    if (test != TEST_GAP_LONG_ZERO && test != TEST_GAP_AFTER_FLAG) return;
+    if (!gap_anchored[p]) begin
+      if (item.number < GAP_ANCHOR || !item.all_valid) return;
+      gap_offset[p]   = int'($floor((applied - item.middle[p]) / (PI / 2.0) + 0.5));
+      gap_anchored[p] = 1'b1;
+      return;
+    end
+    error = wrap_pi(applied - item.middle[p] - real'(gap_offset[p]) * PI / 2.0);
+    if (error < 0.0) error = -error;
+    gap_checked++;
+    if (!item.all_valid) gap_predicted++;
+    if (item.flag_gap) gap_flag_checked++;
+    if (p == 0) begin
+      gap_run = item.all_valid ? 0 : gap_run + 1;
+      if (gap_run > gap_longest) gap_longest = gap_run;
+    end
+    if (error > gap_worst) gap_worst = error;
+    if (error >= PI / 4.0) begin
+      gap_failures++;
+      fail($sformatf(
+           "gap: block %0d pol %0d (valid %0d, %0d blocks into a gap, new frequency %0d, model advance %0d, dfTs %0.2e): compensation %f rad, true phase %f, %f rad off the quadrant offset",
+           item.number,
+           p,
+           item.all_valid,
+           gap_run,
+           item.freq_new,
+           item.result.advance[p],
+           item.slope / (2.0 * PI),
+           applied,
+           item.middle[p],
+           error
+           ));
+    end
+  endfunction
+
   function automatic real model_turn(mrd_cr_block_result r, int p);
     return real'(r.angle[p] + int'(ANGLE_QUARTER) * r.quad[p]) / ANGLE_PER_RAD;
   endfunction
@@ -1763,7 +1858,7 @@ module tb_mrd_cr;
         got_y.push_back(y_out[k]);
         symbols_checked += 2;
         if (test == TEST_OUTLIER_SLIP || test == TEST_VALID_GAP || test == TEST_WRAP_NOISE_FREE ||
-            test == TEST_FILL_GAP) begin
+            test == TEST_FILL_GAP || test == TEST_GAP_LONG_ZERO || test == TEST_GAP_AFTER_FLAG) begin
           if (!turns.exists(item.number)) turns[item.number] = new();
           for (int p = 0; p < 2; p++) begin
             mrd_cr_sym_t o = (p == 0) ? x_out[k] : y_out[k];
@@ -1776,6 +1871,7 @@ module tb_mrd_cr;
               real applied = -$atan2(turns[item.number].im[p], turns[item.number].re[p]);
               check_truth(RTL, item, p, applied);
               check_fill(RTL, item, p, applied);
+              check_gap(item, p, applied);
             end
             turns.delete(item.number);
           end
@@ -1907,6 +2003,8 @@ module tb_mrd_cr;
       "outlier_slip": test = TEST_OUTLIER_SLIP;
       "spread_small": test = TEST_SPREAD_SMALL;
       "fill_gap": test = TEST_FILL_GAP;
+      "gap_long_zero": test = TEST_GAP_LONG_ZERO;
+      "gap_after_flag": test = TEST_GAP_AFTER_FLAG;
       default: begin
         $display("TEST FAILED: unknown test %s", test_name);
         $finish;
@@ -1922,6 +2020,8 @@ module tb_mrd_cr;
       TEST_SBPS_BOUND: blocks_planned = 40000;
       TEST_OUTLIER_SLIP: blocks_planned = 2 * OUTLIER_BLOCKS;
       TEST_FILL_GAP: blocks_planned = 6000;
+      TEST_GAP_LONG_ZERO: blocks_planned = 3000;
+      TEST_GAP_AFTER_FLAG: blocks_planned = 3000;
       TEST_SPREAD_TRACK:
       blocks_planned = TRACK_SEGMENTS / 2 * (TRACK_BLOCKS_QPSK + TRACK_BLOCKS_16QAM);
       default: blocks_planned = 4000;
@@ -2091,6 +2191,50 @@ module tb_mrd_cr;
         end
         if (BPW > 1 && blocks_now[BPW-1].freq_new) blocks_now[0].partner_clear = 1'b1;
 
+        // New-frequency step as from the NCO: the change of the advance per
+        // block that the new slope makes. Two flags in one word share one
+        // step, so that word gets the far bit.
+        begin
+          automatic int flags = 0;
+          automatic int change = 0;
+          for (int b = 0; b < int'(BPW); b++) begin
+            if (blocks_now[b].freq_new) begin
+              change =
+                  int'($floor(64.0 * (slope_before - blocks_now[b].slope) * ANGLE_PER_RAD + 0.5));
+              flags++;
+            end
+            slope_before = blocks_now[b].slope;
+          end
+          side.freq_step = 14'($urandom);
+          side.freq_far  = 1'($urandom);
+          if (flags > 0) begin
+            side.freq_step = 14'(change);
+            side.freq_far  = flags > 1 || change < -8192 || change > 8191;
+            if (side.freq_far) freq_far_total++;
+            if (side.freq_step != '0 && !side.freq_far) freq_carried++;
+          end
+
+          // Gaps of the gap tests take whole blocks
+          if (test == TEST_GAP_LONG_ZERO && gap_run_left == 0) begin
+            gap_wait -= int'(BPW);
+            if (gap_wait <= 0) begin
+              gap_run_left = GAP_LONG_MIN + int'($urandom_range(GAP_LONG_MAX - GAP_LONG_MIN));
+              gap_wait = GAP_SPACING + int'($urandom_range(GAP_SPACING));
+              gap_runs++;
+            end
+          end
+          if (test == TEST_GAP_AFTER_FLAG && flags > 0) begin
+            gap_run_left = 1 + int'($urandom_range(GAP_FLAG_RUN_MAX - 1));
+            gap_runs++;
+          end
+          gap_now = gap_run_left > 0;
+          if (gap_now) begin
+            gap_run_left = (gap_run_left > int'(BPW)) ? gap_run_left - int'(BPW) : 0;
+            for (int b = 0; b < int'(BPW); b++)
+            blocks_now[b].flag_gap = test == TEST_GAP_AFTER_FLAG;
+          end
+        end
+
         // Fill gaps, and a restart that acts on every block of this word
         if (test == TEST_FILL_GAP) begin
           fill_words = '0;
@@ -2108,6 +2252,12 @@ module tb_mrd_cr;
             blocks_now[0].restarted = 1'b1;
           end
         end
+      end
+
+      // Only the first word of a block carries the step
+      if (!first) begin
+        side.freq_step = 14'($urandom);
+        side.freq_far  = 1'($urandom);
       end
 
       // Invalid words and gaps
@@ -2136,6 +2286,7 @@ module tb_mrd_cr;
         side.valid = 1'b0;
         if (!first) gaps_mid_block++;
       end
+      if ((test == TEST_GAP_LONG_ZERO || test == TEST_GAP_AFTER_FLAG) && gap_now) side.valid = 1'b0;
       if (!side.valid) for (int b = 0; b < int'(BPW); b++) blocks_now[b].all_valid = 1'b0;
 
       // Drive the word
@@ -2240,8 +2391,9 @@ module tb_mrd_cr;
         cfg_checked, angles_checked, thetas_checked, steps_checked, words_checked, symbols_checked,
         invalid_checked);
     $display(
-        "tb_mrd_cr: %0d commits, %0d frequency clears (%0d on block 1), %0d restarts, %0d resets",
-        commits_done, freq_total, freq_second, restarts_done, resets_done);
+        "tb_mrd_cr: %0d commits, %0d frequency clears (%0d on block 1, %0d far, %0d carried by a step), %0d restarts, %0d resets",
+        commits_done, freq_total, freq_second, freq_far_total, freq_carried, restarts_done,
+        resets_done);
     report_test();
     if (angles_checked == 0 || thetas_checked == 0 || steps_checked == 0 || symbols_checked == 0)
       fail("run: nothing compared");
@@ -2493,6 +2645,23 @@ module tb_mrd_cr;
             small_empty < SMALL_EMPTY_MIN || small_empty_positive == 0 ||
             small_empty_against == 0 || small_own < SMALL_OWN_MIN)
           fail("coverage: small-spread cases not all reached");
+      end
+      TEST_GAP_LONG_ZERO, TEST_GAP_AFTER_FLAG: begin
+        $display(
+            "tb_mrd_cr: %0d planned gaps, %0d invalid blocks, %0d block turns against the true phase (%0d predicted, %0d in a gap after a new frequency), %0d beyond pi/4, worst %f rad, longest run %0d",
+            gap_runs, invalid_blocks, gap_checked, gap_predicted, gap_flag_checked, gap_failures,
+            gap_worst, gap_longest);
+        if (gap_checked == 0 || gap_predicted == 0)
+          fail("coverage: no predicted block checked against the true phase");
+        if (test == TEST_GAP_LONG_ZERO && gap_longest < GAP_LONG_MIN)
+          fail($sformatf("coverage: longest checked run %0d blocks", gap_longest));
+        if (test == TEST_GAP_AFTER_FLAG &&
+            (gap_flag_checked < GAP_FLAG_CHECKED_MIN || freq_carried == 0))
+          fail($sformatf(
+               "coverage: %0d blocks checked in gaps after a new frequency, %0d steps carried",
+               gap_flag_checked,
+               freq_carried
+               ));
       end
       default: ;
     endcase
