@@ -125,14 +125,15 @@ module fv_mrd_unwrap_chain
       log2 = ref_log2[b];
       pairs = ref_pairs[b];
       pair = ref_pair[b];
+      seen = advance;
       if (i_blk[b] && i_freq_new[b]) begin
+        seen = wrap14(advance - ((REF_W'($signed(i_freq_step)) + 1) >>> 1));
         advance = wrap14(advance - REF_W'($signed(i_freq_step)));
         sum = '0;
         pairs = '0;
         pair = 1'b0;
         if (i_freq_far) log2 = '0;
       end
-      seen = advance;
       seen_log2 = log2;
       ref_seen[b] = seen;
       if (est[b] && pair) begin
@@ -285,6 +286,7 @@ module fv_mrd_unwrap_chain
       f_batch_sum : assert ($signed(u_dut.sum_in[0]) == $signed(ref_sum_r));
       f_batch_pairs : assert (u_dut.pairs_in[0] == ref_pairs_r[7:0]);
       f_batch_log2 : assert (u_dut.log2_in[0] == ref_log2_r);
+      f_close_once : assert (!(u_dut.early_close_r && u_dut.close_last_r));
       f_last_quad : assert (last_quad_r == ref_quad_back_r[2]);
     end
   end
@@ -293,7 +295,7 @@ module fv_mrd_unwrap_chain
     always_ff @(posedge i_clk) begin
       if (past_valid_r && i_rst_n) begin
         // The advance each block takes, on its own
-        f_adv_seen : assert ($signed(u_dut.adv_e1_r[b]) == $signed(ref_seen_r[b]));
+        f_adv_seen : assert ($signed(u_dut.adv_e1[b]) == $signed(ref_seen_r[b]));
         f_quad_one_step : assert (!blk_r[2][b] || (quad[b] - prev_quad[b]) != 2'd2);
         f_quad_rule : assert (!blk_r[2][b] || quad[b] == ref_quad_d_r[2][b]);
         f_step_rule : assert (step[b] == ref_step_r[1][b]);

@@ -43,6 +43,7 @@ module mrd_unwrap_chain
   localparam logic signed [AHEAD_W-1:0] PREDICT_LIMIT = AHEAD_W'(ANGLE_EIGHTH);
 
   typedef logic signed [ADVANCE_W-1:0] advance_t;
+  typedef logic signed [ADVANCE_W:0] carry_t;
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [PAIRS_W-1:0] pairs_t;
   typedef logic [LOG2_W-1:0] log2_t;
@@ -53,13 +54,15 @@ module mrd_unwrap_chain
   //   U     = U + e,  m = m + 1
   //   delta = (delta + ((U + 2^b/2) >>> b)) mod 2^14  when m = 2^b
   // A batch never closes in two blocks in a row, because after a close m is
-  // zero and 2^b is at least two. Each block therefore takes the close of the
-  // block before it as a late add onto an advance that is already known, and
-  // its own innovation against that earlier advance. We register what the
-  // last block of a word sees and its raw step, and finish its update at the
-  // start of the next cycle, so that a path from the estimate ports passes
-  // through one update only. The shift exponent and the close condition come
-  // from registers and flags, so every select is made before the angles.
+  // zero and 2^b is at least two, and a flagged block has no pair. So at
+  // most one close is open at a time, from block 0 or the last block. In the cycle in which the estimates
+  // arrive we only form the innovation and the rounded batch sum of a block,
+  // register them, and add the mean onto the advance in the next cycle: here
+  // for the next word, and in the history chain for a later block of the
+  // same word. The last block of a word registers its raw step and finishes
+  // its own update in the next cycle as well. The shift exponent and the
+  // close condition come from registers and flags, so every select is made
+  // before the angles.
   function automatic advance_t batch_mean(sum_t sum, log2_t log2);
     advance_t mean;
     mean = ADVANCE_W'(sum);
@@ -81,7 +84,12 @@ module mrd_unwrap_chain
     return (log2 == LOG2_W'(ADV_LOG2_MAX)) ? log2 : log2 + 1'b1;
   endfunction
 
-  // Last block of the previous word: what it saw and its step
+  if (BPW > 2) begin : g_blocks_check
+    $error("mrd_unwrap_chain: one open close per word needs at most two blocks");
+  end
+
+  // Last block of the previous word: the advance it saw without the mean of
+  // a close earlier in its word, its batch and its step
   advance_t adv_last_r;
   sum_t     sum_last_r;
   pairs_t   pairs_last_r;
@@ -92,48 +100,75 @@ module mrd_unwrap_chain
   advance_t last_phi_r;
   logic     pair_r;
 
+  // Close of an earlier block of the previous word: its rounded sum and shift
+  logic     early_close_r;
+  sum_t     early_sum_r;
+  log2_t    early_log2_r;
+
+  advance_t mean_early;
+  advance_t adv_last_seen;
   advance_t innov_last;
+  advance_t innov_last_plain;
   sum_t     sum_last_add;
-  sum_t     sum_last_half;
+  sum_t     sum_last_close;
   advance_t mean_last;
 
-  assign innov_last = step_last_r - adv_last_r;
+  assign mean_early = batch_mean(early_sum_r, early_log2_r);
+  assign adv_last_seen = early_close_r ? adv_last_r + mean_early : adv_last_r;
+  assign innov_last = step_last_r - adv_last_seen;
+  assign innov_last_plain = step_last_r - adv_last_r;
   assign sum_last_add = sum_last_r + SUM_W'(innov_last);
-  assign sum_last_half = sum_last_r + batch_half(log2_last_r);
-  assign mean_last = batch_mean(sum_last_half + SUM_W'(innov_last), log2_last_r);
+  assign sum_last_close = sum_last_r + batch_half(log2_last_r) + SUM_W'(innov_last_plain);
+  assign mean_last = batch_mean(sum_last_close, log2_last_r);
 
-  // State into each block: the advance before the close of the block ahead
-  // of it, with that close and its mean, then the batch and the last angle
+  // State into each block. Block 0 takes the advance from the registers with
+  // the mean of the open close, a later block the advance without the mean
+  // of a close earlier in the word, and both the batch and the last angle as
+  // they are after every block before them.
   advance_t [BPW-1:0] adv_in;
-  advance_t [BPW-1:0] mean_in;
-  logic     [BPW-1:0] close_in;
+  logic     [BPW-1:0] late_in;
   sum_t     [BPW-1:0] sum_in;
   pairs_t   [BPW-1:0] pairs_in;
   log2_t    [BPW-1:0] log2_in;
   advance_t [  BPW:0] last_phi_in;
   logic     [  BPW:0] pair_in;
+  logic               close_open;
+  advance_t           mean_open;
 
   // A restart keeps the advance and its batch, because the frequency in
   // force stays
+  assign close_open = early_close_r || close_last_r;
+  assign mean_open = early_close_r ? mean_early : mean_last;
   assign adv_in[0] = adv_last_r;
-  assign mean_in[0] = mean_last;
-  assign close_in[0] = close_last_r;
+  assign late_in[0] = 1'b0;
   assign sum_in[0] = close_last_r ? '0 : update_last_r ? sum_last_add : sum_last_r;
   assign pairs_in[0] = close_last_r ? '0 : update_last_r ? pairs_last_r + 1'b1 : pairs_last_r;
   assign log2_in[0] = close_last_r ? log2_next(log2_last_r) : log2_last_r;
   assign last_phi_in[0] = last_phi_r;
   assign pair_in[0] = pair_r;
 
-  // Per block
+  // The flagged block itself takes half the step, because half of the step
+  // into it runs at the old frequency
+  carry_t   step_round;
+  advance_t half_step;
+
+  assign step_round = carry_t'(i_freq_step) + 1'b1;
+  assign half_step  = ADVANCE_W'(step_round >>> 1);
+
+  // Per block: the advance after the flag and the block's own advance, both
+  // without the mean of a close earlier in the word
   logic     [BPW-1:0] est;
   advance_t [BPW-1:0] adv_base;
   advance_t [BPW-1:0] adv_seen;
+  advance_t [BPW-1:0] own_base;
+  advance_t [BPW-1:0] adv_own;
   sum_t     [BPW-1:0] sum_seen;
   pairs_t   [BPW-1:0] pairs_seen;
   log2_t    [BPW-1:0] log2_seen;
   logic     [BPW-1:0] update;
   logic     [BPW-1:0] close;
   advance_t [BPW-1:0] step_raw;
+  sum_t               close_sum;
 
   for (genvar b = 0; b < BPW; b++) begin : g_advance
     logic fresh;
@@ -142,7 +177,7 @@ module mrd_unwrap_chain
     assign est[b] = i_blk[b] && i_est_valid[b];
     assign fresh = i_blk[b] && i_freq_new[b];
     assign adv_base[b] = fresh ? adv_in[b] - ADVANCE_W'(i_freq_step) : adv_in[b];
-    assign adv_seen[b] = close_in[b] ? adv_base[b] + mean_in[b] : adv_base[b];
+    assign own_base[b] = fresh ? adv_in[b] - half_step : adv_in[b];
     assign sum_seen[b] = fresh ? '0 : sum_in[b];
     assign pairs_seen[b] = fresh ? '0 : pairs_in[b];
     assign log2_seen[b] = (fresh && i_freq_far) ? '0 : log2_in[b];
@@ -154,31 +189,40 @@ module mrd_unwrap_chain
     assign last_phi_in[b+1] = est[b] ? ADVANCE_W'(i_phi[b]) : last_phi_in[b];
     assign pair_in[b+1] = i_blk[b] ? est[b] : pair_in[b];
 
-    // The last block's update is finished in the next cycle. A block that
-    // closes a batch never follows a close and never carries a flag, so its
-    // innovation is against the early advance.
+    if (b == 0) begin : g_first
+      assign adv_seen[b] = close_open ? adv_base[b] + mean_open : adv_base[b];
+      assign adv_own[b]  = close_open ? own_base[b] + mean_open : own_base[b];
+    end else begin : g_later
+      assign adv_seen[b] = adv_base[b];
+      assign adv_own[b]  = own_base[b];
+    end
+
+    // Block 0 of two: its innovation and batch sum now. After a close of the
+    // last block this block neither closes nor has a batch to add to, so its
+    // innovation may come late. Otherwise the advance it compares with is
+    // known from registers before the angle.
     if (b < BPW - 1) begin : g_next
       advance_t expect_phi;
-      advance_t innov_plain;
-      advance_t innov_closed;
-      advance_t innov;
-      sum_t     sum_half;
+      advance_t innov_fast;
+      advance_t innov_slow;
       sum_t     sum_add;
 
-      assign expect_phi = last_phi_in[b] + adv_in[b];
-      assign innov_plain = ADVANCE_W'(i_phi[b]) - expect_phi;
-      assign innov_closed = step_raw[b] - adv_seen[b];
-      assign innov = close_in[b] ? innov_closed : innov_plain;
-      assign sum_half = sum_seen[b] + batch_half(log2_seen[b]);
-      assign sum_add = sum_seen[b] + SUM_W'(innov);
+      assign expect_phi = last_phi_in[b] + adv_last_seen;
+      assign innov_fast = ADVANCE_W'(i_phi[b]) - expect_phi;
+      assign innov_slow = step_raw[b] - adv_seen[b];
+      assign sum_add = close_last_r ? SUM_W'(innov_slow) : sum_seen[b] + SUM_W'(innov_fast);
+      assign close_sum = sum_seen[b] + batch_half(log2_seen[b]) + SUM_W'(innov_fast);
 
       assign adv_in[b+1] = adv_seen[b];
-      assign mean_in[b+1] = batch_mean(sum_half + SUM_W'(innov_plain), log2_seen[b]);
-      assign close_in[b+1] = close[b];
+      assign late_in[b+1] = close[b];
       assign sum_in[b+1] = close[b] ? '0 : update[b] ? sum_add : sum_seen[b];
       assign pairs_in[b+1] = close[b] ? '0 : update[b] ? pairs_seen[b] + 1'b1 : pairs_seen[b];
       assign log2_in[b+1] = close[b] ? log2_next(log2_seen[b]) : log2_seen[b];
     end
+  end
+
+  if (BPW == 1) begin : g_single
+    assign close_sum = '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -192,6 +236,9 @@ module mrd_unwrap_chain
       close_last_r  <= 1'b0;
       last_phi_r    <= '0;
       pair_r        <= 1'b0;
+      early_close_r <= 1'b0;
+      early_sum_r   <= '0;
+      early_log2_r  <= '0;
     end else begin
       adv_last_r    <= adv_seen[BPW-1];
       sum_last_r    <= sum_seen[BPW-1];
@@ -202,23 +249,26 @@ module mrd_unwrap_chain
       close_last_r  <= close[BPW-1];
       last_phi_r    <= last_phi_in[BPW];
       pair_r        <= pair_in[BPW];
+      early_close_r <= (BPW > 1) && close[0];
+      early_sum_r   <= close_sum;
+      early_log2_r  <= log2_seen[0];
     end
   end
 
-  // Advance and batch after every block so far
+  // Advance after every block so far
   advance_t adv_state;
 
-  assign adv_state = close_last_r ? adv_last_r + mean_last : adv_last_r;
+  assign adv_state = close_open ? adv_last_r + mean_open : adv_last_r;
 
   // Arrival: previous tracking spread of each block and the history-free terms
   //   lead  = thp + tht - 2*phi      so that D2 = 2*phih + lead
-  //   lead  = 2*delta - 2*phi        when tht is zero and b >= 2
-  //   lead  = -2*phi                 when tht is zero and b < 2
+  //   lead  = -2*phi                 when tht is zero, and the chain adds
+  //                                  2*delta_b when b >= 2
   //   ahead = thp + tht + 2*phi + 2  so that the new phih = (2*phih + ahead - 32768*step) >>> 2
-  // The advance term takes the close of the block ahead as its last add.
   logic signed [ANGLE_W-1:0]              track_prev_r;
   logic signed [      BPW:0][ANGLE_W-1:0] prev_track;
   logic        [    BPW-1:0]              own;
+  logic        [    BPW-1:0]              own_adv;
   logic signed [    BPW-1:0][ WIDE_W-1:0] lead_nxt;
   logic signed [    BPW-1:0][ WIDE_W-1:0] ahead_nxt;
   logic signed [    BPW-1:0][ANGLE_W-1:0] theta_r;
@@ -226,34 +276,15 @@ module mrd_unwrap_chain
   assign prev_track[0] = i_restart ? '0 : track_prev_r;
 
   for (genvar b = 0; b < BPW; b++) begin : g_arrive
-    logic signed [ WIDE_W-1:0] spread_sum;
-    logic signed [ WIDE_W-1:0] twice_phi;
-    logic signed [ WIDE_W-1:0] base_less_phi;
-    logic signed [ WIDE_W-1:0] mean_less_phi;
-    logic signed [ADVANCE_W:0] adv_wide;
-    logic signed [ WIDE_W-1:0] adv_turn;
-    logic signed [ WIDE_W-1:0] adv_less_phi;
-    logic signed [ WIDE_W-1:0] own_lead;
+    logic signed [WIDE_W-1:0] spread_sum;
+    logic signed [WIDE_W-1:0] twice_phi;
 
     assign own[b] = est[b] && (i_track[b] == '0);
+    assign own_adv[b] = own[b] && (log2_seen[b] >= LOG2_W'(2));
     assign prev_track[b+1] = i_blk[b] ? i_track[b] : prev_track[b];
     assign spread_sum = WIDE_W'($signed(prev_track[b])) + WIDE_W'($signed(i_track[b]));
     assign twice_phi = WIDE_W'($signed({i_phi[b], 1'b0}));
-
-    // The advance wraps at 14 bits, so the late add of the mean takes off the
-    // turn that the 14-bit sum drops, a change of the top bits only
-    assign base_less_phi = WIDE_W'($signed(adv_base[b])) - WIDE_W'($signed(i_phi[b]));
-    assign mean_less_phi = base_less_phi + WIDE_W'($signed(mean_in[b]));
-    assign adv_wide = (ADVANCE_W + 1)'($signed(
-        adv_base[b]
-    )) + (ADVANCE_W + 1)'($signed(
-        mean_in[b]
-    ));
-    assign adv_turn = (adv_wide[ADVANCE_W] == adv_wide[ADVANCE_W-1]) ? '0 :
-        adv_wide[ADVANCE_W] ? -(WIDE_W'(1) <<< ADVANCE_W) : (WIDE_W'(1) <<< ADVANCE_W);
-    assign adv_less_phi = close_in[b] ? mean_less_phi - adv_turn : base_less_phi;
-    assign own_lead = (log2_seen[b] >= LOG2_W'(2)) ? adv_less_phi <<< 1 : -twice_phi;
-    assign lead_nxt[b] = (i_track[b] == '0) ? own_lead : spread_sum - twice_phi;
+    assign lead_nxt[b] = (i_track[b] == '0) ? -twice_phi : spread_sum - twice_phi;
     assign ahead_nxt[b] = spread_sum + twice_phi + WIDE_W'(2);
   end
 
@@ -269,35 +300,49 @@ module mrd_unwrap_chain
     end
   end
 
-  // History chain
+  // History chain. A later block of the word adds the mean of a close
+  // earlier in the word here, from the registers that also carry it to the
+  // next word.
   logic signed [BPW-1:0][ WIDE_W-1:0] lead_r;
   logic signed [BPW-1:0][ WIDE_W-1:0] ahead_r;
-  advance_t    [BPW-1:0]              adv_e1_r;
+  advance_t    [BPW-1:0]              own_adv_r;
+  logic        [BPW-1:0]              late_e1_r;
   logic signed [BPW-1:0][ANGLE_W-1:0] phi_e1_r;
   logic        [BPW-1:0]              est_e1_r;
   logic        [BPW-1:0]              own_e1_r;
+  logic        [BPW-1:0]              own_adv_e1_r;
   logic        [BPW-1:0]              blk_e1_r;
   logic                               restart_e1_r;
+  advance_t    [BPW-1:0]              adv_e1;
+  logic signed [BPW-1:0][ WIDE_W-1:0] adv_d2;
 
   always_ff @(posedge i_clk) begin
-    lead_r   <= lead_nxt;
-    ahead_r  <= ahead_nxt;
-    adv_e1_r <= adv_seen;
-    phi_e1_r <= i_phi;
+    lead_r    <= lead_nxt;
+    ahead_r   <= ahead_nxt;
+    own_adv_r <= adv_own;
+    late_e1_r <= late_in;
+    phi_e1_r  <= i_phi;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       est_e1_r <= '0;
       own_e1_r <= '0;
+      own_adv_e1_r <= '0;
       blk_e1_r <= '0;
       restart_e1_r <= 1'b0;
     end else begin
       est_e1_r <= est;
       own_e1_r <= own;
+      own_adv_e1_r <= own_adv;
       blk_e1_r <= i_blk;
       restart_e1_r <= i_restart;
     end
+  end
+
+  for (genvar b = 0; b < BPW; b++) begin : g_late
+    assign adv_e1[b] = late_e1_r[b] ? own_adv_r[b] + mean_early : own_adv_r[b];
+    assign adv_d2[b] = own_adv_e1_r[b] ? WIDE_W'($signed({adv_e1[b], 1'b0})) : '0;
   end
 
   logic signed [ANGLE_W-1:0]              hist_r;
@@ -319,9 +364,9 @@ module mrd_unwrap_chain
     logic signed [ANGLE_W-1:0] predict_hist;
 
     assign twice_hist = WIDE_W'($signed({hist[b], 1'b0}));
-    assign d2 = twice_hist + lead_r[b];
+    assign d2 = twice_hist + lead_r[b] + adv_d2[b];
     assign ahead = twice_hist + ahead_r[b];
-    assign predict = AHEAD_W'($signed(hist[b])) + AHEAD_W'($signed(adv_e1_r[b]));
+    assign predict = AHEAD_W'($signed(hist[b])) + AHEAD_W'($signed(adv_e1[b]));
 
     always_comb begin
       if (d2 > STEP_LIMIT) est_step = 2'sd1;
@@ -417,7 +462,7 @@ module mrd_unwrap_chain
   int sva_log2_next;
   int sva_last_next;
   bit sva_pair_next;
-  int sva_adv_seen[BPW];
+  int sva_adv_own[BPW];
   int sva_log2_seen[BPW];
 
   always_comb begin
@@ -431,14 +476,15 @@ module mrd_unwrap_chain
     pair  = sva_pair_r;
     for (int b = 0; b < BPW; b++) begin
       phi = int'($signed(i_phi[b]));
+      sva_adv_own[b] = adv;
       if (i_blk[b] && i_freq_new[b]) begin
-        adv   = sva_wrap(adv - int'(i_freq_step));
-        sum   = 0;
+        sva_adv_own[b] = sva_wrap(adv - ((int'(i_freq_step) + 1) >>> 1));
+        adv = sva_wrap(adv - int'(i_freq_step));
+        sum = 0;
         pairs = 0;
-        pair  = 1'b0;
+        pair = 1'b0;
         if (i_freq_far) log2 = 0;
       end
-      sva_adv_seen[b]  = adv;
       sva_log2_seen[b] = log2;
       if (i_blk[b] && i_est_valid[b]) begin
         if (pair) begin
@@ -493,7 +539,7 @@ module mrd_unwrap_chain
   always_ff @(posedge i_clk) begin
     sva_prev_track_r <= prev_track[BPW-1:0];
     sva_track_r <= i_track;
-    sva_advance_r <= sva_adv_seen;
+    sva_advance_r <= sva_adv_own;
     sva_log2_used_r <= sva_log2_seen;
     est_e2_sva_r <= est_e1_r;
   end
@@ -535,6 +581,10 @@ module mrd_unwrap_chain
     end
   end
 
+  a_one_close_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(early_close_r && close_last_r))
+  else $error("mrd_unwrap_chain: two batch closes open at once");
+
   a_advance_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (int'(adv_state) == sva_adv_r) && (int'(sum_in[0]) == sva_sum_r) &&
@@ -559,8 +609,7 @@ module mrd_unwrap_chain
 
     a_advance_rule :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_blk[b] |-> (int'(adv_seen[b]) == sva_adv_seen[b]) &&
-        (int'(log2_seen[b]) == sva_log2_seen[b]))
+        i_blk[b] |-> (int'(log2_seen[b]) == sva_log2_seen[b]) ##1 (int'(adv_e1[b]) == sva_advance_r[b]))
     else $error("mrd_unwrap_chain: block %0d takes an advance off the advance rule", b);
 
     a_step_rule :
@@ -620,7 +669,7 @@ module mrd_unwrap_chain
   end
 
   assign far_flag   = |(i_blk & i_freq_new) && i_freq_far && (adv_state != '0);
-  assign advance_d2 = own[0] && (log2_seen[0] >= LOG2_W'(2)) && (adv_seen[0] != '0);
+  assign advance_d2 = own[0] && (log2_seen[0] >= LOG2_W'(2)) && (adv_own[0] != '0);
 
   c_step_up :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) step_r[0] == 2'sd1);
@@ -642,7 +691,7 @@ module mrd_unwrap_chain
 
   c_predict_step :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      blk_e1_r[0] && !est_e1_r[0] && (adv_e1_r[0] != '0) && (step_nxt[0] != 2'sd0));
+      blk_e1_r[0] && !est_e1_r[0] && (adv_e1[0] != '0) && (step_nxt[0] != 2'sd0));
 
   c_restart_keeps_advance :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_restart && (adv_state != '0));
