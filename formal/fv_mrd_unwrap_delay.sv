@@ -1,7 +1,7 @@
 // Formal harness of the mrd_unwrap delay line: one word, picked by the
 // solver, leaves exactly at the latency of the carrier-recovery page with its
-// sideband, data, block settings and new-frequency flags, and nothing valid
-// leaves before the first word after reset
+// sideband, data, block settings and new-frequency flag, step and far bit,
+// and nothing valid leaves before the first word after reset
 module fv_mrd_unwrap_delay
   import mrd_pkg::*;
 #(
@@ -36,15 +36,15 @@ module fv_mrd_unwrap_delay
   localparam int unsigned DEPTH = DATA_LAT - 1;
   localparam int unsigned ROW_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(LAT + 2);
-  localparam int unsigned GAIN_W = 6;
-  localparam int unsigned SETTINGS_W = GAIN_W + 4;
+  localparam int unsigned SETTINGS_W = 1 + (ANGLE_W - 2) + 4 * BPW;
 
-  // New-frequency flag, coast gain and section code of a block, as the delay
-  // line packs them
-  function automatic logic [SETTINGS_W-1:0] settings_of(mrd_cr_cfg_t cfg, logic freq_new);
-    int unsigned ring;
-    ring = (cfg.ring_l > 3'(RING_L_MAX)) ? RING_L_MAX : 32'(cfg.ring_l);
-    return {freq_new, GAIN_W'(COAST_GAIN[cfg.format][ring]), cfg.sections};
+  // New-frequency flags, step and far bit and the section codes of a word,
+  // as the delay line packs them
+  function automatic logic [SETTINGS_W-1:0] settings_of(mrd_side_t side,
+                                                        mrd_cr_cfg_t [BPW-1:0] cfg);
+    logic [BPW-1:0][2:0] sections;
+    for (int b = 0; b < BPW; b++) sections[b] = cfg[b].sections;
+    return {side.freq_far, side.freq_step, side.freq_new[BPW-1:0], sections};
   endfunction
 
   // The first and last symbol of a word stand for the data. The others ride
@@ -114,20 +114,16 @@ module fv_mrd_unwrap_delay
   // block of this word
   logic [COUNT_W-1:0] since_r;
   logic [ROW_W-1:0] row_r;
-  logic [BPW-1:0][SETTINGS_W-1:0] sections_in;
-  logic [BPW-1:0][SETTINGS_W-1:0] hold_r;
+  logic [SETTINGS_W-1:0] sections_in;
+  logic [SETTINGS_W-1:0] hold_r;
 
-  always_comb begin
-    for (int b = 0; b < BPW; b++) begin
-      sections_in[b] = i_side.first ? settings_of(i_blk_cfg[b], i_side.freq_new[b]) : hold_r[b];
-    end
-  end
+  assign sections_in = i_side.first ? settings_of(i_side, i_blk_cfg) : hold_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       since_r <= '0;
       row_r   <= '0;
-      hold_r  <= {BPW{settings_of(CR_CFG_DEFAULT, 1'b0)}};
+      hold_r  <= settings_of('0, {BPW{CR_CFG_DEFAULT}});
     end else begin
       if (32'(since_r) < LAT) since_r <= since_r + 1'b1;
       row_r  <= (32'(row_r) == DEPTH - 1) ? '0 : row_r + 1'b1;
@@ -140,7 +136,7 @@ module fv_mrd_unwrap_delay
   logic [COUNT_W-1:0] age_r;
   logic               picked_r;
   watched_t           tag_r;
-  logic [BPW-1:0][SETTINGS_W-1:0] tag_sections_r;
+  logic [SETTINGS_W-1:0] tag_sections_r;
   logic [ROW_W-1:0]   tag_row_r;
 
   always_ff @(posedge i_clk) begin
@@ -223,7 +219,7 @@ module fv_mrd_unwrap_delay
   localparam int unsigned TILES = ($bits(row_t) + 63) / 64;
 
   logic [DEPTH-1:0][TILES*64-1:0] data_rows;
-  logic [DEPTH-1:0][BPW-1:0][SETTINGS_W-1:0] sections_rows;
+  logic [DEPTH-1:0][SETTINGS_W-1:0] sections_rows;
 
   for (genvar r = 0; r < DEPTH; r++) begin : g_row
     for (genvar w = 0; w < TILES; w++) begin : g_tile

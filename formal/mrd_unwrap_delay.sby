@@ -1,4 +1,4 @@
-# mrd_unwrap delay line at PARALLEL 16: sideband, data, block settings and new-frequency flags leave once at their latency, unbounded (k-induction)
+# mrd_unwrap delay line at PARALLEL 16: sideband, data, block settings and new-frequency flag, step and far bit leave once at their latency, unbounded (k-induction)
 [tasks]
 p16
 
