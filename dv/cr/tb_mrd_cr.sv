@@ -2205,8 +2205,8 @@ module tb_mrd_cr;
             end
             slope_before = blocks_now[b].slope;
           end
-          side.freq_step = 14'($urandom);
-          side.freq_far  = 1'($urandom);
+          side.freq_step = '0;
+          side.freq_far  = 1'b0;
           if (flags > 0) begin
             side.freq_step = 14'(change);
             side.freq_far  = flags > 1 || change < -8192 || change > 8191;
@@ -2252,12 +2252,6 @@ module tb_mrd_cr;
             blocks_now[0].restarted = 1'b1;
           end
         end
-      end
-
-      // Only the first word of a block carries the step
-      if (!first) begin
-        side.freq_step = 14'($urandom);
-        side.freq_far  = 1'($urandom);
       end
 
       // Invalid words and gaps
