@@ -39,6 +39,8 @@ module mrd_unwrap_chain
   localparam int unsigned SUM_W = ADVANCE_W + ADV_LOG2_MAX;
   localparam int unsigned PAIRS_W = ADV_LOG2_MAX;
   localparam int unsigned LOG2_W = $clog2(ADV_LOG2_MAX + 1);
+  localparam int unsigned INNOV_W = ADVANCE_W + 4;
+  localparam int unsigned HIGH_W = SUM_W - ADVANCE_W;
   localparam logic signed [WIDE_W-1:0] STEP_LIMIT = WIDE_W'(ANGLE_QUARTER);
   localparam logic signed [AHEAD_W-1:0] PREDICT_LIMIT = AHEAD_W'(ANGLE_EIGHTH);
 
@@ -78,6 +80,37 @@ module mrd_unwrap_chain
 
   function automatic pairs_t batch_last(log2_t log2);
     return PAIRS_W'((SUM_W'(1) << log2) - 1'b1);
+  endfunction
+
+  // Batch sum, rounding half and an innovation that wraps at 14 bits, with
+  // one carry chain after the angle. With k the wrap count of phi - target,
+  //   sum + half + ((phi - target) mod 2^14)
+  //     = (sum_high + (g >>> 14) - k)*2^14 + g[13:0]
+  //   g = sum_low + half - target + phi
+  // and everything but phi is known before the angle.
+  function automatic sum_t add_innov(sum_t sum, logic [ADV_LOG2_MAX-1:0] half, advance_t target,
+                                     advance_t phi);
+    logic signed [INNOV_W-1:0] base;
+    logic signed [INNOV_W-1:0] g;
+    carry_t diff;
+    logic signed [3:0] high_carry;
+    logic [HIGH_W-1:0] high;
+    base = INNOV_W'({1'b0, sum[ADVANCE_W-1:0]}) + INNOV_W'(half) - INNOV_W'(target);
+    g = base + INNOV_W'(phi);
+    diff = carry_t'(phi) - carry_t'(target);
+    high_carry = 4'(g >>> ADVANCE_W);
+    if (diff >= carry_t'(ANGLE_EIGHTH)) high_carry = high_carry - 4'sd1;
+    if (diff < -carry_t'(ANGLE_EIGHTH)) high_carry = high_carry + 4'sd1;
+    high = sum[SUM_W-1:ADVANCE_W];
+    case (high_carry)
+      -4'sd2:  high = sum[SUM_W-1:ADVANCE_W] - HIGH_W'(2);
+      -4'sd1:  high = sum[SUM_W-1:ADVANCE_W] - HIGH_W'(1);
+      4'sd1:   high = sum[SUM_W-1:ADVANCE_W] + HIGH_W'(1);
+      4'sd2:   high = sum[SUM_W-1:ADVANCE_W] + HIGH_W'(2);
+      4'sd3:   high = sum[SUM_W-1:ADVANCE_W] + HIGH_W'(3);
+      default: ;
+    endcase
+    return {high, g[ADVANCE_W-1:0]};
   endfunction
 
   function automatic log2_t log2_next(log2_t log2);
@@ -202,16 +235,20 @@ module mrd_unwrap_chain
     // innovation may come late. Otherwise the advance it compares with is
     // known from registers before the angle.
     if (b < BPW - 1) begin : g_next
-      advance_t expect_phi;
-      advance_t innov_fast;
-      advance_t innov_slow;
-      sum_t     sum_add;
+      advance_t                    expect_phi;
+      advance_t                    phi_low;
+      logic     [ADV_LOG2_MAX-1:0] half;
+      advance_t                    innov_slow;
+      sum_t                        sum_add;
 
       assign expect_phi = last_phi_in[b] + adv_last_seen;
-      assign innov_fast = ADVANCE_W'(i_phi[b]) - expect_phi;
+      assign phi_low = ADVANCE_W'(i_phi[b]);
+      assign half = ADV_LOG2_MAX'(batch_half(log2_seen[b]));
       assign innov_slow = step_raw[b] - adv_seen[b];
-      assign sum_add = close_last_r ? SUM_W'(innov_slow) : sum_seen[b] + SUM_W'(innov_fast);
-      assign close_sum = sum_seen[b] + batch_half(log2_seen[b]) + SUM_W'(innov_fast);
+      assign sum_add = close_last_r ? SUM_W'(innov_slow) : add_innov(
+          sum_seen[b], '0, expect_phi, phi_low
+      );
+      assign close_sum = add_innov(sum_seen[b], half, expect_phi, phi_low);
 
       assign adv_in[b+1] = adv_seen[b];
       assign late_in[b+1] = close[b];
