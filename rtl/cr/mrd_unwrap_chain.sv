@@ -172,7 +172,7 @@ module mrd_unwrap_chain
   // force stays
   assign close_open = early_close_r || close_last_r;
   assign mean_open = early_close_r ? mean_early : mean_last;
-  assign adv_in[0] = adv_last_r;
+  assign adv_in[0] = close_open ? adv_last_r + mean_open : adv_last_r;
   assign late_in[0] = 1'b0;
   assign sum_in[0] = close_last_r ? '0 : update_last_r ? sum_last_add : sum_last_r;
   assign pairs_in[0] = close_last_r ? '0 : update_last_r ? pairs_last_r + 1'b1 : pairs_last_r;
@@ -191,9 +191,7 @@ module mrd_unwrap_chain
   // Per block: the advance after the flag and the block's own advance, both
   // without the mean of a close earlier in the word
   logic     [BPW-1:0] est;
-  advance_t [BPW-1:0] adv_base;
   advance_t [BPW-1:0] adv_seen;
-  advance_t [BPW-1:0] own_base;
   advance_t [BPW-1:0] adv_own;
   sum_t     [BPW-1:0] sum_seen;
   pairs_t   [BPW-1:0] pairs_seen;
@@ -209,8 +207,8 @@ module mrd_unwrap_chain
     // New frequency
     assign est[b] = i_blk[b] && i_est_valid[b];
     assign fresh = i_blk[b] && i_freq_new[b];
-    assign adv_base[b] = fresh ? adv_in[b] - ADVANCE_W'(i_freq_step) : adv_in[b];
-    assign own_base[b] = fresh ? adv_in[b] - half_step : adv_in[b];
+    assign adv_seen[b] = fresh ? adv_in[b] - ADVANCE_W'(i_freq_step) : adv_in[b];
+    assign adv_own[b] = fresh ? adv_in[b] - half_step : adv_in[b];
     assign sum_seen[b] = fresh ? '0 : sum_in[b];
     assign pairs_seen[b] = fresh ? '0 : pairs_in[b];
     assign log2_seen[b] = (fresh && i_freq_far) ? '0 : log2_in[b];
@@ -222,18 +220,13 @@ module mrd_unwrap_chain
     assign last_phi_in[b+1] = est[b] ? ADVANCE_W'(i_phi[b]) : last_phi_in[b];
     assign pair_in[b+1] = i_blk[b] ? est[b] : pair_in[b];
 
-    if (b == 0) begin : g_first
-      assign adv_seen[b] = close_open ? adv_base[b] + mean_open : adv_base[b];
-      assign adv_own[b]  = close_open ? own_base[b] + mean_open : own_base[b];
-    end else begin : g_later
-      assign adv_seen[b] = adv_base[b];
-      assign adv_own[b]  = own_base[b];
-    end
 
-    // Block 0 of two: its innovation and batch sum now. After a close of the
-    // last block this block neither closes nor has a batch to add to, so its
-    // innovation may come late. Otherwise the advance it compares with is
-    // known from registers before the angle.
+    // Block 0 of two: its innovation and batch sum now. Both only count
+    // without a flag, so they take the batch before the flag, and the block
+    // flags, which arrive with the angles, only select at the end. After a
+    // close of the last block this block neither closes nor has a batch to
+    // add to, so its innovation may come late. Otherwise the advance it
+    // compares with is known from registers before the angle.
     if (b < BPW - 1) begin : g_next
       advance_t                    expect_phi;
       advance_t                    phi_low;
@@ -243,12 +236,12 @@ module mrd_unwrap_chain
 
       assign expect_phi = last_phi_in[b] + adv_last_seen;
       assign phi_low = ADVANCE_W'(i_phi[b]);
-      assign half = ADV_LOG2_MAX'(batch_half(log2_seen[b]));
-      assign innov_slow = step_raw[b] - adv_seen[b];
+      assign half = ADV_LOG2_MAX'(batch_half(log2_in[b]));
+      assign innov_slow = step_raw[b] - adv_in[b];
       assign sum_add = close_last_r ? SUM_W'(innov_slow) : add_innov(
-          sum_seen[b], '0, expect_phi, phi_low
+          sum_in[b], '0, expect_phi, phi_low
       );
-      assign close_sum = add_innov(sum_seen[b], half, expect_phi, phi_low);
+      assign close_sum = add_innov(sum_in[b], half, expect_phi, phi_low);
 
       assign adv_in[b+1] = adv_seen[b];
       assign late_in[b+1] = close[b];
@@ -295,7 +288,7 @@ module mrd_unwrap_chain
   // Advance after every block so far
   advance_t adv_state;
 
-  assign adv_state = close_open ? adv_last_r + mean_open : adv_last_r;
+  assign adv_state = adv_in[0];
 
   // Arrival: previous tracking spread of each block and the history-free terms
   //   lead  = thp + tht - 2*phi      so that D2 = 2*phih + lead
