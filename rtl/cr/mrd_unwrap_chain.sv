@@ -113,6 +113,15 @@ module mrd_unwrap_chain
     return {high, g[ADVANCE_W-1:0]};
   endfunction
 
+  // a + b + c + 1 in carry-save form
+  function automatic logic signed [WIDE_W-1:0] add_three(
+      logic signed [WIDE_W-1:0] a, logic signed [WIDE_W-1:0] b, logic signed [WIDE_W-1:0] c);
+    logic [WIDE_W-2:0] carry;
+    carry = (a[WIDE_W-2:0] & b[WIDE_W-2:0]) | (a[WIDE_W-2:0] & c[WIDE_W-2:0]) |
+        (b[WIDE_W-2:0] & c[WIDE_W-2:0]);
+    return (a ^ b ^ c) + {carry, 1'b1};
+  endfunction
+
   function automatic log2_t log2_next(log2_t log2);
     return (log2 == LOG2_W'(ADV_LOG2_MAX)) ? log2 : log2 + 1'b1;
   endfunction
@@ -306,16 +315,23 @@ module mrd_unwrap_chain
   assign prev_track[0] = i_restart ? '0 : track_prev_r;
 
   for (genvar b = 0; b < BPW; b++) begin : g_arrive
-    logic signed [WIDE_W-1:0] spread_sum;
+    logic signed [WIDE_W-1:0] prev_wide;
+    logic signed [WIDE_W-1:0] track_wide;
     logic signed [WIDE_W-1:0] twice_phi;
 
     assign own[b] = est[b] && (i_track[b] == '0);
     assign own_adv[b] = own[b] && (log2_seen[b] >= LOG2_W'(2));
     assign prev_track[b+1] = i_blk[b] ? i_track[b] : prev_track[b];
-    assign spread_sum = WIDE_W'($signed(prev_track[b])) + WIDE_W'($signed(i_track[b]));
+    assign prev_wide = WIDE_W'($signed(prev_track[b]));
+    assign track_wide = WIDE_W'($signed(i_track[b]));
     assign twice_phi = WIDE_W'($signed({i_phi[b], 1'b0}));
-    assign lead_nxt[b] = (i_track[b] == '0) ? -twice_phi : spread_sum - twice_phi;
-    assign ahead_nxt[b] = spread_sum + twice_phi + WIDE_W'(2);
+
+    // The spread and the angle arrive together, so each sum of three takes
+    // one carry chain. -2*phi is ~(2*phi) + 1, and 2*phi + 2 is (2*phi + 1) + 1.
+    assign lead_nxt[b] = (i_track[b] == '0) ? -twice_phi : add_three(
+        prev_wide, track_wide, ~twice_phi
+    );
+    assign ahead_nxt[b] = add_three(prev_wide, track_wide, twice_phi | WIDE_W'(1));
   end
 
   always_ff @(posedge i_clk) begin
