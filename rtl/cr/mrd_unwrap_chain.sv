@@ -4,7 +4,7 @@
 // by the history moved on by the advance, the mean step of the SBPS angle over
 // the last complete batch of pairs. We add up everything that does not depend
 // on the history when the estimates arrive, so the next cycle holds only the
-// history chain, one add, a threshold and a top-bit adjust per block.
+// history chain, a sum of three, a threshold and a top-bit adjust per block.
 module mrd_unwrap_chain
   import mrd_pkg::*;
 #(
@@ -57,14 +57,14 @@ module mrd_unwrap_chain
   //   delta = (delta + ((U + 2^b/2) >>> b)) mod 2^14  when m = 2^b
   // A batch never closes in two blocks in a row, because after a close m is
   // zero and 2^b is at least two, and a flagged block has no pair. So at
-  // most one close is open at a time, from block 0 or the last block. In the cycle in which the estimates
-  // arrive we only form the innovation and the rounded batch sum of a block,
-  // register them, and add the mean onto the advance in the next cycle: here
-  // for the next word, and in the history chain for a later block of the
-  // same word. The last block of a word registers its raw step and finishes
-  // its own update in the next cycle as well. The shift exponent and the
-  // close condition come from registers and flags, so every select is made
-  // before the angles.
+  // most one close is open at a time, from block 0 or from the last block.
+  // In the cycle in which the estimates arrive we only form the rounded
+  // batch sum of block 0, register it, and add its mean onto the advance in
+  // the next cycle: for the next word here, and in the history chain for
+  // block 1. The last block registers its raw step and finishes its whole
+  // update in the next cycle. The shift exponent and the close condition
+  // come from registers and flags, so every select is made before the
+  // angles.
   function automatic advance_t batch_mean(sum_t sum, log2_t log2);
     advance_t mean;
     mean = ADVANCE_W'(sum);
