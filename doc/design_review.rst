@@ -595,7 +595,7 @@ only the specification, and gave rows X4 to X8.
    * - X5
      - While the average fills the tracking spread is zero, and the halfway
        history lags the whole residual, so ``D2`` settled at four times the
-       advance per block and slipped above |dfTs| = 9.77e-4 after every
+       advance per block and slipped above 9.77e-4 of either sign after every
        clear.
      - high
      - While the tracking spread is zero the history is the block's own
@@ -609,11 +609,10 @@ only the specification, and gave rows X4 to X8.
        5e-4 a run of two blocks without an estimate after a restart left the
        count a quarter turn off.
      - high
-     - While the tracking spread is zero a block without an estimate is
-       predicted with the advance, a smoothed block-to-block step of the SBPS
-       angle that a restart and a change of ``AVG_LOG2`` keep. A new
-       frequency clears it, so a run before the first pair after a new
-       frequency still has no drift (known issues).
+     - A block without an estimate is predicted with the advance, the mean
+       block-to-block step of the SBPS angle over the last batch, which a
+       restart and a change of ``AVG_LOG2`` keep and a new frequency carries
+       by the NCO's step (N1, N4).
      - ``cr_fill_gap_*``, ``top_gap_fill_*`` (restart, ``AVG_LOG2`` commit
        and new frequency with gaps inside the refill, at 16 and 128) and
        the proof ``mrd_unwrap_chain:p16``.
@@ -630,9 +629,9 @@ only the specification, and gave rows X4 to X8.
        about 0.004 rad per block at 1e-3 (wrong decisions after a run of
        about 60 blocks).
      - low
-     - None. Runs that long are outside the gap patterns of the tests. It is
-       stated in :doc:`carrier_recovery` and the known issues.
-     - None.
+     - The prediction no longer uses the tracking spread or ``COAST_GAIN``
+       (N1).
+     - None needed.
    * - X9
      - The text still said that unwrap holds its angle in a gap and that a
        restart clears the previous lead angle, and that the quadrant chain is
@@ -673,10 +672,12 @@ linewidth, and gave rows X10 to X14.
        cell at ±1e-3, in both formats and at 16 and 128, and none after the
        fill.
      - high
-     - None yet. Taking the settled advance out of ``D2`` while the tracking
-       spread is zero (``D2 = 2(φh - φ) + 2δ`` once ``n`` is 4) gave no slip
-       in the same runs. It is listed in the known issues.
-     - ``top_gap_refill_*``, which fail on this RTL and are marked known.
+     - While the tracking spread is zero ``D2`` takes the advance
+       (``D2 = 2(φh - φ) + 2δ`` once two batches are complete). The
+       floating-point model still slips in 2 of 16 points of 2^20 symbols
+       with 10% invalid words at +1e-3 (:doc:`carrier_recovery`, Blocks
+       without an estimate).
+     - ``top_gap_refill_*``.
    * - X11
      - An estimate ``e`` off its neighbours enters two pairs, as ``Δ + e``
        and ``Δ - e``, and once ``|Δ| + |e|`` reaches π/4 one of the two steps
@@ -685,10 +686,10 @@ linewidth, and gave rows X10 to X14.
        of the error (0.15 rad). In 16QAM at WINDOW 16 and +1e-3, 13 of 13
        estimates more than 0.3 rad off moved it by more than a quarter.
      - medium
-     - The text states the bound only while the step and the error stay
-       within π/4. Wrapping the difference ``φ - φl - δ`` instead of the step
-       keeps the bound at any residual and is not made yet.
-     - None.
+     - The batch sums the innovation ``φ - φl - δ`` wrapped, so only an
+       error of π/4 from the expected step wraps.
+     - The bit-exact model and ``cr_*`` against it. No test places an
+       outlier into a batch at 1e-3.
    * - X12
      - Neither model had the advance, and the gaps of the model's error
        table started after the first fill, so no block of the table was
@@ -706,16 +707,83 @@ linewidth, and gave rows X10 to X14.
        16.88 dB), and 8 blocks in 125 and 55 of 408, where a prediction
        without drift gave none. Twenty blocks after the flag gave 0 to 1.
      - medium
-     - None to the rule, because a lower first weight or a threshold on the
-       advance costs more at 5e-4 than it gains at zero. The limit is stated
-       in :doc:`carrier_recovery` and the known issues.
-     - None.
+     - A new frequency no longer clears the advance. It is carried by the
+       NCO's step, and the batches start again from one pair only after
+       reset or a far change (N4).
+     - ``top_gap_after_write``, ``top_gap_after_pair``,
+       ``top_gap_after_write_p128``.
    * - X14
      - The ``ACTION.RESTART`` row said that every carrier-recovery state is
        cleared, while the advance is kept, and the Restart section did not
        say that the previous tracking spread is cleared.
      - low (text)
      - Corrected in :doc:`interface` and :doc:`carrier_recovery`.
+     - None needed.
+
+Review of the prediction
+------------------------
+
+The prediction from the tracking spread and the short advance failed in
+new cases, and the rule that replaced it was reviewed from the text by a
+reviewer who had not written it, with NumPy checks of the figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - Gaps of 40 to 160 blocks at zero residual slipped. The tracking
+       spread at zero residual is the noise floor of its average with the
+       random sign of the vote (up to -92 angle units at the ends of the
+       gaps), and the prediction added it every block, so over 148 blocks
+       the history drifted by about 1 rad. The advance of weight 1/8
+       carried the noise of the SBPS angles the same way.
+     - high
+     - The advance is the mean step over the last complete batch of up to
+       256 pairs, and every block without an estimate is predicted with it
+       (:doc:`carrier_recovery`, Advance and Prediction).
+     - ``top_gap_long_*``, ``top_gap_zero_nco_p128``, ``cr_*`` against the
+       bit-exact model.
+   * - N2
+     - With ``AVG_LOG2`` 0 to 5 the tracking spread of a 16QAM line comes
+       from few samples, and the blocks it predicted were decided wrongly
+       (PARALLEL 16, ``AVG_LOG2`` 2, dfTs = -4e-4, 23% invalid words).
+     - high
+     - The prediction does not use the tracking spread (N1).
+     - ``top_gap_avg2_16qam``.
+   * - N3
+     - At 16 and 32 a manual write of a new frequency followed, before it
+       took effect, by a write back to the old one flagged a block, which
+       emptied the spread average.
+     - medium
+     - A write back to the frequency of the block before withdraws a
+       waiting change of writes (:doc:`architecture`, sideband).
+     - ``nco_rewrite_pair_p16``, ``nco_rewrite_pair_p32``,
+       ``top_nco_rewrite_pair``, ``top_nco_rewrite_pair_p32`` (list_long)
+       and the proof ``mrd_nco_side``.
+   * - N4
+     - Right after a new frequency the advance was cleared, so a run before
+       the first pair had no drift and one right after it rested on one
+       step. A gap right after a manual NCO write that left a residual of
+       8e-4 slipped.
+     - high
+     - mrd_nco sends the change of its rotation per block with the flag,
+       and the advance is carried across it. Review of the new text found
+       that the step into the flagged block is half at each frequency, so
+       that block takes half the change.
+     - ``top_gap_after_write``, ``top_gap_after_write_p128``,
+       ``top_gap_after_pair``, ``nco_*`` and ``mrd_nco_side`` for the step.
+   * - N5
+     - Review of the new text: the far-change figure, the lag of the advance
+       after an unflagged change, the floor of the tracking spread in QPSK,
+       the history bound and the restart wording were wrong or missing.
+     - medium (text)
+     - Corrected in :doc:`carrier_recovery` and :doc:`architecture`.
      - None needed.
 
 Sign-off review
