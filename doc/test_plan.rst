@@ -170,9 +170,17 @@ Unit tests
        block with an estimate, once a pair has set the advance. Each kind
        of clear must give a run of at least four predicted blocks with a
        zero tracking spread, and such blocks in both formats at both signs.
-       On this RTL both pass. The RTL's 11,872 block turns at 16 (3,202
-       predicted) and 11,880 at 128 (4,248 predicted) stay within
-       0.255 rad and 0.295 rad of the true phase in their offsets.
+       On this RTL both pass. On the RTL before the batch advance, the
+       11,872 block turns at 16 (3,202 predicted) and 11,880 at 128 (4,248
+       predicted) stayed within 0.255 rad and 0.295 rad of the true phase in
+       their offsets. ``cr_gap_long_zero_*`` runs long runs of blocks without
+       an estimate at zero residual with noisy angles, and
+       ``cr_gap_after_flag_*`` puts runs right after a new-frequency flag
+       with a large step, before any pair. Both take the quadrant offset
+       once and then require every block turn within π/4 of the true phase.
+       On the RTL before the batch advance 2,268 to 3,628 of about 4,800
+       blocks a run were beyond π/4, and on this RTL none (worst 0.18 to
+       0.21 rad).
    * - ``tb_mrd_fest``
      - ``fest_*``
      - The fourth powers rebuilt bit for bit, every spectrum bin against the
@@ -457,6 +465,28 @@ On this RTL the two runs at 16 in ``dv/tests/list`` turn an output in
 refills 1 and 11 (30 and 47 CPU s), so all six are marked known
 (:doc:`design_review`, X10). ``top_gap_offset_qpsk``,
 ``top_gap_offset_16qam`` and ``top_valid_gap`` passed on the same tree.
+
+The run tests (``tb_mrd_top_runs.svh``) start as the gap-fill tests do, with
+the line offset given by ``+LINE_FREQ`` and ``NCO_FREQ`` set to the same
+value, and put random samples on every invalid word. ``top_gap_long_*``
+runs a line at zero residual without phase noise and with AWGN at 20 dB
+(QPSK) or 26 dB (16QAM). Once both outputs are framed and the spread
+average is full, it makes six gaps of 40 to 160 blocks, three frames apart
+(``top_gap_zero_nco_p128``: 16QAM without noise, ``AVG_LOG2`` 4, ten gaps of
+20 to 80 words). ``top_gap_avg2_16qam`` makes each word invalid with
+probability 23% at ``AVG_LOG2`` 2 and dfTs = -4e-4. ``top_gap_after_write``
+writes ``NCO_FREQ`` so that the residual moves between 0 and ±8e-4 and
+places a gap of 2 to 6 blocks right after the flagged block, checking that
+the flag and the gap landed there (``top_gap_after_pair``: after one or two
+valid blocks). Each run fails on a bit error of a valid word near the gaps
+or away from them, a turn of an output, SLIPS, PILOT_ERR or LOL_COUNT, and
+a decision word unequal to the model's. ``top_nco_rewrite_pair`` writes
+``NCO_FREQ`` with 0x000100 and at once back with 0, both before the same
+block start, eight pairs at each ``AVG_LOG2`` of 2, 3 and 4, and fails on
+a flag the model does not give or a ``RESID_FREQ`` reading outside the range
+of the residual. The flag model of ``tb_mrd_top_nco.svh`` also checks
+``freq_step`` and ``freq_far`` of every word at the carrier-recovery input,
+in these tests, in ``top_nco_rewrite*`` and in ``top_gap_fill_*``.
 
 The estimator tests at the top read ``FREQ_EST`` every 16 cycles and check
 each new value against the mean plant offset over the capture behind it,
@@ -1197,10 +1227,13 @@ test.
        on a tie. An invalid block keeps the count, and a restart clears the
        history of the blocks in its cycle. Along the chain, including the two
        blocks of one word at 128, the count moves at most one step per
-       block. The advance, the last angle, the pair flag and the pair count
-       follow the advance rule, and a restart keeps them. k-induction at
-       depth 6. With the pair count the job at 128 did not finish within an
-       hour, so it is not in ``FORMAL_JOBS``
+       block. The advance, its batch sum, count and size, the last angle and
+       the pair flag follow the advance rule, with the new-frequency step and
+       far bit, and a restart keeps them. Blocks without an estimate follow
+       the prediction with the advance. k-induction at depth 6. With the
+       pair count of the earlier advance the job at 128 did not finish
+       within an hour, and it has not been run on the batch state, so it is
+       not in ``FORMAL_JOBS``
        (``make formal FORMAL_JOBS=mrd_unwrap_chain:p128``).
    * - ``mrd_unwrap``, delay line
      - ``mrd_unwrap_delay:p16``
@@ -1219,7 +1252,11 @@ test.
        and commit. Every new frequency flags exactly one block: at 128 the
        second block of the word 8 cycles later, below 128 the first
        block-grid word 9 to 8 + 64/PARALLEL cycles later, and events in that
-       window share the flag.
+       window share the flag. A waiting change made by writes alone that a
+       write brings back to the frequency of the block before flags nothing.
+       ``freq_step`` and ``freq_far`` of every flag follow the rounded change
+       of frequency against the harness's own model, and are zero without a
+       flag. PDR.
    * - ``mrd_ram_1p``
      - ``mrd_ram_1p:w4_d5``, ``:w4_d8``
      - WIDTH 4, DEPTH 5 and 8

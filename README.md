@@ -192,7 +192,7 @@ machine, with a peak of 3.5 GB (OpenSTA on mrd_nco).
 | mrd_cr_cfg | 493 | 61 | +358 |
 | mrd_sbps (glue, 2 chains, 14 rotations) | 2,436,162 | 327,881 | +496 |
 | mrd_spread | 294,492 | 38,281 | +866 |
-| mrd_unwrap | 1,243,980 | 163,496 | +0.1 |
+| mrd_unwrap | 1,244,880 | 163,949 | +48.6 |
 | mrd_pilot | 596,368 | 72,118 | +111 |
 | mrd_ted | 51,563 | 6,579 | +492 |
 | mrd_ctl | 7,472 | 946 | +325 |
@@ -313,11 +313,6 @@ feature or a known weakness, with its reason.
   decisions equal to the bit-exact model, and stays known.
   `top_16qam_latency_dfts` and `top_16qam_latency_fest` stay known for the
   false SBPS minimum of 16QAM at WINDOW 8 below.
-- The prediction of a block without an estimate assumes random data at the
-  block edges (`COAST_GAIN`). In 16QAM with the pilot within `RING_L`
-  symbols of a block edge it gains about 0.004 rad per block at
-  dfTs = 1e-3, so a run of about 60 blocks without an estimate gives wrong
-  decisions. The gap tests use shorter runs.
 - The estimator's interpolation side can be wrong within a few hundredths
   of a bin of a bin centre, where the error stays small (worst 0.26 bin at
   16QAM 17 dB over 120 estimates at 16). At N = 256 it discards about a
@@ -393,20 +388,14 @@ feature or a known weakness, with its reason.
   at offsets 0 to 30. From offset 31 on, a lost count would show only in
   `STATUS.COMMIT_BUSY`.
 
-- At 16 and 32, a manual write of a new NCO frequency followed, before it
-  takes effect, by a write of the old one still flags the block where the
-  first would have started, so the spread average is emptied although the
-  frequency does not change. At 64 and 128 each write gets its own block.
 - Sign-off under the present port budgets is incomplete. The layout of
   mrd_ted at 16 missed setup at the slow corner by 12.4 ps from `i_mode`,
   and the layout of its changed RTL has not been run (Results). The APB port of the block relies
   on the SoC driving the bus from registers and capturing PREADY, PRDATA
   and PSLVERR in registers (`doc/interface.rst`, Ports).
-- mrd_unwrap meets the clock at 128 before placement with 0.1 ps of slack,
-  on the path from `i_phi_x` through the advance update into its register
-  (24 logic cells), so it has no margin for placement at that size.
 - The unwrap chain proof at 128 (`make formal
   FORMAL_JOBS=mrd_unwrap_chain:p128`) did not finish within an hour with the
-  pair count of the advance and is not in CI, so the serial chain over the
-  two blocks of a word at 128 is checked against the bit-exact model in
+  pair count of the earlier advance and has not been run on the batch state
+  of the present one, so it is not in CI. The serial chain over the two
+  blocks of a word at 128 is checked against the bit-exact model in
   simulation only. The proof at 16 passes in CI.
