@@ -159,9 +159,13 @@ first, and `make netlist-read` needs no synthesis.
 | A format written after its announce word, with another shadow write just before the start of frame F + 2 | both commit in one launch at the announced start of F + 3, every decision equal to the model, at 16 and 128 (at 128 the RTL before the fix launched the other write at F + 2 and left the format pending) | as the spec | `make test TEST=top_format_late`, `top_format_late_p128`, `ctl_format_late_p128`, `ctl_announce_hold_p128` |
 | Gaps of invalid words with a residual offset, no noise (random 5 to 25%, bursts of 7, one word in 29, two in 64, random samples on invalid words) | no wrong decision of a valid word, decisions equal to the bit-exact model, at 16 (QPSK +5e-4, 16QAM −6e-4) and 128 (QPSK −6e-4 and −1e-3, 16QAM +7e-4) | none | `make test TEST=top_gap_offset_qpsk`, `top_gap_offset_16qam`, `top_gap_offset_qpsk_p128`, `top_gap_offset_16qam_p128`, `top_gap_offset_1e3_p128` |
 | Gaps inside the refill of the spread average after a restart, an `AVG_LOG2` commit or a new frequency, residual offset, no noise | no wrong decision of a valid word, decisions equal to the bit-exact model: QPSK and 16QAM at 16 after each of the three clears (dfTs 7e-4, −9e-4, −6e-4, 8e-4, 1e-3, −5e-4), the three clears in turn at 128 (QPSK −8e-4), and the unit runs at 16 and 128 | none | `make test TEST=top_gap_fill_commit_qpsk` and the other `top_gap_fill_*`, `cr_fill_gap_p16`, `cr_fill_gap_p128` |
+| Gaps inside refills of the spread average with noise (40 `AVG_LOG2` refills, 5 to 10% invalid words, SNR of BER 1e-3, 0.5 MHz, dfTs ±1e-3) | no turn of an output, SLIPS 0, every decision word equal to the bit-exact model, BER 1.90e-3 in QPSK (bound 2.58e-3) and 8.03e-3 in 16QAM (bound 9.88e-3) at 16 | model BER at 0.2 dB less SNR | `make test TEST=top_gap_refill_qpsk`, `top_gap_refill_16qam` |
+| Long gaps at zero residual: six of 40 to 160 blocks after the average is full, AWGN 20 dB (QPSK) or 26 dB (16QAM), no phase noise | no slip, no wrong decision of a valid word, decisions equal to the bit-exact model, at 16 | none | `make test TEST=top_gap_long_qpsk`, `top_gap_long_16qam` |
+| Random invalid words with a short average: 16QAM, `AVG_LOG2` 2, 23% invalid words, dfTs = −4e-4, no noise | no wrong decision of a valid word, decisions equal to the bit-exact model, at 16 | none | `make test TEST=top_gap_avg2_16qam` |
+| Gaps of 2 to 6 blocks right after a manual NCO write that moves the residual between 0 and ±8e-4, or after the first one or two valid blocks, no noise | no slip, no wrong decision of a valid word, `freq_step` and `freq_far` as the flag model, at 16 | none | `make test TEST=top_gap_after_write`, `top_gap_after_pair` |
 | Slips at the offsets where the earlier carrier recovery slipped, each point from reset | none: QPSK 2^19 symbols at −7.15e-4, 2.5e-4, −5e-4, 8e-4, −1e-3; 16QAM 2^21 at −2.5e-4, 6.5e-4, −8e-4, 1e-3 | none | `make test TEST=top_qpsk_slip_offsets`, `top_16qam_slip_offsets` |
 | Tap-window accesses around an acquisition restart | every write completing in or after the restart cycle lands, a read returns the tap of the cycle before its completion, at 16 and 128 | as the spec | `make test TEST=ctl_tap_order_p16`, `ctl_tap_order_p128`, `top_tap_restart`, `top_tap_restart_p128` |
-| Manual NCO writes that leave the frequency unchanged, AVG_LOG2 2 to 4, residual 6e-4 | no flag, RESID_FREQ within the range of the residual in every read, at 16 and 128 | as the spec | `make test TEST=top_nco_rewrite`, `top_nco_rewrite_p128` |
+| Manual NCO writes that leave the frequency unchanged, AVG_LOG2 2 to 4, residual 6e-4, and pairs of writes to 0x000100 and back to 0 before one block start | no flag, RESID_FREQ within the range of the residual in every read, at 16 and 128 (pairs at 16) | as the spec | `make test TEST=top_nco_rewrite`, `top_nco_rewrite_p128`, `top_nco_rewrite_pair`, `nco_rewrite_pair_p16`, `nco_rewrite_pair_p32` |
 | Radius-directed steps and the Mueller-Muller detector at the top level | main taps started at 1.078 in MODE 2 follow the mean path of the RDE rule at 1.110 of its pace (1.067 at 128) and end within 0.004 of its fixed point, EVM falls from 338 to 80 (predicted drop 264); with the xy row giving an asymmetry of ∓400 in mode 3 the loop locks at −0.195 and +0.197 symbol against the Mueller-Muller prediction of ∓0.192, where the decision-free detector (peak 59) cannot balance it | as the model | `make test TEST=top_eq_rde`, `top_eq_rde_p128`, `top_ted_mm_asym`, `make test-long TEST=top_ted_mm_asym_p128` |
 
 Synthesis at 128 before placement, slow corner, 2.409 ns
@@ -194,7 +198,7 @@ machine, with a peak of 3.5 GB (OpenSTA on mrd_nco).
 | mrd_spread | 294,492 | 38,281 | +866 |
 | mrd_unwrap | 1,244,880 | 163,949 | +48.6 |
 | mrd_pilot | 596,368 | 72,118 | +111 |
-| mrd_ted | 51,563 | 6,579 | +492 |
+| mrd_ted | 51,215 | 6,543 | +539 |
 | mrd_ctl | 7,472 | 946 | +325 |
 
 Place and route at 16, 415 MHz, ASAP7, one unit or slice at a time,
@@ -288,31 +292,30 @@ feature or a known weakness, with its reason.
   models written with non-blocking assignments, because Verilator 5.052
   writes the state of the ASAP7 flop primitive with a blocking assignment.
   `syn/netlist.py` replaces the primitive in its copy of the cell models.
-- Blocks without an estimate while the tracking spread is zero are
-  predicted with the advance of the SBPS angle (`doc/carrier_recovery.rst`,
-  Blocks without an estimate). Three cases of that prediction can still
-  leave the quadrant count a quarter turn off, which is data corruption with
-  `CTRL.ACQUIRE` clear until eight pilots correct it. During a refill of the
-  spread average each comparison carries one block of residual advance, so
-  with noise at the SNR of BER 1e-3 and |dfTs| near 1e-3 a short run of
-  blocks without an estimate can slip (`doc/design_review.rst`, X10), which
-  `top_gap_refill_qpsk` and `top_gap_refill_16qam` show (known). Right
-  after the first pair that follows a new frequency the advance is one step
-  at full weight, so at a residual near zero a run of four or more such
-  blocks can step the count wrongly (X13). Before that first pair the
-  prediction has no drift, so a gap right after a manual NCO frequency that
-  leaves a large residual slips as before (the rows with clears of the gap
-  table in `doc/carrier_recovery.rst`). The other gap tests of the lists
-  run without noise and outside these cases.
-- With a short spread average (`AVG_LOG2` 0 to 5) the tracking spread of a
-  16QAM line comes from few samples and can be far from the residual advance
-  (one sample read -2,171 angle units where the advance was about -800), and
-  the blocks without an estimate that it predicts are decided wrongly.
-  `top_16qam_sweep_gaps` of `dv/tests/list_long` fails on it at the steps
-  with `AVG_LOG2` 0, 2, 3 and 5 (23 to 176 bit errors a step), with
-  decisions equal to the bit-exact model, and stays known.
-  `top_16qam_latency_dfts` and `top_16qam_latency_fest` stay known for the
-  false SBPS minimum of 16QAM at WINDOW 8 below.
+- Blocks without an estimate are predicted with the advance, the mean step
+  of the SBPS angle over the last batch of up to 256 pairs
+  (`doc/carrier_recovery.rst`, Blocks without an estimate). Three limits
+  remain. With noise at the SNR of BER 1e-3, 0.5 MHz linewidth and
+  |dfTs| = 1e-3, the floating-point model still slipped twice in 16 points of
+  2^20 symbols with 10% invalid words inside refills of the spread average,
+  and the laser phase itself walks by 0.062 rad rms per block, so a run of a
+  few tens of blocks without an estimate can slip whatever the prediction.
+  After a change of the residual that no new-frequency flag marks, the
+  advance lags by up to 512 pairs, and a run of `g` blocks then slips once
+  `g` times the change of dfTs passes 1.95e-3. Right after reset or a far
+  new frequency the first batch is a single step. A slip leaves the count a
+  quarter turn off, which is data corruption with `CTRL.ACQUIRE` clear until
+  eight pilots correct it. The gap tests of the lists run without phase
+  noise, or with it only inside the refills of `top_gap_refill_*`.
+- `top_16qam_sweep_gaps` of `dv/tests/list_long` (16QAM at 26 dB, 0.5 MHz,
+  dfTs = -2e-4, invalid words in every step of a settings sweep) fails at
+  the steps with `AVG_LOG2` 5 and 3 (21 and 9 bit errors, 1.9 allowed),
+  with every decision equal to the bit-exact model and no rotation. On the
+  RTL before the batch advance it failed at `AVG_LOG2` 0, 2, 3 and 5 with
+  23 to 176 bit errors a step, from predictions with a tracking spread of
+  few samples. The cause of the errors left has not been traced, and the
+  test stays known. `top_16qam_latency_dfts` and `top_16qam_latency_fest`
+  stay known for the false SBPS minimum of 16QAM at WINDOW 8 below.
 - The estimator's interpolation side can be wrong within a few hundredths
   of a bin of a bin centre, where the error stays small (worst 0.26 bin at
   16QAM 17 dB over 120 estimates at 16). At N = 256 it discards about a
