@@ -461,10 +461,11 @@ of BER 1e-3 and 0.5 MHz linewidth at dfTs = ±1e-3. They fail on a turn of an
 output against the line, on SLIPS, and on a BER of valid words above the
 floating-point model's at 0.2 dB less SNR (``MODEL_BER``, command in the
 list). With ``+SCOREBOARD=1`` every decision word must equal the model's.
-On this RTL the two runs at 16 in ``dv/tests/list`` turn an output in
-refills 1 and 11 (30 and 47 CPU s), so all six are marked known
-(:doc:`design_review`, X10). ``top_gap_offset_qpsk``,
-``top_gap_offset_16qam`` and ``top_valid_gap`` passed on the same tree.
+On this RTL the four runs at 16 pass (BER 1.90e-3 and 1.98e-3 in QPSK
+against 2.58e-3, 8.03e-3 and 8.13e-3 in 16QAM against 9.88e-3, 25 to
+111 CPU s). On the RTL before the batch advance they turned an output
+inside the refills (:doc:`design_review`, X10). The two runs at 128 have not
+been made on this RTL and stay marked known.
 
 The run tests (``tb_mrd_top_runs.svh``) start as the gap-fill tests do, with
 the line offset given by ``+LINE_FREQ`` and ``NCO_FREQ`` set to the same
@@ -1572,13 +1573,12 @@ earlier build. Each is also a line of the known issues in the README.
        which takes far longer than a top-level run. These are covered in
        ``tb_mrd_ctl`` only, with the maxima taken from its register table.
    * - carrier recovery
-     - Runs of blocks without an estimate right after the first pair that
-       follows a new frequency (:doc:`design_review`, X13). Gaps inside a
-       refill with noise run in ``top_gap_refill_*``, which slip on this RTL
-       and are marked known (X10). ``top_16qam_sweep_gaps`` of ``dv/tests/list_long``
-       stays known, because with ``AVG_LOG2`` 0 to 5 the tracking spread of
-       a 16QAM line is far from the advance and the blocks without an
-       estimate that it predicts err. ``top_16qam_latency_dfts`` and
+     - Runs of blocks without an estimate with laser phase noise outside the
+       refills, and after a change of the residual that no new-frequency
+       flag marks. ``top_gap_refill_*_p128`` have not been run on this RTL.
+       ``top_16qam_sweep_gaps`` of ``dv/tests/list_long`` stays known for
+       errors at the steps with ``AVG_LOG2`` 3 and 5 whose cause has not
+       been traced. ``top_16qam_latency_dfts`` and
        ``top_16qam_latency_fest`` stay known for the false SBPS minimum of
        16QAM at WINDOW 8. All three give decisions equal to the model.
    * - unwrap chain proof at 128
