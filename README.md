@@ -176,12 +176,15 @@ counts each slice as often as the design instantiates it. The port budgets
 of `syn/constraint.sdc` changed from 40% of the period on every port to
 halves that add up to the period, with registered boundaries where one side
 is a register (`doc/architecture.rst`, Synthesis and layout). Every unit
-and slice below was timed under the present constraints and meets. Most
-ran on this RTL. mrd_fest, mrd_cr_cfg, mrd_pilot, mrd_eqad_phase
-and the sbps glue, chain and stage-1 rotation ran on a tree that differs
-from it only in carrier-recovery files they do not contain, and mrd_eqad on
-the tree before its tap write took `i_preset_n` (with it, 994,611 cells and
-+330 ps, area not recorded). Reset paths into registers are untimed at 128,
+and slice below was timed under the present constraints and meets.
+mrd_unwrap, mrd_nco and mrd_ted ran on this RTL. The other rows ran on
+earlier trees whose files of those units are this tree's, but for the
+sideband type `mrd_side_t`, which has since gained the 15 bits of the NCO's
+frequency step that those units pass through their sideband registers.
+mrd_fest, mrd_cr_cfg, mrd_pilot, mrd_eqad_phase and the sbps glue, chain and
+stage-1 rotation ran on a tree that differed in carrier-recovery files they
+do not contain, and mrd_eqad on the tree before its tap write took
+`i_preset_n` (with it, 994,611 cells and +330 ps, area not recorded). Reset paths into registers are untimed at 128,
 and a reset that reaches an output port is timed. Runs took 1 to 25 minutes on a shared
 machine, with a peak of 3.5 GB (OpenSTA on mrd_nco).
 
@@ -191,7 +194,7 @@ machine, with a peak of 3.5 GB (OpenSTA on mrd_nco).
 | mrd_eq (glue and 256 `mrd_eq_mac` slices) | 20,576,000 | 2,564,471 | +584 |
 | mrd_eqad | 993,742 | 119,134 | +331 |
 | mrd_eqad_phase | 22,434 | 2,980 | +497 |
-| mrd_nco | 1,236,818 | 149,358 | +334 |
+| mrd_nco | 1,253,932 | 151,024 | +334 |
 | mrd_fest (RAM macros not counted) | 315,696 | 56,018 | +307 |
 | mrd_cr_cfg | 493 | 61 | +358 |
 | mrd_sbps (glue, 2 chains, 14 rotations) | 2,436,162 | 327,881 | +496 |
