@@ -133,7 +133,7 @@ first, and `make netlist-read` needs no synthesis.
 |---|---|---|---|
 | Latency L at 16, 32, 64, 128 | 61, 59, 58, 58 cycles, constant in every tested setting and sweep step | at most 64 | `make test TEST=top_qpsk_latency_p128`, `make test-long` |
 | BER gap to the floating-point model at BER 1e-3, 2^20 symbols a point | QPSK 0.00 dB, 16QAM 0.00 dB at 16 and 128 (RTL at BER 1e-3: QPSK 9.95 dB, 16QAM 16.88 dB at 16 and 16.89 dB at 128) | 0.2 dB | `make ber` |
-| Cycle slips over 2^22 symbols per polarization at \|dfTs\| up to 1e-3, 0.5 MHz, SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none at 16 and at 128 at any of 18 offsets (±5e-5, ±1e-4, ±2.5e-4, ±5e-4, ±6.5e-4, ±8e-4, ±1e-3, +6.66e-4, −6.68e-4, −7.15e-4, −8.45e-4) in either format (SLIPS 0/0 and no rotation in the checker, about 4.13 million symbols per run counted after lock; BER at 16 1.01e-3 to 1.07e-3 in QPSK and 1.005e-3 to 1.30e-3 in 16QAM, at 128 1.007e-3 to 1.07e-3 and 1.005e-3 to 1.33e-3). The 14 offsets from ±2.5e-4 on ran on commit 437f9d1 (630 s at 16 and 772 s at 128) and the four below on commit 6ee3aaa (1,262 s for both sizes). The RTL of both is this tree's but for the error sum of mrd_ted, which was restructured with the same values | none | `make slip LONG_PARALLEL=16`, `make slip LONG_PARALLEL=128` |
+| Cycle slips over 2^22 symbols per polarization at \|dfTs\| up to 1e-3, 0.5 MHz, SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none at 16 and at 128 at any of 18 offsets (±5e-5, ±1e-4, ±2.5e-4, ±5e-4, ±6.5e-4, ±8e-4, ±1e-3, +6.66e-4, −6.68e-4, −7.15e-4, −8.45e-4) in either format (SLIPS 0/0 and no rotation in the checker, about 4.13 million symbols per run counted after lock; BER at 16 1.01e-3 to 1.07e-3 in QPSK and 1.005e-3 to 1.30e-3 in 16QAM, at 128 1.007e-3 to 1.07e-3 and 1.005e-3 to 1.33e-3). The 14 offsets from ±2.5e-4 on ran on commit 437f9d1 (630 s at 16 and 772 s at 128) and the four below on commit 6ee3aaa (1,262 s for both sizes). The RTL of both differs from this tree's in the error and phase sums of mrd_ted, restructured with the same values, and in the advance of mrd_unwrap and the frequency step of mrd_nco, which act only on blocks without an estimate, on blocks with a zero tracking spread and at a new frequency. `make slip` has not been run on this tree | none | `make slip LONG_PARALLEL=16`, `make slip LONG_PARALLEL=128` |
 | Spread at zero residual, AVG_LOG2 = 9, QPSK 9.8 dB and 16QAM 16.5 dB | every spread below the 0.1 rad deadzone at 16, 64 and 128 | deadzone engages | `make test TEST=cr_deadzone_zero_residual_p128` |
 | Forced slips at every pilot position | data restored, no extra slip, at 16 and 128 | within two frames | `make test TEST=slip_sweep_p128` |
 | SBPS noise-free error, about 40,000 blocks per size | within the bound plus the input rounding angle | π/(4·2^M) | `make test TEST=cr_sbps_bound_p16` |
