@@ -220,11 +220,12 @@ violating endpoints in parentheses. Every layout below has no router DRC
 violation and every net routed. Every row was laid out under the present `syn/constraint.sdc`
 and flow settings: mrd_ctl, `mrd_fest_slice` and `mrd_spread_slice` on
 commit 6e33c9b, `mrd_unwrap_slice` on 3ad5f6f, `mrd_pilot_slice` on
-6ee3aaa, and the other rows on earlier commits, in each case with the files
-of those units and the flow settings of this tree. The reports of
+6ee3aaa, mrd_ted on d60daaf, and the other rows on earlier commits, in each case
+with the files of those units and the flow settings of this tree (the
+sideband type aside, see Synthesis). The reports of
 `mrd_eqad_step` were not kept, so its area is not recorded. The layout of
-mrd_ted missed setup at the slow corner (below), and its RTL has been
-changed since.
+`mrd_unwrap_slice` was made on the unwrap chain before its batch advance,
+and has not yet been made on this RTL.
 
 | Unit | Laid out | Cells | Area (µm²) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---:|---:|---:|---:|---:|---:|---:|
@@ -241,7 +242,7 @@ changed since.
 | mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization | 9,404 | 1,226 | 46% | +328.1 (0) | +775.7 (0) | +89.0 (0) | +10.6 (0) |
 | mrd_pilot | `mrd_pilot_slice`, `PARALLEL` 16, the format select and slicers of the glue with their inputs registered, core at 30% | 18,997 | 2,122 | 49% | +397.8 (0) | +799.6 (0) | +74.8 (0) | +13.8 (0) |
 | mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 12,193 | 1,400 | 43% | +44.5 (0) | +635.6 (0) | +88.4 (0) | +15.8 (0) |
-| mrd_ted | whole, `PARALLEL` 16, on the RTL before its error sum was restructured (not signed off) | 56,663 | 7,088 | 44% | −12.4 (1) | +605.3 (0) | +83.9 (0) | +14.5 (0) |
+| mrd_ted | whole, `PARALLEL` 16 | 55,716 | 7,006 | 44% | +246.5 (0) | +727.7 (0) | +92.4 (0) | +7.5 (0) |
 
 The flow's own final report, which takes one port latency spanning both
 corners, is more pessimistic than the sign-off above. It shows hold misses
@@ -253,19 +254,20 @@ the rows without an area. The hold repair after CTS may use buffers up to
 inputs, each padded for hold). mrd_ctl routed in 31 minutes,
 `mrd_fest_slice` in 65 minutes with a peak of 11 GB and `mrd_spread_slice`
 in 29 minutes, `mrd_unwrap_slice` in 18 minutes, `mrd_pilot_slice` in 54
-minutes and mrd_ted in 104 minutes with a peak of about 15 GB, beside other
+minutes and mrd_ted in 59 minutes with a peak of 16.4 GB, beside other
 runs. `mrd_pilot_slice` left global routing congested at 40% and at 30%
 while its word registers had a port per bit, because each port path is
 padded for hold across the spread of the clock tree. Its wrapper now loads
 them as two chains from one symbol port per polarization
 (`syn/slices/mrd_pilot_slice.sv`), and its flow report shows a hold miss of
-−10.3 ps at the fast corner. The mrd_ted layout missed setup at the slow
-corner by 12.4 ps on one path from `i_mode` through the adder of the timing
-error into `word_err_r` (its flow report, with the latency that spans both
-corners, gives −113.9 ps setup and −23.4 ps hold). The RTL now saturates both error sums before the
-mode picks one, so that `i_mode` drives only the last multiplexer
-(`make synth UNIT=mrd_ted PARALLEL=16`: 51,563 cells, worst slack +492 ps,
-from `i_mode` into the loop filter). The layout has not been run on it.
+−10.3 ps at the fast corner. Two earlier layouts of mrd_ted missed: setup
+at the slow corner by 12.4 ps from `i_mode` through the adder of the timing
+error, and then by 39.4 ps from `i_mode` through the phase adder of the loop
+filter, with hold at the fast corner by 5.6 ps on 39 input ports. Both
+error sums and both phase sums are now formed before the mode picks one,
+so that `i_mode` drives only the last multiplexers, and the hold repair of
+mrd_ted takes a margin of 40 ps (`syn/config.mk`). Its flow report shows
++154.7 ps setup and +12.9 ps hold.
 
 ## Known issues
 
