@@ -856,3 +856,13 @@ Sign-off review
        fix, meets after it), ``ctl_p16`` with resets in the completion and
        merge cycles of tap transfers, ``ctl_tap_order_*``,
        ``top_tap_restart*`` and the proof ``mrd_ctl_apb``.
+   * - G6
+     - The layout of mrd_ted at 16 missed setup at the slow corner, first by
+       12.4 ps from ``i_mode`` through the adder of the timing error, then by
+       39.4 ps from ``i_mode`` through the phase adder of the loop filter,
+       and hold at the fast corner by 5.6 ps on 39 input ports.
+     - high
+     - Both error sums and both phase sums are formed before the mode picks
+       one. The hold repair of mrd_ted takes a margin of 40 ps.
+     - ``make pnr-summary`` (mrd_ted meets at both corners), ``ted_*`` and
+       ``top_ted_*``.
