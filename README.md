@@ -53,10 +53,10 @@ requirements (a few register writes, `CTRL.ACQUIRE`, a poll of
 `STATUS.LOCK`) reaches lock from the centre-spike taps with every plant
 impairment on, in both formats, at 16 and at 128.
 Release 1.0 is not declared. Sign-off is not complete: every unit meets
-the port budgets in `make synth` at 128, but the layout at 16 of mrd_ted
-missed setup by 12.4 ps and has not been run again on its changed RTL
-(Results). Gaps of invalid words can still leave the quadrant count a
-quarter turn off in the cases of the known issues.
+the port budgets in `make synth` at 128 and every layout at 16 of the table
+meets at both corners, but the layout of `mrd_unwrap_slice` has not been
+made on this RTL (Results). Gaps of invalid words can still leave the
+quadrant count a quarter turn off in the cases of the known issues.
 `doc/test_plan.rst` says which checks run where and what is not tested.
 
 ## Build and test
