@@ -397,8 +397,8 @@ feature or a known weakness, with its reason.
   `STATUS.COMMIT_BUSY`.
 
 - Sign-off under the present port budgets is incomplete. The layout of
-  mrd_ted at 16 missed setup at the slow corner by 12.4 ps from `i_mode`,
-  and the layout of its changed RTL has not been run (Results). The APB port of the block relies
+  `mrd_unwrap_slice` has not been made on the unwrap chain with the batch
+  advance (Results). The APB port of the block relies
   on the SoC driving the bus from registers and capturing PREADY, PRDATA
   and PSLVERR in registers (`doc/interface.rst`, Ports).
 - The unwrap chain proof at 128 (`make formal
