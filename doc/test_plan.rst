@@ -26,7 +26,7 @@ listed in the README.
        Verible formatting of ``rtl/`` and ``dv/``.
      - yes
    * - ``make test``
-     - The 257 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
+     - The 273 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
        128, and the top level at 16 and its short runs at 128.
      - yes
    * - ``make coverage-report``
@@ -45,17 +45,17 @@ listed in the README.
        net).
      - yes
    * - ``make mutants``
-     - The 111 rows of ``dv/tests/mutants.tsv``, each a one-line fault in a
+     - The 114 rows of ``dv/tests/mutants.tsv``, each a one-line fault in a
        copy of the RTL that its named test must catch, or a proof that the
        change is equivalent.
      - yes
    * - ``make test-long``
-     - The 222 entries of ``dv/tests/list_long``: the top level at 32 and
+     - The 223 entries of ``dv/tests/list_long``: the top level at 32 and
        64, the rest of the top-level tests at 128, the long runs of the
        adaptation loop at 128, the unit tests at 64,
        the long settings sweeps, adaptation at other clock offsets, the
        frequency acquisition sweep, and the entries of ``make slip-fest``
-       and ``make false-lock``. Eight entries are marked known.
+       and ``make false-lock``. Six entries are marked known.
      - no
    * - ``make ber``, ``make slip``, ``make slip-fest``, ``make false-lock``
      - The long runs of 2^20 and 2^22 symbols (Long runs below), at 16 and
