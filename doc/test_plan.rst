@@ -40,9 +40,9 @@ listed in the README.
    * - ``make lint``, ``make elab``
      - Verilator ``-Wall`` and slang on every unit top at 16 and 128 and
        on the RAM wrappers at fixed sizes, and Yosys elaboration of every
-       unit at 16 and of ``mrd_top`` at 16 and 128, with ``mrd_eq_mac`` as
-       a black box at 128 (no latch, loop, undriven or multiply driven
-       net).
+       unit at 16, of the same RAM wrappers and of ``mrd_top`` at 16 and
+       128, with ``mrd_eq_mac`` as a black box at 128 (no latch, loop,
+       undriven or multiply driven net).
      - yes
    * - ``make mutants``
      - The 114 rows of ``dv/tests/mutants.tsv``, each a one-line fault in a
@@ -54,8 +54,9 @@ listed in the README.
        64, the rest of the top-level tests at 128, the long runs of the
        adaptation loop at 128, the unit tests at 64,
        the long settings sweeps, adaptation at other clock offsets, the
-       frequency acquisition sweep, and the entries of ``make slip-fest``
-       and ``make false-lock``. Six entries are marked known.
+       frequency acquisition sweep, the refill gap runs of the other sign
+       at 16, and the entries of ``make slip-fest`` and
+       ``make false-lock``. Six entries are marked known.
      - no
    * - ``make ber``, ``make slip``, ``make slip-fest``, ``make false-lock``
      - The long runs of 2^20 and 2^22 symbols (Long runs below), at 16 and
@@ -241,7 +242,8 @@ Unit tests
 
 The list gives the PARALLEL of each test. Most unit tests run at 16 and 128
 in ``dv/tests/list``, the chain tests also at 32 (``cr_chain_random_p32``,
-``cr_valid_gap_p32``) and ``tb_mrd_ctl`` also at 64 (``ctl_p64_s3``). The
+``cr_valid_gap_p32``), the NCO write-back pair at 32
+(``nco_rewrite_pair_p32``) and ``tb_mrd_ctl`` also at 64 (``ctl_p64_s3``). The
 carrier-recovery and pilot unit tests at 64 are in ``dv/tests/list_long``.
 A few unit tests run at one size only, for example ``eqad_rde_p16``,
 ``eqad_rotate_p16`` and ``ted_loop_p16``.
@@ -278,15 +280,21 @@ decision latency while estimates land (``top_fest_*``).
 traffic in both formats, residual offsets of ±1e-3 in QPSK and 5e-4 in
 16QAM, latency, forced slips, format change, swap and offset, resets, random
 initial state, the estimator's interval test, the loop tests below,
-``top_preset_commit_p128``, ``top_seq_format_spread_p128``, the
-invalid words at -6e-4, +7e-4 and -1e-3 (``top_gap_offset_*_p128``) and
-the refill gaps of ``top_gap_fill_mixed_p128``.
+``top_eq_rde_p128``, ``top_preset_commit_p128``,
+``top_preset_commit_s127_p128``, ``top_format_late_p128``,
+``top_seq_format_spread_p128``, ``top_tap_restart_p128``,
+``top_nco_rewrite_p128``, the invalid words at -6e-4, +7e-4 and -1e-3
+(``top_gap_offset_*_p128``), the refill gaps of
+``top_gap_fill_mixed_p128``, and the run tests ``top_gap_long_*_p128``,
+``top_gap_zero_nco_p128`` and ``top_gap_after_write_p128``.
 ``dv/tests/list_long`` holds the traffic tests at 32 and 64, every other
-top-level test at 128 but ``top_adapt_swap_qpsk``, ``top_qpsk_fest_5e-3``
-and ``top_qpsk_fest_drift`` (the bring-ups and the estimator's word-split,
-drift, floor and latency tests among them), and at 16 the longer sweeps,
-the adaptation at other clock offsets, the frequency acquisition sweep and
-the long slip and false-lock runs.
+top-level test at 128 but ``top_adapt_swap_qpsk``, ``top_qpsk_fest_5e-3``,
+``top_qpsk_fest_drift``, ``top_gap_avg2_16qam`` and ``top_gap_after_pair``
+(the bring-ups and the estimator's word-split, drift, floor and latency
+tests among them), ``top_nco_rewrite_pair`` at 32 instead of 128, and at
+16 the longer sweeps, the adaptation at other clock offsets, the frequency
+acquisition sweep, the refill gap runs of the other sign and the long slip
+and false-lock runs.
 
 The gap-fill tests (``tb_mrd_top_gaps.svh``) start as ``top_gap_offset``
 does: the front end off, the equalizer frozen on the centre-spike taps,
@@ -348,7 +356,9 @@ one flagged block per ``NCO_FREQ`` write.
 The three tests above run at 16 in ``dv/tests/list`` and at 128 with the
 same offsets and seeds in ``dv/tests/list_long``.
 
-All thirteen pass on this RTL, run with
+All thirteen passed on 259da5a, the merge of the first advance in
+mrd_unwrap, before the batch advance and the NCO's frequency step. No run
+of them on this RTL is recorded. They were run with
 ``make test`` at 16 and for ``top_gap_fill_mixed_p128`` (-O0 build) and
 ``make test-long`` for the other runs at 128 (-Os build). Every run had no
 bit error, no decision off the turn, no scoreboard mismatch, SLIPS 0/0 and
@@ -964,12 +974,14 @@ the row says which unit test checks that part.
        off the timeline of Resets in :doc:`interface` across a preset.
 
 Every test of ``dv/tests/list`` in the table passed in the CI run of commit
-56e3a71 but ``top_fest_period_p128``, which timed out at 600 s on a loaded
-machine and passed in 662 s when run again. ``rtl/``, ``dv/`` and the lists
-are unchanged since then. The long list is run by groups (Where the checks run). The
+fd76ead but ``top_fest_period_p128``, which timed out at 900 s on an
+overloaded machine and passed in 590 s when run again (README, Build and
+test). Since then mrd_unwrap, mrd_nco, ``mrd_ted_loop`` and the sideband
+type of ``mrd_pkg`` have changed, and no whole ``make test`` of this RTL is
+recorded. The long list is run by groups (Where the checks run). The
 README gives results at 128 for the adaptation runs, both bring-ups, the
-sequencer and valid-gap runs and the slip runs with the estimator. It
-gives none for ``top_fest_floor_p128``, ``top_fest_split_p128``,
+sequencer and valid-gap runs and the slip runs with the estimator, all
+from earlier trees. It gives none for ``top_fest_floor_p128``, ``top_fest_split_p128``,
 ``top_fest_drift_p128``, ``top_fest_latency_p128``, the
 ``top_fest_acquire_*_p128`` runs, ``top_jones_p128``, ``top_apb_p128``, the
 sweeps or the bit-exact runs at 128.
@@ -986,7 +998,7 @@ loss of frame, and ``python3 dv/model/mrd_float_model.py --check`` checks it
 on a synthetic line.
 
 The slip target is no cycle slip over 2^22 symbols per polarization at any
-residual offset up to |dfTs| = 1e-3 with 0.5 MHz total linewidth. It holds
+residual offset up to \|dfTs\| = 1e-3 with 0.5 MHz total linewidth. It holds
 at the SNR of BER 1e-3, which ``make ber`` puts at 9.95 dB for QPSK and
 16.88 dB for 16QAM, and every slip run uses these two figures.
 ``make slip`` sweeps the offset over the whole range at both signs. It
@@ -1075,10 +1087,27 @@ the report after an RTL change may mean that a file has to be added.
      - Case
    * - ``mrd_spread_theta.c_deadzone``
      - A nonzero spread below DEADZONE gives a zero angle.
+   * - ``mrd_spread_theta.c_sine_magnitude``
+     - A nonzero magnitude is taken from the normalized sine.
    * - ``mrd_spread_theta.c_spread_positive``, ``c_spread_negative``
      - Spread tracked in both directions.
    * - ``mrd_unwrap_chain.c_step_up``, ``c_step_down``
      - The quadrant count steps by +1 and by -1.
+   * - ``mrd_unwrap_chain.c_own_angle``
+     - A block with an estimate and a zero tracking spread, whose history is
+       its own angle, steps the count.
+   * - ``mrd_unwrap_chain.c_advance_d2``
+     - Such a block takes a nonzero advance into ``D2`` once two batches
+       are complete.
+   * - ``mrd_unwrap_chain.c_batch_full``
+     - A batch of the full size (``ADV_LOG2_MAX``) closes.
+   * - ``mrd_unwrap_chain.c_flag_far``
+     - A far new-frequency flag arrives while the advance state is nonzero.
+   * - ``mrd_unwrap_chain.c_predict_step``
+     - A block without an estimate, predicted with a nonzero advance,
+       steps the count.
+   * - ``mrd_unwrap_chain.c_restart_keeps_advance``
+     - A restart arrives while the advance state is nonzero.
    * - ``mrd_unwrap_chain.c_two_steps``
      - At 128, both blocks of one word step the count.
    * - ``mrd_nco.c_new_frequency``
@@ -1101,7 +1130,7 @@ against a small reference written from :doc:`interface`.
 
 Twenty jobs are unbounded proofs, so a pass holds in every reachable
 state. Fourteen use PDR, and six use k-induction: the pilot decision word
-at depth 8, the quadrant chain at depth 6, the unwrap delay line at depth 1
+at depth 8, the quadrant chain at depth 5, the unwrap delay line at depth 1
 and the SBPS block tracking at depth 32. The pilot induction closes within
 eight cycles because each check compares a word with the one that entered a
 fixed number of cycles earlier, and the SBPS one needs the 30 cycles that a
@@ -1114,7 +1143,8 @@ nothing. They show that the harnesses can reach the cases that their proofs
 are about (a turned 16QAM word, a pilot and a frame start within 12 cycles
 with the alignment cut, and a full capture and a gap within 40 cycles). A
 counterexample, an undecided result, an unreached cover or a time-out of
-1,800 s fails the job. Yosys takes only
+3,600 s (``FORMAL_TIMEOUT``, longer on fewer than 8 CPUs) fails the job.
+Yosys takes only
 single-expression properties, so the harness reads the module with its own
 assertions ignored, and the same rules are also written as concurrent
 assertions at the end of each module, where Verilator checks them in every
@@ -1231,7 +1261,7 @@ test.
        block. The advance, its batch sum, count and size, the last angle and
        the pair flag follow the advance rule, with the new-frequency step and
        far bit, and a restart keeps them. Blocks without an estimate follow
-       the prediction with the advance. k-induction at depth 6. With the
+       the prediction with the advance. k-induction at depth 5. With the
        pair count of the earlier advance the job at 128 did not finish
        within an hour, and it has not been run on the batch state, so it is
        not in ``FORMAL_JOBS``
@@ -1343,9 +1373,12 @@ Results
 ~~~~~~~
 
 ``make ci`` runs the whole table. Under ``==== make mutants`` its log gives
-a line per row, then the counts (such as ``mutants: 111 rows, equivalent 9,
-killed 102``) and the kills as ``102 passed, 0 failed``, which the summary
-of ``make ci`` repeats for the step and adds to the total. A whole
+a line per row, then the counts and the kills, which the summary of
+``make ci`` repeats for the step and adds to the total. The CI run of
+fd76ead (README, Build and test) gave ``mutants: 111 rows, equivalent 9,
+killed 102`` and ``102 passed, 0 failed``. The three rows added since
+(M174 on ``mrd_nco_sched``, M176 and M177 on ``mrd_unwrap_chain``) have
+no recorded run in a whole ``make mutants``. A whole
 ``make mutants NPROC=2 MUTANT_WORKERS=2`` on a shared machine, run before
 M014 and M020 had their proofs, gave 102 killed, 7 equivalent and 2 waived in
 46 minutes, with 1,235 CPU s of builds, 1,018 of test runs and 742 of the
@@ -1445,7 +1478,7 @@ Applied to today's lines, both still fail to build: the first gives a
 72-bit value for a 32-bit register, which Verilator ``-Wall`` stops on, and
 the second overlaps ``SEQ_ROWS``.
 
-Five rows were moved when the RTL changed, each with the same fault on the
+Ten rows were moved when the RTL changed, each with the same fault on the
 line that does its job now:
 
 - M026 (the search length on an entry in the first block, 1 to 2) moved
@@ -1461,9 +1494,22 @@ line that does its job now:
   size cast was put around it.
 - M072 (the sign of the first sine) moved from mrd_nco_rot to
   mrd_trig_lookup, which the NCO and the unwrapper now share.
+- M022 (a rounding term of the section angle one too large) moved from the
+  doubled block angle, which left mrd_unwrap_angle with the history chain,
+  to the rounding of the section offset.
+- M027 (the OR of ``STATUS.COMMIT_BUSY`` turned into an AND) and M120
+  (the AND of COMMIT_DONE turned into an OR) moved when mrd_ctl_commit
+  kept its marker count across a preset. ``i_preset_n`` left ``o_busy``,
+  and COMMIT_DONE gained the marker's own flag (``armed_r``).
+- M070 (a tap request tied to zero) moved when the tap request of
+  mrd_ctl_apb came to be sent in the cycle before completion.
+- M073 (the pending change of mrd_nco_sched, OR to AND) moved when a write
+  back to the planned frequency came to withdraw a waiting change.
 
-Eleven rows had their line numbers updated without a change of text
-(M028, M041, M043, M044, M045, M048, M049, M050, M065, M066 and M069).
+Apart from these, 33 rows had their line numbers updated without a change
+of text (M006, M007, M009, M010, M012, M013, M014, M015, M016, M019, M020,
+M021, M028, M030, M035, M041, M043, M044, M045, M048, M049, M050, M062,
+M064, M065, M066, M068, M069, M088, M160, M162, M171 and M173).
 
 Four faults left the table because their lines were removed. Each was run
 with the scripts and test list of the last commit that still had its line
@@ -1554,7 +1600,8 @@ so we keep them cheap:
   ``make test-long``, ``make slip-fest`` and ``make false-lock`` build at
   -Os whatever ``OPT_FAST`` says (``LONG_OPT_FAST`` in the Makefile),
   because their runs are long. All thirteen sequencer and valid-gap runs
-  at 128 passed that way on this RTL.
+  at 128 passed that way on the tree before the announce hold of mrd_ctl,
+  and have no recorded run since.
 
 What is not tested
 ------------------
@@ -1583,7 +1630,8 @@ earlier build. Each is also a line of the known issues in the README.
        16QAM at WINDOW 8. All three give decisions equal to the model.
    * - unwrap chain proof at 128
      - ``mrd_unwrap_chain:p128`` did not finish within an hour with the pair
-       count of the advance, so the serial chain over the two blocks of a
+       count of the earlier advance and has not been run on the batch state
+       of the present one, so the serial chain over the two blocks of a
        word at 128 is checked in simulation only (``cr_*_p128`` against the
        bit-exact model).
    * - adaptation
@@ -1609,7 +1657,8 @@ earlier build. Each is also a line of the known issues in the README.
    * - netlists
      - The top level at 16 is too large to synthesize here, so each unit's
        netlist at 16 is run against its own unit test and from X instead.
-       ``make netlist-test`` and ``make netlist-x`` pass for every unit.
+       ``make netlist-test`` and ``make netlist-x`` passed for every unit,
+       only mrd_ctl of them on this RTL (README, Results).
        The whole netlist of mrd_sbps does not fit one Verilator build (we
        stopped the hierarchical build at 6 GB), so we run ``cr_sbps_p16``
        on it in two parts. The first takes the stage rotations from the
@@ -1620,8 +1669,9 @@ earlier build. Each is also a line of the known issues in the README.
        together. ``make netlist-read`` runs the unit test on the RTL as
        slang reads it for synthesis. It is how we found that slang reads a
        bit-select of a signed typedef as signed, which had put a wrong
-       sign term into the SBPS cost sums of the netlist. It passes with 0
-       errors for every unit. The testbenches of mrd_ctl, mrd_fest and
+       sign term into the SBPS cost sums of the netlist. It passed with 0
+       errors for every unit, on the same trees as the netlist runs. The
+       testbenches of mrd_ctl, mrd_fest and
        mrd_unwrap read nets inside the unit (``dut.busy`` of mrd_fest, for
        example). The probe files in ``dv/netlist`` give these nets by their
        names in each netlist. ``<unit>_probes.vh`` has the single bits of
@@ -1642,11 +1692,11 @@ earlier build. Each is also a line of the known issues in the README.
        ASAP7 model, which was checked against the model on every input
        combination.
    * - layout
-     - Place and route at 16 is not complete. mrd_ted has no finished
-       layout, ``mrd_eq_slice`` and the mrd_sbps cost-sum slice are
-       synthesized only, and ``mrd_spread_slice`` was timed with the
-       earlier port latency and not again. No slice holds the input paths
-       in the glue of mrd_fest. The README's layout table gives the rest.
+     - Sign-off at 16 is not complete. The layout of ``mrd_unwrap_slice``
+       was made on the unwrap chain before its batch advance and has not
+       been made on this RTL. No slice holds the input paths in the glue of
+       mrd_fest, and no unit but mrd_ctl and mrd_ted is laid out whole. The
+       README's layout table gives the rest.
    * - CI
      - CI has run on two CPUs of an 8-core machine (``taskset``), not on a
        2-core machine.
