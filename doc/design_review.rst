@@ -34,9 +34,10 @@ First review
      - ``cr_unwrap_*`` and ``cr_wrap_noise_free_*`` (noise-free drift at
        ±1e-3, the quadrant count stepping exactly at the true wraps),
        ``cr_spread_track_*`` (a real spread tracked with its sign at ±5e-4
-       and 1e-3), and the proofs ``mrd_unwrap_chain:p16`` and ``:p128`` (the
-       count follows the unwrap rule for any angles and spreads,
-       k-induction at depth 6).
+       and 1e-3), and the proof ``mrd_unwrap_chain:p16`` (the count follows
+       the unwrap rule for any angles and spreads, k-induction at depth 5).
+       The same proof at 128 is outside ``make formal``, because it did not
+       finish within an hour.
    * - R2
      - Averaging \|θ\| is biased by noise (about 0.22 rad in 16QAM and 0.26
        rad in QPSK at zero residual), so the 0.1 rad deadzone never engaged.
@@ -67,8 +68,9 @@ First review
        rad, and JOINT again after a new rotation). At 128,
        ``top_bringup_16qam_p128``, which passes through JOINT,
        ``top_adapt_joint_qpsk_p128``, ``top_adapt_joint_16qam_p128`` and
-       ``top_seq_joint_p128`` run in ``dv/tests/list_long``, and passed
-       there on this RTL.
+       ``top_seq_joint_p128`` run in ``dv/tests/list_long``. They passed
+       there on earlier trees (README, Results), and no run on this RTL is
+       recorded.
    * - R4
      - A polarization swap or a one-symbol X to Y offset after CMA could not
        be seen, because both outputs carried the same start word.
@@ -179,24 +181,28 @@ First review
        slot), mrd_eq (one complex filter), mrd_eqad, mrd_nco, mrd_fest,
        mrd_sbps (the stage-2 rotations of 12 lanes, and the decisions and
        cost sums of one stage slot), mrd_spread, mrd_unwrap and mrd_pilot
-       (the frame search and the glue slicers).
+       (the frame search and the glue slicers). The layout of
+       ``mrd_unwrap_slice`` was made on the unwrap chain before its batch
+       advance and has not been made on this RTL.
    * - R11
      - An exponential spread average needs two chained carry-propagate adds
        per cycle at 128 (about 2.6 ns).
      - high
      - A running sum over a delay line with one multi-operand add per cycle.
-     - ``make synth UNIT=mrd_spread``: +854 ps worst setup slack at 128
-       before placement, 256,066 cells, taken again on the current RTL. The
-       worst path runs from a fourth-power output into the direction
-       product of the sample stage, and the normalization stage has +726 ps
+     - ``make synth UNIT=mrd_spread``: +866 ps worst setup slack at 128
+       before placement under the present port budgets, 294,492 cells
+       (README, Synthesis). Under the earlier budgets of 40% of the period
+       the worst path ran from a fourth-power output into the direction
+       product of the sample stage, and the normalization stage had +726 ps
        on its own. ``cr_spread_*`` checks the running sums bit-exact against
        the model at 16 and 128 in CI and at 64 in ``dv/tests/list_long``.
    * - R12
      - A flat synthesis of the 128 build does not finish in usable time.
      - medium
      - Hierarchical synthesis, each unique module once.
-     - ``make synth``, two runs at a time on a shared machine with a load of
-       8 to 32 on its eight cores: mrd_unwrap took 24 minutes, mrd_ted 23,
+     - ``make synth``. Under the earlier port budgets of 40% of the period,
+       two runs at a time on a shared machine with a load of 8 to 32 on its
+       eight cores, mrd_unwrap took 24 minutes, mrd_ted 23,
        mrd_eqad 22, mrd_pilot 20, mrd_nco 18.5, mrd_fe 17 in its three
        runs, mrd_spread 16, mrd_fest 15, mrd_eq 6 and mrd_ctl under one.
        mrd_unwrap was stopped after 75 minutes before its rotation was split
@@ -205,17 +211,16 @@ First review
        held technology mapping for over 35 minutes. The timing of mrd_fe as
        a whole peaked at 6.9 GB, so it now runs as its glue plus one
        ``mrd_fe_skew`` and one ``mrd_fe_iq`` run, each counted twice, with a
-       peak of 2.4 GB. The largest peak is now the timing of mrd_unwrap at
-       3.6 GB. mrd_sbps runs as nine pieces (its glue, one
+       peak of 2.4 GB. mrd_sbps runs as nine pieces (its glue, one
        ``mrd_sbps_chain`` without its stage rotations, and one
        ``mrd_sbps_rotate`` per STAGE) of 1.5 to 8 minutes and at most
        0.5 GB in Yosys, and the summary counts each piece as often as the
-       design instantiates it: 2,436,162 cells, +15 ps from the stage-2
-       rotation's ports with the IO budget, +818 ps in the chain's glue.
-       Paths that cross a cut are timed only against the IO budget. Every
-       unit and every slice has positive setup slack. The smallest are
-       +15 ps (mrd_sbps), +101 ps (mrd_unwrap), +103 ps (mrd_eq_mac) and
-       +195 ps (mrd_ctl).
+       design instantiates it (2,436,162 cells). Paths that cross a cut are
+       timed only against the IO budget. Under the present budgets every
+       unit and every slice meets at 128, in runs of 1 to 25 minutes with a
+       peak of 3.5 GB (OpenSTA on mrd_nco), and the smallest slack is
+       +48.6 ps (mrd_unwrap). The README's Synthesis table gives every unit
+       and the tree it ran on.
    * - R13
      - A mid-block gap at 16 or 32 delayed the block's estimate and broke the
        constant latency.
@@ -515,17 +520,21 @@ of the gap runs in the floating-point model.
        quarter turn off at every ``PARALLEL`` (data corruption with
        ``CTRL.ACQUIRE`` clear).
      - high
-     - The prediction of row X3, which takes the tracking spread of the
-       spread average and so starts again from zero at every new frequency
-       (a carry by a separate mean step per block did not, and slipped in
-       ``top_fest_latency`` when a new estimate stepped the residual).
+     - A block without an estimate is predicted (row X3), now with the
+       advance of row N1, which a new frequency carries by the NCO's step
+       (N4). A first carry by a separate mean step per block slipped in
+       ``top_fest_latency`` when a new estimate stepped the residual, and
+       the prediction from the tracking spread that followed it failed in
+       the cases of N1 and N2.
      - ``top_qpsk_sweep_gaps`` and ``top_qpsk_latency_dfts`` in
-       ``dv/tests/list_long`` (pass), ``top_16qam_sweep_gaps``,
-       ``top_16qam_latency_fest`` and ``top_16qam_latency_dfts`` there
-       (known for the short average and the WINDOW 8 minimum of the known
-       issues, decisions equal to the model), ``top_fest_latency``, and the
-       floating-point study of ``dv/model/mrd_gap_errors.py``
-       (:doc:`carrier_recovery`, Blocks without an estimate).
+       ``dv/tests/list_long`` (passed on a tree before the advance, no run
+       since is recorded), ``top_16qam_sweep_gaps`` there (known for errors
+       at the steps with ``AVG_LOG2`` 3 and 5 whose cause has not been
+       traced), ``top_16qam_latency_fest`` and ``top_16qam_latency_dfts``
+       there (known for the WINDOW 8 minimum), all three with decisions
+       equal to the model, ``top_fest_latency``, and the floating-point
+       study of ``dv/model/mrd_gap_errors.py`` (:doc:`carrier_recovery`,
+       Blocks without an estimate).
 
 Review of carrier recovery across the offset range
 --------------------------------------------------
@@ -575,10 +584,11 @@ only the specification, and gave rows X4 to X8.
        blocks left the count a quarter turn off at every ``PARALLEL``
        (71,302 wrong decisions in 5,000 cycles at 128). Row D6.
      - high
-     - The spread unit also gives a tracking spread without the deadzone,
-       and a block without an estimate is turned by the history advanced by
-       that spread, scaled from the head-to-tail distance to a whole block,
-       with the count stepping on its wraps.
+     - A block without an estimate is turned by the history moved on by a
+       predicted advance per block, with the count stepping on its wraps.
+       The advance first came from a tracking spread without the deadzone,
+       scaled from the head-to-tail distance to a whole block, and now
+       comes from the mean step of the SBPS angle (X6, N1).
      - ``cr_valid_gap_*``, ``top_gap_offset_qpsk``, ``top_gap_offset_16qam``
        and the long gap runs (``top_*_sweep_gaps``, ``top_*_latency_dfts``).
    * - X4
@@ -838,9 +848,10 @@ Sign-off review
        the marker's settings registered in mrd_pilot and mrd_cr_cfg, the APB
        port a registered boundary on the SoC side, and summaries that fail
        on any violation.
-     - ``make synth`` (every unit meets at 128), ``make pnr-summary`` (three
-       slices laid out under the new constraints), ``pilot_*``, ``cr_*`` and
-       the top-level commit and preset tests.
+     - ``make synth`` (every unit meets at 128), ``make pnr-summary`` (every
+       layout of the README's table laid out under the new constraints,
+       ``mrd_unwrap_slice`` on the RTL before the batch advance),
+       ``pilot_*``, ``cr_*`` and the top-level commit and preset tests.
    * - G5
      - The reset ports of mrd_ctl qualified the tap requests
        combinationally, so ``i_preset_n`` and ``i_rst_n`` reached
