@@ -981,8 +981,8 @@ type of ``mrd_pkg`` have changed, and no whole ``make test`` of this RTL is
 recorded. The long list is run by groups (Where the checks run). The
 README gives results at 128 for the adaptation runs, both bring-ups, the
 sequencer and valid-gap runs and the slip runs with the estimator, all
-from earlier trees. It gives none for ``top_fest_floor_p128``, ``top_fest_split_p128``,
-``top_fest_drift_p128``, ``top_fest_latency_p128``, the
+from earlier trees. It gives none for ``top_fest_floor_p128``,
+``top_fest_split_p128``, ``top_fest_drift_p128``, ``top_fest_latency_p128``, the
 ``top_fest_acquire_*_p128`` runs, ``top_jones_p128``, ``top_apb_p128``, the
 sweeps or the bit-exact runs at 128.
 
@@ -1500,9 +1500,10 @@ line that does its job now:
 - M027 (the OR of ``STATUS.COMMIT_BUSY`` turned into an AND) and M120
   (the AND of COMMIT_DONE turned into an OR) moved when mrd_ctl_commit
   kept its marker count across a preset. ``i_preset_n`` left ``o_busy``,
-  and COMMIT_DONE gained the marker's own flag (``armed_r``).
-- M070 (a tap request tied to zero) moved when the tap request of
-  mrd_ctl_apb came to be sent in the cycle before completion.
+  and COMMIT_DONE gained the flag that a preset clears for the marker in
+  flight (``armed_r``).
+- M070 (the tap read request tied to zero) moved when mrd_ctl_apb came to
+  send a tap read in the cycle before completion.
 - M073 (the pending change of mrd_nco_sched, OR to AND) moved when a write
   back to the planned frequency came to withdraw a waiting change.
 
