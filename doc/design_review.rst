@@ -772,7 +772,8 @@ reviewer who had not written it, with NumPy checks of the figures.
        emptied the spread average.
      - medium
      - A write back to the frequency of the block before withdraws a
-       waiting change of writes (:doc:`architecture`, sideband).
+       waiting change of writes (:doc:`architecture`, What travels with a
+       word).
      - ``nco_rewrite_pair_p16``, ``nco_rewrite_pair_p32``,
        ``top_nco_rewrite_pair``, ``top_nco_rewrite_pair_p32`` (list_long)
        and the proof ``mrd_nco_side``.
