@@ -57,8 +57,8 @@ OPT_FAST = {
     ("tb_mrd_unwrap", 128): "-O0",
 }
 
-# Unit testbenches kept at -Os, in make test and make mutants, because their runs
-# at -O0 took longer than their -O0 builds.  Their runs took 350 CPU s at -O0 and
+# Unit testbenches kept at -Os in make test (make mutants builds them at -O0),
+# because their runs at -O0 took longer than their -O0 builds.  Their runs took 350 CPU s at -O0 and
 # 115 at -Os.  Their fast code costs 337 CPU s more at -Os when it misses the
 # compiler cache, so they save CPU time only while the cache holds it.
 LONG_RUNS = {("tb_mrd_cr", 32), ("tb_mrd_ctl", 16), ("tb_mrd_ctl", 64), ("tb_mrd_ctl", 128),
