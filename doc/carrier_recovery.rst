@@ -519,6 +519,37 @@ words, 526 and 627 blocks after a clear::
 
 and the same two with ``--format 1 --snr 16.88``.
 
+At a high SNR the walk is what makes bit errors with random invalid words,
+even in runs of one or two blocks, and the blocks with an estimate have
+none. In 16QAM at 26 dB with 0.5 MHz, dfTs = -2e-4 and one word in ten
+invalid at 16, the model gives a BER of 1.5e-4 at the register defaults and
+2.0e-4 with ``RING_L`` 1, ``AVG_LOG2`` 3, ``WINDOW`` 1, seven stages and
+two sections, all of it in the valid words of blocks without an estimate.
+About half of it would remain with any prediction from past blocks.
+Starting from the last block's own angle with the true advance gives
+7.6e-5 and 8.0e-5 on the same lines, and the walk alone predicts 7.8e-5 for
+a starting angle 0.02 rad rms off (``dv/model/mrd_walk_ber.py``). The rest
+comes from the history. After a block with a tracking spread it lies halfway between the
+block's angle and the old prediction, so it keeps half of the walk that the
+old prediction missed. In the steps of the top-level sweep that had a
+tracking spread it was 0.03 to 0.06 rad rms off the carrier, where the SBPS
+angles were 0.016 to 0.038 rad off. With ``AVG_LOG2`` 0 and ``RING_L`` 1 the
+tracking spread of a single sample makes it worse, 2.9e-4 to 5.0e-4 at
+25.8 dB with a slip in 2^20 symbols at six of the eight settings tried.
+Predicting the first block of a run from the last block's own angle
+instead, with everything else unchanged, gives 8.2e-5 and 8.7e-5 at the two
+settings at 26 dB, and 1.0e-4 without the slip at the worst of the eight.
+At the SNR of BER 1e-3 (the random rows of the refill points above, two
+seeds) it has 2 to 6% fewer errors in predicted blocks and no slip either,
+and the noise-free rows tried stay at zero::
+
+  python3 dv/model/mrd_gap_errors.py --format 1 --snr 26 --lw 0.5e6 --dfts=-2e-4 --invalid 0.1 --seeds 8 --predict spec
+  python3 dv/model/mrd_gap_errors.py --format 1 --snr 26 --lw 0.5e6 --dfts=-2e-4 --invalid 0.1 --ring-l 1 --avg-log2 3 --window 1 --stages 7 --sections 1 --seeds 8 --predict spec
+  python3 dv/model/mrd_gap_errors.py --format 1 --snr 25.8 --lw 0.5e6 --dfts=-2e-4 --invalid 0.1 --ring-l 1 --avg-log2 0 --window 2 --stages 4 --skip 65536 --predict spec
+  python3 dv/model/mrd_walk_ber.py --base-error 0.02
+
+and the same with ``--predict known`` and ``--predict last``.
+
 Configuration per block
 -----------------------
 

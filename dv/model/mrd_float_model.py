@@ -195,11 +195,15 @@ def wrap_quarter(v):
     return (v + math.pi / 4) % (math.pi / 2) - math.pi / 4
 
 
-def unwrap(phi, theta, track, valid, clear, blocks, cfgs, freq_step=None, freq_far=None):
+def unwrap(phi, theta, track, valid, clear, blocks, cfgs, freq_step=None, freq_far=None, from_last=False,
+           fixed_advance=None):
     """Compensated symbols of one polarization and the quadrant count of every block.
 
     freq_step is the NCO's change of rotation per block at each flag, radians,
-    and freq_far whether the advance restarts from one pair there.
+    and freq_far whether the advance restarts from one pair there. The last
+    two change the prediction for studies only: from_last predicts a block
+    right after one with an estimate from that block's own angle, and
+    fixed_advance replaces the advance of every prediction (radians per block).
     """
     nblocks = len(blocks)
     freq_step = np.zeros(nblocks) if freq_step is None else freq_step
@@ -211,6 +215,7 @@ def unwrap(phi, theta, track, valid, clear, blocks, cfgs, freq_step=None, freq_f
     advance = phi_last = batch_sum = 0.0
     batch_count = batch_log2 = 0
     pair = False
+    before = False
     k = 0
     for b in range(nblocks):
         # New frequency: the advance moves by the NCO step, and by half of it
@@ -236,7 +241,8 @@ def unwrap(phi, theta, track, valid, clear, blocks, cfgs, freq_step=None, freq_f
             history = phi[b] + (d2 - 2.0 * quarter * step) / 4.0 if track[b] != 0.0 else phi[b]
             angle = phi[b]
         else:
-            a = history + own_advance
+            base = phi[b - 1] if from_last and before else history
+            a = base + (own_advance if fixed_advance is None else fixed_advance)
             step = 1 if a >= quarter / 2 else -1 if a < -quarter / 2 else 0
             history = a - quarter * step
             angle = history
@@ -255,6 +261,7 @@ def unwrap(phi, theta, track, valid, clear, blocks, cfgs, freq_step=None, freq_f
             pair = True
         else:
             pair = False
+        before = bool(valid[b])
 
         k = (k + step) % 4
         track_prev = track[b]
@@ -267,11 +274,13 @@ def unwrap(phi, theta, track, valid, clear, blocks, cfgs, freq_step=None, freq_f
     return out, quadrants
 
 
-def carrier_recovery(x, y, word_valid, freq_new, cfg_words, parallel, freq_change=None):
+def carrier_recovery(x, y, word_valid, freq_new, cfg_words, parallel, freq_change=None, from_last=False,
+                     fixed_advance=None):
     """Compensated symbols of both polarizations; inputs are per symbol and per word.
 
     freq_change is the NCO frequency change (turns per symbol) that each word's
-    flag carries. A dump has none, so its flags count as far changes.
+    flag carries. A dump has none, so its flags count as far changes. from_last
+    and fixed_advance go to unwrap.
     """
     nblocks = len(x) // BLOCK_LEN
     words_per_block = max(1, BLOCK_LEN // parallel)
@@ -318,7 +327,8 @@ def carrier_recovery(x, y, word_valid, freq_new, cfg_words, parallel, freq_chang
     thetas = np.zeros((2, nblocks))
     for p in range(2):
         thetas[p], track = spread(symbols[p], valid, clear, cfgs)
-        out[p], quadrants[p] = unwrap(phi[p], thetas[p], track, valid, clear, symbols[p], cfgs, freq_step, freq_far)
+        out[p], quadrants[p] = unwrap(phi[p], thetas[p], track, valid, clear, symbols[p], cfgs, freq_step, freq_far,
+                                         from_last, fixed_advance)
     formats = np.array([cfg.format for cfg in cfgs])
     return out.reshape(2, -1), np.repeat(formats, BLOCK_LEN), phi, thetas, quadrants
 

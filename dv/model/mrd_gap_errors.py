@@ -94,8 +94,11 @@ def run(args, invalid, dfts, seed):
                 changes += 1
                 cfg[word, slot:] = codes[changes % 2]
                 cfg[word + 1:] = codes[changes % 2]
+    # Other predictions for comparison: from the last block's own angle, and
+    # from it with the true advance of the line
+    known = model.wrap_quarter(2.0 * math.pi * model.BLOCK_LEN * dfts) if args.predict == "known" else None
     out, formats, _, _, _ = model.carrier_recovery(received[0], received[1], word_valid, freq_new, cfg,
-                                                   args.parallel, freq_change)
+                                                   args.parallel, freq_change, args.predict != "spec", known)
     ideal = np.stack(received) * np.exp(-1j * phase)[None, :]
     symbol_valid = np.repeat(word_valid, args.parallel)
 
@@ -165,7 +168,12 @@ def main():
     parser.add_argument("--jump-blocks", type=int, default=256, help="blocks from one jump to the next")
     parser.add_argument("--jump-gap", type=int, nargs=2, default=[1, 8],
                         help="shortest and longest gap from the flagged block on, blocks")
+    parser.add_argument("--predict", choices=("spec", "last", "known"), default="spec",
+                        help="prediction of blocks without an estimate: the rule of the spec, from the last "
+                             "block's own angle, or from it with the true advance of the line")
     args = parser.parse_args()
+    if args.predict == "known" and args.jump:
+        parser.error("--predict known needs a fixed residual, without --jump")
 
     print("format invalid dfts bits errors steady after_gap predicted slip ideal slips losses ber")
     for dfts in args.dfts:
