@@ -27,6 +27,15 @@ module mrd_nco_sched
   localparam logic [POS_W-1:0] POS_RESET = POS_W'(NCO_APPLY_DELAY % WORDS_PER_BLOCK);
   localparam int unsigned DEPTH = NCO_APPLY_DELAY;
 
+  // The word at the rotation input reaches the carrier-recovery grid LAT_NCO
+  // cycles later, and the position counter ignores that offset, so the latency
+  // must span whole blocks
+  if (LAT_NCO % WORDS_PER_BLOCK != 0) begin : g_grid_check
+    $error(
+        "LAT_NCO (%0d) is not a multiple of the words per block (%0d)", LAT_NCO, WORDS_PER_BLOCK
+    );
+  end
+
   // Events
   // A restart is a new frequency of zero, and it wins over an estimate in the
   // same cycle. With the manual frequency in force there is nothing to clear.
