@@ -335,9 +335,9 @@ history and count:
    is the low 14 bits of :math:`\delta - ((Δ + 1) >>> 1)` read as a signed
    number, because half of the step into the flagged block runs at the old
    frequency. Then :math:`\delta` becomes the low 14 bits of
-   :math:`\delta - Δ` read as a signed number, ``U``, ``m`` and the pair
-   flag are cleared, and ``b`` is cleared as well when the flag's
-   ``freq_far`` bit is set. A block without the flag has
+   :math:`\delta - Δ` read as a signed number and the pair flag is
+   cleared. When the flag's ``freq_far`` bit is set, ``U``, ``m`` and ``b``
+   are cleared as well. A block without the flag has
    :math:`\delta_b = \delta`.
 2. The block's comparison or prediction takes :math:`\delta_b`.
 3. A block with an estimate: when the pair flag is set, the innovation
@@ -375,7 +375,15 @@ that rounded change lies outside ``[-8192, 8191]``. For a smaller change
 :math:`\delta - Δ` is the advance at the new frequency, modulo a quarter
 turn like the SBPS angle, so the prediction needs no new pair. The step
 into the flagged block mixes the two frequencies and is not used (the pair
-flag is cleared), and the batch starts again. A far change (an eighth of a
+flag is cleared). The open batch is kept across such a flag, because the
+advance and the carrier both move by ``Δ``, so an innovation before the flag
+and one after it measure the same error of the advance. This matters when
+flags come more often than a full batch closes. With PARALLEL 16,
+``FEST.SIZE`` 0 and ``FEST.INTERVAL_US`` 8 the NCO flags about every 830
+blocks, and once more than about 14% of the words are invalid these hold
+fewer than 256 pairs. If every flag cleared the batch, no batch would close
+any more and the advance would keep the drift of the line between flags for
+good. A far change (an eighth of a
 turn per block or more, a change of the NCO frequency beyond about 1.95e-3
 turn per symbol) comes from acquisition, a restart or a manual write far
 from the line's offset, where the old advance can be noise, so the batches
@@ -453,7 +461,8 @@ block, so across a run of ``g`` blocks it moves by :math:`0.062\sqrt{g}`
 rad rms, and runs of a few tens of blocks reach :math:`\pi/4` with a
 probability that a prediction cannot lower. The advance lags a residual
 that changes without a new-frequency flag by up to two batches (512 pairs
-at full size, and more blocks when some have no estimate). During that
+at full size, and more blocks when some have no estimate), with or without
+near flags in between. During that
 time a run of ``g`` blocks without an estimate is off by ``g`` times the
 change of the advance, so it leaves the count a quarter turn off once
 ``g`` times the change of dfTs passes 1.95e-3 (for example 20 blocks after
