@@ -465,13 +465,17 @@ package mrd_cr_model_pkg;
       theta      = 0;
     endfunction
 
-    // New frequency: carry the advance across by the NCO step
+    // New frequency: carry the advance across by the NCO step. A near flag
+    // keeps the open batch, because the advance and the carrier move by the
+    // same step and the innovations before and after it measure one error.
     function void advance_flag(int freq_step, bit freq_far);
       advance = wrap_advance(longint'(advance) - longint'(freq_step));
-      batch_sum = 0;
-      batch_count = 0;
       pair = 0;
-      if (freq_far) batch_log2 = 0;
+      if (freq_far) begin
+        batch_sum   = 0;
+        batch_count = 0;
+        batch_log2  = 0;
+      end
     endfunction
 
     // Batch of innovations after the block's comparison or prediction

@@ -215,15 +215,15 @@ def unwrap(phi, theta, track, valid, clear, blocks, cfgs, freq_step=None, freq_f
     for b in range(nblocks):
         # New frequency: the advance moves by the NCO step, and by half of it
         # for the flagged block, whose step from the block before is half at
-        # the old frequency
+        # the old frequency. Only a far flag drops the open batch.
         own_advance = advance
         if clear[b]:
             own_advance = wrap_quarter(advance - freq_step[b] / 2.0)
             advance = wrap_quarter(advance - freq_step[b])
-            batch_sum = 0.0
-            batch_count = 0
             pair = False
             if freq_far[b]:
+                batch_sum = 0.0
+                batch_count = 0
                 batch_log2 = 0
 
         if valid[b]:
