@@ -218,8 +218,8 @@ module mrd_unwrap_chain
     assign fresh = i_blk[b] && i_freq_new[b];
     assign adv_seen[b] = fresh ? adv_in[b] - ADVANCE_W'(i_freq_step) : adv_in[b];
     assign adv_own[b] = fresh ? adv_in[b] - half_step : adv_in[b];
-    assign sum_seen[b] = fresh ? '0 : sum_in[b];
-    assign pairs_seen[b] = fresh ? '0 : pairs_in[b];
+    assign sum_seen[b] = (fresh && i_freq_far) ? '0 : sum_in[b];
+    assign pairs_seen[b] = (fresh && i_freq_far) ? '0 : pairs_in[b];
     assign log2_seen[b] = (fresh && i_freq_far) ? '0 : log2_in[b];
 
     // Pair
@@ -526,10 +526,12 @@ module mrd_unwrap_chain
       if (i_blk[b] && i_freq_new[b]) begin
         sva_adv_own[b] = sva_wrap(adv - ((int'(i_freq_step) + 1) >>> 1));
         adv = sva_wrap(adv - int'(i_freq_step));
-        sum = 0;
-        pairs = 0;
         pair = 1'b0;
-        if (i_freq_far) log2 = 0;
+        if (i_freq_far) begin
+          sum   = 0;
+          pairs = 0;
+          log2  = 0;
+        end
       end
       sva_log2_seen[b] = log2;
       if (i_blk[b] && i_est_valid[b]) begin
