@@ -129,10 +129,12 @@ module fv_mrd_unwrap_chain
       if (i_blk[b] && i_freq_new[b]) begin
         seen = wrap14(advance - ((REF_W'($signed(i_freq_step)) + 1) >>> 1));
         advance = wrap14(advance - REF_W'($signed(i_freq_step)));
-        sum = '0;
-        pairs = '0;
         pair = 1'b0;
-        if (i_freq_far) log2 = '0;
+        if (i_freq_far) begin
+          sum = '0;
+          pairs = '0;
+          log2 = '0;
+        end
       end
       seen_log2 = log2;
       ref_seen[b] = seen;
