@@ -13,6 +13,27 @@ module tb_mrd_unwrap;
   localparam int BLOCKS = (PARALLEL >= 128) ? 3000 : 2400;
   localparam int CYCLES = BLOCKS * int'(WPB) / int'(BPW) + LATENCY;
   localparam int WATCHDOG_CYCLES = CYCLES + 2000;
+
+  // Near-flag mode (+NEAR_FLAGS=1): a near new frequency every 80 to 120
+  // blocks that takes the residual back to its base, a residual whose step
+  // per block grows by NEAR_RAMP angle units over a mean interval, a
+  // quarter of the blocks without an estimate, and SBPS noise on the angle.
+  // Too few pairs fall between two flags for a batch of 256, so the advance
+  // has to carry its batch across them. Slips are counted against the true
+  // phase from NEAR_SETTLE blocks after a reset on.
+  localparam int NEAR_BLOCKS = 16000;
+  localparam int NEAR_CYCLES = NEAR_BLOCKS * int'(WPB) / int'(BPW) + LATENCY;
+  localparam int NEAR_INTERVAL_MIN = 80;
+  localparam int NEAR_INTERVAL_MAX = 120;
+  localparam int NEAR_INVALID_PERCENT = 25;
+  localparam real NEAR_BASE = 5.0e-4;
+  localparam real NEAR_RAMP = 60.0;
+  localparam real NEAR_SLOPE_STEP = NEAR_RAMP / 64.0 / ANGLE_PER_RAD /
+      (real'(NEAR_INTERVAL_MIN + NEAR_INTERVAL_MAX) / 2.0);
+  localparam real NEAR_NOISE = 200.0;
+  localparam int NEAR_SETTLE = 600;
+  localparam int NEAR_FLAGS_MIN = 100;
+  localparam int NEAR_CHECKED_MIN = 15000;
   localparam int MAX_REPORTS = 10;
 
   // Frequency offsets of the drift segments, cycles per symbol
@@ -41,9 +62,11 @@ module tb_mrd_unwrap;
     SEGMENT_DRIFT_DOWN,
     SEGMENT_RANDOM,
     SEGMENT_DRIFT_FILL,
-    SEGMENT_DRIFT_ADVANCE
+    SEGMENT_DRIFT_ADVANCE,
+    SEGMENT_NEAR_FLAGS
   } segment_e;
 
+  // Kinds of the segment mix, without the near-flag mode
   localparam int SEGMENT_KINDS = 6;
 
   // Clock and DUT
@@ -167,6 +190,14 @@ module tb_mrd_unwrap;
   int flags_seen = 0;
   int flags_far = 0;
   int batch_full = 0;
+  bit near_mode = 1'b0;
+  int cycles = CYCLES;
+  int near_left = 0;
+  int near_since_reset = 0;
+  int near_checked = 0;
+  int near_slips = 0;
+  bit near_ref[2] = '{1'b0, 1'b0};
+  int near_off[2];
 
   function automatic int signed_value(logic [15:0] value, int width);
     return int'(signed'(value << (16 - width))) >>> (16 - width);
@@ -284,8 +315,19 @@ module tb_mrd_unwrap;
     blk.freq_new  = 1'b0;
     blk.freq_step = 0;
     blk.freq_far  = 1'b0;
-    if (segment_left <= 0 && may_flag) blk.freq_new = new_segment();
-    segment_left--;
+    if (near_mode) begin
+      segment_kind  = SEGMENT_NEAR_FLAGS;
+      segment_sigma = 0.0;
+      segment_slope += NEAR_SLOPE_STEP;
+      if (--near_left <= 0 && may_flag) begin
+        blk.freq_new = 1'b1;
+        segment_slope = NEAR_BASE * 2.0 * PI;
+        near_left = int'($urandom_range(NEAR_INTERVAL_MAX, NEAR_INTERVAL_MIN));
+      end
+    end else begin
+      if (segment_left <= 0 && may_flag) blk.freq_new = new_segment();
+      segment_left--;
+    end
     blk.kind = segment_kind;
 
     // Planned gaps of an advance segment: none until the advance has settled,
@@ -319,11 +361,14 @@ module tb_mrd_unwrap;
         end
       end
     end
+    if (blk.kind == SEGMENT_NEAR_FLAGS)
+      blk.planned_valid = int'($urandom_range(99)) >= NEAR_INVALID_PERCENT;
     segment_block++;
     if (blk.freq_new) begin
       int change = int'($floor(64.0 * (slope_before - segment_slope) * ANGLE_PER_RAD + 0.5));
       blk.freq_far = change < -8192 || change > 8191 || kind_before == SEGMENT_MODEL ||
           kind_before == SEGMENT_RANDOM;
+      if (near_mode && blk.freq_far) fail($sformatf("near-flag mode: step %0d is far", change));
       blk.freq_step = ((change + 8192) & 16383) - 8192;
     end else if (blk.kind == SEGMENT_RANDOM && may_flag && $urandom_range(9) == 0) begin
       blk.freq_new  = 1'b1;
@@ -375,6 +420,14 @@ module tb_mrd_unwrap;
       SEGMENT_DRIFT_FILL, SEGMENT_DRIFT_ADVANCE: begin
         for (int p = 0; p < 2; p++) begin
           r.phi[p]   = blk.truth[p];
+          r.theta[p] = 0;
+          r.track[p] = 0;
+        end
+      end
+      SEGMENT_NEAR_FLAGS: begin
+        for (int p = 0; p < 2; p++) begin
+          int noisy = blk.truth[p] + int'($floor(NEAR_NOISE * channel.gaussian() + 0.5));
+          r.phi[p]   = ((noisy + 8192) & 16383) - 8192;
           r.theta[p] = 0;
           r.track[p] = 0;
         end
@@ -513,8 +566,15 @@ module tb_mrd_unwrap;
 
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($value$plusargs("TRACE=%d", trace_block));
+    void'($value$plusargs("NEAR_FLAGS=%d", near_mode));
     void'($urandom(seed));
-    $display("tb_mrd_unwrap: PARALLEL=%0d SEED=%0d", PARALLEL, seed);
+    $display("tb_mrd_unwrap: PARALLEL=%0d SEED=%0d NEAR_FLAGS=%0d", PARALLEL, seed, near_mode);
+    if (near_mode) begin
+      cycles = NEAR_CYCLES;
+      watchdog_limit = NEAR_CYCLES + 2000;
+      segment_slope = NEAR_BASE * 2.0 * PI;
+      near_left = NEAR_INTERVAL_MIN;
+    end
     channel = new();
     gaps = new(2, 4);
     model = new(PARALLEL);
@@ -524,10 +584,16 @@ module tb_mrd_unwrap;
       phase[p] = 2.0 * PI * channel.uniform();
       previous_block[p] = -10;
     end
-    restart_at[0] = CYCLES / 5 + int'($urandom_range(CYCLES / 10));
-    reset_at[0] = 2 * CYCLES / 5 + int'($urandom_range(CYCLES / 10));
-    restart_at[1] = 3 * CYCLES / 5 + int'($urandom_range(CYCLES / 10));
-    reset_at[1] = 4 * CYCLES / 5 + int'($urandom_range(CYCLES / 10));
+    restart_at[0] = cycles / 5 + int'($urandom_range(cycles / 10));
+    reset_at[0]   = 2 * cycles / 5 + int'($urandom_range(cycles / 10));
+    restart_at[1] = 3 * cycles / 5 + int'($urandom_range(cycles / 10));
+    reset_at[1]   = 4 * cycles / 5 + int'($urandom_range(cycles / 10));
+
+    // The near-flag mode resets late, so that a stale advance has time to grow
+    if (near_mode) begin
+      reset_at[0] = 17 * cycles / 20;
+      reset_at[1] = 18 * cycles / 20 + int'($urandom_range(cycles / 40));
+    end
 
     side_in = '0;
     cfg_in = '0;
@@ -545,7 +611,7 @@ module tb_mrd_unwrap;
     #1;
     rst_n = 1'b1;
 
-    for (int c = 0; c < CYCLES; c++) begin
+    for (int c = 0; c < cycles; c++) begin
       automatic mrd_sym_t word_x[$];
       automatic mrd_sym_t word_y[$];
       automatic mrd_cr_cfg_t word_cfg[$];
@@ -572,7 +638,11 @@ module tb_mrd_unwrap;
         model.reset();
         model.force_estimates = 1'b1;
         estimator.reset();
-        for (int p = 0; p < 2; p++) previous_block[p] = -10;
+        for (int p = 0; p < 2; p++) begin
+          previous_block[p] = -10;
+          near_ref[p] = 1'b0;
+        end
+        near_since_reset = 0;
         advance_pairs = 0;
         advance_last_valid = 1'b0;
         epoch_cycle = 0;
@@ -591,7 +661,10 @@ module tb_mrd_unwrap;
         restart_count++;
         restarts_done++;
         model.restart_unwrap();
-        for (int p = 0; p < 2; p++) previous_block[p] = -10;
+        for (int p = 0; p < 2; p++) begin
+          previous_block[p] = -10;
+          near_ref[p] = 1'b0;
+        end
         advance_pairs = 0;
         advance_last_valid = 1'b0;
       end
@@ -620,7 +693,7 @@ module tb_mrd_unwrap;
       // Invalid words, planned in advance segments
       side_in.valid = gaps.next_valid();
       for (int b = 0; b < int'(BPW); b++) begin
-        if (blocks_now[b].kind == SEGMENT_DRIFT_ADVANCE) begin
+        if (blocks_now[b].kind == SEGMENT_DRIFT_ADVANCE || blocks_now[b].kind == SEGMENT_NEAR_FLAGS) begin
           side_in.valid = 1'b1;
           for (int v = 0; v < int'(BPW); v++) side_in.valid &= blocks_now[v].planned_valid;
         end
@@ -691,6 +764,35 @@ module tb_mrd_unwrap;
         if (blocks_now[b].kind == SEGMENT_DRIFT_ADVANCE && !results[i].est_valid) begin
           if (results[i].track[0] == 0 && results[i].track[1] == 0) advance_coasts++;
           if (advance_pairs < ADVANCE_PAIRS_MIN) advance_fresh++;
+        end
+
+        // Near-flag mode: the quadrant offset of every block with an estimate
+        // against the true phase, which must never change between two
+        // restarts once the advance has settled
+        if (blocks_now[b].kind == SEGMENT_NEAR_FLAGS) begin
+          near_since_reset++;
+          for (int p = 0; p < 2; p++) begin
+            automatic int unwrapped = blocks_now[b].truth[p] + 16384 * blocks_now[b].wraps[p];
+            automatic int off;
+            if (!results[i].est_valid || near_since_reset < NEAR_SETTLE) continue;
+            off = (int'($floor(real'(unwrapped - results[i].phi[p]) / 16384.0 + 0.5)) -
+                   results[i].quad[p]) & 3;
+            if (near_ref[p]) begin
+              near_checked++;
+              if (off != near_off[p]) begin
+                near_slips++;
+                fail($sformatf(
+                     "model: block %0d pol %0d: quadrant slip against the true phase, offset %0d after %0d",
+                     results[i].block,
+                     p,
+                     off,
+                     near_off[p]
+                     ));
+              end
+            end
+            near_ref[p] = 1'b1;
+            near_off[p] = off;
+          end
         end
 
         // A block with an estimate and no tracking spread keeps its own angle
@@ -823,28 +925,44 @@ module tb_mrd_unwrap;
     // Coverage
     for (int s = 0; s < 5; s++)
     if (sections_seen[s] == 0) fail($sformatf("SECTIONS %0d not exercised", s));
-    for (int s = 0; s < SEGMENT_KINDS; s++)
-    if (segments_seen[s] == 0) fail($sformatf("segment kind %0d not exercised", s));
-    if (own_angle < OWN_ANGLE_MIN || fill_checked < FILL_CHECKED_MIN)
-      fail($sformatf(
-           "only %0d blocks with an estimate and no tracking spread, %0d of them checked against the drift",
-           own_angle,
-           fill_checked
-           ));
-    if (advance_checked < ADVANCE_CHECKED_MIN || advance_fresh < ADVANCE_FRESH_MIN)
-      fail($sformatf(
-           "only %0d predicted blocks checked against the drift with the advance, %0d after a clear",
-           advance_checked,
-           advance_fresh
-           ));
-    if (steps_up == 0 || steps_down == 0) fail("quadrant steps of both signs not exercised");
-    if (flags_far == 0 || flags_far == flags_seen)
-      fail($sformatf(
-           "%0d new frequencies, %0d of them far: both kinds needed", flags_seen, flags_far));
-    if (batch_full == 0) fail("no advance batch closed at full size");
-    if (wraps_checked == 0) fail("no drift wrap checked");
-    if (predicted_checked == 0 || predicted_steps == 0)
-      fail("no predicted block checked against the drift or no predicted step");
+    if (near_mode) begin
+      // A full batch needs more pairs than one interval between flags holds
+      if (flags_seen < NEAR_FLAGS_MIN || flags_far != 0 || near_checked < NEAR_CHECKED_MIN ||
+          batch_full == 0)
+        fail($sformatf(
+             "near-flag mode: %0d new frequencies (%0d far), %0d blocks checked for slips, %0d batches closed at full size",
+             flags_seen,
+             flags_far,
+             near_checked,
+             batch_full
+             ));
+      $display(
+          "tb_mrd_unwrap: near-flag mode, %0d new frequencies, %0d batches closed at full size, %0d slips in %0d checks",
+          flags_seen, batch_full, near_slips, near_checked);
+    end else begin
+      for (int s = 0; s < SEGMENT_KINDS; s++)
+      if (segments_seen[s] == 0) fail($sformatf("segment kind %0d not exercised", s));
+      if (own_angle < OWN_ANGLE_MIN || fill_checked < FILL_CHECKED_MIN)
+        fail($sformatf(
+             "only %0d blocks with an estimate and no tracking spread, %0d of them checked against the drift",
+             own_angle,
+             fill_checked
+             ));
+      if (advance_checked < ADVANCE_CHECKED_MIN || advance_fresh < ADVANCE_FRESH_MIN)
+        fail($sformatf(
+             "only %0d predicted blocks checked against the drift with the advance, %0d after a clear",
+             advance_checked,
+             advance_fresh
+             ));
+      if (steps_up == 0 || steps_down == 0) fail("quadrant steps of both signs not exercised");
+      if (flags_far == 0 || flags_far == flags_seen)
+        fail($sformatf(
+             "%0d new frequencies, %0d of them far: both kinds needed", flags_seen, flags_far));
+      if (batch_full == 0) fail("no advance batch closed at full size");
+      if (wraps_checked == 0) fail("no drift wrap checked");
+      if (predicted_checked == 0 || predicted_steps == 0)
+        fail("no predicted block checked against the drift or no predicted step");
+    end
 
 
     $display("tb_mrd_unwrap: %0d words (%0d symbols)", words_checked, symbols_checked);
