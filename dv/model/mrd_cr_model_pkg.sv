@@ -453,8 +453,8 @@ package mrd_cr_model_pkg;
       pair        = 0;
     endfunction
 
-    // A restart keeps the advance and its batch, because the frequency in
-    // force stays
+    // A restart keeps the advance and its batch, because the carrier runs on
+    // through it
     function void restart();
       history    = 0;
       track_prev = 0;

@@ -177,8 +177,8 @@ module mrd_unwrap_chain
   logic               close_open;
   advance_t           mean_open;
 
-  // A restart keeps the advance and its batch, because the frequency in
-  // force stays
+  // A restart keeps the advance and its batch, because the carrier runs on
+  // through it
   assign close_open = early_close_r || close_last_r;
   assign mean_open = early_close_r ? mean_early : mean_last;
   assign adv_in[0] = close_open ? adv_last_r + mean_open : adv_last_r;
