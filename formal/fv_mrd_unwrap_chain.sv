@@ -22,7 +22,6 @@ module fv_mrd_unwrap_chain
 
   // Wide enough for every term of the rule
   localparam int unsigned REF_W = 24;
-  localparam int unsigned ADV_LOG2_MAX = 8;
 
   typedef logic signed [REF_W-1:0] wide_t;
 

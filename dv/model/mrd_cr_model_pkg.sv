@@ -409,8 +409,6 @@ package mrd_cr_model_pkg;
 
   // Unwrap
 
-  localparam int ADV_LOG2_MAX = 8;
-
   // Low 14 bits read as a signed number
   function automatic int wrap_advance(longint v);
     return int'(((v + 8192) & 16383) - 8192);
@@ -494,7 +492,7 @@ package mrd_cr_model_pkg;
                                  ((batch_sum + ((longint'(1) << batch_log2) >> 1)) >>> batch_log2));
           batch_sum = 0;
           batch_count = 0;
-          if (batch_log2 < ADV_LOG2_MAX) batch_log2++;
+          if (batch_log2 < int'(ADV_LOG2_MAX)) batch_log2++;
         end
       end
       phi_last = phi_new;

@@ -19,6 +19,7 @@ RING_POWER = {RING_INNER: 2.0 * QAM_S**2, RING_OUTER: 18.0 * QAM_S**2}
 QPSK_POWER = 10.0 * QAM_S**2
 ANGLE_UNIT = 2.0 * math.pi / 65536.0
 VOTE_LEN = 1023
+# ADV_LOG2_MAX of rtl/common/mrd_pkg.sv
 ADV_LOG2_MAX = 8
 # NCO frequency change per block beyond which the advance restarts from one pair, turns per symbol
 FREQ_FAR = 8192.0 / 2**22

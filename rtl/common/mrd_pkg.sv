@@ -46,6 +46,9 @@ package mrd_pkg;
   localparam int signed ANGLE_QUARTER = 16384;
   localparam int signed ANGLE_EIGHTH = 8192;
 
+  // Largest batch of the unwrap advance, 2^ADV_LOG2_MAX pairs
+  localparam int unsigned ADV_LOG2_MAX = 8;
+
   // NCO phase and frequency, turns per symbol scaled by 2^NCO_W
   localparam int unsigned NCO_W = 24;
   localparam int unsigned NCO_APPLY_DELAY = 4;

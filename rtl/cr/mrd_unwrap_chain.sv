@@ -35,7 +35,6 @@ module mrd_unwrap_chain
   localparam int unsigned WIDE_W = ANGLE_W + 3;
   localparam int unsigned AHEAD_W = ANGLE_W + 1;
   localparam int unsigned ADVANCE_W = ANGLE_W - 2;
-  localparam int unsigned ADV_LOG2_MAX = 8;
   localparam int unsigned SUM_W = ADVANCE_W + ADV_LOG2_MAX;
   localparam int unsigned PAIRS_W = ADV_LOG2_MAX;
   localparam int unsigned LOG2_W = $clog2(ADV_LOG2_MAX + 1);
