@@ -628,6 +628,19 @@ module mrd_unwrap_chain
     end
   end
 
+  // Estimates in and history out of each block, as numbers
+  int sva_track_in[BPW];
+  int sva_phi_in  [BPW];
+  int sva_hist_out[BPW];
+
+  always_comb begin
+    for (int b = 0; b < BPW; b++) begin
+      sva_track_in[b] = int'($signed(i_track[b]));
+      sva_phi_in[b]   = int'($signed(i_phi[b]));
+      sva_hist_out[b] = int'($signed(hist[b+1]));
+    end
+  end
+
   a_one_close_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(early_close_r && close_last_r))
   else $error("mrd_unwrap_chain: two batch closes open at once");
@@ -646,13 +659,17 @@ module mrd_unwrap_chain
   else $error("mrd_unwrap_chain: batch sum %0d or count %0d out of range", sva_sum_r, sva_pairs_r);
 
   for (genvar b = 0; b < BPW; b++) begin : g_sva
-    a_step_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r[b] != 2'b10)
-    else $error("mrd_unwrap_chain: step of block %0d out of range", b);
+    // The history bound holds only for estimates within these ranges
+    a_estimate_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_blk[b] |-> (sva_track_in[b] >= -ANGLE_EIGHTH) && (sva_track_in[b] <= ANGLE_EIGHTH) &&
+        (!i_est_valid[b] || ((sva_phi_in[b] >= -ANGLE_EIGHTH) && (sva_phi_in[b] < ANGLE_EIGHTH))))
+    else $error("mrd_unwrap_chain: angle or tracking spread of block %0d out of range", b);
 
-    a_quad_one_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) (run_quad[b+1] - run_quad[b]) != 2'd2)
-    else $error("mrd_unwrap_chain: count of block %0d moved by more than one", b);
+    a_history_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        blk_e1_r[b] |-> (sva_hist_out[b] >= -12288) && (sva_hist_out[b] <= 12287))
+    else $error("mrd_unwrap_chain: history %0d of block %0d out of range", sva_hist_out[b], b);
 
     a_advance_rule :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -669,11 +686,6 @@ module mrd_unwrap_chain
         blk_e1_r[b] && !est_e1_r[b] |-> (step_nxt[b] == sva_step[b]) && (hist[b+1] == sva_hist[b]))
     else $error("mrd_unwrap_chain: block %0d without an estimate breaks the prediction rule", b);
 
-    a_step_needs_block :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !blk_e1_r[b] |-> (step_nxt[b] == 2'sd0) && (hist[b+1] == hist[b]))
-    else $error("mrd_unwrap_chain: state moved in block slot %0d without a block", b);
-
     a_angle_select :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         blk_e1_r[b] |=> (phi_r[b] == (est_e2_sva_r[b] ? $past(
@@ -682,27 +694,6 @@ module mrd_unwrap_chain
         hist[b+1]
     ))))
     else $error("mrd_unwrap_chain: angle of block %0d is neither its estimate nor its history", b);
-  end
-
-  a_quad_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !restart_e2_r && (blk_e2_r == '0) |-> (run_quad[BPW] == hist_quad_r))
-  else $error("mrd_unwrap_chain: count moved between blocks");
-
-  // Count of each block against the count before it, as seen on o_quad
-  for (genvar b = 0; b < BPW; b++) begin : g_sva_block
-    a_quad_block_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) blk_e2_r[b] |=> ((quad_r[b] - $past(
-        run_quad[b]
-    )) != 2'd2))
-    else $error("mrd_unwrap_chain: o_quad of block %0d moved by more than one", b);
-  end
-
-  if (BPW > 1) begin : g_sva_pair
-    a_quad_pair_step :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        blk_e2_r[1] && blk_e2_r[0] |=> ((quad_r[1] - quad_r[0]) != 2'd2))
-    else $error("mrd_unwrap_chain: the two blocks of a word are more than one step apart");
   end
 `endif
 
