@@ -375,7 +375,11 @@ that rounded change lies outside ``[-8192, 8191]``. For a smaller change
 :math:`\delta - Δ` is the advance at the new frequency, modulo a quarter
 turn like the SBPS angle, so the prediction needs no new pair. The step
 into the flagged block mixes the two frequencies and is not used (the pair
-flag is cleared). The open batch is kept across such a flag, because the
+flag is cleared). On the symbol grid the flagged block's own advance moves by
+63/128 of ``Δ`` rather than half, because symbol 0 of the flagged block is
+still reached by an ``F_old`` increment and its middle lies 31.5 increments
+after the change. The half step is therefore off by ``Δ/128``, at most 64
+units (0.006 rad). The open batch is kept across such a flag, because the
 advance and the carrier both move by ``Δ``, so an innovation before the flag
 and one after it measure the same error of the advance. This matters when
 flags come more often than a full batch closes. With PARALLEL 16,
@@ -383,12 +387,12 @@ flags come more often than a full batch closes. With PARALLEL 16,
 blocks, and once more than about 14% of the words are invalid these hold
 fewer than 256 pairs. If every flag cleared the batch, no batch would close
 any more and the advance would keep the drift of the line between flags for
-good. A far change (an eighth of a
-turn per block or more, a change of the NCO frequency beyond about 1.95e-3
-turn per symbol) comes from acquisition, a restart or a manual write far
-from the line's offset, where the old advance can be noise, so the batches
-start again from one pair. For such a change the half step of the flagged
-block is not half the true change either. A restart keeps the advance, its
+good. A far change (an eighth of a turn per block or more, a change of the
+NCO frequency beyond about 1.95e-3 turn per symbol) comes from acquisition,
+a restart or a manual write far from the line's offset, where the old
+advance can be noise, so the batches start again from one pair. For such a
+change the half step of the flagged block is not half the true change
+either. A restart keeps the advance, its
 batch, the last angle and the pair flag, because the carrier runs on
 through it. When the restart also sets the NCO to zero (``NCO_CTRL.MANUAL``
 clear), that block is flagged and the flag acts as above.
@@ -404,6 +408,13 @@ predicted from the history and the advance::
   k    = (k + step) mod 4
   φh   = a - 16384*step
   θp   = θt
+
+The prediction takes :math:`\delta_b` at every ``b``, while ``D2`` leaves it
+out below ``b = 2``. A predicted block has no angle of its own, so the
+advance is all it has, and right after a far change the old advance moved by
+the NCO's step is still exact for the part of the step that the NCO made.
+``D2`` has the block's angle and only needs the advance as a correction, so
+it does without one that rests on a single pair.
 
 Sections
 ~~~~~~~~
