@@ -693,11 +693,15 @@ module tb_mrd_unwrap;
       // Invalid words, planned in advance segments
       side_in.valid = gaps.next_valid();
       for (int b = 0; b < int'(BPW); b++) begin
-        if (blocks_now[b].kind == SEGMENT_DRIFT_ADVANCE || blocks_now[b].kind == SEGMENT_NEAR_FLAGS) begin
+        if (blocks_now[b].kind == SEGMENT_DRIFT_ADVANCE) begin
           side_in.valid = 1'b1;
           for (int v = 0; v < int'(BPW); v++) side_in.valid &= blocks_now[v].planned_valid;
         end
       end
+
+      // One draw per word at 128, so that a quarter of the blocks go without
+      // an estimate at every PARALLEL
+      if (near_mode) side_in.valid = blocks_now[BPW-1].planned_valid;
 
       for (int k = 0; k < int'(PARALLEL); k++) begin
         automatic int b = k / BLOCK_LEN;
