@@ -241,9 +241,11 @@ module tb_mrd_unwrap;
 
   function automatic bit new_segment();
     int pick = int'($urandom_range(99));
-    if (segments_done < 6)
+    // Two fill and two advance segments on every seed, for their coverage minimums
+    if (segments_done < 8)
       pick = (segments_done == 0) ? 35 : (segments_done == 1) ? 50 :
-          (segments_done == 2) ? 0 : (segments_done == 3) ? 90 : (segments_done == 4) ? 60 : 70;
+          (segments_done == 2) ? 0 : (segments_done == 3) ? 90 :
+          (segments_done % 2 == 0) ? 60 : 70;
     segments_done++;
     segment_kind = (pick < 30) ? SEGMENT_MODEL : (pick < 42) ? SEGMENT_DRIFT_UP :
         (pick < 54) ? SEGMENT_DRIFT_DOWN : (pick < 66) ? SEGMENT_DRIFT_FILL :
@@ -267,6 +269,7 @@ module tb_mrd_unwrap;
 
       // Drift while the spread average fills, so without a tracking spread
       SEGMENT_DRIFT_FILL: begin
+        segment_left = 40 + int'($urandom_range(40));
         segment_slope = 2.0 * PI * DRIFT * ((segments_seen[SEGMENT_DRIFT_FILL] % 2 == 1) ? 1.0 : -1.0);
         segment_sigma = 0.0;
       end
@@ -332,8 +335,8 @@ module tb_mrd_unwrap;
 
     // Planned gaps of an advance segment: none until the advance has settled,
     // then runs of one to three blocks without an estimate. Right after the
-    // new frequency in the middle, the block with the flag and up to two
-    // after it may go without an estimate as well.
+    // new frequency in the middle, two or three of the block with the flag
+    // and the two after it go without an estimate as well.
     blk.planned_valid = 1'b1;
     if (blk.kind == SEGMENT_DRIFT_ADVANCE) begin
       if (segment_block >= segment_turn && !segment_turned && may_flag) begin
@@ -346,8 +349,8 @@ module tb_mrd_unwrap;
         blk.planned_valid = 1'b0;
         gap_left--;
       end else if (since_new == 0 && segment_block > 0) begin
-        gap_left = int'($urandom_range(2));
         blk.planned_valid = ($urandom_range(2) != 0);
+        gap_left = blk.planned_valid ? 2 : 1 + int'($urandom_range(1));
       end else if (since_new >= ADVANCE_SETTLE) begin
         if (gap_left > 0) begin
           blk.planned_valid = 1'b0;
