@@ -409,8 +409,6 @@ package mrd_cr_model_pkg;
 
   // Unwrap
 
-  localparam int ADV_LOG2_MAX = 8;
-
   // Low 14 bits read as a signed number
   function automatic int wrap_advance(longint v);
     return int'(((v + 8192) & 16383) - 8192);
@@ -453,8 +451,8 @@ package mrd_cr_model_pkg;
       pair        = 0;
     endfunction
 
-    // A restart keeps the advance and its batch, because the frequency in
-    // force stays
+    // A restart keeps the advance and its batch, because the carrier runs on
+    // through it
     function void restart();
       history    = 0;
       track_prev = 0;
@@ -465,13 +463,17 @@ package mrd_cr_model_pkg;
       theta      = 0;
     endfunction
 
-    // New frequency: carry the advance across by the NCO step
+    // New frequency: carry the advance across by the NCO step. A near flag
+    // keeps the open batch, because the advance and the carrier move by the
+    // same step and the innovations before and after it measure one error.
     function void advance_flag(int freq_step, bit freq_far);
       advance = wrap_advance(longint'(advance) - longint'(freq_step));
-      batch_sum = 0;
-      batch_count = 0;
       pair = 0;
-      if (freq_far) batch_log2 = 0;
+      if (freq_far) begin
+        batch_sum   = 0;
+        batch_count = 0;
+        batch_log2  = 0;
+      end
     endfunction
 
     // Batch of innovations after the block's comparison or prediction
@@ -490,7 +492,7 @@ package mrd_cr_model_pkg;
                                  ((batch_sum + ((longint'(1) << batch_log2) >> 1)) >>> batch_log2));
           batch_sum = 0;
           batch_count = 0;
-          if (batch_log2 < ADV_LOG2_MAX) batch_log2++;
+          if (batch_log2 < int'(ADV_LOG2_MAX)) batch_log2++;
         end
       end
       phi_last = phi_new;

@@ -19,6 +19,7 @@ RING_POWER = {RING_INNER: 2.0 * QAM_S**2, RING_OUTER: 18.0 * QAM_S**2}
 QPSK_POWER = 10.0 * QAM_S**2
 ANGLE_UNIT = 2.0 * math.pi / 65536.0
 VOTE_LEN = 1023
+# ADV_LOG2_MAX of rtl/common/mrd_pkg.sv
 ADV_LOG2_MAX = 8
 # NCO frequency change per block beyond which the advance restarts from one pair, turns per symbol
 FREQ_FAR = 8192.0 / 2**22
@@ -220,15 +221,15 @@ def unwrap(phi, theta, track, valid, clear, blocks, cfgs, freq_step=None, freq_f
     for b in range(nblocks):
         # New frequency: the advance moves by the NCO step, and by half of it
         # for the flagged block, whose step from the block before is half at
-        # the old frequency
+        # the old frequency. Only a far flag drops the open batch.
         own_advance = advance
         if clear[b]:
             own_advance = wrap_quarter(advance - freq_step[b] / 2.0)
             advance = wrap_quarter(advance - freq_step[b])
-            batch_sum = 0.0
-            batch_count = 0
             pair = False
             if freq_far[b]:
+                batch_sum = 0.0
+                batch_count = 0
                 batch_log2 = 0
 
         if valid[b]:
