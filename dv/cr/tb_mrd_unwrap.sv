@@ -455,9 +455,6 @@ module tb_mrd_unwrap;
 
   // Checks
   task automatic check_outputs();
-    // Batches that close at full size, for coverage only
-    if (rst_n && (dut.u_chain_x.close_full != '0 || dut.u_chain_y.close_full != '0)) batch_full++;
-
     if (words_due.exists(now)) begin
       word_entry e = words_due[now];
       words_due.delete(now);
@@ -930,6 +927,7 @@ module tb_mrd_unwrap;
     if (due < now) fail($sformatf("step due in cycle %0d never compared", due));
 
     // Coverage
+    batch_full = model.unwrap[0].closes_full + model.unwrap[1].closes_full;
     for (int s = 0; s < 5; s++)
     if (sections_seen[s] == 0) fail($sformatf("SECTIONS %0d not exercised", s));
     if (near_mode) begin

@@ -428,6 +428,9 @@ package mrd_cr_model_pkg;
     int phi_last;
     bit pair;
 
+    // Batches closed at the largest size, kept through resets, for coverage
+    int closes_full = 0;
+
     // Last block: its step, D2 or the prediction a, the advance and batch
     // exponent it took, and the angle and spread its sections are turned by
     int step;
@@ -492,6 +495,7 @@ package mrd_cr_model_pkg;
                                  ((batch_sum + ((longint'(1) << batch_log2) >> 1)) >>> batch_log2));
           batch_sum = 0;
           batch_count = 0;
+          if (batch_log2 == int'(ADV_LOG2_MAX)) closes_full++;
           if (batch_log2 < int'(ADV_LOG2_MAX)) batch_log2++;
         end
       end
