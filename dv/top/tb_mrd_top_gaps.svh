@@ -110,6 +110,7 @@ task automatic test_gap_offset();
   for (int phase = GAPS_RANDOM; phase <= GAPS_TWO_IN_64; phase++)
     if (gaps_phase_words[phase] == 0)
       fail($sformatf("no invalid word with pattern %s", names[phase]));
+  $display("%0d wrong decisions, %0d bit errors", fec.symbol_errors, fec.bit_errors);
   check_checker(1'b1);
   if (fec.bit_errors != 0)
     fail($sformatf("%0d bit errors in valid words around gaps", fec.bit_errors));
