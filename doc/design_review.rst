@@ -796,6 +796,50 @@ reviewer who had not written it, with NumPy checks of the figures.
      - medium (text)
      - Corrected in :doc:`carrier_recovery` and :doc:`architecture`.
      - None needed.
+   * - N6
+     - A review of the RTL against the text found that every new-frequency
+       flag emptied the open batch of the advance. With flags less than 256
+       pairs apart (an estimate every 830 blocks at 16 with
+       ``FEST.INTERVAL_US`` 8 and more than about 14% invalid words) no
+       batch closed, and the drift that no flag describes stayed in the
+       advance. A unit run with a flag every 80 to 120 blocks, a drifting
+       residual, 25% blocks without an estimate and SBPS noise slipped 2,719
+       times.
+     - high
+     - A near flag keeps the open batch, because the advance and the
+       carrier move by the same step. A far flag still empties it and
+       restarts the batch size.
+     - ``cr_unwrap_near_flags_p16``, ``cr_unwrap_near_flags_p128``, the
+       proof ``mrd_unwrap_chain:p16`` against the new rule.
+   * - N7
+     - The same review: the NCO's block position counter assumes that the
+       NCO latency spans whole blocks, and six assertions of the unwrap
+       chain restated its logic and could not fail.
+     - low
+     - An elaboration check of the latency in mrd_nco_sched. The six
+       assertions gave way to the bound of the history and of the estimates
+       it rests on.
+     - Elaboration of mrd_nco at every ``PARALLEL`` of the lint and elab
+       jobs.
+   * - N8
+     - The same review: the half step of a far flag comes from the 14-bit
+       ``freq_step``, so for a change beyond half the range it can be a
+       whole eighth of a turn off. Only a flagged far block without an
+       estimate is predicted with it.
+     - low
+     - Not fixed. Listed in the README's known issues.
+     - None.
+   * - N9
+     - Random invalid words at 26 dB with 0.5 MHz in 16QAM: blocks without
+       an estimate err about twice as often as a prediction from the last
+       block's own angle with the true advance, because the history keeps
+       half of the walk that the prediction before it missed
+       (:doc:`carrier_recovery`, Blocks without an estimate).
+     - medium
+     - Not fixed. A prediction from the last block's own angle halves the
+       errors in the floating-point model and is not in the RTL. Listed in
+       the README's known issues.
+     - ``top_16qam_sweep_gaps`` (known).
 
 Sign-off review
 ---------------

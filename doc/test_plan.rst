@@ -26,7 +26,7 @@ listed in the README.
        Verible formatting of ``rtl/`` and ``dv/``.
      - yes
    * - ``make test``
-     - The 273 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
+     - The 278 tests of ``dv/tests/list``: the unit tests, mostly at 16 and
        128, and the top level at 16 and its short runs at 128.
      - yes
    * - ``make coverage-report``
@@ -50,7 +50,7 @@ listed in the README.
        change is equivalent.
      - yes
    * - ``make test-long``
-     - The 223 entries of ``dv/tests/list_long``: the top level at 32 and
+     - The 225 entries of ``dv/tests/list_long``: the top level at 32 and
        64, the rest of the top-level tests at 128, the long runs of the
        adaptation loop at 128, the unit tests at 64,
        the long settings sweeps, adaptation at other clock offsets, the
@@ -474,8 +474,9 @@ list). With ``+SCOREBOARD=1`` every decision word must equal the model's.
 On this RTL the four runs at 16 pass (BER 1.90e-3 and 1.98e-3 in QPSK
 against 2.58e-3, 8.03e-3 and 8.13e-3 in 16QAM against 9.88e-3, 25 to
 111 CPU s). On the RTL before the batch advance they turned an output
-inside the refills (:doc:`design_review`, X10). The two runs at 128 have not
-been made on this RTL and stay marked known.
+inside the refills (:doc:`design_review`, X10). The two runs at 128 of
+``dv/tests/list_long`` pass on this RTL (BER 1.58e-3 in QPSK against
+2.45e-3 and 5.45e-3 in 16QAM against 8.70e-3, 30 and 38 CPU s at -Os).
 
 The run tests (``tb_mrd_top_runs.svh``) start as the gap-fill tests do, with
 the line offset given by ``+LINE_FREQ`` and ``NCO_FREQ`` set to the same
@@ -1623,10 +1624,13 @@ earlier build. Each is also a line of the known issues in the README.
    * - carrier recovery
      - Runs of blocks without an estimate with laser phase noise outside the
        refills, and after a change of the residual that no new-frequency
-       flag marks. ``top_gap_refill_*_p128`` have not been run on this RTL.
-       ``top_16qam_sweep_gaps`` of ``dv/tests/list_long`` stays known for
-       errors at the steps with ``AVG_LOG2`` 3 and 5 whose cause has not
-       been traced. ``top_16qam_latency_dfts`` and
+       flag marks, and runs right after reset or a far new frequency, while
+       the advance rests on a single step or none (``cr_unwrap_far_gap_p16``
+       and ``cr_unwrap_reset_gap_p32`` of ``dv/tests/list_long``, known).
+       ``top_16qam_sweep_gaps`` of ``dv/tests/list_long`` stays known,
+       because its step bound has no term for the errors of blocks
+       predicted across invalid words with laser phase noise
+       (:doc:`design_review`, N9). ``top_16qam_latency_dfts`` and
        ``top_16qam_latency_fest`` stay known for the false SBPS minimum of
        16QAM at WINDOW 8. All three give decisions equal to the model.
    * - unwrap chain proof at 128
