@@ -1242,6 +1242,78 @@ module tb_mrd_top;
     if (fec.bit_errors != 0) fail($sformatf("%0d bit errors", fec.bit_errors));
   endtask
 
+  // Slip bookkeeping of the settings sweep
+  int unsigned sweep_slips_read;
+  int unsigned sweep_lol_read;
+  int unsigned sweep_pilot_read;
+  longint sweep_onsets_read;
+  int unsigned sweep_known_slips;
+  int unsigned sweep_known_lol;
+  longint sweep_known_onsets;
+
+  // Slips, losses of lock and unforced rotations since the last call. Next to a
+  // 16QAM window of 8 they are the known false SBPS minimum, so they are counted
+  // apart and printed, and anywhere else they fail the test.
+  task automatic sweep_span(string label, bit known);
+    int unsigned slips_x, slips_y, pilot_err, lol, slips, losses;
+    longint onsets;
+    read_counters(slips_x, slips_y, pilot_err, lol);
+    slips = slips_x + slips_y - sweep_slips_read;
+    losses = lol - sweep_lol_read;
+    onsets = fec.unforced_onsets - sweep_onsets_read;
+    sweep_slips_read = slips_x + slips_y;
+    sweep_lol_read = lol;
+    sweep_pilot_read = pilot_err;
+    sweep_onsets_read = fec.unforced_onsets;
+    if (slips == 0 && losses == 0 && onsets == 0) return;
+    if (known) begin
+      sweep_known_slips += slips;
+      sweep_known_lol += losses;
+      sweep_known_onsets += onsets;
+      $display(
+          "cycle %0d: %s: %0d slips, %0d losses of lock, %0d unforced rotations (16QAM, window of 8, known)",
+          cycle, label, slips, losses, onsets);
+    end else
+      fail($sformatf(
+           "%s: %0d slips (SLIPS %0d/%0d), %0d losses of lock, %0d unforced rotations",
+           label,
+           slips,
+           slips_x,
+           slips_y,
+           losses,
+           onsets
+           ));
+  endtask
+
+  // Settings far from the defaults (one section, a wide deadzone, four stages)
+  // cost several dB at a residual frequency, so a step is allowed the AWGN
+  // errors of a 6 dB lower SNR plus four sigma
+  function automatic real sweep_allowance(longint bits);
+    real allowed;
+    allowed = awgn_ber(format == FMT_16QAM, snr_db - 6.0) * real'(bits);
+    return allowed + 4.0 * $sqrt(allowed);
+  endfunction
+
+  // Errors between two steps (the tail of one, the commit and the settling
+  // frame of the next) against the same allowance, except next to a 16QAM
+  // window of 8, whose decisions are held to the model only. The commit is
+  // seen late through STATUS, so the switch cannot be placed more closely.
+  function automatic void sweep_between(string label, longint errors, longint bits, bit known);
+    real allowed;
+    allowed = sweep_allowance(bits);
+    if (errors != 0)
+      $display(
+          "%s: %0d bit errors over %0d bits%s",
+          label,
+          errors,
+          bits,
+          known ? " (next to 16QAM, window of 8)" : ""
+      );
+    if (!known && real'(errors) > allowed)
+      fail($sformatf("%s: %0d bit errors (%.1f allowed) over %0d bits", label, errors, allowed, bits
+           ));
+  endfunction
+
   // Shadow settings changed under traffic, a lap of shuffled values per field
   task automatic test_sweep();
     localparam int FIELDS = 6;
@@ -1257,12 +1329,24 @@ module tb_mrd_top;
     logic [12:0] deadzone;
     longint start;
     string text;
-    bit ok, matched, model_only;
+    bit ok, matched, model_only, last_model_only;
     longint errors_before, onsets_before, step_errors, step_onsets, bits_before;
+    longint first_input, last_input, gapped_left, errors_after, bits_after, between_errors;
     real step_bits, allowed;
     int unsigned loose_steps;
 
     loose_steps = 0;
+    last_model_only = 1'b0;
+    errors_after = 0;
+    bits_after = 0;
+    between_errors = 0;
+    sweep_slips_read = 0;
+    sweep_lol_read = 0;
+    sweep_pilot_read = 0;
+    sweep_onsets_read = 0;
+    sweep_known_slips = 0;
+    sweep_known_lol = 0;
+    sweep_known_onsets = 0;
     names = '{"STAGES", "WINDOW", "AVG_LOG2", "RING_L", "SECTIONS", "JOINT_POL"};
     values[0] = '{4, 5, 6, 7};
     values[1] = '{0, 1, 2};
@@ -1351,17 +1435,34 @@ module tb_mrd_top;
       model_only = format == FMT_16QAM && pick[1] == 0;
       run_symbols(FRAME_LEN, 1'b1);
       clear_content_lag();
-      errors_before = fec.bit_errors;
-      bits_before = fec.compared_bits;
-      onsets_before = fec.unforced_onsets;
       fec.lag_scan = 1'b1;
       valid_probability = sweep_gaps ? 0.9 : 1.0;
-      run_symbols(2 * FRAME_LEN, 1'b1);
+      first_input = cycle + 1;
+
+      // The step counts the decisions of its own input, from the first gapped
+      // word to a frame past the last, because at 128 the gaps are barely
+      // longer than L and later errors of the gaps would land between steps
+      wait_cycles(first_input + longint'(SPEC_LATENCY) - 1 - cycle);
+      errors_before = fec.bit_errors;
+      bits_before   = fec.compared_bits;
+      onsets_before = fec.unforced_onsets;
+      sweep_between($sformatf("before step %0d", step), errors_before - errors_after,
+                    bits_before - bits_after, model_only || last_model_only);
+      between_errors += errors_before - errors_after;
+      sweep_span($sformatf("before step %0d", step), model_only || last_model_only);
+      gapped_left = longint'(2 * FRAME_LEN) - (cycle - first_input + 1) * longint'(PARALLEL);
+      if (gapped_left > 0) run_symbols(gapped_left, 1'b1);
       valid_probability = 1.0;
+      last_input = cycle;
       fec.lag_scan = 1'b0;
       check_content_lag($sformatf("step %0d", step), model_only ? 0.0 : 0.99);
-      step_errors = fec.bit_errors - errors_before;
-      step_onsets = fec.unforced_onsets - onsets_before;
+      wait_cycles(last_input + longint'(SPEC_LATENCY + FRAME_WORDS) - cycle);
+      errors_after = fec.bit_errors;
+      bits_after   = fec.compared_bits;
+      step_errors  = errors_after - errors_before;
+      step_onsets  = fec.unforced_onsets - onsets_before;
+      sweep_span($sformatf("step %0d", step), model_only);
+      last_model_only = model_only;
       if (step_errors != 0 || step_onsets != 0)
         $display(
             "step %0d: %0d bit errors, %0d unforced rotations%s",
@@ -1370,24 +1471,28 @@ module tb_mrd_top;
             step_onsets,
             model_only ? " (16QAM, window of 8)" : ""
         );
-      // Settings far from the defaults (one section, a wide deadzone, four
-      // stages) cost several dB at a residual frequency, so a step is allowed
-      // the AWGN errors of a 6 dB lower SNR plus four sigma
-      step_bits = real'(fec.compared_bits - bits_before);
-      allowed   = awgn_ber(format == FMT_16QAM, snr_db - 6.0) * step_bits;
-      allowed += 4.0 * $sqrt(allowed);
+      step_bits = real'(bits_after - bits_before);
+      allowed   = sweep_allowance(bits_after - bits_before);
       if (model_only) loose_steps++;
-      else if (step_onsets != 0 || real'(step_errors) > allowed)
+      else if (real'(step_errors) > allowed)
         fail($sformatf(
-             "step %0d: %0d bit errors (%.1f allowed), %0d unforced rotations",
+             "step %0d: %0d bit errors (%.1f allowed) over %0.0f bits",
              step,
              step_errors,
              allowed,
-             step_onsets
+             step_bits
              ));
     end
     run_symbols(FRAME_LEN, 1'b1);
     fec.disarm();
+    sweep_span("after the last step", last_model_only);
+    sweep_between("after the last step", fec.bit_errors - errors_after,
+                  fec.compared_bits - bits_after, last_model_only);
+    between_errors += fec.bit_errors - errors_after;
+    $display(
+        "%0d steps of 16QAM at a window of 8 held to the model: %0d slips, %0d losses of lock, %0d unforced rotations",
+        loose_steps, sweep_known_slips, sweep_known_lol, sweep_known_onsets);
+    $display("%0d bit errors outside the steps, PILOT_ERR %0d", between_errors, sweep_pilot_read);
 
     // Frame marks, pilots, valid and symbol order hold in every step
     if (fec.valid_errors != 0) fail($sformatf("%0d o_dec_valid errors", fec.valid_errors));
@@ -1395,11 +1500,6 @@ module tb_mrd_top;
     if (fec.pilot_errors != 0) fail($sformatf("%0d pilot slot errors", fec.pilot_errors));
     if (fec.shift_events != 0)
       fail($sformatf("%0d lost or duplicated symbol events", fec.shift_events));
-    if (loose_steps == 0) begin
-      if (fec.unforced_onsets != 0)
-        fail($sformatf("%0d unforced quadrant slips", fec.unforced_onsets));
-      expect_quiet_counters(1'b1);
-    end
 
     // Values hit
     for (int f = 0; f < FIELDS; f++) begin
