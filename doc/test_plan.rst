@@ -56,7 +56,7 @@ listed in the README.
        the long settings sweeps, adaptation at other clock offsets, the
        frequency acquisition sweep, the refill gap runs of the other sign
        at 16, and the entries of ``make slip-fest`` and
-       ``make false-lock``. Six entries are marked known.
+       ``make false-lock``. Seven entries are marked known.
      - no
    * - ``make ber``, ``make slip``, ``make slip-fest``, ``make false-lock``
      - The long runs of 2^20 and 2^22 symbols (Long runs below), at 16 and
@@ -268,6 +268,11 @@ random, bursts of 7, one in 29 and two in 64, random samples on the invalid
 words, no decision error allowed), the same gaps in the refill of the spread
 average (``top_gap_fill_*``, below), and a settings sweep that commits random SBPS, SPREAD and
 MODE values under traffic until every value of every field has been used.
+Each step of the sweep is charged with the decisions of its own input, from
+its first gapped word to its last one plus the latency and a frame, and
+SLIPS, LOL_COUNT and the checker's rotations are read at every step. A
+WINDOW 8 step of 16QAM and the words next to it are checked against the
+model only, and their slips are counted apart.
 The plant's transmitter runs on its own clock, and its ADC samples the
 band-limited line at the phase that ``o_pi_code`` steers. Further groups run
 acquisition from the centre-spike taps with the adaptation and the timing
@@ -984,8 +989,9 @@ README gives results at 128 for the adaptation runs, both bring-ups, the
 sequencer and valid-gap runs and the slip runs with the estimator, all
 from earlier trees. It gives none for ``top_fest_floor_p128``,
 ``top_fest_split_p128``, ``top_fest_drift_p128``, ``top_fest_latency_p128``, the
-``top_fest_acquire_*_p128`` runs, ``top_jones_p128``, ``top_apb_p128``, the
-sweeps or the bit-exact runs at 128.
+``top_fest_acquire_*_p128`` runs, ``top_jones_p128``, ``top_apb_p128`` or
+the bit-exact runs at 128. The sweeps at 16 and 128 ran on this RTL, and
+``top_16qam_sweep_gaps`` and ``top_16qam_sweep_long_p128`` are known (README).
 
 Long runs
 ---------
@@ -1663,7 +1669,7 @@ earlier build. Each is also a line of the known issues in the README.
      - The top level at 16 is too large to synthesize here, so each unit's
        netlist at 16 is run against its own unit test and from X instead.
        ``make netlist-test`` and ``make netlist-x`` passed for every unit,
-       only mrd_ctl of them on this RTL (README, Results).
+       for seven of them on this RTL (README, Results).
        The whole netlist of mrd_sbps does not fit one Verilator build (we
        stopped the hierarchical build at 6 GB), so we run ``cr_sbps_p16``
        on it in two parts. The first takes the stage rotations from the
