@@ -51,12 +51,14 @@ to end at every `PARALLEL`: top-level tests at 16 and 128 in CI, and at 32,
 64 and the rest of 128 in `make test-long`. The bring-up sequence of the
 requirements (a few register writes, `CTRL.ACQUIRE`, a poll of
 `STATUS.LOCK`) reaches lock from the centre-spike taps with every plant
-impairment on, in both formats, at 16 and at 128.
-Release 1.0 is not declared. Sign-off is not complete: every unit meets
-the port budgets in `make synth` at 128 and every layout at 16 of the table
-meets at both corners, but the layout of `mrd_unwrap_slice` has not been
-made on this RTL (Results). Gaps of invalid words can still leave the
-quadrant count a quarter turn off in the cases of the known issues.
+impairment on, in both formats, at 16 and at 128 (at 128 on earlier
+trees, Results).
+Every unit meets the port budgets in `make synth` at 128, and every layout
+at 16 of the table holds this tree's logic and meets setup and hold at both
+corners with no DRC violation (Results). Release 1.0 is not declared,
+because runs of invalid words with laser phase noise, or right after reset
+or a far new frequency, can still leave the quadrant count a quarter turn
+off, and 16QAM at WINDOW 8 can take a false minimum (known issues).
 `doc/test_plan.rst` says which checks run where and what is not tested.
 
 ## Build and test
@@ -220,13 +222,13 @@ its own routed tree (`syn/pnr_sta.tcl`). Slack in ps, with the number of
 violating endpoints in parentheses. Every layout below has no router DRC
 violation and every net routed. Every row was laid out under the present `syn/constraint.sdc`
 and flow settings: mrd_ctl, `mrd_fest_slice` and `mrd_spread_slice` on
-commit 6e33c9b, `mrd_unwrap_slice` on 3ad5f6f, `mrd_pilot_slice` on
-6ee3aaa, mrd_ted on d60daaf, and the other rows on earlier commits, in each case
-with the files of those units and the flow settings of this tree (the
-sideband type aside, see Synthesis). The reports of
-`mrd_eqad_step` were not kept, so its area is not recorded. The layout of
-`mrd_unwrap_slice` was made on the unwrap chain before its batch advance,
-and has not yet been made on this RTL.
+commit 6e33c9b, `mrd_pilot_slice` on 027ced4, mrd_ted on d60daaf,
+`mrd_unwrap_slice` on 3b1fa9d, and the other rows on earlier commits. In
+each case the files of the modules in the layout are this tree's, and the
+package differs only in constants and sideband fields that those modules
+do not use, so every layout holds this tree's logic. The flow settings are
+this tree's. The reports of `mrd_eqad_step` were not kept, so its area is
+not recorded.
 
 | Unit | Laid out | Cells | Area (µm²) | Utilization | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---:|---:|---:|---:|---:|---:|---:|
@@ -241,27 +243,27 @@ and has not yet been made on this RTL.
 | mrd_eq | `mrd_eq_slice`, one complex filter of one output slot | 44,289 | 5,588 | 43% | +587.0 (0) | +891.9 (0) | +89.3 (0) | +15.7 (0) |
 | mrd_spread | `mrd_spread_slice`, one fourth-power pipeline of the sample stage (`mrd_spread_pow4` with its inputs registered) | 10,009 | 1,208 | 42% | +767.9 (0) | +974.1 (0) | +75.8 (0) | +15.7 (0) |
 | mrd_pilot | `mrd_pilot_search`, `PARALLEL` 16, the frame search of one polarization | 9,404 | 1,226 | 46% | +328.1 (0) | +775.7 (0) | +89.0 (0) | +10.6 (0) |
-| mrd_pilot | `mrd_pilot_slice`, `PARALLEL` 16, the format select and slicers of the glue with their inputs registered, core at 30% | 18,997 | 2,122 | 49% | +397.8 (0) | +799.6 (0) | +74.8 (0) | +13.8 (0) |
-| mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 12,193 | 1,400 | 43% | +44.5 (0) | +635.6 (0) | +88.4 (0) | +15.8 (0) |
+| mrd_pilot | `mrd_pilot_slice`, `PARALLEL` 16, the format select and slicers of the glue with their inputs registered, core at 30% | 18,479 | 2,094 | 48% | +500.8 (0) | +849.4 (0) | +81.4 (0) | +15.3 (0) |
+| mrd_unwrap | `mrd_unwrap_slice`, `PARALLEL` 16, quadrant chain and section angles of one polarization | 11,418 | 1,333 | 43% | +42.5 (0) | +635.9 (0) | +88.5 (0) | +11.8 (0) |
 | mrd_ted | whole, `PARALLEL` 16 | 55,716 | 7,006 | 44% | +246.5 (0) | +727.7 (0) | +92.4 (0) | +7.5 (0) |
 
 The flow's own final report, which takes one port latency spanning both
 corners, is more pessimistic than the sign-off above. It shows hold misses
 at the fast corner for mrd_ctl (−1.2 ps), `mrd_fest_slice` (−2.3 ps),
+`mrd_unwrap_slice` (−0.7 ps), `mrd_pilot_slice` (−3.7 ps),
 `mrd_spread_slice` (−1.6 ps), `mrd_eq_slice` (−18.1 ps), `mrd_sbps_slice`
 (−8.9 ps) and `mrd_sbps_rotate_slice` (−5.7 ps), and it was not kept for
 the rows without an area. The hold repair after CTS may use buffers up to
 30% of the instances (70% for `mrd_pilot_slice`, which is mostly registered
 inputs, each padded for hold). mrd_ctl routed in 31 minutes,
 `mrd_fest_slice` in 65 minutes with a peak of 11 GB and `mrd_spread_slice`
-in 29 minutes, `mrd_unwrap_slice` in 18 minutes, `mrd_pilot_slice` in 54
-minutes and mrd_ted in 59 minutes with a peak of 16.4 GB, beside other
-runs. `mrd_pilot_slice` left global routing congested at 40% and at 30%
+in 29 minutes, `mrd_unwrap_slice` in 22 minutes with a peak of 5.6 GB,
+`mrd_pilot_slice` in 34 minutes and mrd_ted in 59 minutes with a peak of
+16.4 GB, beside other runs. `mrd_pilot_slice` left global routing congested at 40% and at 30%
 while its word registers had a port per bit, because each port path is
 padded for hold across the spread of the clock tree. Its wrapper now loads
 them as two chains from one symbol port per polarization
-(`syn/slices/mrd_pilot_slice.sv`), and its flow report shows a hold miss of
-−10.3 ps at the fast corner. Two earlier layouts of mrd_ted missed: setup
+(`syn/slices/mrd_pilot_slice.sv`). Two earlier layouts of mrd_ted missed: setup
 at the slow corner by 12.4 ps from `i_mode` through the adder of the timing
 error, and then by 39.4 ps from `i_mode` through the phase adder of the loop
 filter, with hold at the fast corner by 5.6 ps on 39 input ports. Both
@@ -425,11 +427,11 @@ feature or a known weakness, with its reason.
   at offsets 0 to 30. From offset 31 on, a lost count would show only in
   `STATUS.COMMIT_BUSY`.
 
-- Sign-off under the present port budgets is incomplete. The layout of
-  `mrd_unwrap_slice` has not been made on the unwrap chain with the batch
-  advance (Results). The APB port of the block relies
-  on the SoC driving the bus from registers and capturing PREADY, PRDATA
-  and PSLVERR in registers (`doc/interface.rst`, Ports).
+- The layouts at 16 are of one unit or slice each, flat, so a path across
+  units is timed only against the port budgets, and reset paths into
+  registers are untimed at 128. The APB port of the block relies on the
+  SoC driving the bus from registers and capturing PREADY, PRDATA and
+  PSLVERR in registers (`doc/interface.rst`, Ports).
 - The unwrap chain proof at 128 (`make formal
   FORMAL_JOBS=mrd_unwrap_chain:p128`) did not finish within an hour with the
   pair count of the earlier advance and has not been run on the batch state
