@@ -181,9 +181,7 @@ First review
        slot), mrd_eq (one complex filter), mrd_eqad, mrd_nco, mrd_fest,
        mrd_sbps (the stage-2 rotations of 12 lanes, and the decisions and
        cost sums of one stage slot), mrd_spread, mrd_unwrap and mrd_pilot
-       (the frame search and the glue slicers). The layout of
-       ``mrd_unwrap_slice`` was made on the unwrap chain before its batch
-       advance and has not been made on this RTL.
+       (the frame search and the glue slicers).
    * - R11
      - An exponential spread average needs two chained carry-propagate adds
        per cycle at 128 (about 2.6 ns).
@@ -894,8 +892,7 @@ Sign-off review
        port a registered boundary on the SoC side, and summaries that fail
        on any violation.
      - ``make synth`` (every unit meets at 128), ``make pnr-summary`` (every
-       layout of the README's table laid out under the new constraints,
-       ``mrd_unwrap_slice`` on the RTL before the batch advance),
+       layout of the README's table laid out under the new constraints),
        ``pilot_*``, ``cr_*`` and the top-level commit and preset tests.
    * - G5
      - The reset ports of mrd_ctl qualified the tap requests

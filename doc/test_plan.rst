@@ -362,8 +362,9 @@ The three tests above run at 16 in ``dv/tests/list`` and at 128 with the
 same offsets and seeds in ``dv/tests/list_long``.
 
 All thirteen passed on 259da5a, the merge of the first advance in
-mrd_unwrap, before the batch advance and the NCO's frequency step. No run
-of them on this RTL is recorded. They were run with
+mrd_unwrap, before the batch advance and the NCO's frequency step. On this
+RTL the seven at 16 and ``top_gap_fill_mixed_p128`` run in CI, and the six
+other runs at 128 passed with ``make test-long``. They were run with
 ``make test`` at 16 and for ``top_gap_fill_mixed_p128`` (-O0 build) and
 ``make test-long`` for the other runs at 128 (-Os build). Every run had no
 bit error, no decision off the turn, no scoreboard mismatch, SLIPS 0/0 and
@@ -1703,9 +1704,7 @@ earlier build. Each is also a line of the known issues in the README.
        ASAP7 model, which was checked against the model on every input
        combination.
    * - layout
-     - Sign-off at 16 is not complete. The layout of ``mrd_unwrap_slice``
-       was made on the unwrap chain before its batch advance and has not
-       been made on this RTL. No slice holds the input paths in the glue of
+     - No slice holds the input paths in the glue of
        mrd_fest, and no unit but mrd_ctl and mrd_ted is laid out whole. The
        README's layout table gives the rest.
    * - CI
