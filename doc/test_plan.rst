@@ -363,7 +363,7 @@ same offsets and seeds in ``dv/tests/list_long``.
 
 All thirteen passed on 259da5a, the merge of the first advance in
 mrd_unwrap, before the batch advance and the NCO's frequency step. On this
-RTL the seven at 16 and ``top_gap_fill_mixed_p128`` run in CI, and the six
+RTL the six at 16 and ``top_gap_fill_mixed_p128`` run in CI, and the six
 other runs at 128 passed with ``make test-long``. They were run with
 ``make test`` at 16 and for ``top_gap_fill_mixed_p128`` (-O0 build) and
 ``make test-long`` for the other runs at 128 (-Os build). Every run had no
