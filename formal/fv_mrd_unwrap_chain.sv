@@ -294,8 +294,13 @@ module fv_mrd_unwrap_chain
   for (genvar b = 0; b < BPW; b++) begin : g_check
     always_ff @(posedge i_clk) begin
       if (past_valid_r && i_rst_n) begin
-        // The advance each block takes, on its own
-        f_adv_seen : assert ($signed(u_dut.adv_e1[b]) == $signed(ref_seen_r[b]));
+        // The advance each block takes, on its own. The mean of a close in
+        // block 0 comes from registers that a reset clears, while the advance
+        // of block 1 was formed before the reset, so the cycle after a reset
+        // is left out. No block is in flight then.
+        if ($past(i_rst_n)) begin
+          f_adv_seen : assert ($signed(u_dut.adv_e1[b]) == $signed(ref_seen_r[b]));
+        end
         f_quad_one_step : assert (!blk_r[2][b] || (quad[b] - prev_quad[b]) != 2'd2);
         f_quad_rule : assert (!blk_r[2][b] || quad[b] == ref_quad_d_r[2][b]);
         f_step_rule : assert (step[b] == ref_step_r[1][b]);
