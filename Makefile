@@ -507,11 +507,15 @@ FORMAL_JOBS ?= mrd_ctl_apb mrd_ctl_irq mrd_ctl_commit mrd_ctl_seq:progress mrd_c
                mrd_ram_1r1w:w4_d6 mrd_ram_1r1w:w4_d8 mrd_ram_macro:ram_1p_w20_d512 \
                mrd_ram_macro:ram_1r1w_w80_d64 mrd_pilot_dec:cut mrd_pilot_dec:full mrd_pilot_dec:cover \
                mrd_fest_cap:size0 mrd_fest_cap:sizes mrd_fest_cap:cover \
-               mrd_unwrap_chain:p16 mrd_unwrap_delay:p16 mrd_nco_side:p16 mrd_nco_side:p128 \
+               mrd_unwrap_chain:p16 mrd_unwrap_chain:p128_g1 mrd_unwrap_chain:p128_g2 \
+               mrd_unwrap_chain:p128_g3 mrd_unwrap_chain:p128_g4 mrd_unwrap_chain:p128_g5 \
+               mrd_unwrap_chain:p128_g6 mrd_unwrap_chain:p128_g7 \
+               mrd_unwrap_delay:p16 mrd_nco_side:p16 mrd_nco_side:p128 \
                mrd_eqad_step:p128 mrd_eqad_step:p64 mrd_eqad_step:p32 \
                mrd_sbps_grid:p16 mrd_sbps_grid:p32
-# mrd_unwrap_chain:p128 is left out: with the pair count of the advance its
-# induction did not finish within an hour (make formal FORMAL_JOBS=mrd_unwrap_chain:p128)
+# The unwrap chain at 128 is proved in seven jobs, one per check group, and
+# the proof holds only when all seven pass. mrd_unwrap_chain:p128 checks every
+# group in one job and is left out, because it is far slower.
 FORMAL_TIMEOUT ?= $(call scaled,3600)
 .PHONY: formal
 formal: ## SymbiYosys proofs of formal/ (FORMAL=prefix runs the matching jobs)
