@@ -135,7 +135,7 @@ first, and `make netlist-read` needs no synthesis.
 |---|---|---|---|
 | Latency L at 16, 32, 64, 128 | 61, 59, 58, 58 cycles, constant in every tested setting and sweep step | at most 64 | `make test TEST=top_qpsk_latency_p128`, `make test-long` |
 | BER gap to the floating-point model at BER 1e-3, 2^20 symbols a point | QPSK 0.00 dB, 16QAM 0.00 dB at 16 and 128 (RTL at BER 1e-3: QPSK 9.95 dB, 16QAM 16.88 dB at 16 and 16.89 dB at 128) | 0.2 dB | `make ber` |
-| Cycle slips over 2^22 symbols per polarization at \|dfTs\| up to 1e-3, 0.5 MHz, SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none at 16 and at 128 at any of 18 offsets (±5e-5, ±1e-4, ±2.5e-4, ±5e-4, ±6.5e-4, ±8e-4, ±1e-3, +6.66e-4, −6.68e-4, −7.15e-4, −8.45e-4) in either format (SLIPS 0/0 and no rotation in the checker, 4.13 million symbols per run counted after lock; BER at 16 1.012e-3 to 1.070e-3 in QPSK and 1.005e-3 to 1.299e-3 in 16QAM, at 128 SLIPS_128_BER). Run on commit 3b1fa9d, whose RTL is this tree's (774 s at 16 and SLIPS_128_TIME at 128 with three jobs) | none | `make slip LONG_PARALLEL=16`, `make slip LONG_PARALLEL=128` |
+| Cycle slips over 2^22 symbols per polarization at \|dfTs\| up to 1e-3, 0.5 MHz, SNR of BER 1e-3 (QPSK 9.95 dB, 16QAM 16.88 dB) | none at 16 and at 128 at any of 18 offsets (±5e-5, ±1e-4, ±2.5e-4, ±5e-4, ±6.5e-4, ±8e-4, ±1e-3, +6.66e-4, −6.68e-4, −7.15e-4, −8.45e-4) in either format (SLIPS 0/0 and no rotation in the checker, 4.13 million symbols per run counted after lock; BER at 16 1.012e-3 to 1.070e-3 in QPSK and 1.005e-3 to 1.299e-3 in 16QAM, at 128 1.007e-3 to 1.071e-3 and 1.005e-3 to 1.309e-3). Run on commit 3b1fa9d, whose RTL is this tree's (774 s at 16 and 713 s at 128, three runs at a time) | none | `make slip LONG_PARALLEL=16`, `make slip LONG_PARALLEL=128` |
 | Spread at zero residual, AVG_LOG2 = 9, QPSK 9.8 dB and 16QAM 16.5 dB | every spread below the 0.1 rad deadzone at 16, 64 and 128 | deadzone engages | `make test TEST=cr_deadzone_zero_residual_p128` |
 | Forced slips at every pilot position | data restored, no extra slip, at 16 and 128 | within two frames | `make test TEST=slip_sweep_p128` |
 | SBPS noise-free error, about 40,000 blocks per size | within the bound plus the input rounding angle | π/(4·2^M) | `make test TEST=cr_sbps_bound_p16` |
@@ -155,7 +155,7 @@ first, and `make netlist-read` needs no synthesis.
 | Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,484 of 2,513), 97% of branches (1,106 of 1,138), 19 of 19 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
 | Mutants | 111 rows: 102 killed, 9 proved equal to the original (M006 timed out in the loaded CI run above and was proved in 83 s when run again), none waived (M142 by the tap-step walk job at 32 positions and M014 by the SBPS block-tracking job, both on the mutated copy, the others by Yosys at PARALLEL 16 or their only size); the fault of M029, dropped with its line, is back as M173 | survivors get a test or a proof, at most two waived | `make mutants` |
 | Synthesized netlists at 16 from X, Icarus | every control output known after reset in all eleven units, mrd_ctl, mrd_eqad, mrd_unwrap, mrd_nco, mrd_pilot, mrd_spread and mrd_ted on this RTL, mrd_fest on an earlier tree whose logic is the same, and mrd_fe, mrd_eq and mrd_sbps on earlier trees that differ in the width of the sideband type `mrd_side_t` only (mrd_eq with its mac slots, mrd_sbps with its rotations and cost slots driven X, because Icarus cannot hold them) | all known | `make netlist-x UNIT=<unit>` |
-| Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors. On this RTL: mrd_ctl `ctl_p16` (1,048,799 cycles), mrd_eqad `eqad_p16` (EQAD_CYCLES), mrd_unwrap `cr_unwrap_p16` (9,643), mrd_nco `nco_p16` (152,973), mrd_pilot `pilot_p16` (193,847), mrd_spread `cr_spread_p16` (20,034), mrd_ted `ted_qpsk_p16` (68,575 cycles). On an earlier tree whose logic is the same, mrd_fest, and on earlier trees that differ in the width of `mrd_side_t` only, the others: mrd_sbps `cr_sbps_p16` in two parts after the cost fix (every cell but the rotations, 9,634 cycles and 3,340 angles, then the 14 rotations alone), mrd_fest `fest_floor_p16` (29,519), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest, `NET_RTL=` and `NET_ONLY=mrd_sbps_rotate` for mrd_sbps) |
+| Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors. On this RTL: mrd_ctl `ctl_p16` (1,048,799 cycles), mrd_eqad `eqad_p16` (4,652), mrd_unwrap `cr_unwrap_p16` (9,643), mrd_nco `nco_p16` (152,973), mrd_pilot `pilot_p16` (193,847), mrd_spread `cr_spread_p16` (20,034), mrd_ted `ted_qpsk_p16` (68,575 cycles). On an earlier tree whose logic is the same, mrd_fest, and on earlier trees that differ in the width of `mrd_side_t` only, the others: mrd_sbps `cr_sbps_p16` in two parts after the cost fix (every cell but the rotations, 9,634 cycles and 3,340 angles, then the 14 rotations alone), mrd_fest `fest_floor_p16` (29,519), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest, `NET_RTL=` and `NET_ONLY=mrd_sbps_rotate` for mrd_sbps) |
 | Unit test on the RTL as slang reads it for synthesis, at 16 | all eleven units pass with 0 errors (the same tests and cycles as the netlist runs), on the trees of the netlist runs | passes | `make netlist-read UNIT=<unit>` |
 | A preset at every offset of a commit marker's trip, then a commit at the next boundary | every decision equal to the model, the second commit launched in the cycle the spec gives, with the marker at symbols 24, 0 and 63 of a block at 16 and at slots 56 and 127 at 128 (offsets 0 to 30 at 128 can meet the boundary inside the trip) | as the spec | `make test TEST=top_preset_commit`, `top_preset_commit_first`, `top_preset_commit_last`, `top_preset_commit_p128`, `top_preset_commit_s127_p128` |
 | A format written after its announce word, with another shadow write just before the start of frame F + 2 | both commit in one launch at the announced start of F + 3, every decision equal to the model, at 16 and 128 (at 128 the RTL before the fix launched the other write at F + 2 and left the format pending) | as the spec | `make test TEST=top_format_late`, `top_format_late_p128`, `ctl_format_late_p128`, `ctl_announce_hold_p128` |
