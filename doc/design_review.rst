@@ -34,10 +34,9 @@ First review
      - ``cr_unwrap_*`` and ``cr_wrap_noise_free_*`` (noise-free drift at
        ±1e-3, the quadrant count stepping exactly at the true wraps),
        ``cr_spread_track_*`` (a real spread tracked with its sign at ±5e-4
-       and 1e-3), and the proof ``mrd_unwrap_chain:p16`` (the count follows
-       the unwrap rule for any angles and spreads, k-induction at depth 5).
-       The same proof at 128 is outside ``make formal``, because it did not
-       finish within an hour.
+       and 1e-3), and the proof ``mrd_unwrap_chain`` at 16 and, in seven
+       jobs, at 128 (the count follows the unwrap rule for any angles and
+       spreads, k-induction at depth 5).
    * - R2
      - Averaging \|θ\| is biased by noise (about 0.22 rad in 16QAM and 0.26
        rad in QPSK at zero residual), so the 0.1 rad deadzone never engaged.

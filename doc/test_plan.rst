@@ -34,7 +34,7 @@ listed in the README.
        ``make test`` (Coverage below).
      - yes
    * - ``make formal``
-     - The 27 jobs of ``FORMAL_JOBS`` in the Makefile (Formal proofs
+     - The 34 jobs of ``FORMAL_JOBS`` in the Makefile (Formal proofs
        below).
      - yes
    * - ``make lint``, ``make elab``
@@ -1131,14 +1131,14 @@ Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on the harnesses in ``formal/``, one job at a
-time, in CI. A job is a ``.sby`` file and one of its tasks, and the 27 jobs
+time, in CI. A job is a ``.sby`` file and one of its tasks, and the 34 jobs
 are those of ``FORMAL_JOBS`` in the Makefile. Each harness instantiates one
 module, constrains its inputs to what its neighbours can send, and checks it
 against a small reference written from :doc:`interface`.
 
-Twenty jobs are unbounded proofs, so a pass holds in every reachable
-state. Fourteen use PDR, and six use k-induction: the pilot decision word
-at depth 8, the quadrant chain at depth 5, the unwrap delay line at depth 1
+Twenty-seven jobs are unbounded proofs, so a pass holds in every reachable
+state. Fourteen use PDR, and thirteen use k-induction: the pilot decision word
+at depth 8, the quadrant chain at depth 5 (one job at 16 and seven at 128), the unwrap delay line at depth 1
 and the SBPS block tracking at depth 32. The pilot induction closes within
 eight cycles because each check compares a word with the one that entered a
 fixed number of cycles earlier, and the SBPS one needs the 30 cycles that a
@@ -1258,8 +1258,8 @@ test.
        last word. A block takes the settings of its first word and is valid
        when all its words are. k-induction at depth 32.
    * - ``mrd_unwrap_chain``
-     - ``mrd_unwrap_chain:p16`` (``:p128`` outside CI)
-     - PARALLEL 16, and 128 outside CI
+     - ``mrd_unwrap_chain:p16``, ``:p128_g1`` to ``:p128_g7``
+     - PARALLEL 16 and 128
      - The count of every block follows the unwrap rule for any SBPS
        angles, spreads, valid pattern and restart. The step is the lead/lag
        difference rounded to a quarter turn and limited to ±1, with no step
@@ -1269,11 +1269,13 @@ test.
        block. The advance, its batch sum, count and size, the last angle and
        the pair flag follow the advance rule, with the new-frequency step and
        far bit, and a restart keeps them. Blocks without an estimate follow
-       the prediction with the advance. k-induction at depth 5. With the
-       pair count of the earlier advance the job at 128 did not finish
-       within an hour, and it has not been run on the batch state, so it is
-       not in ``FORMAL_JOBS``
-       (``make formal FORMAL_JOBS=mrd_unwrap_chain:p128``).
+       the prediction with the advance. k-induction at depth 5. Each block
+       of the reference starts from the state the chain hands it, and every
+       handed value is checked against the reference. At 128 the checks fall
+       into seven groups, one job each, and each job assumes the other
+       groups two cycles back, so the proof holds only when all seven pass
+       (about 270 s wall and 500 CPU s together). ``:p128``, every group in
+       one job, is left out of ``FORMAL_JOBS`` because it is far slower.
    * - ``mrd_unwrap``, delay line
      - ``mrd_unwrap_delay:p16``
      - PARALLEL 16, symbol 0 of X and symbol 15 of Y watched
@@ -1640,12 +1642,6 @@ earlier build. Each is also a line of the known issues in the README.
        (:doc:`design_review`, N9). ``top_16qam_latency_dfts`` and
        ``top_16qam_latency_fest`` stay known for the false SBPS minimum of
        16QAM at WINDOW 8. All three give decisions equal to the model.
-   * - unwrap chain proof at 128
-     - ``mrd_unwrap_chain:p128`` did not finish within an hour with the pair
-       count of the earlier advance and has not been run on the batch state
-       of the present one, so the serial chain over the two blocks of a
-       word at 128 is checked in simulation only (``cr_*_p128`` against the
-       bit-exact model).
    * - adaptation
      - Polarization rotation faster than 1e-7 rad per symbol at 128. At 16,
        1.5e-7 is tracked and 2e-7 misses the 16QAM BER bound.

@@ -151,7 +151,7 @@ first, and `make netlist-read` needs no synthesis.
 | False losses of lock and slips, 2^22 symbols, dfTs = 1e-3 | none at 16 and 128 (QPSK 9.8 dB, BER 1.5e-3; 16QAM 16.5 dB, BER 2.5e-3 at 16 and 2.3e-3 at 128) | none | `make false-lock`, `make false-lock PARALLEL=128` |
 | Sequencer tests at 128 (`dv/tests/list_long`) | every `top_seq_*_p128` and `top_valid_gap_p128` passed on the tree before the announce hold of mrd_ctl, which acts only after an announce word (13 runs); the joint-polarization fallback (taps slowed in JOINT to their speed in cycles at 16) returns to TRACK 3,504 cycles after the Y phase starts to move, and the loss on the pilot-error rate comes at the 17th error | pass | `make test-long FILTER=top_seq`, `TEST=top_valid_gap_p128` |
 | Front-end loops, tap leakage and freeze, each timing detector alone, estimate interval, commit cycle, at the top level at 16 and 128 | pass: DC within 0.18 LSB of the lane mean, ORTHO and GAIN within 0.035 and 4.3% of the plant, skew BER 4.5e-4 corrected against 3.2e-3 uncorrected; 37 and 38 leak steps in 4,004 cycles; code rate within 0.3% of 10 ppm with either detector; estimates 10,376 cycles apart at 25 µs; commits in the boundary cycle | as the plant and the spec | `make test FILTER=top_fe_`, `TEST=top_eq_leak`, `FILTER=top_ted_`, `FILTER=top_fest_period`, `FILTER=top_commit_boundary` |
-| Formal (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, SBPS block tracking, tap-step walk, RAM wrappers) | 27 of 27 jobs of CI pass: 20 unbounded proofs (14 PDR, 6 k-induction), 3 bounded over one whole tap-step walk (55 cycles at 8, 16 and 32 positions), 2 bounded at 12 cycles (RAM macro branch), 2 cover runs; sizes and depths in `doc/test_plan.rst`; the unwrap chain proof at 128 did not finish within an hour and is outside CI | all | `make formal` |
+| Formal (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, SBPS block tracking, tap-step walk, RAM wrappers) | FORMAL_CI: 27 unbounded proofs (14 PDR, 13 k-induction, seven of them the quadrant chain at 128 in check groups that hold only together), 3 bounded over one whole tap-step walk (55 cycles at 8, 16 and 32 positions), 2 bounded at 12 cycles (RAM macro branch), 2 cover runs; sizes and depths in `doc/test_plan.rst` | all | `make formal` |
 | Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,484 of 2,513), 97% of branches (1,106 of 1,138), 19 of 19 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
 | Mutants | 111 rows: 102 killed, 9 proved equal to the original (M006 timed out in the loaded CI run above and was proved in 83 s when run again), none waived (M142 by the tap-step walk job at 32 positions and M014 by the SBPS block-tracking job, both on the mutated copy, the others by Yosys at PARALLEL 16 or their only size); the fault of M029, dropped with its line, is back as M173 | survivors get a test or a proof, at most two waived | `make mutants` |
 | Synthesized netlists at 16 from X, Icarus | every control output known after reset in all eleven units, mrd_ctl, mrd_eqad, mrd_unwrap, mrd_nco, mrd_pilot, mrd_spread and mrd_ted on this RTL, mrd_fest on an earlier tree whose logic is the same, and mrd_fe, mrd_eq and mrd_sbps on earlier trees that differ in the width of the sideband type `mrd_side_t` only (mrd_eq with its mac slots, mrd_sbps with its rotations and cost slots driven X, because Icarus cannot hold them) | all known | `make netlist-x UNIT=<unit>` |
@@ -432,9 +432,7 @@ feature or a known weakness, with its reason.
   registers are untimed at 128. The APB port of the block relies on the
   SoC driving the bus from registers and capturing PREADY, PRDATA and
   PSLVERR in registers (`doc/interface.rst`, Ports).
-- The unwrap chain proof at 128 (`make formal
-  FORMAL_JOBS=mrd_unwrap_chain:p128`) did not finish within an hour with the
-  pair count of the earlier advance and has not been run on the batch state
-  of the present one, so it is not in CI. The serial chain over the two
-  blocks of a word at 128 is checked against the bit-exact model in
-  simulation only. The proof at 16 passes in CI.
+- The unwrap chain proof at 128 holds only when all seven of its jobs pass,
+  because each job assumes the other check groups. The same checks in one
+  job (`make formal FORMAL_JOBS=mrd_unwrap_chain:p128`) did not finish
+  within 33 minutes, and it is not in CI.
