@@ -402,7 +402,13 @@ feature or a known weakness, with its reason.
   and the pilots restored it only after the next step's content check had
   begun (1,023 bit errors between the steps, decisions equal to the model).
   The sweep excuses everything between a WINDOW 8 step and its neighbours,
-  because the cycle of the settings change is not known to it.
+  because the cycle of the settings change is not known to it. Its checks
+  between steps and of SLIPS and LOL_COUNT have not yet been seen to fail
+  on a planted fault.
+- Three assertions restate the logic they check and cannot fail:
+  `a_cancel_clears` of mrd_nco_sched, and `a_tag_block` and `a_step_quiet`
+  of mrd_nco. The sideband they guard is checked against the flag model in
+  `tb_mrd_nco` and the proof `mrd_nco_side`.
 - The front-end loops are LMS on products rather than sign-LMS, and their
   speed scales with the signal power.
 - The equivalence of two mutants rests partly on argument. M142's job
