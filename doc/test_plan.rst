@@ -981,11 +981,7 @@ the row says which unit test checks that part.
        off the timeline of Resets in :doc:`interface` across a preset.
 
 Every test of ``dv/tests/list`` in the table passed in the CI run of commit
-fd76ead but ``top_fest_period_p128``, which timed out at 900 s on an
-overloaded machine and passed in 590 s when run again (README, Build and
-test). Since then mrd_unwrap, mrd_nco, ``mrd_ted_loop`` and the sideband
-type of ``mrd_pkg`` have changed, and no whole ``make test`` of this RTL is
-recorded. The long list is run by groups (Where the checks run). The
+1b9cb65, whose RTL is this tree's (README, Build and test). The long list is run by groups (Where the checks run). The
 README gives results at 128 for the adaptation runs, both bring-ups, the
 sequencer and valid-gap runs and the slip runs with the estimator, all
 from earlier trees. It gives none for ``top_fest_floor_p128``,
@@ -1385,10 +1381,8 @@ Results
 ``make ci`` runs the whole table. Under ``==== make mutants`` its log gives
 a line per row, then the counts and the kills, which the summary of
 ``make ci`` repeats for the step and adds to the total. The CI run of
-fd76ead (README, Build and test) gave ``mutants: 111 rows, equivalent 9,
-killed 102`` and ``102 passed, 0 failed``. The three rows added since
-(M174 on ``mrd_nco_sched``, M176 and M177 on ``mrd_unwrap_chain``) have
-no recorded run in a whole ``make mutants``. A whole
+1b9cb65 (README, Build and test) gave ``mutants: 114 rows, equivalent 9,
+killed 105`` and ``105 passed, 0 failed``. A whole
 ``make mutants NPROC=2 MUTANT_WORKERS=2`` on a shared machine, run before
 M014 and M020 had their proofs, gave 102 killed, 7 equivalent and 2 waived in
 46 minutes, with 1,235 CPU s of builds, 1,018 of test runs and 742 of the

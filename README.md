@@ -74,22 +74,15 @@ coverage from those runs. The compiler cache is kept in
 `/var/cache/mrd-ccache`, outside the clone. Wall-clock limits are set for
 8 CPUs and grow by 8/nproc on fewer, because CI runs its steps side by side.
 
-On all 8 CPUs, beside other builds and long test runs (load average up to
-40), a clean-clone `.ci/run` of commit fd76ead with an empty HOME and a warm
-compiler cache (2,899 hits, 105 misses) took 1,951 s wall and 11,505 CPU s:
-386 passed, 2 failed (`make test` 257 tests with 8,577 CPU s and three known
-failures, coverage 4 checks, 27 of 27 formal jobs with 360 CPU s, 102 mutant
-kills and 9 proved equal with 1,808 CPU s, lint 28 jobs, elab 17 jobs). The
-two failures were wall-clock time-outs of the overloaded machine: the test
-`top_fest_period_p128` (900 s, after 600 CPU s) and the elaboration of
-mrd_top at 128 (1,500 s). Run again on the same clone once the load had
-fallen, the test passed in 590 s and the elaboration in 191 s, and the
-landing run of the earlier commit cdbe93b passed in 1,801 s.
-Coverage of that run: 99% of lines (2,485 of 2,515), 97% of branches
-(1,108 of 1,140) and 19 of 19 cover points. Its CPU time is above the
-10,800 CPU s that two cores give in 90 minutes. The same steps of commit
-c41942a took 9,660 CPU s beside a lighter load, with the unwrap chain proof
-at 128 that CI no longer runs.
+On all 8 CPUs of a quiet machine, a clean-clone `.ci/run` of commit 1b9cb65
+with an empty HOME and a partly warm compiler cache (1,864 hits, 1,158
+misses) took 1,239 s wall and 8,114 CPU s: 420 passed, 0 failed (`make
+test` 277 tests with 5,092 CPU s and one known failure, coverage 4 checks,
+34 of 34 formal jobs with 706 CPU s, 105 mutant kills and 9 proved equal
+with 1,858 CPU s, lint with 191 CPU s and elab with 259 CPU s). The commits
+after it change documents only. Coverage of that run: 99% of lines (2,531
+of 2,556), 98% of branches (1,161 of 1,190) and 19 of 19 cover points. Its
+CPU time is within the 10,800 CPU s that two cores give in 90 minutes.
 
 On two CPUs (`taskset -c 6,7` on the 8-core machine, while layouts ran on
 the other six), a clean-clone `.ci/run` of the earlier commit 7968820 with
@@ -151,9 +144,9 @@ first, and `make netlist-read` needs no synthesis.
 | False losses of lock and slips, 2^22 symbols, dfTs = 1e-3 | none at 16 and 128 (QPSK 9.8 dB, BER 1.5e-3; 16QAM 16.5 dB, BER 2.5e-3 at 16 and 2.3e-3 at 128) | none | `make false-lock`, `make false-lock PARALLEL=128` |
 | Sequencer tests at 128 (`dv/tests/list_long`) | every `top_seq_*_p128` and `top_valid_gap_p128` passed on the tree before the announce hold of mrd_ctl, which acts only after an announce word (13 runs); the joint-polarization fallback (taps slowed in JOINT to their speed in cycles at 16) returns to TRACK 3,504 cycles after the Y phase starts to move, and the loss on the pilot-error rate comes at the 17th error | pass | `make test-long FILTER=top_seq`, `TEST=top_valid_gap_p128` |
 | Front-end loops, tap leakage and freeze, each timing detector alone, estimate interval, commit cycle, at the top level at 16 and 128 | pass: DC within 0.18 LSB of the lane mean, ORTHO and GAIN within 0.035 and 4.3% of the plant, skew BER 4.5e-4 corrected against 3.2e-3 uncorrected; 37 and 38 leak steps in 4,004 cycles; code rate within 0.3% of 10 ppm with either detector; estimates 10,376 cycles apart at 25 µs; commits in the boundary cycle | as the plant and the spec | `make test FILTER=top_fe_`, `TEST=top_eq_leak`, `FILTER=top_ted_`, `FILTER=top_fest_period`, `FILTER=top_commit_boundary` |
-| Formal (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, SBPS block tracking, tap-step walk, RAM wrappers) | FORMAL_CI: 27 unbounded proofs (14 PDR, 13 k-induction, seven of them the quadrant chain at 128 in check groups that hold only together), 3 bounded over one whole tap-step walk (55 cycles at 8, 16 and 32 positions), 2 bounded at 12 cycles (RAM macro branch), 2 cover runs; sizes and depths in `doc/test_plan.rst` | all | `make formal` |
-| Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,484 of 2,513), 97% of branches (1,106 of 1,138), 19 of 19 cover points | 90%, 90%, all | `make coverage` (in `make ci`) |
-| Mutants | 111 rows: 102 killed, 9 proved equal to the original (M006 timed out in the loaded CI run above and was proved in 83 s when run again), none waived (M142 by the tap-step walk job at 32 positions and M014 by the SBPS block-tracking job, both on the mutated copy, the others by Yosys at PARALLEL 16 or their only size); the fault of M029, dropped with its line, is back as M173 | survivors get a test or a proof, at most two waived | `make mutants` |
+| Formal (APB completer, interrupt status, commit and its deferral, sequencer progress and failure count, pilot decision word, estimator capture, quadrant chain, unwrap delay line, NCO sideband, SBPS block tracking, tap-step walk, RAM wrappers) | 34 of 34 jobs of CI pass (run of 1b9cb65): 27 unbounded proofs (14 PDR, 13 k-induction, seven of them the quadrant chain at 128 in check groups that hold only together), 3 bounded over one whole tap-step walk (55 cycles at 8, 16 and 32 positions), 2 bounded at 12 cycles (RAM macro branch), 2 cover runs; sizes and depths in `doc/test_plan.rst` | all | `make formal` |
+| Line and branch coverage of `rtl/` over the tests of `make test`, and the cover points of `doc/test_plan.rst` | 99% of lines (2,531 of 2,556), 98% of branches (1,161 of 1,190), 19 of 19 cover points (run of 1b9cb65) | 90%, 90%, all | `make coverage` (in `make ci`) |
+| Mutants | 114 rows: 105 killed, 9 proved equal to the original (run of 1b9cb65), none waived (M142 by the tap-step walk job at 32 positions and M014 by the SBPS block-tracking job, both on the mutated copy, the others by Yosys at PARALLEL 16 or their only size); the fault of M029, dropped with its line, is back as M173 | survivors get a test or a proof, at most two waived | `make mutants` |
 | Synthesized netlists at 16 from X, Icarus | every control output known after reset in all eleven units, mrd_ctl, mrd_eqad, mrd_unwrap, mrd_nco, mrd_pilot, mrd_spread and mrd_ted on this RTL, mrd_fest on an earlier tree whose logic is the same, and mrd_fe, mrd_eq and mrd_sbps on earlier trees that differ in the width of the sideband type `mrd_side_t` only (mrd_eq with its mac slots, mrd_sbps with its rotations and cost slots driven X, because Icarus cannot hold them) | all known | `make netlist-x UNIT=<unit>` |
 | Synthesized netlist at 16 against its unit test (Verilator, 3,600 s time-out) | every unit run passes with 0 errors. On this RTL: mrd_ctl `ctl_p16` (1,048,799 cycles), mrd_eqad `eqad_p16` (4,652), mrd_unwrap `cr_unwrap_p16` (9,643), mrd_nco `nco_p16` (152,973), mrd_pilot `pilot_p16` (193,847), mrd_spread `cr_spread_p16` (20,034), mrd_ted `ted_qpsk_p16` (68,575 cycles). On an earlier tree whose logic is the same, mrd_fest, and on earlier trees that differ in the width of `mrd_side_t` only, the others: mrd_sbps `cr_sbps_p16` in two parts after the cost fix (every cell but the rotations, 9,634 cycles and 3,340 angles, then the 14 rotations alone), mrd_fest `fest_floor_p16` (29,519), mrd_fe `fe_p16` (123,638, hierarchical netlist), mrd_eq `eq_p16` (2,000, glue and 32 one-slot `mrd_eq_mac` netlists) | passes | `make netlist-test UNIT=<unit>` (`TEST=fest_floor_p16` for mrd_fest, `NET_RTL=` and `NET_ONLY=mrd_sbps_rotate` for mrd_sbps) |
 | Unit test on the RTL as slang reads it for synthesis, at 16 | all eleven units pass with 0 errors (the same tests and cycles as the netlist runs), on the trees of the netlist runs | passes | `make netlist-read UNIT=<unit>` |
